@@ -86,8 +86,8 @@ ES_DESC = {
     "KM_UE": "kernel banks: SEC-DED uncorrectable error",
     "TRK_CE": "input tracker: SEC-DED corrected error",
     "TRK_UE": "input tracker: SEC-DED uncorrectable error",
-    "ROB_CE": "read reorder buffer: SEC-DED corrected error",
-    "ROB_UE": "read reorder buffer: SEC-DED uncorrectable error",
+    "ROB_CE": "read DMA buffers (reorder buffer, head buffers): SEC-DED corrected error",
+    "ROB_UE": "read DMA buffers (reorder buffer, head buffers): SEC-DED uncorrectable error",
     "WBUF_CE": "write burst buffer: SEC-DED corrected error",
     "WBUF_UE": "write burst buffer: SEC-DED uncorrectable error",
     "DESC_PAR": "descriptor queue parity error",
@@ -101,6 +101,10 @@ ES_DESC = {
     "FORMAT": "input stream format error",
     "PM_OVF": "one stripe does not fit the pixel memory",
     "OUT_BOUND": "output stream would pass its group stride",
+    "PRE_CE": "PRE column buffers and word FIFO: SEC-DED corrected error",
+    "PRE_UE": "PRE column buffers and word FIFO: SEC-DED uncorrectable error",
+    "IDP_CE": "IDP row-FSM line buffers: SEC-DED corrected error",
+    "IDP_UE": "IDP row-FSM line buffers: SEC-DED uncorrectable error",
 }
 
 

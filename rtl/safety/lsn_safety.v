@@ -13,8 +13,8 @@
 // sreg_rdata and sreg_slverr are registered and valid in W+1.
 // ----------------------------------------------------------------------------
 module lsn_safety #(
-    parameter integer ES_NUM   = 21,
-    parameter integer INJ_NUM  = 5,
+    parameter integer ES_NUM   = 25,
+    parameter integer INJ_NUM  = 7,
     parameter integer PINJ_NUM = 3,
     parameter integer C        = `LSN_NUM_SLICES
 ) (
@@ -77,7 +77,7 @@ module lsn_safety #(
         C != LSN_C) begin : g_bad_param
       $error("lsn_safety: parameters differ from lsn_defs.vh");
     end
-    if (INJ_NUM > 8 || PINJ_NUM > 8 || ES_NUM > 24 || (1 << SRC_W) < ES_NUM) begin : g_bad_width
+    if (INJ_NUM > 8 || PINJ_NUM > 8 || ES_NUM > 32 || (1 << SRC_W) < ES_NUM) begin : g_bad_width
       $error("lsn_safety: a field does not fit its register");
     end
   endgenerate

@@ -135,7 +135,7 @@ function automatic logic [31:0] m_reg(input logic [11:0] a, output logic slverr)
     12'h088: m_reg = {|m_status, 7'd0, m_first_tag, 3'd0, m_first_src};
     12'h08C: m_reg = m_first_addr[31:0];
     12'h090: m_reg = {24'd0, m_first_addr[39:32]};
-    12'h094: m_reg = {15'd0, m_once, 3'd0, m_double, 3'd0, m_single};
+    12'h094: m_reg = {15'd0, m_once, (8 - NINJ)'(0), m_double, (8 - NINJ)'(0), m_single};
     12'h098: m_reg = {15'd0, m_par_once, 13'd0, m_par};
     12'h09C: m_reg = m_ce_cnt;
     12'h0A0: m_reg = {30'd0, m_fault_ue, m_fault_ce};

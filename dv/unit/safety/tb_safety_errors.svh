@@ -63,7 +63,7 @@ task automatic test_errors();
     sreg_read(12'(a), d, e);
     if (!e) begin
       logic [31:0] rv;
-      rv = (a == 'h084) ? 32'h001F_FFFF : (a == 'h100) ? 32'h1 : 32'h0;
+      rv = (a == 'h084) ? ((32'd1 << ES) - 1) : (a == 'h100) ? 32'h1 : 32'h0;
       if (d !== rv) fail($sformatf("reset value of 0x%03h: 0x%08h expected 0x%08h", a, d, rv));
     end
   end

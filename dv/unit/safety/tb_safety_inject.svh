@@ -78,7 +78,7 @@ task automatic test_inject();
     end
   end
   // write in the same cycle as a done: written lanes win, others get the clear
-  sreg_write(12'h094, 32'h0001_1F1F, 4'hF);
+  sreg_write(12'h094, 32'h0001_7F7F, 4'hF);  // every kind, single and double
   fork
     sreg_write(12'h094, 32'h0001_0003, 4'b0101);  // lane 0 written, lane 1 not
     begin
