@@ -95,3 +95,26 @@ values (-32768 x -32768, overflow wrap); expected hand-off values from a
 Python or SystemVerilog model of this page. The bound checker
 ``lsn_mac_chk`` checks slot ranges, the fixed hand-off latency and known
 outputs.
+
+INT8 mode (next release)
+------------------------
+
+Specified for the next release from architecture decisions (INT8, two
+products per multiplier); not built: ``lsn_mac`` has no INT8 port yet.
+
+* A layer mode bit (from the layer configuration bus) selects INT8. The
+  broadcast pixel ``a`` is the sign-extended 8-bit pixel; the bank word
+  ``b`` holds two signed 8-bit weights, ``b[7:0]`` for output map 2j and
+  ``b[15:8]`` for map 2j+1 of MAC block j.
+* M1 keeps its two partial products: ``a * b[15:8]`` (signed x signed) and
+  ``a * b[7:0]``, taken as signed x signed in INT8 mode (signed x unsigned
+  in INT16 mode). Each is exact in 16 bits in INT8 mode.
+* M2 in INT8 mode does not add the halves: it sign-extends each to 32 bits,
+  product 0 from the low half and product 1 from the high half.
+* M3 accumulates product 0 into accumulator set 0 and product 1 into a
+  second set of ``2*LSN_MAX_K`` accumulators with their own zero flags; the
+  hand-off carries both sets' slot h (four int32 values). In INT16 mode the
+  second set's flops hold still (enable low) and the hand-off of set 1 is
+  zero.
+* The stage budget is unchanged: one multiplier stage in M1, one 32-bit add
+  in M2 (INT16) or none (INT8), one 32-bit add in M3.

@@ -171,3 +171,44 @@ H = 1, W = 6, N = 2 (12 pixels, 1 segment, padding bits 15..12); pixels
 ``{0x08FF, 1, 2, 3, 4, 5, 6, 7}``, line 1 = ``{8, 0x000B, 0, 0, 0, 0, 0, 0}``.
 Driver-monitor beats: ``0x0003_0002_0001_08FF``, ``0x0007_0006_0005_0004``,
 ``0x0000_0000_000B_0008``.
+
+INT8 streams
+------------
+
+A layer whose descriptor sets CTRL.INT8 (descriptor page, section Fields of
+the next release) reads and writes its maps as INT8 streams. This format is
+specified for the next release; no unit reads or writes it yet (the
+known-issues page lists the feature as not built).
+
+* Segments, rows, groups, the pixel index ``i = x*N + c``, the padding bits
+  of a row's last segment and the memory layout are exactly as above.
+* A pixel value is a signed 8-bit integer. The value list of a segment with
+  k bits set holds its k values as bytes, two per 16-bit word: value j of the
+  segment is byte ``j mod 2`` of list word ``j >> 1`` (byte 0 is bits 7:0,
+  the lower byte address), in increasing bit order as in INT16 streams.
+* With k odd, the high byte of the last list word is a pad byte and is zero.
+  A non-zero pad byte is a format error (``LSN_ES_FORMAT``); its error
+  address is the byte address of the pad byte (the list word's address plus
+  one). A value byte that is zero inside the list decodes as 0: legal but
+  wasteful, as a stored zero value in an INT16 stream.
+* A segment with k bits set is therefore ``1 + ceil(k/2)`` words; an
+  all-zero segment is one word, followed directly by the next segment.
+* The unpacker stores the words of an INT8 row in the pixel memory unchanged
+  (same line layout as INT16 rows); the row FSMs take the bytes apart.
+
+Example 5: an INT8 row
+~~~~~~~~~~~~~~~~~~~~~~
+
+The map of Example 1 with INT8 values: (x=5, c=1) = 0x12 (pixel 21),
+(x=6, c=3) = -2 = 0xFE (pixel 27), (x=7, c=0) = 0x30 (pixel 28).
+
+::
+
+  word   0       1       2       3
+  value  0x0000  0x1820  0xFE12  0x0030
+  role   seg 0   seg 1   px 21 (low byte), px 27 (high byte)
+                                 px 28 (low byte), pad byte 0x00
+
+Setting the high byte of word 3 (byte address ``IN_BASE + 7``) is a pad-byte
+error with address ``IN_BASE + 7``. Front-camera beat 0:
+``0x0000_0000_0000_0000_0030_FE12_1820_0000``.
