@@ -272,3 +272,36 @@ NGRP = 1, CPGL = 16, SEGF = SEGL = 64, NPASS = 2. Pass 0: Np' = 16,
 OSEG = 32, KOFF = 0, KBYTES = 64 + 16*9*32 = 4,672, output at 0x20_0000.
 Pass 1: Np' = 16, OSEG = 32, KOFF = 4,672, KBYTES = 4,672, output at
 0x21_0000. Capacity ceil(16/2)*9 = 72 words per bank. The blob is 9,344 bytes.
+
+Fields of the next release
+--------------------------
+
+Specified from the architecture decisions for the next release (INT8 mode,
+compressed sparse weights); not built: today's validation treats every bit
+below as reserved, so a descriptor that uses one ends with LSN_ST_DESC_ERR.
+
+* CTRL bit 7 INT8: pixels, weights and output pixels are signed 8-bit
+  (stream format page, section INT8 streams); biases stay int32 and the
+  accumulation int32, modular. CTRL bit 8 WCOMP: the weights of each pass
+  are stored compressed (below). Bits 15:9 stay zero.
+* 0x40 KERNEL_BYTES (32 bits): the bytes of the whole kernel blob, the read
+  bound of the kernel stream in both weight formats. Bytes 0x44-0x6B stay
+  reserved and zero.
+* VERSION 0x02 for a descriptor that uses any of these; VERSION 0x01
+  descriptors run as today. A VERSION 0x01 descriptor with INT8, WCOMP or a
+  non-zero KERNEL_BYTES is a descriptor error (reserved field not zero).
+* Validation adds, for VERSION 0x02: KERNEL_BYTES not zero and the blob
+  ``KERNEL_BASE + KERNEL_BYTES`` not past 2^40; with INT8,
+  ``Np <= 2*M/K`` (each MAC block carries two output maps) and the bank
+  capacity rule unchanged (``ceil(NIN/K)*KH*KW`` bank words).
+* INT8 kernel blob, per pass: Np' int32 biases as today, then for each
+  (c, ky, kx) the Np' weights as bytes, map o' at byte o', padded with zero
+  bytes to a multiple of 16: byte pair (2j, 2j+1) of a row is the bank word
+  of the MAC block j of the pass (low byte: map 2j).
+* WCOMP kernel blob, per pass: the dense biases as today, then the pass's
+  dense weight sequence (in its dense order and padding, INT16 words or INT8
+  byte pairs) written in the stream format: 16-weight segments, each a
+  16-bit map followed by its non-zero weights (16-bit words, or bytes two
+  per word in INT8 mode, with the pad-byte rule of INT8 streams). Each
+  pass's part ends padded with zero bytes to a multiple of 16 bytes; the
+  next pass's biases follow. KERNEL_CRC covers the bytes read.
