@@ -98,7 +98,9 @@ architecture page (section 4). Sizes:
   Np' = min(NP, NOUT - p*NP), and writes them as one stream with CPG = Np'
   channels (HO rows, WO columns) at OUT_BASE + p*OUT_GROUP_STRIDE. The next
   layer reads these streams with CPG = NP and IN_GROUP_STRIDE =
-  OUT_GROUP_STRIDE. Address sums are taken modulo 2^40.
+  OUT_GROUP_STRIDE. Every region the layer reads or writes lies below 2^40
+  (rules IN_REGION, KERNEL_REGION and OUT_REGION under Validation), so no
+  address sum of a valid descriptor wraps.
 
 Write-back block (0x70-0x7F)
 ----------------------------
@@ -202,16 +204,51 @@ those returned by the Python reference.
 34  WCV_MIN          WCV < 1, or WCV < 2 with POOL set and POOL_CEIL clear
 35  GROUPS           ceil(NIN/CPG) > 8
 36  CAPACITY         ceil(NIN/K)*KH*KW > KB_WORDS (4,096 or 1,024)
+37  IN_REGION        IN_BASE + NGRP*IN_GROUP_STRIDE > 2^40
+38  KERNEL_REGION    KERNEL_BASE + KBLOB > 2^40
+39  OUT_REGION       OUT_BASE + NPASS*OUT_GROUP_STRIDE > 2^40
 === ================ ======================================================
+
+Region rules (37-39). Each region is the byte range [base, base + size)
+of one field group, and the rule fails when its end passes the 40-bit
+address space, that is when base + size > 2^40 in exact integer arithmetic
+(no wrap, no truncation of the sum or of the size). A region that ends
+exactly at 2^40 (last byte 2^40 - 1) is valid; a size of zero (a stride of
+zero) never fails. The bases are those of rules 14, 16 and 18 (below 2^40
+once those rules passed); strides and sizes are unsigned.
+
+* Input: NGRP = ceil(NIN/CPG) group streams of IN_GROUP_STRIDE bytes each
+  (the group rule above), size NGRP*IN_GROUP_STRIDE.
+* Kernel blob: KBLOB = KBYTES(0) + ... + KBYTES(NPASS-1), the whole blob of
+  the section Kernel blob (biases and weights of every pass, with their
+  padding). With Q = NPASS - 1 and the last pass's map count
+  NPL = NOUT - Q*NP (1..NP)::
+
+    KBLOB = 16*(Q*ceil(NP/4) + ceil(NPL/4))
+          + 16*NIN*KH*KW*(Q*ceil(NP/8) + ceil(NPL/8))
+
+  which equals the sum above; KBLOB < 2^31 for every descriptor that passed
+  rules 1-36.
+* Output: NPASS = ceil(NOUT/NP) pass streams of OUT_GROUP_STRIDE bytes each,
+  size NPASS*OUT_GROUP_STRIDE (the output of pass p lies in
+  [OUT_BASE + p*OUT_GROUP_STRIDE, OUT_BASE + (p+1)*OUT_GROUP_STRIDE), the
+  output bound of the write DMA).
+
+The region rules count the whole region, not only the bytes a stream
+actually uses: a stream shorter than its stride still reserves its stride.
+A failing region rule is a descriptor error like every other rule: status
+LSN_ST_DESC_ERR written back, the DESC_ERR error event with the descriptor's
+address, the chain ends, no unit is started.
 
 Notes: CPG <= 128, NIN <= 1,024, NOUT <= 1,024, SHIFT <= 31 and
 CLUSTER_LOG2 <= 3 hold by the field widths. The chain-head address is
 aligned by construction (JOB_HEAD bits 6:0 do not exist). The rules are
-evaluated by the RTL in the six groups FETCH..CRC, NEXT_RANGE..
-OUT_STRIDE_ALIGN, H_MAX..NP_NOUT, HCV_MIN..WCV_MIN, GROUPS, CAPACITY. Only
-the status is visible at the ports; the RTL keeps the number of the failing
-rule (column #) in the ``rule`` output of ``lsn_seq_valid`` (instance
-``u_valid``) for waveforms and white-box tests.
+evaluated by the RTL in the seven groups FETCH..CRC, NEXT_RANGE..
+OUT_STRIDE_ALIGN, H_MAX..NP_NOUT, HCV_MIN..WCV_MIN, GROUPS, CAPACITY,
+IN_REGION..OUT_REGION; within a group the first failing rule in the order
+of the table is reported. Only the status is visible at the ports; the RTL
+keeps the number of the failing rule (column #) in the ``rule`` output of
+``lsn_seq_valid`` (instance ``u_valid``) for waveforms and white-box tests.
 
 Status codes
 ------------

@@ -104,14 +104,45 @@ sees a read and a write of one row in one cycle.
 ID table
 --------
 
-Per ID: ``busy``, ``addr``, ``is_wb``, ``ts``, ``tmo_fired``. ``FREE --AW into
-the skid buffer--> BUSY --B--> FREE``. A B for an ID that is not busy is
-outside the AXI protocol: it raises ``berr_ev`` (AXI write-error source) with
-``berr_addr`` = 0 (no burst exists for the ID), two cycles after the B
-handshake as for SLVERR/DECERR, once per such B, whatever its ``b_resp``; it
-is otherwise dropped (no ID freed, no pass or write-back accounting: no
-``wb_done``, no effect on ``wd_pass_done``). The bound checker checks that
-it is reported.
+Per ID: ``busy``, ``addr``, ``is_wb``, ``ts``, ``tmo_fired``, ``aw_done``,
+``w_done``. ``FREE --AW into the skid buffer--> BUSY --B--> FREE``.
+``aw_done`` is set by the AW handshake of the ID on the core-side AW channel
+(``aw_valid`` and ``aw_ready``), ``w_done`` by the handshake of the burst's
+last W beat (``w_valid``, ``w_ready`` and ``w_last``) on the core-side W
+channel; both are cleared when the ID is allocated. W bursts leave in AW
+issue order, so an ID order FIFO (16 entries of 4 bits, pushed at issue,
+popped at each last-W handshake) names the ID of each last W beat.
+
+A B handshake in cycle n is checked in the B1 stage (cycle n+1) against the
+ID table as it stands after cycle n: a handshake of cycle n counts as before
+the B. Three outcomes:
+
+* regular: the ID is busy with ``aw_done`` and ``w_done`` set. The ID is
+  freed; SLVERR/DECERR (``b_resp[1]`` set) raise ``berr_ev`` with the burst
+  address; pass and write-back accounting as below.
+* stray: the ID is not busy. Outside the AXI protocol: ``berr_ev`` (AXI
+  write-error source) with ``berr_addr`` = 0 (no burst exists for the ID).
+* early: the ID is busy but its AW handshake or its last W handshake has not
+  happened yet. Outside the AXI protocol (a B follows the AW handshake and
+  the last W handshake of its burst, and the core-side handshakes precede
+  the bus-side ones through the crossing FIFOs): ``berr_ev`` with
+  ``berr_addr`` = the burst address of the ID.
+
+A stray or early B raises ``berr_ev`` two cycles after the B handshake as
+for SLVERR/DECERR, once per such B, whatever its ``b_resp``, and is
+otherwise dropped: no ID freed, no change to the ID's entry (it stays busy,
+its flags and its timeout run on), no pass or write-back accounting (no
+``wb_done``, no effect on ``wd_pass_done`` or ``wd_idle``). The burst's own
+B, when it comes after its last W handshake, is then a regular B. If it
+never comes, the response timeout of the ID fires as for any missing B. The
+bound checker checks that stray and early B responses are reported.
+
+What stays undetectable: the write DMA sees only the core-side handshakes. A
+B that the subordinate sends after the burst's last W beat (or its AW) has
+entered the crossing FIFO but before that beat's handshake on the bus is
+outside the protocol and is taken as a regular B; so is a B carrying the ID
+of another outstanding burst, which cannot be told apart from that burst's
+own response once its handshakes are done.
 Timeout: a 32-bit cycle counter is stored at
 allocation; a scan visits one ID per cycle in three stages (read, subtract,
 compare with re-check); ``tmo_ev`` with ``tmo_addr`` = burst address fires
@@ -166,7 +197,9 @@ in every ready cycle on both configurations.
 * Bound checker dv/sva/lsn_wdma_chk.sv: AW/W valid and payload stability, no
   4 KB crossing, ``aw_len`` <= 15, IDs unique among outstanding, W beats per
   burst equal ``aw_len + 1`` with ``w_last`` on the last, a B for an ID not
-  outstanding reported (``berr_ev`` with address 0 two cycles later), no AW
+  outstanding reported (``berr_ev`` with address 0 two cycles later), a B
+  before the AW or the last W handshake of its burst reported (``berr_ev``
+  with the burst address two cycles later), no AW
   without its beats buffered, ``wd``/``wb`` handshake stability.
 * A B for an ID not busy was run in a directed smoke simulation of the ID
   table alone (build folder, not a unit test): before the ID was issued and
