@@ -207,3 +207,12 @@ in every ready cycle on both configurations.
   regular B (no event). The earlier unit tests, which send no such B, and
   tb_wdma_protocol, added for this case, passed on both configurations with
   the change.
+* A B before the AW or the last W handshake of its burst was run in a
+  directed smoke simulation of the ID table alone (build folder, not a unit
+  test): a B before the AW handshake and one after the AW but before the last
+  W (``berr_ev`` with the burst address, the ID stays busy), a stray B
+  (address 0), then the burst's regular B (ID freed, no event), and a burst
+  whose last W ran ahead of its AW (early B reported until the AW handshake,
+  then its SLVERR reported with the burst address and the ID freed). The
+  unit tests of dv/unit/wdma, which send no early B, passed on both
+  configurations with the change and the checker's early-B assertion.

@@ -4,7 +4,9 @@
 // Checks: AW and W valid and payload stable until ready; aw_len <= 15 and no
 // burst crosses 4 KB; an AW ID is never reused while outstanding; a B for an
 // ID not outstanding (no AW of that ID pending) gives berr_ev with address 0
-// two cycles later; b_ready always high; W beats of each burst (in issue
+// two cycles later; a B for an outstanding ID before the last W handshake
+// of its burst gives berr_ev with the burst address two cycles later;
+// b_ready always high; W beats of each burst (in issue
 // order) number aw_len + 1 with w_last exactly on the last; a data burst is
 // issued only when all its beats are in the write buffer; wd and wb valid and
 // payload stable until ready (the PRE and seq side); wd_idle only with
@@ -63,6 +65,20 @@ module lsn_wdma_chk #(
   wire b_hs = b_valid && b_ready;
   logic stray_s1;  // B for an ID not outstanding, no AW of that ID pending
   logic [IDW-1:0] stray_id_s1;
+  // last-W tracking per ID: bursts are numbered in issue order, which is
+  // both the AW and the W order
+  int aw_ids[$];  // ID of burst k at index k - aw_base
+  int aw_base;  // bursts whose last W has passed and that are matched
+  int naw;  // AW handshakes so far
+  int nwl;  // last-W handshakes so far
+  logic [NID-1:0] wl_done_q;  // the outstanding burst of the ID had its last W
+  logic [39:0] aw_addr_q[NID];
+  logic early_s1;  // B for an outstanding ID before its last W
+  wire wl_hs = w_hs && w_last;
+  // the B's burst had its last W, in an earlier cycle or in this one
+  wire b_wl_done = wl_done_q[b_id]
+                   || (wl_hs && nwl < naw && aw_ids[nwl-aw_base] == int'(b_id));
+  logic [39:0] early_addr_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,13 +90,45 @@ module lsn_wdma_chk #(
 
   always_ff @(posedge clk) begin
     stray_id_s1 <= b_id;
+    early_addr_s1 <= aw_addr_q[b_id];
+    if (aw_hs) aw_addr_q[aw_id] <= aw_addr;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ids.delete();
+      aw_base <= 0;
+      naw <= 0;
+      nwl <= 0;
+      wl_done_q <= '0;
+      early_s1 <= 1'b0;
+    end else begin
+      // a last W in the B's own cycle counts as before it (write DMA page)
+      early_s1 <= b_hs && outst_q[b_id] && !b_wl_done;
+      if (aw_hs) begin
+        aw_ids.push_back(int'(aw_id));
+        naw <= naw + 1;
+        // its W already ran ahead of the AW, or ends in this cycle
+        wl_done_q[aw_id] <= (nwl > naw) || (w_hs && w_last && nwl == naw);
+      end
+      if (w_hs && w_last) begin
+        nwl <= nwl + 1;
+        if (nwl < naw) wl_done_q[aw_ids[nwl-aw_base]] <= 1'b1;
+      end
+      // drop entries whose W is done
+      if (aw_ids.size() > 0 && aw_base < nwl && aw_base < naw) begin
+        void'(aw_ids.pop_front());
+        aw_base <= aw_base + 1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outst_q <= '0;
     end else begin
-      if (b_hs) outst_q[b_id] <= 1'b0;
+      // an early B is dropped: the burst stays outstanding
+      if (b_hs && b_wl_done) outst_q[b_id] <= 1'b0;
       if (aw_hs) outst_q[aw_id] <= 1'b1;
     end
   end
@@ -139,6 +187,12 @@ module lsn_wdma_chk #(
   a_b_stray_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
       (stray_s1 && !(aw_valid && aw_id == stray_id_s1)) |=> berr_ev && berr_addr == 40'd0);
+
+  a_b_early_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_s1 |=> berr_ev && berr_addr == $past(
+      early_addr_s1
+  ));
 
   a_b_ready :
   assert property (@(posedge clk) disable iff (!rst_n) b_ready);

@@ -253,6 +253,7 @@ module lsn_wdma #(
       .b_ready    (b_ready),
       .b_id       (b_id),
       .b_resp     (b_resp),
+      .wl_hs      (w_valid & w_ready & w_last),
       .bd_valid   (bd_valid),
       .bd_wb      (bd_wb),
       .ids_idle   (ids_idle),

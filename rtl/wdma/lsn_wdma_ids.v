@@ -5,7 +5,10 @@
 //   free ID, priority encoder) and the AW buffer has room; records address
 //   and kind per ID; frees the ID at its B response (B1 stage), reports
 //   SLVERR/DECERR (berr_ev) and, per ID, a response timeout (tmo_ev).
-//   A B for an ID not busy is dropped and raises berr_ev (address 0).
+//   A B for an ID not busy is dropped and raises berr_ev (address 0); a B
+//   for a busy ID before its core-side AW or last W handshake is dropped and
+//   raises berr_ev with the burst address. The ID of each last W beat comes
+//   from an ID order FIFO (W bursts leave in issue order).
 // Latency: burst-queue head in cycle n -> aw_valid from cycle n+1 (skid
 //   buffer). B handshake in cycle n -> bd_valid in cycle n+1, berr_ev in
 //   cycle n+2. b_ready is always high.
@@ -34,6 +37,8 @@ module lsn_wdma_ids #(
     output wire           b_ready,
     input  wire [IDW-1:0] b_id,
     input  wire [    1:0] b_resp,
+    // AXI W (core side): last-beat handshake
+    input  wire           wl_hs,        // w_valid, w_ready and w_last
     // B results
     output wire           bd_valid,     // a B for an outstanding ID (B1 stage)
     output wire           bd_wb,        // ... of the write-back
@@ -69,6 +74,8 @@ module lsn_wdma_ids #(
 
   reg [NID-1:0] busy_q;
   reg [NID-1:0] wb_q;  // the ID carries the write-back
+  reg [NID-1:0] awd_q;  // AW handshake done (core side)
+  reg [NID-1:0] wd_q;  // last W handshake done (core side)
   reg [39:0] addr_q[0:NID-1];  // burst address (datapath)
   reg b1_valid_s1;
   reg [3:0] b1_id_s1;
@@ -78,9 +85,14 @@ module lsn_wdma_ids #(
   wire aw_in_ready;
   wire [3:0] free_id = lowest16(~busy_q);
   wire issue = iq_valid & ~block & aw_in_ready & ~(&busy_q);
-  wire b1_hit = b1_valid_s1 & busy_q[b1_id_s1];
+  wire aw_hs = aw_valid & aw_ready;
+  wire [3:0] wl_id;  // ID of the burst whose last W beat is handshaken
+  // a B registered in B1 is checked against the table after its own cycle
+  wire b1_busy = b1_valid_s1 & busy_q[b1_id_s1];
+  wire b1_hit = b1_busy & awd_q[b1_id_s1] & wd_q[b1_id_s1];
+  wire b1_early = b1_busy & ~(awd_q[b1_id_s1] & wd_q[b1_id_s1]);  // before AW or last W
   wire b1_stray = b1_valid_s1 & ~busy_q[b1_id_s1];  // no outstanding burst
-  wire b1_ev = (b1_hit & b1_err_s1) | b1_stray;
+  wire b1_ev = (b1_hit & b1_err_s1) | b1_early | b1_stray;
 
   // ---------------------------------------------------------------- ID table
   genvar gi;
@@ -96,6 +108,21 @@ module lsn_wdma_ids #(
         end else if (b1_hit && b1_id_s1 == gi) begin
           busy_q[gi] <= 1'b0;
           wb_q[gi]   <= 1'b0;
+        end
+      end
+
+      // Handshake flags: an AW handshake or a last W follows the issue of
+      // its ID by at least one cycle, so clearing at issue never hides one.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          awd_q[gi] <= 1'b0;
+          wd_q[gi]  <= 1'b0;
+        end else if (issue && free_id == gi) begin
+          awd_q[gi] <= 1'b0;
+          wd_q[gi]  <= 1'b0;
+        end else begin
+          if (aw_hs && aw_id == gi) awd_q[gi] <= 1'b1;
+          if (wl_hs && wl_id == gi) wd_q[gi] <= 1'b1;
         end
       end
 
@@ -126,6 +153,29 @@ module lsn_wdma_ids #(
 
   assign aw_len = {4'd0, aw_len_b};
 
+  // ---------------------------------------------------------------- ID order
+  // One entry per issued burst, popped at its last W handshake; an ID is
+  // freed only after that pop, so at most NID entries are held.
+  wire       io_valid;
+  wire       io_wr_ready;
+  wire [4:0] io_count;
+
+  lsn_sync_fifo #(
+      .WIDTH(4),
+      .DEPTH(NID)
+  ) u_id_order (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clr     (1'b0),
+      .wr_valid(issue),
+      .wr_ready(io_wr_ready),
+      .wr_data (free_id),
+      .rd_valid(io_valid),
+      .rd_ready(wl_hs),
+      .rd_data (wl_id),
+      .count   (io_count)
+  );
+
   // ---------------------------------------------------------------- B stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,7 +193,7 @@ module lsn_wdma_ids #(
       b1_err_s1 <= b_resp[1];
     end
     if (b1_ev) begin
-      berr_addr_q <= b1_stray ? 40'd0 : addr_q[b1_id_s1];
+      berr_addr_q <= b1_stray ? 40'd0 : addr_q[b1_id_s1];  // early and error: burst
     end
   end
 
@@ -176,5 +226,8 @@ module lsn_wdma_ids #(
   assign tmo_addr  = addr_q[tmo_id];
 
   wire unused_ok = b_resp[0];  // OKAY and EXOKAY both count as success
+  // a last W always has its entry and an issue always finds room (above);
+  // the bound checker of the FIFO asserts both
+  wire unused_io = ^{io_valid, io_wr_ready, io_count};
 
 endmodule
