@@ -140,10 +140,14 @@ lsn_seq: descriptor queue and layer sequencer
   input  [7:0]  layer_err_code     // LSN_ST_*
   output        desc_err_ev        // validation failed
   output [39:0] desc_err_addr
-  output        desc_par_ev        // descriptor-queue parity mismatch
-  output [39:0] desc_par_addr
+  output        desc_par_ev        // descriptor-slot parity mismatch
+  output [39:0] desc_par_addr      // {slot 6:5, word 4:0} of the first failing word
   input         inj_par
   output        inj_par_done
+  // test: the descriptor slot RAM (MB_ID LSN_MB_ID_DESC)
+  input         scan_en
+  input         mbist_en, mbist_id, mbist_addr, mbist_we, mbist_wdata
+  output        mbist_rdata
 
 ``layer_start``, ``pass_start``, ``flush``, ``layer_active`` and
 ``wb_valid`` are flop outputs (each loaded with the decode of seq's next

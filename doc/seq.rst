@@ -8,9 +8,10 @@ the write DMA and raises the interrupt events. It also owns flush and the
 abort drain. Ports are those of the interfaces page (section lsn_seq); the
 descriptor format, validation rules and status codes are on the descriptor
 page. Files: ``rtl/seq/lsn_seq.v`` (job queue, chain FSM, end of layer),
-``lsn_seq_dfetch.v`` (fetch engine and descriptor buffer),
+``lsn_seq_dfetch.v`` (fetch engine and descriptor slot RAM),
 ``lsn_seq_valid.v`` (validation and derived layer fields, drives
-``layer_cfg``), ``lsn_seq_pass.v`` (pass loop, drives ``pass_cfg``).
+``layer_cfg``), ``lsn_seq_region.v`` (region rules of validation),
+``lsn_seq_pass.v`` (pass loop, drives ``pass_cfg``).
 
 Job queue
 ---------
@@ -23,54 +24,92 @@ and ``qch_hold`` is low, the head is popped and its chain starts.
 ``qch_hold`` never stops a running chain. ``seq_busy`` = state not IDLE or
 ``job_count`` not zero.
 
-Descriptor fetch and buffer (lsn_seq_dfetch)
---------------------------------------------
+Descriptor fetch and slots (lsn_seq_dfetch)
+-------------------------------------------
 
 One fetch at a time: FSM F_IDLE, F_REQ (``dsc_req_valid`` with the
 128-byte aligned address, held until ``dsc_req_ready``), F_DATA (beats,
-``dsc_ready`` is always high), F_PUSH (one cycle: the descriptor enters the
-buffer). A fetch starts only while fewer than four descriptors are buffered,
-so the buffer (``lsn_sync_fifo``, depth 4) never overflows; with the
-descriptor of the running layer held in the validation registers this keeps
-up to four descriptors ahead of the running layer. The chain head starts a
-fetch directly (F_REQ in the cycle after the pop); after F_PUSH the engine
-follows NEXT when the descriptor has LAST clear, NEXT bits 63:40 and 6:0 zero
-and no fetch error, otherwise it stops until the next chain.
+``dsc_ready`` is always high), F_PUSH (one cycle: the descriptor's slot
+becomes valid). The descriptors fetched ahead are held in four slots of a
+RAM; a fetch starts only while a slot is free (fewer than four valid), so a
+fetch always has a slot. With the descriptor of the running layer held in
+the validation registers this keeps up to four descriptors ahead of the
+running layer. The chain head starts a fetch directly (F_REQ in the cycle
+after the pop); after F_PUSH the engine follows NEXT when the descriptor has
+LAST clear, NEXT bits 63:40 and 6:0 zero and no fetch error, otherwise it
+stops until the next chain.
+
+Slot RAM: ``lsn_ram_1r1w`` (common cells page, RAM wrappers) with
+``MB_ID = LSN_MB_ID_DESC``, ``scan_en`` and the MBIST bus. An entry holds
+WPB = AXI_DW/32 descriptor words, lane l in bits [33l+32:33l] as {parity,
+word} with even parity per word (the parity bit is the XOR of the word).
+A slot is NE entries: entries 0 to 16/WPB - 1 hold bytes 0x00-0x3F (word w
+in entry w/WPB, lane w mod WPB; one entry per beat), entry 16/WPB (the flag
+entry) holds word 16 = {address 31:7, 4'b0, CRC_BAD, RSVD_NZ, FETCH_ERR} in
+lane 0 and word 17 = {24'b0, address 39:32} in lane 1, other lanes zero.
+Slot s, entry e is RAM address s * 2^ceil(log2(NE)) + e.
+
+===============  ==========================  ==========================
+                 front-camera (128-bit AXI)  driver-monitor (64-bit AXI)
+===============  ==========================  ==========================
+WPB, entry bits  4, 132                      2, 66
+NE (flag entry)  5 (4)                       9 (8)
+RAM depth        32 (slot s at 8s)           64 (slot s at 16s)
+===============  ==========================  ==========================
+
+The slots form a ring: F_PUSH makes the write slot valid and advances it;
+the end of a copy (below) frees the read slot and advances it. The chain
+start and flush reset both pointers to slot 0 with no slot valid (a chain
+starts only with all slots free: a chain ends after its LAST descriptor, or
+by a flush), so the descriptors of a chain occupy slots 0, 1, 2, 3, 0, ...
+in chain order.
 
 During F_DATA each beat is stored and checked as it arrives:
 
-* Bytes 0x00-0x3F are written into a staging register, 16 words of 32 bits,
-  each with an even parity bit computed on write.
+* A beat of bytes 0x00-0x3F is written as one entry of the write slot,
+  with the parity of each word computed on write. NEXT (words 0-1) and LAST
+  (CTRL, word 2) are also captured in registers for the follow decision.
 * ``lsn_crc32`` (DATA_W = AXI_DW) takes bytes 0x00-0x6B (``init`` while in
   F_REQ, byte enables cut at 0x6C); the word at 0x6C (DESC_CRC) is captured.
 * Any set bit in bytes 0x40-0x6B sets RSVD_NZ; ``dsc_err`` on any beat sets
   FETCH_ERR.
 
-In F_PUSH the buffer entry is written: the 16 words, a flag word
-{address 31:7, 4'b0, CRC_BAD, RSVD_NZ, FETCH_ERR} and {24'b0, address 39:32},
-18 words of 33 bits with parity (CRC_BAD = CRC result != DESC_CRC, compared
-in F_PUSH, at least one cycle after the last CRC beat). Parity of every word
-is checked combinationally at the buffer output and registered with the data
-when the chain FSM loads the descriptor.
+In F_PUSH the flag entry is written (CRC_BAD = CRC result != DESC_CRC,
+compared in F_PUSH, at least one cycle after the last CRC beat) and the slot
+becomes valid.
+
+Copy. When the chain FSM loads a descriptor (WAITD with a valid slot:
+``h_load``), the NE entries of the read slot are read in NE consecutive
+cycles, the first in the load cycle. Each entry is written into the
+current-descriptor registers of lsn_seq_valid in the cycle after its read
+(``ld_valid``, ``ld_idx``, ``ld_entry``; ``ld_last`` with the flag entry),
+words and parity bits as stored; the parity of every word is checked from
+those registers in V_PAR. The slot is freed in the cycle of its last read; a
+fetch into it writes its first entry three cycles later at the earliest
+(F_REQ, then the first beat), and the fetch in progress writes another slot,
+so the RAM never sees a read and a write of one entry in one cycle.
 
 Parity injection: while ``inj_par`` is high, the first stored beat (bytes
 below 0x40) gets the parity bit of its lowest word inverted and
 ``inj_par_done`` pulses in that cycle. The mismatch shows when that
-descriptor is loaded.
+descriptor is loaded: word index 0 (or WPB*k for the k-th stored beat), in
+the slot it was fetched into.
 
-Flush clears the engine: F_IDLE, buffer emptied, no further fetch; beats that
-still arrive are accepted and dropped. ``dsc_req_valid`` falls in the cycle
-after ``flush`` at the latest.
+Flush clears the engine: F_IDLE, every slot freed, a copy in progress
+stopped, no further fetch; beats that still arrive are accepted and dropped.
+``dsc_req_valid`` falls in the cycle after ``flush`` at the latest.
 
 Validation and derived fields (lsn_seq_valid)
 ---------------------------------------------
 
-A load copies the buffer head (18 words and 18 parity flags) into the
-current-descriptor registers, which drive the raw fields of ``layer_cfg``.
-Then one step per cycle, each step a named state; a failing step ends
-validation at once::
+A load copies the head slot (18 words with their parity bits, NE entries
+in NE cycles, state V_LOAD) into the current-descriptor registers, which
+drive the raw fields of ``layer_cfg``. Then one step per cycle, each step a
+named state; a failing step ends validation at once::
 
-  V_PAR    parity flags: any set -> parity error (first word index kept)
+  V_LOAD   the copy (NE cycles after the load cycle)
+  V_PAR    parity of the 18 words from the registers: any mismatch -> parity
+           error ({slot, index of the first failing word} kept)
   V_FMT    rules FETCH..CRC (descriptor page, rules 1-11)
   V_ADDR   rules NEXT_RANGE..OUT_STRIDE_ALIGN (12-21)
   V_RANGE  rules H_MAX..NP_NOUT (22-32); registers HCV-1 = H-1+PT+PB-(KH-1)
@@ -83,16 +122,57 @@ validation at once::
            CPGL = REM; else G = 7 fails GROUPS; else REM -= CPG, G += 1.
            Also CAP = (Q-1)*KHKW + KHKW and SEGF = (CPG*W + 15) >> 4
   V_CAP    rule CAPACITY (CAP > KB_WORDS); multiply CPGL*W (8x10)
-  V_SEGL   SEGL = (CPGL*W + 15) >> 4; NSTR-1 = HO-1; validation passes
+  V_SEGL   SEGL = (CPGL*W + 15) >> 4; NSTR-1 = HO-1; region checks start
+  V_RGN    19 cycles (lsn_seq_region, below): rules IN_REGION, KERNEL_REGION,
+           OUT_REGION; none failing -> validation passes
 
 No divider: groups by subtraction, ceil(NIN/K) by shift, division by 16 and 2
-by shifts. Validation takes 9 + NGRP cycles from the load to the pass. The
+by shifts, NPASS by shift and subtract. Validation takes NE + 28 + NGRP
+cycles from the load to ``layer_start`` (NE = 5 on front-camera, 9 on
+driver-monitor). The
 LC fields: raw fields as in the descriptor, POOLC = POOL and POOL_CEIL,
 derived fields as on the descriptor page. Every ``layer_cfg`` bit is the
 output of a register with no logic after it: the raw fields are bits of the
 current-descriptor register (one flat register of 18 words), POOLC has its
 own register written in V_PAR, CPGL-1 its own register written in V_GRP at
 the end of the group loop (next to CPGL, which V_CAP uses).
+
+Region checks (lsn_seq_region)
+------------------------------
+
+The rules IN_REGION, KERNEL_REGION and OUT_REGION of the descriptor page,
+started in V_SEGL (cycle S) once every earlier rule passed, from the
+current-descriptor registers, KHKW (V_RANGE) and NGRP-1 (V_GRP). A step
+counter runs 1..19 (cycles S+1..S+19); the three results are registers,
+valid in step 19 (``done``)::
+
+  1-10   quotient loop: (NOUT-1) = Q*NP + R, one bit per step, trial
+         NP << k for k = 9..0 (18-bit compare and subtract); Q = NPASS-1,
+         R = NPL-1
+  1      NGRP, NIN, ceil(NP/4) = ((NP-1) >> 2) + 1, ceil(NP/8)
+  2      NGRP*IN_GROUP_STRIDE (4x32)
+  3, 4   IN_BASE + size: low 32 bits with carry, then bits 43:32
+  5      IN_REGION: end > 2^40; NIN*KHKW (11x6)
+  11     NPASS = Q+1, ceil(NPL/4) = (R >> 2) + 1, ceil(NPL/8) = (R >> 3) + 1
+  12     Q*ceil(NP/4), Q*ceil(NP/8) (10x6, 10x5); NPASS*OUT_GROUP_STRIDE as
+         two 11x16 products (low and high half of the stride)
+  13     bias rows Q*ceil(NP/4) + ceil(NPL/4), weight rows
+         Q*ceil(NP/8) + ceil(NPL/8); output size = low + (high << 16)
+  14     NIN*KHKW*weight rows (16x16); OUT_BASE + size, low 32 bits
+  15     KBLOB/16 = that + bias rows; OUT_BASE + size, bits 43:32
+  16     OUT_REGION; KERNEL_BASE + KBLOB, low 32 bits
+  17     KERNEL_BASE + KBLOB, bits 43:32
+  18     KERNEL_REGION
+  19     done
+
+An end E (44 bits, exact) passes 2^40 when a bit of 43:41 is set, or bit 40
+and any of 39:0. In V_RGN the first failing of IN_REGION, KERNEL_REGION,
+OUT_REGION (rules 37, 38, 39) is the rule. A smoke simulation of
+lsn_seq_region alone (build folder, not a unit test) compared the three
+results with a direct computation of the descriptor page's sums (KBLOB as
+the sum of KBYTES over the passes) on 20,000 random field sets, a third of
+them with a region placed to end 16 bytes below, at, or 16 bytes above 2^40:
+no mismatch, latency 19 in every case.
 
 Pass loop (lsn_seq_pass)
 ------------------------
@@ -218,9 +298,11 @@ Errors, abort and drain
   ends.
 * Layer error: ``layer_err_ev`` while ``layer_active`` ends the layer with
   ``layer_err_code``: FLUSH, DRAIN, WB, DONE; the chain ends.
-* Parity error: ``desc_par_ev`` with ``desc_par_addr`` = index of the first
-  failing buffer word (0-15 descriptor words, 16-17 flag and address words);
-  then as a fault abort with status FAULT.
+* Parity error: ``desc_par_ev`` with ``desc_par_addr`` = {slot, word} of
+  the first failing word: bits 4:0 the word index (0-15 descriptor words at
+  byte 4*index, 16 flag word, 17 address word), bits 6:5 the slot (0-3) the
+  descriptor was fetched into, bits 39:7 zero; then as a fault abort with
+  status FAULT.
 * ``fault_abort`` or ``sw_abort`` in any state from WAITD to DONE: FLUSH,
   DRAIN, DONE with FAULT (``fault_abort``, also when both) or ABORTED; no
   write-back. The same in DRAIN of an error end turns it into an abort (no
@@ -249,8 +331,12 @@ output (above), as are ``last_*``, the events and ``desc_*``. Outputs that
 stay inside the host partition are not all flops: ``seq_busy`` (an OR with
 the job count), ``job_full``, ``dsc_req_valid`` (a decode of the fetch
 state), ``inj_par_done``, and ``wb_addr`` / ``wb_data`` (a 2:1 choice of
-registers, stable while ``wb_valid`` is high). Worst stages (2.0 ns): the buffer read (4:1 mux of 594 bits and 33-bit parity
-trees, registered), the group loop (11-bit compare and subtract), the 10x10
+registers, stable while ``wb_valid`` is high). Worst stages (2.0 ns): the
+slot RAM read into the current-descriptor registers (one SRAM access, an
+enable mux), the V_PAR parity check (18 trees of 33 bits from registers, a
+priority encoder), the quotient step (18-bit compare and subtract), the
+16x16 multiply and the 32-bit adds of the region checks, the group loop
+(11-bit compare and subtract), the 10x10
 multiply of P4, the 32-bit KOFF add and KBYTES add, the low 32 bits of the
 pass base, the 32-bit drain down counter. 40-bit sums are split over two
 cycles; no compare follows an add in the same stage.
@@ -263,26 +349,30 @@ B with LAST set, both NGRP = 1, one pass each); cycles counted from the
   1        IDLE: job popped
   2        F_REQ A: dsc_req_valid (accepted in the first cycle with ready)
   ...      beats of A; dsc_last in cycle a-1, F_PUSH A in cycle a
-  a+1      WAITD sees A: load. Fetch engine F_IDLE; F_REQ B from a+2
-  a+2      CHECK: V_PAR, V_FMT, V_ADDR, V_RANGE, V_SHAPE, V_GRP, V_CAP,
-           V_SEGL, V_END (a+10) for NGRP = 1
-  a+11     LSTART (layer_start)
-  a+12     PSET: P1 .. P6 (a+12 .. a+17), ready at a+18
-  a+19     FENCE (wd_idle high)
-  a+20     PSTART (pass_start); PRUN from a+21
-  r        first PRUN cycle from a+24 on with the four pass-done levels
+  a+1      WAITD sees A: load; slot 0 read in a+1 .. a+5 (NE = 5). Fetch
+           engine F_IDLE; F_REQ B (slot 1) from a+2
+  a+2      CHECK: V_LOAD (a+2 .. a+6), V_PAR (a+7), V_FMT, V_ADDR, V_RANGE,
+           V_SHAPE, V_GRP, V_CAP, V_SEGL (a+14), V_RGN (a+15 .. a+33),
+           V_END (a+34) for NGRP = 1
+  a+35     LSTART (layer_start)
+  a+36     PSET: P1 .. P6 (a+36 .. a+41), ready at a+42
+  a+43     FENCE (wd_idle high)
+  a+44     PSTART (pass_start); PRUN from a+45
+  r        first PRUN cycle from a+48 on with the four pass-done levels
            high; a next pass would start at r+9 (PSET, FENCE, PSTART)
   r+1      LEND
   r+2      WB: wb_valid, handshake in cycle w0 (first cycle with wb_ready)
   w        wb_done; w+1 DONE; w+2 last_ev (and irq_layer_ev if IRQ_ON_DONE)
-  w+2      WAITD: B is already buffered, load in w+2; B runs as A, at its
+  w+2      WAITD: B is already in slot 1, load in w+2; B runs as A, at its
            DONE irq_chain_ev; then IDLE
 
-The same sequence was run in a smoke simulation of lsn_seq alone with
-models of rdma, the pass-done sources and wdma: layer_cfg and pass_cfg
-matched ``dv/model/desc_ref.py`` for three layers (one with 64 passes),
-a descriptor error ended the chain with its write-back, and a software
-abort was followed by a chain that ran normally.
+The cycle numbers above follow from the state sequence; they were not
+measured in a simulation of this tree. An earlier smoke simulation of lsn_seq
+alone (with the descriptor buffer in flops and 9 + NGRP cycles of
+validation) with models of rdma, the pass-done sources and wdma matched
+``dv/model/desc_ref.py`` for three layers (one with 64 passes), a descriptor
+error ended the chain with its write-back, and a software abort was followed
+by a chain that ran normally.
 
 How it is tested
 ----------------

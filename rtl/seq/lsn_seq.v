@@ -13,7 +13,8 @@
 // and the status levels are flops loaded with the decode of the next state;
 // layer_cfg / pass_cfg bits are flop outputs; last_ev, irq_*_ev, desc_*_ev
 // and last_* are registers (last_* hold the new values with last_ev).
-// Latency: load to layer_start 9 + NGRP cycles; pass setup 9 cycles.
+// Latency: load to layer_start NE + 28 + NGRP cycles (NE slot entries: 5 at
+// 128-bit AXI, 9 at 64-bit); pass setup 9 cycles.
 // ----------------------------------------------------------------------------
 module lsn_seq #(
     parameter integer AXI_DW   = `LSN_AXI_DW,
@@ -90,7 +91,15 @@ module lsn_seq #(
     output reg               desc_par_ev,       // descriptor parity mismatch
     output reg  [      39:0] desc_par_addr,
     input  wire              inj_par,
-    output wire              inj_par_done
+    output wire              inj_par_done,
+    // test: descriptor slot RAM
+    input  wire              scan_en,
+    input  wire              mbist_en,
+    input  wire [       7:0] mbist_id,
+    input  wire [      15:0] mbist_addr,
+    input  wire              mbist_we,
+    input  wire [     143:0] mbist_wdata,
+    output wire [     143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
 
@@ -171,11 +180,15 @@ module lsn_seq #(
   assign job_full  = !job_wr_ready;
   assign job_count = job_cnt;
 
-  // ------------------------------------------------------------ fetch and buffer
-  wire             df_hvalid;
-  wire [18*32-1:0] df_hwords;
-  wire [     17:0] df_hperr;
-  wire             df_load = (st_q == S_WAITD) && df_hvalid && !abort_in;
+  // ------------------------------------------------------------ fetch and slots
+  localparam integer WPB = AXI_DW / 32;
+  wire              df_hvalid;
+  wire [       1:0] df_hslot;
+  wire              df_ld_valid;
+  wire [       3:0] df_ld_idx;
+  wire              df_ld_last;
+  wire [WPB*33-1:0] df_ld_entry;
+  wire              df_load = (st_q == S_WAITD) && df_hvalid && !abort_in;
 
   lsn_seq_dfetch #(
       .AXI_DW(AXI_DW)
@@ -186,9 +199,12 @@ module lsn_seq #(
       .start_addr   (job_rd_head),
       .clear        (st_flush),
       .h_valid      (df_hvalid),
-      .h_pop        (df_load),
-      .h_words      (df_hwords),
-      .h_par_err    (df_hperr),
+      .h_slot       (df_hslot),
+      .h_load       (df_load),
+      .ld_valid     (df_ld_valid),
+      .ld_idx       (df_ld_idx),
+      .ld_last      (df_ld_last),
+      .ld_entry     (df_ld_entry),
       .dsc_req_valid(dsc_req_valid),
       .dsc_req_ready(dsc_req_ready),
       .dsc_req_addr (dsc_req_addr),
@@ -198,7 +214,14 @@ module lsn_seq #(
       .dsc_last     (dsc_last),
       .dsc_err      (dsc_err),
       .inj_par      (inj_par),
-      .inj_par_done (inj_par_done)
+      .inj_par_done (inj_par_done),
+      .scan_en      (scan_en),
+      .mbist_en     (mbist_en),
+      .mbist_id     (mbist_id),
+      .mbist_addr   (mbist_addr),
+      .mbist_we     (mbist_we),
+      .mbist_wdata  (mbist_wdata),
+      .mbist_rdata  (mbist_rdata)
   );
 
   // ------------------------------------------------------------ validation
@@ -206,7 +229,7 @@ module lsn_seq #(
   wire        vd_par_fail;
   wire        vd_desc_fail;
   wire [ 5:0] vd_rule;  // first failing rule (debug, visible in waves)
-  wire [ 4:0] vd_par_idx;
+  wire [ 6:0] vd_par_addr;
   wire        vd_last;
   wire        vd_irq;
   wire        vd_no_fence;
@@ -218,18 +241,22 @@ module lsn_seq #(
       .C       (C),
       .M       (M),
       .KB_WORDS(KB_WORDS),
+      .WPB     (WPB),
       .LCW     (LCW)
   ) u_valid (
       .clk       (clk),
       .rst_n     (rst_n),
       .load      (df_load),
-      .ld_words  (df_hwords),
-      .ld_par_err(df_hperr),
+      .ld_slot   (df_hslot),
+      .ld_valid  (df_ld_valid),
+      .ld_idx    (df_ld_idx),
+      .ld_last   (df_ld_last),
+      .ld_entry  (df_ld_entry),
       .done      (vd_done),
       .par_fail  (vd_par_fail),
       .desc_fail (vd_desc_fail),
       .rule      (vd_rule),
-      .par_idx   (vd_par_idx),
+      .par_addr  (vd_par_addr),
       .d_last    (vd_last),
       .d_irq     (vd_irq),
       .d_no_fence(vd_no_fence),
@@ -497,7 +524,7 @@ module lsn_seq #(
       desc_err_ev <= chk_err;
       desc_par_ev <= chk_par;
       if (chk_err) desc_err_addr <= {desc_addr, 7'd0};
-      if (chk_par) desc_par_addr <= {35'd0, vd_par_idx};
+      if (chk_par) desc_par_addr <= {33'd0, vd_par_addr};
     end
   end
 

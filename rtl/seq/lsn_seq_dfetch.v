@@ -1,44 +1,57 @@
 // ----------------------------------------------------------------------------
-// lsn_seq_dfetch: descriptor fetch engine and four-entry descriptor buffer.
+// lsn_seq_dfetch: descriptor fetch engine and four descriptor slots in a RAM.
 //
 // Fetches one 128-byte descriptor at a time through the rdma descriptor
-// client and follows NEXT until LAST, while fewer than four descriptors are
-// buffered. Bytes 0x00-0x3F are stored as 16 words with even parity per
-// word, plus a flag word (CRC_BAD, RSVD_NZ, FETCH_ERR, address 31:7) and an
-// address word; the CRC of bytes 0x00-0x6B is computed on the fly.
+// client and follows NEXT until LAST, while a slot is free. Each beat of
+// bytes 0x00-0x3F is written as one RAM entry (lsn_ram_1r1w, MBIST ID
+// LSN_MB_ID_DESC) of WPB words with an even parity bit per word; the flag
+// word (CRC_BAD, RSVD_NZ, FETCH_ERR, address 31:7) and the address word
+// follow in one more entry. The CRC of bytes 0x00-0x6B is computed on the fly.
 // Handshakes: dsc_req valid/ready (valid held until ready); dsc beats with
-// dsc_ready always high. Head of the buffer: h_valid/h_pop (pop in any
-// cycle with h_valid); h_words/h_par_err are combinational from the buffer.
-// Latency: F_REQ the cycle after start; entry visible two cycles after
-// dsc_last. clear (flush) empties the buffer and stops fetching; beats still
-// arriving are dropped.
+// dsc_ready always high. Head slot: h_valid; h_load (any cycle with h_valid)
+// reads its NE entries in NE cycles, ld_valid/ld_idx/ld_entry one cycle after
+// each read, ld_last with the last; the slot is free after its last read.
+// Latency: F_REQ the cycle after start; slot valid two cycles after
+// dsc_last. clear (flush) empties the slots and stops fetching and any copy;
+// beats still arriving are dropped.
 // ----------------------------------------------------------------------------
 module lsn_seq_dfetch #(
     parameter integer AXI_DW = `LSN_AXI_DW
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
+    input  wire                      clk,
+    input  wire                      rst_n,
     // control from the chain FSM
-    input  wire              start,          // chain start: fetch start_addr
-    input  wire [      39:7] start_addr,
-    input  wire              clear,          // flush: drop everything
-    // buffer head
-    output wire              h_valid,
-    input  wire              h_pop,
-    output wire [ 18*32-1:0] h_words,        // word i in bits 32i+31:32i
-    output wire [      17:0] h_par_err,      // parity mismatch per word
+    input  wire                      start,          // chain start: fetch start_addr
+    input  wire [              39:7] start_addr,
+    input  wire                      clear,          // flush: drop everything
+    // head slot and its copy to the validation registers
+    output wire                      h_valid,
+    output wire [               1:0] h_slot,         // slot of the head
+    input  wire                      h_load,         // start the copy of the head
+    output reg                       ld_valid,       // ld_entry holds entry ld_idx
+    output reg  [               3:0] ld_idx,
+    output reg                       ld_last,        // ... the last one of the slot
+    output wire [(AXI_DW/32)*33-1:0] ld_entry,       // {parity, word} per lane
     // rdma descriptor client
-    output wire              dsc_req_valid,
-    input  wire              dsc_req_ready,
-    output wire [      39:0] dsc_req_addr,
-    input  wire              dsc_valid,
-    output wire              dsc_ready,
-    input  wire [AXI_DW-1:0] dsc_data,
-    input  wire              dsc_last,
-    input  wire              dsc_err,
+    output wire                      dsc_req_valid,
+    input  wire                      dsc_req_ready,
+    output wire [              39:0] dsc_req_addr,
+    input  wire                      dsc_valid,
+    output wire                      dsc_ready,
+    input  wire [        AXI_DW-1:0] dsc_data,
+    input  wire                      dsc_last,
+    input  wire                      dsc_err,
     // parity injection
-    input  wire              inj_par,
-    output wire              inj_par_done
+    input  wire                      inj_par,
+    output wire                      inj_par_done,
+    // test
+    input  wire                      scan_en,
+    input  wire                      mbist_en,
+    input  wire [               7:0] mbist_id,
+    input  wire [              15:0] mbist_addr,
+    input  wire                      mbist_we,
+    input  wire [             143:0] mbist_wdata,
+    output wire [             143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
 
@@ -47,14 +60,20 @@ module lsn_seq_dfetch #(
   localparam integer BB_LOG2 = $clog2(BB);
   localparam integer WPB = AXI_DW / 32;  // 32-bit words per beat
   localparam integer NSTORE = 16;  // stored descriptor words (0x00-0x3F)
-  localparam integer NWORDS = 18;  // buffer words: 16 + flags + address
-  localparam integer EW = NWORDS * 33;  // buffer entry: {parity, word} each
+  localparam integer EW = WPB * 33;  // RAM entry: {parity, word} per lane
   localparam integer CRCW_IDX = LSN_DO_DESC_CRC / 4;  // word index of DESC_CRC
-  localparam integer BUF_DEPTH = 4;
+  localparam integer NSLOT = 4;
   localparam integer CRC_BEAT_I = CRCW_IDX / WPB;
   localparam integer STORE_BEATS_I = NSTORE / WPB;
   localparam [3:0] CRC_BEAT = CRC_BEAT_I[3:0];  // beat holding DESC_CRC
   localparam [3:0] STORE_BEATS = STORE_BEATS_I[3:0];  // beats of bytes 0x00-0x3F
+  // entries per slot: the stored beats, then the flag entry (flag word in
+  // lane 0, address word in lane 1); slot s, entry e at RAM address {s, e}
+  localparam integer NE_I = STORE_BEATS_I + 1;
+  localparam [3:0] NE_LAST = STORE_BEATS_I[3:0];  // index of the flag entry
+  localparam integer ENT_AW = $clog2(NE_I);
+  localparam integer RAM_DEPTH = NSLOT << ENT_AW;
+  localparam integer RAM_AW = 2 + ENT_AW;
 
   generate
     if (AXI_DW != 64 && AXI_DW != 128) begin : g_bad_dw
@@ -77,23 +96,26 @@ module lsn_seq_dfetch #(
   reg rsvd_q;  // a set bit in bytes 0x40-0x6B
   reg [31:0] dcrc_q;  // DESC_CRC word as read
   reg inj_blk_q;  // injection consumed, wait for inj_par low
-  reg [NSTORE*33-1:0] st_q;  // staging: {parity, word} per stored word
+  reg [31:0] nxt_lo_q;  // NEXT bits 31:0 of the descriptor being fetched
+  reg [31:0] nxt_hi_q;  // NEXT bits 63:32
+  reg last_q;  // CTRL.LAST of the descriptor being fetched
 
-  wire [2:0] buf_count;
-  wire buf_wr_ready;
-  wire [EW-1:0] buf_rd_data;
+  // slots: a ring of four, write slot wsl_q (fetch), read slot rsl_q (copy)
+  reg [1:0] wsl_q;
+  reg [1:0] rsl_q;
+  reg [2:0] cnt_q;  // valid slots, including one being copied
+  reg cp_act_q;  // copy running after its first read
+  reg [3:0] cp_idx_q;  // next entry to read
+
   wire [31:0] crc_val;
 
   wire beat = (fst_q == F_DATA) && dsc_valid;
-  wire push = (fst_q == F_PUSH);
-  wire room = (buf_count < BUF_DEPTH[2:0]);
+  wire push = (fst_q == F_PUSH) && !clear;
+  // a fetch starts only with a free slot, so a push always finds one
+  wire room = (cnt_q < NSLOT[2:0]);
 
-  // NEXT and LAST of the staged descriptor decide whether the chain goes on.
-  wire [31:0] st_w0 = st_q[0*33+:32];
-  wire [31:0] st_w1 = st_q[1*33+:32];
-  wire [31:0] st_w2 = st_q[2*33+:32];
-  wire st_last = st_w2[LSN_DC_LAST];
-  wire next_ok = !st_last && !ferr_q && (st_w1[31:8] == 24'd0) && (st_w0[6:0] == 7'd0);
+  // NEXT and LAST of the fetched descriptor decide whether the chain goes on.
+  wire next_ok = !last_q && !ferr_q && (nxt_hi_q[31:8] == 24'd0) && (nxt_lo_q[6:0] == 7'd0);
 
   always @(*) begin
     fst_d = fst_q;
@@ -121,7 +143,7 @@ module lsn_seq_dfetch #(
         addr_q <= start_addr;
       end else if (push) begin
         more_q <= next_ok;
-        addr_q <= {st_w1[7:0], st_w0[31:7]};
+        addr_q <= {nxt_hi_q[7:0], nxt_lo_q[31:7]};
       end else if (fst_q == F_IDLE && fst_d == F_REQ) begin
         more_q <= 1'b0;
       end
@@ -181,7 +203,7 @@ module lsn_seq_dfetch #(
       .crc  (crc_val)
   );
 
-  // ------------------------------------------------------------ staging with parity
+  // ------------------------------------------------------------ slot writes
   // The first stored beat while inj_par is high gets the parity of its lowest
   // word inverted; inj_blk_q keeps a held inj_par from injecting twice.
   wire inj_fire = beat && (bidx_q < STORE_BEATS) && inj_par && !inj_blk_q;
@@ -193,51 +215,124 @@ module lsn_seq_dfetch #(
   end
   assign inj_par_done = inj_fire;
 
+  // NEXT and CTRL as they arrive (word w is lane w mod WPB of beat w / WPB)
+  localparam integer W2_LANE = 2 % WPB;
+  localparam integer W2_BEAT_I = 2 / WPB;
+  localparam [3:0] W2_BEAT = W2_BEAT_I[3:0];
+  always @(posedge clk) begin
+    if (beat && (bidx_q == 4'd0)) begin
+      nxt_lo_q <= dsc_data[0+:32];
+      nxt_hi_q <= dsc_data[32+:32];
+    end
+    if (beat && (bidx_q == W2_BEAT)) last_q <= dsc_data[32*W2_LANE+LSN_DC_LAST];
+  end
+
+  // a stored beat: one entry of WPB words, each with its even parity bit
+  wire [EW-1:0] beat_entry;
   genvar gw;
   generate
-    for (gw = 0; gw < NSTORE; gw = gw + 1) begin : g_stage
-      localparam integer LANE = gw % WPB;
-      localparam integer BEAT_I = gw / WPB;
-      localparam [3:0] BEAT = BEAT_I[3:0];
-      wire [31:0] wdata = dsc_data[32*LANE+:32];
-      wire        winj = inj_fire && (LANE == 0);
-      always @(posedge clk) begin
-        if (beat && (bidx_q == BEAT)) st_q[gw*33+:33] <= {(^wdata) ^ winj, wdata};
-      end
+    for (gw = 0; gw < WPB; gw = gw + 1) begin : g_lane
+      wire [31:0] wdata = dsc_data[32*gw+:32];
+      wire        winj = inj_fire && (gw == 0);
+      assign beat_entry[33*gw+:33] = {(^wdata) ^ winj, wdata};
     end
   endgenerate
 
-  // ------------------------------------------------------------ buffer
+  // the flag entry, written in F_PUSH; lanes above 1 are zero
   wire [  31:0] flag_w = {addr_q[31:7], 4'd0, (crc_val != dcrc_q), rsvd_q, ferr_q};
   wire [  31:0] addr_w = {24'd0, addr_q[39:32]};
-  wire [EW-1:0] buf_wr_data = {^addr_w, addr_w, ^flag_w, flag_w, st_q};
-
-  lsn_sync_fifo #(
-      .WIDTH(EW),
-      .DEPTH(BUF_DEPTH)
-  ) u_buf (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clr     (clear),
-      .wr_valid(push && !clear),
-      .wr_ready(buf_wr_ready),
-      .wr_data (buf_wr_data),
-      .rd_valid(h_valid),
-      .rd_ready(h_pop),
-      .rd_data (buf_rd_data),
-      .count   (buf_count)
-  );
-
-  genvar gr;
+  wire [EW-1:0] flag_entry;
   generate
-    for (gr = 0; gr < NWORDS; gr = gr + 1) begin : g_head
-      assign h_words[32*gr+:32] = buf_rd_data[33*gr+:32];
-      assign h_par_err[gr]      = ^buf_rd_data[33*gr+:33];
+    if (EW > 66) begin : g_flag_pad
+      assign flag_entry = {{(EW - 66) {1'b0}}, ^addr_w, addr_w, ^flag_w, flag_w};
+    end else begin : g_flag_full
+      assign flag_entry = {^addr_w, addr_w, ^flag_w, flag_w};
     end
   endgenerate
 
-  // buf_wr_ready is always high at a push (a fetch starts only with room);
-  // the bound checker asserts it.
-  wire unused_ok = buf_wr_ready;
+  wire st_beat = beat && (bidx_q < STORE_BEATS);
+  wire ram_wr_en = (st_beat || push) && !clear;
+  wire [ENT_AW-1:0] wr_ent = push ? NE_LAST[ENT_AW-1:0] : bidx_q[ENT_AW-1:0];
+  wire [RAM_AW-1:0] ram_wr_addr = {wsl_q, wr_ent};
+  wire [EW-1:0] ram_wr_data = push ? flag_entry : beat_entry;
+
+  // ------------------------------------------------------------ copy of the head slot
+  // h_load reads entry 0; the next NE-1 cycles read the others. The slot is
+  // released in the cycle of its last read: a fetch into it writes no
+  // earlier than three cycles later (F_REQ, then the first beat), so a read
+  // and a write never meet on one entry.
+  wire cp_rd = (h_load || cp_act_q) && !clear;
+  wire [3:0] cp_ent = cp_act_q ? cp_idx_q : 4'd0;
+  wire cp_end = cp_rd && (cp_ent == NE_LAST);
+  wire [RAM_AW-1:0] ram_rd_addr = {rsl_q, cp_ent[ENT_AW-1:0]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_act_q <= 1'b0;
+      cp_idx_q <= 4'd0;
+      ld_valid <= 1'b0;
+      ld_idx   <= 4'd0;
+      ld_last  <= 1'b0;
+    end else begin
+      ld_valid <= cp_rd;
+      ld_idx   <= cp_ent;
+      ld_last  <= cp_end;
+      if (clear || cp_end) begin
+        cp_act_q <= 1'b0;
+        cp_idx_q <= 4'd0;
+      end else if (cp_rd) begin
+        cp_act_q <= 1'b1;
+        cp_idx_q <= cp_ent + 4'd1;
+      end
+    end
+  end
+
+  // slot ring: the chain start and a flush empty it (the chain start always
+  // finds it empty: a chain ends only after its last descriptor or a flush)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wsl_q <= 2'd0;
+      rsl_q <= 2'd0;
+      cnt_q <= 3'd0;
+    end else if (clear || start) begin
+      wsl_q <= 2'd0;
+      rsl_q <= 2'd0;
+      cnt_q <= 3'd0;
+    end else begin
+      if (push) wsl_q <= wsl_q + 2'd1;
+      if (cp_end) rsl_q <= rsl_q + 2'd1;
+      case ({
+        push, cp_end
+      })
+        2'b10:   cnt_q <= cnt_q + 3'd1;
+        2'b01:   cnt_q <= cnt_q - 3'd1;
+        default: cnt_q <= cnt_q;
+      endcase
+    end
+  end
+
+  assign h_valid = (cnt_q != 3'd0);
+  assign h_slot  = rsl_q;
+
+  lsn_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(EW),
+      .MB_ID(LSN_MB_ID_DESC)
+  ) u_slots (
+      .clk        (clk),
+      .rd_en      (cp_rd),
+      .rd_addr    (ram_rd_addr),
+      .rd_data    (ld_entry),
+      .wr_en      (ram_wr_en),
+      .wr_addr    (ram_wr_addr),
+      .wr_data    (ram_wr_data),
+      .scan_en    (scan_en),
+      .mbist_en   (mbist_en),
+      .mbist_id   (mbist_id),
+      .mbist_addr (mbist_addr),
+      .mbist_we   (mbist_we),
+      .mbist_wdata(mbist_wdata),
+      .mbist_rdata(mbist_rdata)
+  );
 
 endmodule

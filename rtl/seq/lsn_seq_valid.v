@@ -1,15 +1,17 @@
 // ----------------------------------------------------------------------------
 // lsn_seq_valid: descriptor validation and derived layer fields.
 //
-// load copies a buffered descriptor (18 words, parity flags) into the
-// current-descriptor registers, which drive the raw fields of layer_cfg.
-// Then one check step per cycle (V_PAR, V_FMT, V_ADDR, V_RANGE, V_SHAPE,
-// V_GRP once per group, V_CAP, V_SEGL); the first failing step ends the
-// check. Derived fields use shifts, a subtraction loop and small multiplies,
+// load starts the copy of a descriptor slot (NE entries of WPB words with
+// parity, ld_valid per entry) into the current-descriptor registers, which
+// drive the raw fields of layer_cfg. Then one check step per cycle (V_PAR,
+// V_FMT, V_ADDR, V_RANGE, V_SHAPE, V_GRP once per group, V_CAP, V_SEGL) and
+// the region checks (V_RGN, lsn_seq_region); the first failing step ends the
+// check. Derived fields use shifts, subtraction loops and small multiplies,
 // each multiply in its own stage; no divider.
-// Result: done is high for one cycle (state V_END) 9 + NGRP cycles after
-// load on a pass, earlier on a failure, with par_fail / desc_fail, rule
-// (first failing rule, numbered as on the descriptor page) and par_idx.
+// Result: done is high for one cycle (state V_END) NE + 27 + NGRP cycles
+// after load on a pass, earlier on a failure, with par_fail / desc_fail,
+// rule (first failing rule, numbered as on the descriptor page) and
+// par_addr ({slot, word} of the first parity mismatch).
 // layer_cfg changes only between load and done; every bit of it is a
 // register output with no logic after it.
 // ----------------------------------------------------------------------------
@@ -17,28 +19,32 @@ module lsn_seq_valid #(
     parameter integer C        = `LSN_NUM_SLICES,
     parameter integer M        = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
     parameter integer KB_WORDS = `LSN_KB_WORDS,
+    parameter integer WPB      = `LSN_AXI_DW / 32,                       // words per slot entry
     parameter integer LCW      = 374                                     // LC_W of lsn_defs.vh
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    // load from the descriptor buffer
-    input  wire             load,
-    input  wire [18*32-1:0] ld_words,
-    input  wire [     17:0] ld_par_err,
+    input  wire              clk,
+    input  wire              rst_n,
+    // load: copy of a descriptor slot
+    input  wire              load,
+    input  wire [       1:0] ld_slot,
+    input  wire              ld_valid,
+    input  wire [       3:0] ld_idx,
+    input  wire              ld_last,
+    input  wire [WPB*33-1:0] ld_entry,
     // result
-    output wire             done,        // one cycle
-    output reg              par_fail,
-    output reg              desc_fail,
-    output reg  [      5:0] rule,        // first failing rule (1..36), 0 on a pass
-    output reg  [      4:0] par_idx,     // first word with a parity mismatch
+    output wire              done,        // one cycle
+    output reg               par_fail,
+    output reg               desc_fail,
+    output reg  [       5:0] rule,        // first failing rule (1..36), 0 on a pass
+    output reg  [       6:0] par_addr,    // {slot, word} of the first parity mismatch
     // fields of the loaded descriptor
-    output wire             d_last,
-    output wire             d_irq,
-    output wire             d_no_fence,
-    output wire [     15:0] d_tag,
-    output wire [     39:7] d_next,
-    output wire [     39:7] d_addr,
-    output wire [  LCW-1:0] layer_cfg
+    output wire              d_last,
+    output wire              d_irq,
+    output wire              d_no_fence,
+    output wire [      15:0] d_tag,
+    output wire [      39:7] d_next,
+    output wire [      39:7] d_addr,
+    output wire [   LCW-1:0] layer_cfg
 );
   `include "lsn_defs.vh"
 
@@ -54,6 +60,9 @@ module lsn_seq_valid #(
     end
     if (KB_WORDS < 64 || KB_WORDS > 32768) begin : g_bad_kb
       $error("lsn_seq_valid: KB_WORDS must be 64..32768");
+    end
+    if (WPB != 2 && WPB != 4) begin : g_bad_wpb
+      $error("lsn_seq_valid: WPB must be 2 or 4");
     end
   endgenerate
 
@@ -94,6 +103,9 @@ module lsn_seq_valid #(
   localparam [5:0] R_WCV_MIN = 6'd34;
   localparam [5:0] R_GROUPS = 6'd35;
   localparam [5:0] R_CAPACITY = 6'd36;
+  localparam [5:0] R_IN_REGION = 6'd37;
+  localparam [5:0] R_KB_REGION = 6'd38;
+  localparam [5:0] R_OUT_REGION = 6'd39;
 
   // ------------------------------------------------------------ states
   localparam [3:0] V_IDLE = 4'd0;
@@ -106,6 +118,8 @@ module lsn_seq_valid #(
   localparam [3:0] V_CAP = 4'd7;
   localparam [3:0] V_SEGL = 4'd8;
   localparam [3:0] V_END = 4'd9;
+  localparam [3:0] V_LOAD = 4'd10;
+  localparam [3:0] V_RGN = 4'd11;
 
   localparam [7:0] M_LIM = M[7:0];
   localparam [16:0] KB_LIM = KB_WORDS[16:0];
@@ -116,24 +130,32 @@ module lsn_seq_valid #(
 
   // ------------------------------------------------------------ current descriptor
   // One flat register (not an array), so that every layer_cfg bit taken from
-  // it is plainly a flop output; cw[i] names word i.
+  // it is plainly a flop output; cw[i] names word i. Word i arrives in lane
+  // i mod WPB of slot entry i / WPB, with its parity bit (pb_q); the parity
+  // of every word is checked from these registers in V_PAR.
   reg  [18*32-1:0] cw_q;
-  wire [     31:0] cw     [0:17];
-  reg  [     17:0] perr_q;
-  always @(posedge clk) begin
-    if (load) begin
-      cw_q <= ld_words;
-    end
-  end
+  wire [     31:0] cw                                             [0:17];
+  reg  [     17:0] pb_q;
+  wire [     17:0] perr;
+  reg  [      1:0] slot_q;  // slot the descriptor was copied from
   genvar gw;
   generate
     for (gw = 0; gw < 18; gw = gw + 1) begin : g_cw
-      assign cw[gw] = cw_q[32*gw+:32];
+      localparam integer LANE = gw % WPB;
+      localparam integer ENT_I = gw / WPB;
+      localparam [3:0] ENT = ENT_I[3:0];
+      always @(posedge clk) begin
+        if (ld_valid && (ld_idx == ENT)) begin
+          cw_q[32*gw+:32] <= ld_entry[33*LANE+:32];
+          pb_q[gw]        <= ld_entry[33*LANE+32];
+        end
+      end
+      assign cw[gw]   = cw_q[32*gw+:32];
+      assign perr[gw] = ^{pb_q[gw], cw_q[32*gw+:32]};
     end
   endgenerate
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) perr_q <= 18'd0;
-    else if (load) perr_q <= ld_par_err;
+  always @(posedge clk) begin
+    if (load) slot_q <= ld_slot;
   end
 
   wire [31:0] w_ctrl = cw[LSN_DO_CTRL/4];
@@ -259,6 +281,12 @@ module lsn_seq_valid #(
   wire       [12:0] segf_val = segfm_q[16:4] + {12'd0, (segfm_q[3:0] != 4'd0)};
   wire       [12:0] segl_val = seglm_q[16:4] + {12'd0, (seglm_q[3:0] != 4'd0)};
 
+  // region-check results (lsn_seq_region, below)
+  wire              rg_done;
+  wire              rg_in_bad;
+  wire              rg_kb_bad;
+  wire              rg_out_bad;
+
   // ------------------------------------------------------------ step sequence
   reg               fail_d;
   reg        [ 5:0] rule_d;
@@ -268,7 +296,8 @@ module lsn_seq_valid #(
     rule_d = 6'd0;
     case (vst_q)
       V_IDLE:  ;
-      V_PAR:   vst_d = (|perr_q) ? V_END : V_FMT;
+      V_LOAD:  if (ld_valid && ld_last) vst_d = V_PAR;
+      V_PAR:   vst_d = (|perr) ? V_END : V_FMT;
       V_FMT: begin
         rule_d = fmt_rule;
         fail_d = (fmt_rule != 6'd0);
@@ -303,10 +332,18 @@ module lsn_seq_valid #(
         fail_d = (cap_q > KB_LIM);
         vst_d  = fail_d ? V_END : V_SEGL;
       end
-      V_SEGL:  vst_d = V_END;
+      V_SEGL:  vst_d = V_RGN;
+      V_RGN: begin
+        if (rg_done) begin
+          rule_d = rg_in_bad ? R_IN_REGION : (rg_kb_bad ? R_KB_REGION :
+              (rg_out_bad ? R_OUT_REGION : 6'd0));
+          fail_d = rg_in_bad || rg_kb_bad || rg_out_bad;
+          vst_d = V_END;
+        end
+      end
       default: vst_d = V_IDLE;
     endcase
-    if (load) vst_d = V_PAR;
+    if (load) vst_d = V_LOAD;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -315,20 +352,20 @@ module lsn_seq_valid #(
       par_fail  <= 1'b0;
       desc_fail <= 1'b0;
       rule      <= 6'd0;
-      par_idx   <= 5'd0;
+      par_addr  <= 7'd0;
     end else begin
       vst_q <= vst_d;
       if (load) begin
         par_fail  <= 1'b0;
         desc_fail <= 1'b0;
         rule      <= 6'd0;
-      end else if (vst_q == V_PAR && (|perr_q)) begin
+      end else if (vst_q == V_PAR && (|perr)) begin
         par_fail <= 1'b1;
       end else if (fail_d) begin
         desc_fail <= 1'b1;
         rule      <= rule_d;
       end
-      if (vst_q == V_PAR) par_idx <= first_set(perr_q);
+      if (vst_q == V_PAR) par_addr <= {slot_q, first_set(perr)};
     end
   end
 
@@ -397,6 +434,30 @@ module lsn_seq_valid #(
       end
     end
   end
+
+  // ------------------------------------------------------------ region checks
+  // Started in V_SEGL, after every earlier rule passed; its inputs are the
+  // current-descriptor registers and registers written in V_RANGE and V_GRP,
+  // stable until the next load.
+  lsn_seq_region u_region (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (vst_q == V_SEGL),
+      .nout_m1 (nout_m1),
+      .np_m1   (np_m1),
+      .nin_m1  (nin_m1),
+      .khkw    (khkw_q),
+      .ngrp_m1 (grp_q),
+      .in_base ({cw[5][7:0], cw[4]}),
+      .in_str  (cw[6]),
+      .kbase   ({cw[11][7:0], cw[10]}),
+      .out_base({cw[13][7:0], cw[12]}),
+      .out_str (cw[14]),
+      .done    (rg_done),
+      .in_bad  (rg_in_bad),
+      .kb_bad  (rg_kb_bad),
+      .out_bad (rg_out_bad)
+  );
 
   // ------------------------------------------------------------ layer_cfg
   assign layer_cfg[LC_H_M1+:LC_H_M1_W]         = h_m1;

@@ -198,6 +198,7 @@ module lsn_host_engines #(
   wire          inj_par_desc;
   wire          inj_par_done_desc;
   wire          layer_active;
+  wire [ 143:0] sq_mbist_rdata;  // descriptor slots
 
   lsn_seq #(
       .AXI_DW(DW),
@@ -263,7 +264,14 @@ module lsn_host_engines #(
       .desc_par_ev     (desc_par_ev),
       .desc_par_addr   (desc_par_addr),
       .inj_par         (inj_par_desc),
-      .inj_par_done    (inj_par_done_desc)
+      .inj_par_done    (inj_par_done_desc),
+      .scan_en         (scan_en),
+      .mbist_en        (mbist_en),
+      .mbist_id        (mbist_id),
+      .mbist_addr      (mbist_addr),
+      .mbist_we        (mbist_we),
+      .mbist_wdata     (mbist_wdata),
+      .mbist_rdata     (sq_mbist_rdata)
   );
 
   // ------------------------------------------------------------------ read DMA
@@ -421,7 +429,7 @@ module lsn_host_engines #(
       .mbist_rdata  (wr_mbist_rdata)
   );
 
-  assign mbist_rdata  = rd_mbist_rdata | wr_mbist_rdata;
+  assign mbist_rdata  = rd_mbist_rdata | wr_mbist_rdata | sq_mbist_rdata;
 
   // ------------------------------------------------------------------ layer errors
   // A layer error ends the layer whatever ERR_ENABLE says (the layer cannot go

@@ -133,7 +133,15 @@ lsn_seq #(
     .desc_par_ev     (desc_par_ev),
     .desc_par_addr   (desc_par_addr),
     .inj_par         (inj_par),
-    .inj_par_done    (inj_par_done)
+    .inj_par_done    (inj_par_done),
+    // descriptor slot RAM: scan and MBIST idle
+    .scan_en         (1'b0),
+    .mbist_en        (1'b0),
+    .mbist_id        (8'd0),
+    .mbist_addr      (16'd0),
+    .mbist_we        (1'b0),
+    .mbist_wdata     (144'd0),
+    .mbist_rdata     ()
 );
 
 int errors = 0;
