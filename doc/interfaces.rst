@@ -116,6 +116,9 @@ lsn_seq: descriptor queue and layer sequencer
   output        pass_start         // pulse
   output        layer_active
   output        flush              // pulse
+  output [NCP-1:0] layer_start_cp  // copies of the three pulses, one flop each per
+  output [NCP-1:0] pass_start_cp   // load group (LSN_CP_*, partitions page)
+  output [NCP-1:0] flush_cp
   // pass completion (levels, cleared by pass_start; seq counts them from
   // LSN_BND_DONE_LAT cycles after its pass_start)
   input         kl_pass_done       // kernels and biases of the pass loaded

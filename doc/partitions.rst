@@ -46,10 +46,20 @@ Control from the host side
 
 seq drives ``layer_start``, ``pass_start`` and ``flush`` from flops (each the
 decode of its next state, registered) and ``layer_cfg`` / ``pass_cfg`` from
-registers. ``lsn_part_host`` registers one copy of the three pulses per
-receiving partition (input, PRE, each slice), so every datapath unit sees
-them ``LSN_BND_CTL_LAT`` = 1 cycle after the host-side units (rdma, wdma,
-safety). The configuration buses leave seq's registers unregistered again:
+registers. Each pulse leaves seq as ``LSN_CP_NUM`` = 6 copies
+(``layer_start_cp``, ``pass_start_cp``, ``flush_cp``), every copy a flop of
+its own loaded with the same next-state decode (kept apart in synthesis), so
+all copies are high in the same cycle and each drives one load group only:
+``LSN_CP_RDMA`` (the read DMA), ``LSN_CP_WDMA`` (the write DMA),
+``LSN_CP_BND`` (the host-side boundary cells: the group-stream sender and
+the skid buffers' clear window), ``LSN_CP_INP``, ``LSN_CP_PRE`` and
+``LSN_CP_SLC`` (the copy flops of the input side, of PRE and of the slices).
+A copy a group does not use (layer_start of the read DMA, the boundary cells
+and the input side; pass_start of the boundary cells) has no load and is
+removed by synthesis. ``lsn_part_host`` registers one copy of the three
+pulses per receiving partition (input, PRE, each slice) from its group's
+copy, so every datapath unit sees them ``LSN_BND_CTL_LAT`` = 1 cycle after
+the host-side units (rdma, wdma), as before the copies. The configuration buses leave seq's registers unregistered again:
 they are stable from before ``layer_start`` / ``pass_start`` until the
 layer / pass ends.
 
@@ -227,6 +237,8 @@ LSN_BND_DONE_LAT       4      seq samples pass-done levels from this cycle
 LSN_BND_CLR_LEN        3      clear window of a boundary cell, in cycles
 LSN_BND_GRP_DEPTH      4      group-stream receiver FIFO per group, credits
 LSN_BND_LANE_DEPTH     4      lane receiver FIFO per slice, credits
+LSN_CP_NUM             6      copies of seq's three pulses, one per host-side
+                              load group (LSN_CP_RDMA .. LSN_CP_SLC)
 =====================  =====  ===============================================
 
 Boundary cell ports

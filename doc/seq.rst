@@ -323,7 +323,13 @@ Timing
 ``layer_start``, ``pass_start``, ``flush``, ``wb_valid``, ``layer_active``,
 ``seq_chain_active`` and ``seq_drain_tmo`` are flops loaded with the decode
 of the next state (``x <= (st_d == S_X)``), so each equals a decode of the
-state register in every cycle while the port is a flop output. Inside seq
+state register in every cycle while the port is a flop output. The three
+pulses also leave as ``NCP`` copies each (``layer_start_cp``,
+``pass_start_cp``, ``flush_cp``; NCP = ``LSN_CP_NUM`` in the host side, 1 by
+default), each copy a flop of its own (``keep``) loaded with the same decode,
+one per load group (partitions page, Control from the host side): the
+high-fanout nets are cut at seq, with no added cycle. The scalar ports have
+no load in the host side; the bound checker watches them. Inside seq
 the state register feeds only the next-state logic and a few local decodes
 (``st_lstart``, ``st_flush``, ``st_active``); no output flop feeds logic
 inside seq. Every bit of ``layer_cfg`` and ``pass_cfg`` is a register

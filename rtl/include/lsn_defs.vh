@@ -51,6 +51,15 @@ localparam integer LSN_BND_DONE_LAT   = 4;   // seq samples pass-done levels fro
 localparam integer LSN_BND_CLR_LEN    = 3;   // clear window of a boundary cell, cycles
 localparam integer LSN_BND_GRP_DEPTH  = 4;   // group-stream receiver FIFO per group (credits)
 localparam integer LSN_BND_LANE_DEPTH = 4;   // lane receiver FIFO per slice (credits)
+// Copies of seq's flush, pass_start and layer_start flops, one per load group
+// on the host side (partitions page, Control from the host side)
+localparam integer LSN_CP_RDMA = 0;  // read DMA
+localparam integer LSN_CP_WDMA = 1;  // write DMA
+localparam integer LSN_CP_BND  = 2;  // host-side boundary cells (clear windows)
+localparam integer LSN_CP_INP  = 3;  // copy flop of the input partition
+localparam integer LSN_CP_PRE  = 4;  // copy flop of the PRE partition
+localparam integer LSN_CP_SLC  = 5;  // copy flops of the slice partitions
+localparam integer LSN_CP_NUM  = 6;
 localparam integer LSN_MBIST_RD_LAT   = 4;   // MBIST port: read in cycle T, mbist_rdata in T+4
 
 // ---------------------------------------------------------------- limits

@@ -22,7 +22,8 @@ module lsn_seq #(
     parameter integer M        = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
     parameter integer KB_WORDS = `LSN_KB_WORDS,
     parameter integer LCW      = 374,                                    // LC_W
-    parameter integer PCW      = 137                                     // PC_W
+    parameter integer PCW      = 137,                                    // PC_W
+    parameter integer NCP      = 1                                       // control copies
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -65,6 +66,10 @@ module lsn_seq #(
     output reg               pass_start,        // pulse
     output reg               layer_active,
     output reg               flush,             // pulse
+    // copies of the three pulses, each its own flop, one per load group
+    output reg  [   NCP-1:0] layer_start_cp,
+    output reg  [   NCP-1:0] pass_start_cp,
+    output reg  [   NCP-1:0] flush_cp,
     // pass completion (levels, cleared by pass_start)
     input  wire              kl_pass_done,
     input  wire              idp_pass_done,
@@ -106,6 +111,9 @@ module lsn_seq #(
   generate
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
       $error("lsn_seq: LCW/PCW differ from LC_W/PC_W");
+    end
+    if (NCP < 1 || NCP > 16) begin : g_bad_ncp
+      $error("lsn_seq: NCP must be 1..16");
     end
     if (LSN_BND_DONE_LAT < 1 || LSN_BND_DONE_LAT > 16) begin : g_bad_done_lat
       $error("lsn_seq: LSN_BND_DONE_LAT must be 1..16 (4-bit blank counter)");
@@ -387,6 +395,22 @@ module lsn_seq #(
     end
   end
   assign seq_busy = seq_chain_active || (job_cnt != 3'd0);
+
+  // Copies: the same next-state decode as the ports above, so each copy is
+  // high in exactly the cycles of its port; keep: synthesis must not merge
+  // them into one flop, each drives only its own load group.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layer_start_cp <= {NCP{1'b0}};
+      pass_start_cp  <= {NCP{1'b0}};
+      flush_cp       <= {NCP{1'b0}};
+    end else begin
+      layer_start_cp <= {NCP{st_d == S_LSTART}};
+      pass_start_cp  <= {NCP{st_d == S_PSTART}};
+      flush_cp       <= {NCP{st_d == S_FLUSH}};
+    end
+  end
 
   wire [31:0] status_word = {loaded_q ? vd_tag : 16'd0, 8'd0, status_q};
   // address of the descriptor: as loaded once loaded, else the one waited for

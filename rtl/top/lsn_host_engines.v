@@ -12,11 +12,12 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_engines #(
-    parameter integer LCW  = 374,                         // LC_W of lsn_defs.vh
-    parameter integer PCW  = 137,                         // PC_W of lsn_defs.vh
+    parameter integer LCW  = 374,                          // LC_W of lsn_defs.vh
+    parameter integer PCW  = 137,                          // PC_W of lsn_defs.vh
     parameter integer DW   = `LSN_AXI_DW,
     parameter integer IDW  = `LSN_AXI_IDW,
-    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1)
+    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1),
+    parameter integer NCP  = 6                             // LSN_CP_NUM of lsn_defs.vh
 ) (
     input  wire            clk,
     input  wire            rst_n,
@@ -85,9 +86,9 @@ module lsn_host_engines #(
     // datapath: layer control and completion
     output wire [ LCW-1:0] layer_cfg,
     output wire [ PCW-1:0] pass_cfg,
-    output wire            layer_start,
-    output wire            pass_start,
-    output wire            flush,
+    output wire [ NCP-1:0] layer_start_cp,     // seq's copies, LSN_CP_* (one per load group)
+    output wire [ NCP-1:0] pass_start_cp,
+    output wire [ NCP-1:0] flush_cp,
     input  wire            kl_pass_done,
     input  wire            idp_pass_done,
     input  wire            pre_pass_done,
@@ -164,7 +165,8 @@ module lsn_host_engines #(
   `include "lsn_defs.vh"
 
   generate
-    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW) begin : g_bad_param
+    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW
+        || NCP != LSN_CP_NUM) begin : g_bad_param
       $error("lsn_host_engines: parameters differ from lsn_defs.vh");
     end
   endgenerate
@@ -199,11 +201,16 @@ module lsn_host_engines #(
   wire          inj_par_done_desc;
   wire          layer_active;
   wire [ 143:0] sq_mbist_rdata;  // descriptor slots
+  // seq's own pulse ports stay inside seq's checker; every load takes a copy
+  wire          layer_start;
+  wire          pass_start;
+  wire          flush;
 
   lsn_seq #(
       .AXI_DW(DW),
       .LCW   (LCW),
-      .PCW   (PCW)
+      .PCW   (PCW),
+      .NCP   (NCP)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -241,6 +248,9 @@ module lsn_host_engines #(
       .pass_start      (pass_start),
       .layer_active    (layer_active),
       .flush           (flush),
+      .layer_start_cp  (layer_start_cp),
+      .pass_start_cp   (pass_start_cp),
+      .flush_cp        (flush_cp),
       .kl_pass_done    (kl_pass_done),
       .idp_pass_done   (idp_pass_done),
       .pre_pass_done   (pre_pass_done),
@@ -295,10 +305,10 @@ module lsn_host_engines #(
   ) u_rdma (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (flush_cp[LSN_CP_RDMA]),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
-      .pass_start   (pass_start),
+      .pass_start   (pass_start_cp[LSN_CP_RDMA]),
       .axi_timeout  (axi_timeout),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),
@@ -374,11 +384,11 @@ module lsn_host_engines #(
   ) u_wdma (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (flush_cp[LSN_CP_WDMA]),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
-      .layer_start  (layer_start),
-      .pass_start   (pass_start),
+      .layer_start  (layer_start_cp[LSN_CP_WDMA]),
+      .pass_start   (pass_start_cp[LSN_CP_WDMA]),
       .axi_timeout  (axi_timeout),
       .wd_valid     (wd_valid),
       .wd_ready     (wd_ready),
@@ -429,7 +439,10 @@ module lsn_host_engines #(
       .mbist_rdata  (wr_mbist_rdata)
   );
 
-  assign mbist_rdata  = rd_mbist_rdata | wr_mbist_rdata | sq_mbist_rdata;
+  assign mbist_rdata = rd_mbist_rdata | wr_mbist_rdata | sq_mbist_rdata;
+  // seq's own ports and the copies without a load here (the host side takes
+  // the others): bound checkers only
+  wire unused_ctl = ^{layer_start, pass_start, flush};
 
   // ------------------------------------------------------------------ layer errors
   // A layer error ends the layer whatever ERR_ENABLE says (the layer cannot go

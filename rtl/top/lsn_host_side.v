@@ -13,11 +13,12 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_side #(
-    parameter integer LCW  = 374,                         // LC_W of lsn_defs.vh
-    parameter integer PCW  = 137,                         // PC_W of lsn_defs.vh
+    parameter integer LCW  = 374,                          // LC_W of lsn_defs.vh
+    parameter integer PCW  = 137,                          // PC_W of lsn_defs.vh
     parameter integer DW   = `LSN_AXI_DW,
     parameter integer IDW  = `LSN_AXI_IDW,
-    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1)
+    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1),
+    parameter integer NCP  = 6                             // LSN_CP_NUM of lsn_defs.vh
 ) (
     // clocks and synchronized resets
     input  wire            clk_bus,
@@ -90,9 +91,9 @@ module lsn_host_side #(
     // datapath: layer control and completion
     output wire [ LCW-1:0] layer_cfg,
     output wire [ PCW-1:0] pass_cfg,
-    output wire            layer_start,
-    output wire            pass_start,
-    output wire            flush,
+    output wire [ NCP-1:0] layer_start_cp,     // seq's copies, LSN_CP_*
+    output wire [ NCP-1:0] pass_start_cp,
+    output wire [ NCP-1:0] flush_cp,
     input  wire            kl_pass_done,
     input  wire            idp_pass_done,
     input  wire            pre_pass_done,
@@ -169,7 +170,8 @@ module lsn_host_side #(
   `include "lsn_defs.vh"
 
   generate
-    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW) begin : g_bad_param
+    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW
+        || NCP != LSN_CP_NUM) begin : g_bad_param
       $error("lsn_host_side: parameters differ from lsn_defs.vh");
     end
   endgenerate
@@ -358,7 +360,8 @@ module lsn_host_side #(
       .PCW (PCW),
       .DW  (DW),
       .IDW (IDW),
-      .C1_W(C1_W)
+      .C1_W(C1_W),
+      .NCP (NCP)
   ) u_eng (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -422,9 +425,9 @@ module lsn_host_side #(
       .fault_ue         (fault_ue),
       .layer_cfg        (layer_cfg),
       .pass_cfg         (pass_cfg),
-      .layer_start      (layer_start),
-      .pass_start       (pass_start),
-      .flush            (flush),
+      .layer_start_cp   (layer_start_cp),
+      .pass_start_cp    (pass_start_cp),
+      .flush_cp         (flush_cp),
       .kl_pass_done     (kl_pass_done),
       .idp_pass_done    (idp_pass_done),
       .pre_pass_done    (pre_pass_done),

@@ -213,9 +213,10 @@ module lsn_part_host #(
   endgenerate
 
   // ------------------------------------------------------------------ host side
-  wire                 seq_layer_start;
-  wire                 seq_pass_start;
-  wire                 seq_flush;
+  localparam integer NCP = LSN_CP_NUM;  // seq's copies of its pulses (LSN_CP_*)
+  wire [      NCP-1:0] seq_layer_start;
+  wire [      NCP-1:0] seq_pass_start;
+  wire [      NCP-1:0] seq_flush;
   wire [          2:0] hs_in_sel;
   wire [          7:0] hs_in_avail;
   wire                 hs_in_valid;
@@ -268,7 +269,8 @@ module lsn_part_host #(
       .PCW (PCW),
       .DW  (DW),
       .IDW (IDW),
-      .C1_W(C1_W)
+      .C1_W(C1_W),
+      .NCP (NCP)
   ) u_host_side (
       .clk_bus          (clk_bus),
       .rst_bus_n        (rst_bus_n),
@@ -333,9 +335,9 @@ module lsn_part_host #(
       .fault_ue         (fault_ue),
       .layer_cfg        (layer_cfg),
       .pass_cfg         (pass_cfg),
-      .layer_start      (seq_layer_start),
-      .pass_start       (seq_pass_start),
-      .flush            (seq_flush),
+      .layer_start_cp   (seq_layer_start),
+      .pass_start_cp    (seq_pass_start),
+      .flush_cp         (seq_flush),
       .kl_pass_done     (kl_pass_done),
       .idp_pass_done    (idp_pass_done),
       .pre_pass_done    (pre_pass_done),
@@ -407,6 +409,8 @@ module lsn_part_host #(
   // ------------------------------------------------------------------ control copies
   // One flop per receiving partition: every datapath unit sees layer_start,
   // pass_start and flush LSN_BND_CTL_LAT cycle after rdma, wdma and safety.
+  // Each group of copy flops takes its own copy of seq's flop (LSN_CP_INP,
+  // _PRE, _SLC), so no seq flop drives more than one load group.
   reg         inp_pass_start_q;
   reg         inp_flush_q;
   reg         pre_layer_start_q;
@@ -430,14 +434,14 @@ module lsn_part_host #(
       slc_pass_start_q  <= {C{1'b0}};
       slc_flush_q       <= {C{1'b0}};
     end else begin
-      inp_pass_start_q  <= seq_pass_start;
-      inp_flush_q       <= seq_flush;
-      pre_layer_start_q <= seq_layer_start;
-      pre_pass_start_q  <= seq_pass_start;
-      pre_flush_q       <= seq_flush;
-      slc_layer_start_q <= {C{seq_layer_start}};
-      slc_pass_start_q  <= {C{seq_pass_start}};
-      slc_flush_q       <= {C{seq_flush}};
+      inp_pass_start_q  <= seq_pass_start[LSN_CP_INP];
+      inp_flush_q       <= seq_flush[LSN_CP_INP];
+      pre_layer_start_q <= seq_layer_start[LSN_CP_PRE];
+      pre_pass_start_q  <= seq_pass_start[LSN_CP_PRE];
+      pre_flush_q       <= seq_flush[LSN_CP_PRE];
+      slc_layer_start_q <= {C{seq_layer_start[LSN_CP_SLC]}};
+      slc_pass_start_q  <= {C{seq_pass_start[LSN_CP_SLC]}};
+      slc_flush_q       <= {C{seq_flush[LSN_CP_SLC]}};
     end
   end
 
@@ -450,6 +454,14 @@ module lsn_part_host #(
   assign slc_pass_start  = slc_pass_start_q;
   assign slc_flush       = slc_flush_q;
 
+  // copies without a load here: those of the read and write DMA (used inside
+  // the host side) and layer_start / pass_start copies of groups that take
+  // only flush (synthesis removes their flops)
+  wire unused_cp = ^{seq_layer_start[LSN_CP_RDMA], seq_layer_start[LSN_CP_WDMA],
+                     seq_layer_start[LSN_CP_BND], seq_layer_start[LSN_CP_INP],
+                     seq_pass_start[LSN_CP_RDMA], seq_pass_start[LSN_CP_WDMA],
+                     seq_pass_start[LSN_CP_BND], seq_flush[LSN_CP_RDMA], seq_flush[LSN_CP_WDMA]};
+
   // ------------------------------------------------------------------ group-stream sender
   wire grp_tx_idle;
 
@@ -460,7 +472,7 @@ module lsn_part_host #(
   ) u_grp_tx (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clr        (seq_flush),
+      .clr        (seq_flush[LSN_CP_BND]),
       .in_sel     (hs_in_sel),
       .in_avail   (hs_in_avail),
       .in_valid   (hs_in_valid),
@@ -488,7 +500,7 @@ module lsn_part_host #(
   ) u_clr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clr_pulse(seq_flush),
+      .clr_pulse(seq_flush[LSN_CP_BND]),
       .clr_win  (clr_win)
   );
 
