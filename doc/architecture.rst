@@ -178,7 +178,7 @@ kernel banks         128 x 4,096 x 16 b              1RW    SEC-DED
 input tracker        512 rows x 8 groups x 15 b      1R1W   SEC-DED
 read reorder buffer  16 slots x 16 beats             1R1W   SEC-DED
 write burst buffer   at least 2 bursts               1R1W   SEC-DED
-descriptor queue     4 x 128 bytes                   flops  parity
+descriptor slots     4 x bytes 0x00-0x3F and flags   1R1W   parity
 bias register file   128 x 32 b                      flops  parity
 ===================  ==============================  =====  ==========
 
