@@ -399,3 +399,16 @@ holds them high after ``pass_start`` through T+3 (every pass must then end
 when the model's work ends) and through T+4 (the pass must end in T+4, on
 the stale levels, as this page specifies). An abort or a layer error inside
 the blank window is not exercised.
+
+Run with the descriptor slot RAM and the region rules (build folder, both
+configurations): the unit tests above fail in 16 of 24 runs, each on a
+descriptor of the committed vectors that the reference still counts as valid
+but that breaks a region rule (four per configuration, three OUT_REGION and
+one IN_REGION on front-camera, four OUT_REGION on driver-monitor; checked
+with the reference's own pass and blob sums); the vectors and the reference
+predate the region rules. On a copy of the tree with the region rules'
+failure forced off and the checker of ``lsn_ram_1r1w`` bound (no read and
+write of one entry in one cycle), all 24 passed. At the top level
+(driver-monitor) top_3x3_directed, top_chain2, top_abort_restart and
+top_mbist passed; top_err_desc_par reported the parity error at
+{slot 1, word 0} (0x20) where the test expects the word index alone (0).
