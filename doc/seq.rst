@@ -409,6 +409,8 @@ with the reference's own pass and blob sums); the vectors and the reference
 predate the region rules. On a copy of the tree with the region rules'
 failure forced off and the checker of ``lsn_ram_1r1w`` bound (no read and
 write of one entry in one cycle), all 24 passed. At the top level
-(driver-monitor) top_3x3_directed, top_chain2, top_abort_restart and
-top_mbist passed; top_err_desc_par reported the parity error at
-{slot 1, word 0} (0x20) where the test expects the word index alone (0).
+(driver-monitor, before and with the control copies) top_3x3_directed,
+top_chain2, top_abort_restart and top_mbist passed; top_err_desc_par reported
+the parity error at {slot 1, word 0} (0x20) where the test expects the word
+index alone (0), its only error. Front-camera top-level tests were not run
+on this tree.
