@@ -13,7 +13,8 @@
 // and the status levels are flops loaded with the decode of the next state;
 // layer_cfg / pass_cfg bits are flop outputs; last_ev, irq_*_ev, desc_*_ev
 // and last_* are registers (last_* hold the new values with last_ev).
-// Latency: load to layer_start 9 + NGRP cycles; pass setup 9 cycles.
+// Latency: load to layer_start NE + 28 + NGRP cycles (NE slot entries: 5 at
+// 128-bit AXI, 9 at 64-bit); pass setup 9 cycles.
 // ----------------------------------------------------------------------------
 module lsn_seq #(
     parameter integer AXI_DW   = `LSN_AXI_DW,
@@ -21,7 +22,8 @@ module lsn_seq #(
     parameter integer M        = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
     parameter integer KB_WORDS = `LSN_KB_WORDS,
     parameter integer LCW      = 374,                                    // LC_W
-    parameter integer PCW      = 137                                     // PC_W
+    parameter integer PCW      = 137,                                    // PC_W
+    parameter integer NCP      = 1                                       // control copies
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -64,6 +66,10 @@ module lsn_seq #(
     output reg               pass_start,        // pulse
     output reg               layer_active,
     output reg               flush,             // pulse
+    // copies of the three pulses, each its own flop, one per load group
+    output reg  [   NCP-1:0] layer_start_cp,
+    output reg  [   NCP-1:0] pass_start_cp,
+    output reg  [   NCP-1:0] flush_cp,
     // pass completion (levels, cleared by pass_start)
     input  wire              kl_pass_done,
     input  wire              idp_pass_done,
@@ -90,13 +96,24 @@ module lsn_seq #(
     output reg               desc_par_ev,       // descriptor parity mismatch
     output reg  [      39:0] desc_par_addr,
     input  wire              inj_par,
-    output wire              inj_par_done
+    output wire              inj_par_done,
+    // test: descriptor slot RAM
+    input  wire              scan_en,
+    input  wire              mbist_en,
+    input  wire [       7:0] mbist_id,
+    input  wire [      15:0] mbist_addr,
+    input  wire              mbist_we,
+    input  wire [     143:0] mbist_wdata,
+    output wire [     143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
 
   generate
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
       $error("lsn_seq: LCW/PCW differ from LC_W/PC_W");
+    end
+    if (NCP < 1 || NCP > 16) begin : g_bad_ncp
+      $error("lsn_seq: NCP must be 1..16");
     end
     if (LSN_BND_DONE_LAT < 1 || LSN_BND_DONE_LAT > 16) begin : g_bad_done_lat
       $error("lsn_seq: LSN_BND_DONE_LAT must be 1..16 (4-bit blank counter)");
@@ -171,11 +188,15 @@ module lsn_seq #(
   assign job_full  = !job_wr_ready;
   assign job_count = job_cnt;
 
-  // ------------------------------------------------------------ fetch and buffer
-  wire             df_hvalid;
-  wire [18*32-1:0] df_hwords;
-  wire [     17:0] df_hperr;
-  wire             df_load = (st_q == S_WAITD) && df_hvalid && !abort_in;
+  // ------------------------------------------------------------ fetch and slots
+  localparam integer WPB = AXI_DW / 32;
+  wire              df_hvalid;
+  wire [       1:0] df_hslot;
+  wire              df_ld_valid;
+  wire [       3:0] df_ld_idx;
+  wire              df_ld_last;
+  wire [WPB*33-1:0] df_ld_entry;
+  wire              df_load = (st_q == S_WAITD) && df_hvalid && !abort_in;
 
   lsn_seq_dfetch #(
       .AXI_DW(AXI_DW)
@@ -186,9 +207,12 @@ module lsn_seq #(
       .start_addr   (job_rd_head),
       .clear        (st_flush),
       .h_valid      (df_hvalid),
-      .h_pop        (df_load),
-      .h_words      (df_hwords),
-      .h_par_err    (df_hperr),
+      .h_slot       (df_hslot),
+      .h_load       (df_load),
+      .ld_valid     (df_ld_valid),
+      .ld_idx       (df_ld_idx),
+      .ld_last      (df_ld_last),
+      .ld_entry     (df_ld_entry),
       .dsc_req_valid(dsc_req_valid),
       .dsc_req_ready(dsc_req_ready),
       .dsc_req_addr (dsc_req_addr),
@@ -198,7 +222,14 @@ module lsn_seq #(
       .dsc_last     (dsc_last),
       .dsc_err      (dsc_err),
       .inj_par      (inj_par),
-      .inj_par_done (inj_par_done)
+      .inj_par_done (inj_par_done),
+      .scan_en      (scan_en),
+      .mbist_en     (mbist_en),
+      .mbist_id     (mbist_id),
+      .mbist_addr   (mbist_addr),
+      .mbist_we     (mbist_we),
+      .mbist_wdata  (mbist_wdata),
+      .mbist_rdata  (mbist_rdata)
   );
 
   // ------------------------------------------------------------ validation
@@ -206,7 +237,7 @@ module lsn_seq #(
   wire        vd_par_fail;
   wire        vd_desc_fail;
   wire [ 5:0] vd_rule;  // first failing rule (debug, visible in waves)
-  wire [ 4:0] vd_par_idx;
+  wire [ 6:0] vd_par_addr;
   wire        vd_last;
   wire        vd_irq;
   wire        vd_no_fence;
@@ -218,18 +249,22 @@ module lsn_seq #(
       .C       (C),
       .M       (M),
       .KB_WORDS(KB_WORDS),
+      .WPB     (WPB),
       .LCW     (LCW)
   ) u_valid (
       .clk       (clk),
       .rst_n     (rst_n),
       .load      (df_load),
-      .ld_words  (df_hwords),
-      .ld_par_err(df_hperr),
+      .ld_slot   (df_hslot),
+      .ld_valid  (df_ld_valid),
+      .ld_idx    (df_ld_idx),
+      .ld_last   (df_ld_last),
+      .ld_entry  (df_ld_entry),
       .done      (vd_done),
       .par_fail  (vd_par_fail),
       .desc_fail (vd_desc_fail),
       .rule      (vd_rule),
-      .par_idx   (vd_par_idx),
+      .par_addr  (vd_par_addr),
       .d_last    (vd_last),
       .d_irq     (vd_irq),
       .d_no_fence(vd_no_fence),
@@ -360,6 +395,22 @@ module lsn_seq #(
     end
   end
   assign seq_busy = seq_chain_active || (job_cnt != 3'd0);
+
+  // Copies: the same next-state decode as the ports above, so each copy is
+  // high in exactly the cycles of its port; keep: synthesis must not merge
+  // them into one flop, each drives only its own load group.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      layer_start_cp <= {NCP{1'b0}};
+      pass_start_cp  <= {NCP{1'b0}};
+      flush_cp       <= {NCP{1'b0}};
+    end else begin
+      layer_start_cp <= {NCP{st_d == S_LSTART}};
+      pass_start_cp  <= {NCP{st_d == S_PSTART}};
+      flush_cp       <= {NCP{st_d == S_FLUSH}};
+    end
+  end
 
   wire [31:0] status_word = {loaded_q ? vd_tag : 16'd0, 8'd0, status_q};
   // address of the descriptor: as loaded once loaded, else the one waited for
@@ -497,7 +548,7 @@ module lsn_seq #(
       desc_err_ev <= chk_err;
       desc_par_ev <= chk_par;
       if (chk_err) desc_err_addr <= {desc_addr, 7'd0};
-      if (chk_par) desc_par_addr <= {35'd0, vd_par_idx};
+      if (chk_par) desc_par_addr <= {33'd0, vd_par_addr};
     end
   end
 
