@@ -4,7 +4,8 @@
 #   make elab   Yosys (read_slang) reads the design of each configuration and checks it,
 #               and that every partition-wrapper output leaves a flop
 #   make run    the directed 3x3 layer through the top level, printing cycles and figures
-#   make perf   the requirements' performance measurements (top_perf, front-camera)
+#   make perf   the requirements' performance measurements (top_perf*, front-camera) and the
+#               workload table (top_wl_*)
 #   make synth  front-camera through the stock OpenROAD flow (ASAP7): synthesis, then
 #               timing before placement (syn/config.mk, syn/sta_synth.tcl)
 #   make synth-dm  the same for driver-monitor
@@ -77,9 +78,16 @@ elab:
 run:
 	python3 dv/tests/run_top.py --config fc --build $(BUILD)/run --test directed --case dir3x3
 
-# The performance targets of the requirements, measured in cycles at front-camera.
+# The performance targets of the requirements, measured in cycles at front-camera: the
+# top_perf tests (three measurement sets side by side) and the workloads (top_wl_*), then
+# the workload table and every measured figure (dv/tests/perf_table.py). PERF_JOBS tests at
+# a time; any failing test or a missing figure fails the target.
+PERF_JOBS ?= 3
+
 perf:
-	python3 dv/tests/run_top.py --config fc --build $(BUILD)/perf --test perf
+	@rc=0; python3 dv/run_tests.py -k '^top_(perf|wl_)[a-z0-9_]*@fc$$' -j $(PERF_JOBS) \
+	  --timeout 3600 --build $(BUILD)/perf || rc=1; \
+	python3 dv/tests/perf_table.py $(BUILD)/perf || rc=1; exit $$rc
 
 # Synthesis and timing in the stock OpenROAD flow, one configuration per target.
 # Results, reports and logs: build/synth/<cfg>/{results,reports,logs}/asap7/lsn_npu_<cfg>/base.

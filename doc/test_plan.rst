@@ -128,7 +128,112 @@ parity: descriptor, controller, bias file         top_err_desc_par, _ctrl_par,  
 format errors: padding bit, short stride          top_err_fmt_pad, _fmt_stride,        runs
                                                   _fmt_early
 pixel-memory overflow at the top                  top_err_pm_ovf                       runs
+five-layer 64x64 two-channel event-histogram      top_wl_evhist (fc, dm)               runs
+classifier, sparse input, 5x5 first layer
+36x36 face detector, four layers                  top_wl_face36 (fc, dm)               runs
+mixed kernels 1x1 to 7x7, square and not, 16 to   top_wl_mixed (fc, dm)                runs
+128 output maps, floor and ceil pooling
+256 input maps in two groups, 256 output maps in  top_wl_vgg256 (fc)                   runs
+two passes
+512 input maps, 4,608-weight clusters (K = 2)     top_wl_vgg512 (fc)                   runs
+3x3, 128 in, 128 out, 32x32 map                   top_wl_l3x3_128 (fc, dm)             runs
+7x7 padding at all four borders, ceil pooling on  top_pool7x7 (fc, dm)                 runs
+odd sizes, at the top
+cluster reduction with Nout < M at the top        top_cluster (fc, dm)                 runs
+decoder catching the unpacker on the last rows    top_slow_input (fc, dm)              runs
+of a stripe, at the top (slow input region)
+performance counters against the layer: MAC       every top_wl_*, top_pool7x7,         runs
+products, zero-skip bounds, R and W beats, busy   top_cluster, top_slow_input,
+cycles, kernel stall                              top_cnt_* (check_case.py)
+output stall and column-barrier stall counters    top_cnt_write (fc, dm)               runs
+zero-skip counter on zero rows and column runs,   top_cnt_zero (fc, dm)                runs
+kernel stall at 150-cycle latency
+watchdog fire mid-layer with reads outstanding,   top_watchdog (fc, dm)                runs
+immediate restart
+Q-channel: idle accept (both register choices),   top_qch (fc, dm)                     runs
+qactive on APB, no AXI while accepted, exit,
+deny while running, accept after the chain
 ================================================  ===================================  =======
+
+Workloads and top-level corner cases
+  The directed cases of ``tests/cases/gen_case.py`` run through the top level
+  (``lsn_test_directed``) and are checked twice: by the scoreboard against the
+  SystemVerilog model and by ``tests/cases/check_case.py`` (NumPy,
+  ``scipy.signal.correlate``, ``zlib.crc32``) on the dump. Each prints its busy
+  core cycles and MAC-active fraction (MAC-block products over M x busy
+  cycles, loads included). K and NP come from ``lsn_case.redistribute``, the
+  workload redistribution of the NullHop paper, section III-C and V-A: with
+  fewer output maps than MAC blocks, K = M/NOUT (a power of two, at most C);
+  with more, K = 1 and passes of M maps; a kernel larger than a bank raises K
+  until it fits. SHIFT is chosen from the case's own sums so that the maps
+  keep their information from layer to layer. The shapes:
+
+  * top_wl_evhist, after RoshamboNet (NullHop, section V-C; the DVS
+    integration paper, section IV): a 64x64 two-channel histogram of 2,000
+    events around three centres (ON and OFF counts; 17% of the pixels
+    non-zero), 5x5 to 16 maps, 3x3 to 32, 64 and 128 maps, each of the four
+    with 2x2 pooling, and a 1x1 layer to 4 classes. Front-camera K = 8, 4, 2,
+    1, 8; driver-monitor K = 2, 1, 1, 1, 2 with 1, 1, 2, 4, 1 passes. Full
+    size of the reference input.
+  * top_wl_face36, after the face detector (NullHop, section V-D): a 36x36
+    one-channel event frame, 5x5 without padding to 16 maps, 3x3 to 16 and
+    32 maps, three pooled layers, 1x1 to 2 outputs (2.6 MOp against the
+    reference's 1.98). Full size.
+  * top_wl_mixed: a chain of eight layers on a 16x16x8 input, kernels 1x1,
+    3x5, 7x7 (pooled), 5x5, 1x7, 7x1, 4x6 and 2x2 (ceil pooling on an
+    8x8 map with padding bottom and right), 16, 24, 32, 64, 128, 16, 32 and
+    16 output maps.
+  * top_wl_vgg256 (front-camera only: 2,304 weights per bank exceed the
+    driver-monitor bank and K = 4 exceeds its two slices): 256 input maps in
+    two groups of 128, 3x3, 256 output maps in two passes of 128, 50%
+    density, on an 8x8 map instead of VGG19's 56x56 (simulation time: each
+    pass is 74,000 broadcast cycles on 8x8).
+  * top_wl_vgg512 (front-camera only): 512 input maps in four groups, 3x3,
+    so 4,608 weights per output map, K = 2 (2,304 per bank), 64 maps per
+    pass, 128 maps in two passes, 50% density, 8x8 map instead of VGG19's
+    28x28 and 14x14 (simulation time, as above).
+  * top_wl_l3x3_128: 3x3, 128 in, 128 out, 32x32 map at 25% density
+    (front-camera K = 1, one pass; driver-monitor K = 2, 16 maps per pass,
+    eight passes, the input re-streamed each pass). 25% rather than 50%
+    density keeps the driver-monitor run (1.1 million broadcast cycles)
+    within the time budget.
+  * top_pool7x7 and top_cluster: the cases of the SystemVerilog/Python
+    cross-check (ref_xcheck), now also through the top level.
+  * top_slow_input: 3x3, 64 in, 16 out, 16x16, 50%; the AXI memory model
+    answers reads of the input region after 200 bus cycles with RVALID in
+    5% of the cycles (3% on driver-monitor), the kernel blob at the normal
+    speed, so the row FSMs wait on the writer for the last row of each
+    stripe; STALL_INPUT must be at least 30% of the input's arrival time.
+  * top_cnt_write: 1x1, 3 in, 16 out, K = 8, dense positive input, WREADY in
+    50% of the cycles: STALL_OUTPUT and STALL_BARRIER at least half of what
+    the write time implies (the case's comment gives the formula), ZERO_SKIP
+    zero.
+  * top_cnt_zero: 3x3, 16 in, two passes, zero rows and a zero column band,
+    150-cycle read latency: ZERO_SKIP within the bounds the stream implies.
+
+  Counters (``lsn_case.chain_counters``; every directed case): the bench
+  reads the nine PERF counters after the chain and writes them, with the AXI
+  memory model's R and W handshake counts and the chain's bus cycles, into
+  the dump. Checked, from the layers and the specification: MAC_ACTIVE
+  exactly (16 per assigned slice, ceil(Np'/16) slices per lane, per non-zero
+  pixel and valid tap, rows of the row pairs only); ZERO_SKIP between the
+  largest number of (zero-segment run, line) pieces of a stripe's rows and
+  the number of zero segments read (IDP page, Row FSM); WR_BEATS equal to the
+  output beats plus one 16-byte write-back per layer and to the W handshakes
+  seen; RD_BEATS equal to the R handshakes seen and at least the descriptors,
+  blob and input once; STALL_KERNEL at least the read latency per pass; BUSY
+  within 3% + 200 cycles of 1.25 x the bus cycles from the doorbell to the
+  interrupt; every stall at most BUSY.
+
+  top_watchdog (lsn_test_watchdog) and top_qch (lsn_test_qch) are described
+  in their headers: the watchdog fires (WATCHDOG_LIMIT 2,000) on the held
+  layer of the drain tests with one read response withheld, the drain ends
+  when the read is answered, and the directed layer and a random chain run
+  at once after it; the Q-channel test drives ``qreq_n`` from the bench
+  (``lsn_tb_if``) through idle accept with both register choices, qactive on
+  an APB read, a doorbell while accepted with no AXI request, the exit, a
+  deny while a chain runs and an accept after the chain with a second head
+  queued, every chain checked by the scoreboard.
 
 ctrl_idle_slices feeds each slice of the slice-array bench through its own
 lane link (the partitions page's lane cells, no partition wrapper), on

@@ -1,6 +1,7 @@
 // ----------------------------------------------------------------------------
 // lsn_tb_if: side-band signals of the top-level bench: both clocks, the two
-// resets (driven by the environment), the interrupt and the fault outputs.
+// resets (driven by the environment), the interrupt, the fault outputs and
+// the Q-channel (qreq_n driven by the tests, high unless a test lowers it).
 // ----------------------------------------------------------------------------
 interface lsn_tb_if (
     input logic clk_bus,
@@ -13,5 +14,9 @@ interface lsn_tb_if (
   logic irq;
   logic fault_ce;
   logic fault_ue;
-  logic [20:0] err_ev;  // the safety unit's err_ev input (tb_top), for the error tests
+  logic [20:0] err_ev;
+  logic qreq_n = 1'b1;
+  logic qaccept_n;
+  logic qdeny;
+  logic qactive;  // the safety unit's err_ev input (tb_top), for the error tests
 endinterface

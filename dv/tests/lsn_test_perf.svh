@@ -1,6 +1,10 @@
 // ----------------------------------------------------------------------------
 // lsn_test_perf: the measurements of the architecture page, section 11, in
 // cycles (front-camera). Every layer is also checked by the scoreboard.
+// +perf_part=<main|groups|dens32> selects the set (default main), so that
+// make perf and CI run the sets side by side (top_perf, top_perf_groups,
+// top_perf_dens32).
+// main:
 //   MAC-active: 3x3, 128 in, 128 out, K=1, 50% density, no pool (16x16 map,
 //     padding 1). PERF_CTRL.SNAPSHOT is written every ~100 bus cycles while
 //     the layer runs; the fraction is the MAC_ACTIVE increase over
@@ -15,19 +19,31 @@
 //     positive weights and biases (every output non-zero), 32x32 map; W
 //     handshakes of the output streams / bus cycles from their first to their
 //     last W (target at least 90%).
-// A missed target fails the test.
+//   MAC-active with two input groups: 3x3, 256 input maps in two groups of
+//     128, 128 out, K=1, 50% density, 16x16 map, sampled as above (target at
+//     least 95%).
+// groups: read utilization at 150-cycle latency, no backpressure, of the 3x3,
+//   128-in, 128-out, 50% layer (16x16) with its input in 1, 2, 4 and 8 groups
+//   (CPG 128, 64, 32, 16); R handshakes / bus cycles from the first AR to the
+//   last R of the layer (target at least 90% each).
+// dens32: the density comparison on a 32x32 map: the 3x3, 128-in, 128-out
+//   layer at 25% and 100% density, BUSY over the chain (target: 25% takes at
+//   most 35% of 100%).
+// Each figure is printed on a line starting "MEASURED". A missed target fails
+// the test.
 // ----------------------------------------------------------------------------
 class lsn_test_perf extends lsn_test_base;
   function new(lsn_env env_i, string name_i);
     super.new(env_i, name_i);
   endfunction
 
-  local function lsn_layer_cfg conv3x3(int unsigned dens_q);
+  local function lsn_layer_cfg conv3x3(int unsigned dens_q, int unsigned hw = 16,
+                                      int unsigned nin = 128, int unsigned cpg = 128);
     lsn_layer_cfg l = new();
-    l.h = 16;
-    l.w = 16;
-    l.nin = 128;
-    l.cpg = 128;
+    l.h = hw;
+    l.w = hw;
+    l.nin = nin;
+    l.cpg = cpg;
     l.kh = 3;
     l.kw = 3;
     l.pad_t = 1;
@@ -114,18 +130,78 @@ class lsn_test_perf extends lsn_test_base;
       );
   endtask
 
+  // Read utilization of one layer at 150-cycle latency (bus cycles from the
+  // first AR to the last R).
+  local task automatic read_util(lsn_layer_cfg l, bit [39:0] base, output real util,
+                                 output longint unsigned n_r, output longint unsigned win_r);
+    longint unsigned busy;
+    real f;
+    env.mem.rd_latency = 150;
+    env.mem.rd_jitter  = 0;
+    env.mem.wr_latency = 10;
+    run_layer(l, base, 1'b0, busy, f);
+    n_r   = env.mem.n_r;
+    win_r = longint'(env.mem.last_r - env.mem.first_ar + 1);
+    util  = real'(n_r) / real'(win_r);
+  endtask
+
+  local task automatic run_groups();
+    int unsigned g[4] = '{1, 2, 4, 8};
+    real util[4];
+    longint unsigned n_r[4], win[4];
+    for (int i = 0; i < 4; i++)
+      read_util(conv3x3(2, 16, 128, 128 / g[i]), 40'h54_0000_0000 + 40'(i) * 40'h0100_0000,
+                util[i], n_r[i], win[i]);
+    for (int i = 0; i < 4; i++)
+      $display(
+          "[%s] MEASURED read utilization at 150-cycle latency, %0d input group(s): %0d R beats in %0d bus cycles = %0.2f%% (target >= 90%%)",
+          name, g[i], n_r[i], win[i], 100.0 * util[i]);
+    for (int i = 0; i < 4; i++)
+      if (util[i] < 0.90)
+        fail($sformatf("read utilization with %0d group(s) %0.2f%% below 90%%", g[i],
+                       100.0 * util[i]));
+  endtask
+
+  local task automatic run_dens32();
+    longint unsigned b25, b100;
+    real f;
+    env.mem.rd_latency = 40;
+    run_layer(conv3x3(1, 32), 40'h58_0000_0000, 1'b0, b25, f);
+    run_layer(conv3x3(4, 32), 40'h59_0000_0000, 1'b0, b100, f);
+    $display("[%s] MEASURED density, 32x32 map: 25%% layer %0d core cycles, 100%% layer %0d core cycles,",
+             name, b25, b100);
+    $display("[%s]   ratio %0.2f%% (target <= 35%%)", name, 100.0 * real'(b25) / real'(b100));
+    if (real'(b25) > 0.35 * real'(b100))
+      fail($sformatf(
+           "32x32 map: 25%% density layer takes %0.2f%% of the 100%% layer's cycles",
+           100.0 * real'(b25) / real'(b100)
+           ));
+  endtask
+
   task run();
-    longint unsigned busy50, busy25, busy100, busy_w;
-    real frac, f;
-    real rd_util, wr_util;
-    longint unsigned n_r, win_r, out_beats, win_w;
-    lsn_layer_cfg l;
+    string part = "main";
+    void'($value$plusargs("perf_part=%s", part));
     if (LSN_CFG_ID != 0) begin
       fail("top_perf measures the front-camera configuration only");
       return;
     end
     env.start();
     env.init();
+    case (part)
+      "main": run_main();
+      "groups": run_groups();
+      "dens32": run_dens32();
+      default: fail($sformatf("unknown +perf_part=%s", part));
+    endcase
+  endtask
+
+  local task automatic run_main();
+    longint unsigned busy50, busy25, busy100, busy_w, busy_g2;
+    real frac_g2;
+    real frac, f;
+    real rd_util, wr_util;
+    longint unsigned n_r, win_r, out_beats, win_w;
+    lsn_layer_cfg l;
     // MAC-active and read utilization: 50% density, 150-cycle latency
     env.mem.rd_latency = 150;
     env.mem.rd_jitter  = 0;
@@ -138,6 +214,10 @@ class lsn_test_perf extends lsn_test_base;
     env.mem.rd_latency = 40;
     run_layer(conv3x3(1), 40'h51_0000_0000, 1'b0, busy25, f);
     run_layer(conv3x3(4), 40'h52_0000_0000, 1'b0, busy100, f);
+    // MAC-active with 256 input maps in two groups
+    env.mem.rd_latency = 150;
+    run_layer(conv3x3(2, 16, 256, 128), 40'h55_0000_0000, 1'b1, busy_g2, frac_g2);
+    env.mem.rd_latency = 40;
     // write-beat utilization
     l = new();
     l.h = 32;
@@ -182,6 +262,9 @@ class lsn_test_perf extends lsn_test_base;
     $display(
         "[%s] MEASURED MAC-active: %0.2f%% of M x cycles after the initial load (target >= 95%%)",
         name, 100.0 * frac);
+    $display(
+        "[%s] MEASURED MAC-active, 256 input maps in two groups: %0.2f%% of M x cycles after the initial load (target >= 95%%)",
+        name, 100.0 * frac_g2);
     $display("[%s] MEASURED density: 25%% layer %0d core cycles, 100%% layer %0d core cycles,",
              name, busy25, busy100);
     $display("[%s]   ratio %0.2f%% (target <= 35%%); the 50%% layer took %0d", name,
@@ -193,6 +276,8 @@ class lsn_test_perf extends lsn_test_base;
              out_beats, win_w);
     $display("[%s]   = %0.2f%% (target >= 90%%)", name, 100.0 * wr_util);
     if (frac < 0.95) fail($sformatf("MAC-active %0.2f%% below 95%%", 100.0 * frac));
+    if (frac_g2 < 0.95)
+      fail($sformatf("MAC-active with two input groups %0.2f%% below 95%%", 100.0 * frac_g2));
     if (real'(busy25) > 0.35 * real'(busy100))
       fail($sformatf(
            "25%% density layer takes %0.2f%% of the 100%% layer's cycles",

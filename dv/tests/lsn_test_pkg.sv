@@ -2,7 +2,8 @@
 // lsn_test_pkg: the top-level tests of lsn_npu, one class per file, selected
 // in tb_top by +test=<name>: directed, random, cover, abort, reset, perf,
 // mbist, drain_tmo, drain_release (lsn_test_drain_base holds the common part
-// of the last two).
+// of these two and of watchdog), errors, inj_kbank, inj_par, resident,
+// watchdog, qch.
 // ----------------------------------------------------------------------------
 package lsn_test_pkg;
   import lsn_ref_pkg::*;
@@ -25,4 +26,6 @@ package lsn_test_pkg;
   `include "lsn_test_inj_once_kbank.svh"
   `include "lsn_test_inj_once_par.svh"
   `include "lsn_test_resident.svh"
+  `include "lsn_test_watchdog.svh"
+  `include "lsn_test_qch.svh"
 endpackage

@@ -5,7 +5,8 @@ Called by dv/run_tests.py (test type 'python'):
     run_top.py --config fc|dm --build <folder> [--test name] [--case name] [--seed N]
 
 --case runs tests/cases/gen_case.py (memory image and expected results), runs tb_top
-with +test=directed +mem +head +dump and then tests/cases/check_case.py on the dump.
+with +test=directed +mem +head +dump (and the case's memory-model plusargs from its
+JSON) and then tests/cases/check_case.py on the dump.
 Without --case the test (random, abort, reset, perf, mbist) builds its own layers. The bench
 is built once per configuration in <build>/../top_sim_<cfg> (locked against parallel
 tests, rebuilt when a source changes); only the binary is kept (vbuild.prune).
@@ -122,12 +123,15 @@ def main():
     ap.add_argument("--name", default=None)
     ap.add_argument("--timeout", type=int, default=1500)
     ap.add_argument("--no-unit-sva", action="store_true", help="leave out the unit checkers")
+    ap.add_argument("--perf-part", default=None, help="measurement set of the perf test")
     args = ap.parse_args()
     test = args.test or ("directed" if args.case else "random")
     name = args.name or ("top_" + (args.case or test) + (f"_s{args.seed}" if not args.case else ""))
     build_dir = os.path.abspath(args.build)
     os.makedirs(build_dir, exist_ok=True)
     plus = [f"+test={test}", f"+name={name}", f"+seed={args.seed}"]
+    if args.perf_part:
+        plus.append(f"+perf_part={args.perf_part}")
     prefix = None
     if test == "directed":
         if not args.case:
@@ -142,7 +146,9 @@ def main():
             print(f"TEST FAILED {name}: case generation failed")
             return 1
         with open(prefix + ".json") as fh:
-            head = json.load(fh)["desc_head"]
+            case = json.load(fh)
+        head = case["desc_head"]
+        plus += case.get("plusargs", [])  # the case's memory-model settings
         if os.path.exists(prefix + ".dump"):
             os.remove(prefix + ".dump")
         plus += [f"+mem={prefix}.mem", f"+head={head:x}", f"+dump={prefix}.dump"]

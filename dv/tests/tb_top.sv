@@ -7,11 +7,13 @@
 // The AXI manager and APB target ports of lsn_npu connect to lsn_axi_if
 // (DW from the configuration define) and lsn_apb_if, whose protocol checkers
 // are bound to the interfaces; the unit checkers of dv/sva are bound by the
-// file list. Q-channel request held high (run), scan inactive; the MBIST
-// port is driven through lsn_mbist_if (idle unless the mbist test runs).
+// file list. The Q-channel request comes from lsn_tb_if (high, run, unless
+// the qch test lowers it), scan inactive; the MBIST port is driven through
+// lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|reset|perf|mbist|drain_tmo|
-// drain_release>, +name=<test name>, +seed=<n>, and for directed
-// +mem=<image> +head=<hex> +dump=<file>.
+// drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch>,
+// +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
+// +dump=<file> (lsn_test_directed lists its memory-model plusargs).
 // The simulation ends with TEST PASSED <name> or TEST FAILED <name>: <why>.
 // ----------------------------------------------------------------------------
 `include "lsn_inj_probe.sv"  // slice-partition event counts of the injection tests
@@ -49,7 +51,6 @@ module tb_top;
 
   lsn_mbist_if mbi (.clk(clk_core));
 
-  logic qaccept_n, qdeny, qactive;
   assign tbi.err_ev = u_npu.u_part_host.u_host_side.u_eng.u_safety.err_ev;  // error tests
 
   lsn_npu u_npu (
@@ -107,10 +108,10 @@ module tb_top;
       .irq          (tbi.irq),
       .fault_ce     (tbi.fault_ce),
       .fault_ue     (tbi.fault_ue),
-      .qreq_n       (1'b1),
-      .qaccept_n    (qaccept_n),
-      .qdeny        (qdeny),
-      .qactive      (qactive),
+      .qreq_n       (tbi.qreq_n),
+      .qaccept_n    (tbi.qaccept_n),
+      .qdeny        (tbi.qdeny),
+      .qactive      (tbi.qactive),
       .scan_en      (1'b0),
       .scan_mode    (1'b0),
       .mbist_en     (mbi.en),
@@ -181,6 +182,8 @@ module tb_top;
       "inj_kbank": begin lsn_test_inj_once_kbank x; x = new(env, name); x.mb = mbi; t = x; end
       "inj_par": begin lsn_test_inj_once_par x; x = new(env, name); t = x; end
       "resident": begin lsn_test_resident x; x = new(env, name); t = x; end
+      "watchdog": begin lsn_test_watchdog x; x = new(env, name); t = x; end
+      "qch": begin lsn_test_qch x; x = new(env, name); t = x; end
       default: begin
         $display("TEST FAILED %s: unknown +test=%s", name, tname);
         $finish;

@@ -4,7 +4,11 @@
 Inputs: <prefix>.json (from gen_case.py) and <prefix>.dump (from the testbench, in the
 memory-image format, holding every output region and every descriptor). Checks each
 pass's output stream byte for byte, decodes it back to a map, and checks the status
-write-back (STATUS, OUT_BYTES, OUT_CRC against zlib.crc32, KERNEL_CRC). Exit 0 on a match.
+write-back (STATUS, OUT_BYTES, OUT_CRC against zlib.crc32, KERNEL_CRC). The dump's comment
+lines "#perf <COUNTER> <value>" (the PERF_* shadows after the chain) and "#axi <name>
+<value>" (the AXI memory model's handshake counts and the chain's bus cycles) are checked
+against the counter expectations of the case (lsn_case.chain_counters and the case's own
+rules); a counter without its line is a mismatch. Exit 0 on a match.
 """
 import argparse
 import json
@@ -20,6 +24,68 @@ def find(regions, addr, length):
         if base <= addr and addr + length <= base + len(data):
             return bytes(data[addr - base:addr - base + length])
     return None
+
+
+def read_counters(path):
+    perf, axi = {}, {}
+    with open(path) as fh:
+        for line in fh:
+            f = line.split()
+            if len(f) == 3 and f[0] in ("#perf", "#axi"):
+                (perf if f[0] == "#perf" else axi)[f[1]] = int(f[2])
+    return perf, axi
+
+
+def check_counters(exp, perf, axi, errors):
+    """Each rule of exp["counters"]; prints one line per counter."""
+    busy = perf.get("BUSY")
+    for name, rule in sorted(exp.get("counters", {}).items()):
+        if name not in perf:
+            errors.append(f"counter {name}: not in the dump")
+            continue
+        v = perf[name]
+        want = []
+        bad = []
+        if "eq" in rule:
+            want.append(f"= {rule['eq']}")
+            if v != rule["eq"]:
+                bad.append(f"expected {rule['eq']}")
+        if "min" in rule:
+            want.append(f">= {rule['min']}")
+            if v < rule["min"]:
+                bad.append(f"below {rule['min']}")
+        if "max" in rule:
+            want.append(f"<= {rule['max']}")
+            if v > rule["max"]:
+                bad.append(f"above {rule['max']}")
+        if "max_busy" in rule:
+            lim = rule["max_busy"] * (busy or 0)
+            want.append(f"<= {rule['max_busy']} x BUSY")
+            if busy is None or v > lim:
+                bad.append(f"above {rule['max_busy']} x BUSY ({lim:.0f})")
+        if "min_busy" in rule:
+            lim = rule["min_busy"] * (busy or 0)
+            want.append(f">= {rule['min_busy']} x BUSY")
+            if busy is None or v < lim:
+                bad.append(f"below {rule['min_busy']} x BUSY ({lim:.0f})")
+        if "eq_axi" in rule:
+            a = axi.get(rule["eq_axi"])
+            want.append(f"= AXI {rule['eq_axi']} ({a})")
+            if a is None or v != a:
+                bad.append(f"AXI memory model counted {rule['eq_axi']} = {a}")
+        if rule.get("chain"):
+            t = axi.get("chain_bus_cycles")
+            if t is None:
+                bad.append("no chain_bus_cycles line")
+            else:
+                ref = 1.25 * t
+                want.append(f"~ 1.25 x {t} bus cycles ({ref:.0f})")
+                if abs(v - ref) > 0.03 * ref + 200:
+                    bad.append(f"not within 3% + 200 of {ref:.0f}")
+        print(f"counter {name:13s} {v:12d}  expected {', '.join(want)}"
+              f"{'  MISMATCH' if bad else ''}")
+        if bad:
+            errors.append(f"counter {name} = {v}: " + "; ".join(bad))
 
 
 def main():
@@ -56,6 +122,9 @@ def main():
         for name, got, want in checks:
             if got != want:
                 errors.append(f"layer {li}: {name} 0x{got:08x}, expected 0x{want:08x}")
+    perf, axi = read_counters(args.prefix + ".dump")
+    if exp.get("counters"):
+        check_counters(exp, perf, axi, errors)
     for e in errors:
         print("MISMATCH " + e)
     n = sum(len(x["passes"]) for x in exp["layers"])

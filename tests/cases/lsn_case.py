@@ -23,6 +23,32 @@ ST_OK = 0x01
 # CTRL bits
 C_LAST, C_IRQ, C_RELU, C_POOL, C_POOL_CEIL, C_CRC_CHECK, C_NO_FENCE = range(7)
 
+# Shipped configurations (architecture page, section 1): MAC blocks M, slices C, weights
+# per kernel bank, AXI beat bytes, pixel-memory lines of 16 bytes.
+CONFIGS = {
+    "fc": {"m": 128, "c": 8, "kb_words": 4096, "beat": 16, "pm_lines": 32768},
+    "dm": {"m": 32, "c": 2, "kb_words": 1024, "beat": 8, "pm_lines": 4096},
+}
+MPS = 16  # MAC blocks per slice
+
+
+def redistribute(nin, nout, kh, kw, cfg):
+    """Cluster size and maps per pass as NullHop's workload redistribution chooses them
+    (NullHop, section III-C, workload redistribution; section V-A): with fewer output maps
+    than MAC blocks, K = M/Nout MAC blocks (a power of two, at most C) share each map;
+    with more, K = 1 and the maps go in passes of M; a kernel larger than a bank raises
+    K until ceil(Nin/K)*kh*kw fits (the 4,608-weight clusters of VGG19). Returns
+    (CLUSTER_LOG2, NP); None when no K <= C fits the bank."""
+    m, c, kb = cfg["m"], cfg["c"], cfg["kb_words"]
+    k = 1
+    while 2 * k <= c and 2 * k * nout <= m:
+        k *= 2
+    while ceil_div(nin, k) * kh * kw > kb:
+        if 2 * k > c:
+            return None
+        k *= 2
+    return k.bit_length() - 1, min(nout, m // k)
+
 
 def ceil_div(a, b):
     return -(-a // b)
@@ -196,9 +222,25 @@ class Layer:
                         blob += struct.pack("<%dh" % len(ws), *ws)
         return bytes(blob), offs
 
+    def conv_sums(self):
+        """Exact convolution sums [HCV][WCV][NOUT] (int64), computed once."""
+        if getattr(self, "_acc", None) is None:
+            self._acc = conv_layer(self.fmap, self.weights, self.pads)
+        return self._acc
+
+    def auto_shift(self):
+        """A SHIFT that keeps most rescaled values within +-2,048 (no saturation), so that
+        the output maps keep their information for the next layer."""
+        v = np.abs(wrap32(self.conv_sums() + self.bias.astype(np.int64)))
+        big = float(np.percentile(v, 99)) if v.size else 0.0
+        sh = 0
+        while sh < 31 and big / (1 << sh) > 2048:
+            sh += 1
+        return sh
+
     def expected_output(self):
         """Per pass: the stored output map [HO][WO][Np'] int16 and its stream bytes."""
-        acc = conv_layer(self.fmap, self.weights, self.pads)
+        acc = self.conv_sums()
         res = []
         for p in range(self.passes):
             lo, hi = self.pass_maps(p)
@@ -213,6 +255,93 @@ class Layer:
         npmax = self.np
         words = ho * (ceil_div(wo * npmax, 16) + wo * npmax)
         return ceil_div(words * 2, 256) * 256 + 256
+
+    # performance-counter expectations (safety page, Performance counters) ----
+    def computed_rows(self):
+        """Convolution rows the controllers compute: every row without POOL; with POOL
+        the rows of the NSTR = HO row pairs (controllers page, taps per entry: orow 1
+        only while 2s+1 <= HCV-1), so floor pooling on an odd HCV skips the last row."""
+        hcv, _ = self.conv_size()
+        if not self.pool:
+            return hcv
+        ho, _ = self.expected_output_shape()
+        return min(2 * ho, hcv)
+
+    def mac_products(self):
+        """PERF_MAC_ACTIVE of the layer: 16 per slice with a product in a cycle. Each
+        non-zero input pixel costs one broadcast cycle per valid tap (architecture page,
+        section 5: taps whose output falls outside the output map are skipped), in every
+        assigned slice of its lane: slice q of a lane is assigned when 16q <= Np'-1
+        (controllers page, Terms and mapping), so ceil(Np'/16) slices per lane."""
+        pt, pb, pl, pr = self.pads
+        cnt = (self.fmap != 0).sum(axis=2).astype(np.int64)
+        x = np.pad(cnt, ((pt, pb), (pl, pr)))
+        taps = signal.correlate(x, np.ones((self.kh, self.kw), dtype=np.int64), mode="valid",
+                                method="direct")
+        t = int(taps[:self.computed_rows(), :].sum())
+        total = 0
+        for p in range(self.passes):
+            lo, hi = self.pass_maps(p)
+            total += MPS * ceil_div(hi - lo, MPS) * t
+        return total
+
+    def lane_cycles(self):
+        """Broadcast cycles of the busiest lane over all passes (a lower bound on the
+        layer's compute time in core cycles)."""
+        pt, pb, pl, pr = self.pads
+        k = 1 << self.clog2
+        worst = 0
+        for j in range(k):
+            cnt = (self.fmap[:, :, j::k] != 0).sum(axis=2).astype(np.int64)
+            x = np.pad(cnt, ((pt, pb), (pl, pr)))
+            taps = signal.correlate(x, np.ones((self.kh, self.kw), dtype=np.int64),
+                                    mode="valid", method="direct")
+            worst = max(worst, int(taps[:self.computed_rows(), :].sum()))
+        return worst * self.passes
+
+    def zero_skip_bounds(self):
+        """Bounds on PERF_ZERO_SKIP (cycles in which the IDP skipped zero segments). A row
+        FSM's LOAD skips the zero segments from its word pointer to the end of the window
+        line in one cycle (IDP page, Row FSM), every (row, group) starts on a line (8
+        words), and one FSM takes one action per cycle. Per stripe, the FSM of each
+        stripe row reads its row once: the stripe costs at least the largest number of
+        (zero-segment run, line) pieces of one of its rows, and at most the number of
+        zero segments of all its rows (one or more are skipped per counted cycle). Every pass
+        decodes the whole input again (resident or not)."""
+        pt = self.pads[0]
+        nr = self.kh + 1 if self.pool else self.kh
+        step = 2 if self.pool else 1
+        ho, _ = self.expected_output_shape()
+        pieces = np.zeros(self.h, dtype=np.int64)
+        zeros = np.zeros(self.h, dtype=np.int64)
+        for g in range(self.groups):
+            lo, hi = g * self.cpg, min(self.nin, (g + 1) * self.cpg)
+            for y in range(self.h):
+                flat = self.fmap[y, :, lo:hi].reshape(-1)
+                w = 0
+                prev = None  # word index of the previous zero segment of the run
+                for s in range(ceil_div(len(flat), 16)):
+                    nz = int(np.count_nonzero(flat[16 * s:16 * s + 16]))
+                    if nz == 0:
+                        zeros[y] += 1
+                        if prev is None or w != prev + 1 or w // 8 != prev // 8:
+                            pieces[y] += 1
+                        prev = w
+                    else:
+                        prev = None
+                    w += 1 + nz
+        lo_b = hi_b = 0
+        for s in range(ho):
+            rows = [s * step - pt + r for r in range(nr)]
+            rows = [y for y in rows if 0 <= y < self.h]
+            # the rows of output row 2s (r < kh) are read in every case; the lower bound
+            # does not count on the extra row of a pair
+            need = [s * step - pt + r for r in range(self.kh)]
+            need = [y for y in need if 0 <= y < self.h]
+            if need:
+                lo_b += int(max(pieces[y] for y in need))
+            hi_b += int(sum(zeros[y] for y in rows))
+        return lo_b * self.passes, hi_b * self.passes
 
     def expected_output_shape(self):
         hcv, wcv = self.conv_size()
@@ -265,7 +394,7 @@ def read_dump(path):
     with open(path) as fh:
         for line in fh:
             line = line.strip()
-            if not line:
+            if not line or line.startswith("#"):
                 continue
             if line.startswith("@"):
                 cur = int(line[1:], 16)
@@ -275,9 +404,10 @@ def read_dump(path):
     return regions
 
 
-def build_chain(layers, base=0x1000_0000):
+def build_chain(layers, base=0x1000_0000, cfg="fc", rd_latency=40):
     """Lay a chain of layers out in memory. Layer i+1 reads layer i's output.
-    Returns (image, expected) where expected is a JSON-ready dict."""
+    Returns (image, expected) where expected is a JSON-ready dict, with the performance
+    counters the chain implies (see chain_counters)."""
     img = MemoryImage()
     desc_base = base
     kbase = base + 0x10000
@@ -285,7 +415,12 @@ def build_chain(layers, base=0x1000_0000):
     expected = {"desc_head": desc_base, "layers": []}
     cursor = data_base
     in_base, in_stride = None, None
+    beat = CONFIGS[cfg]["beat"]
+    cnt = {"mac": 0, "zs_lo": 0, "zs_hi": 0, "wr": 0, "rd_min": 0, "passes": 0}
     for i, layer in enumerate(layers):
+        if layer.shift is None:
+            layer.shift = layer.auto_shift()
+        in_beats = sum(ceil_div(len(s), beat) for s in layer.input_streams())
         if in_base is None:
             streams = layer.input_streams()
             in_stride = max(ceil_div(len(s), 256) * 256 for s in streams) + 256
@@ -293,6 +428,7 @@ def build_chain(layers, base=0x1000_0000):
             for g, s in enumerate(streams):
                 img.put(in_base + g * in_stride, s)
             cursor += in_stride * len(streams)
+            expected["in_base"], expected["in_stride"] = in_base, in_stride
         blob, _ = layer.kernel_blob()
         img.put(kbase, blob)
         out_stride = layer.out_stride()
@@ -313,6 +449,18 @@ def build_chain(layers, base=0x1000_0000):
             "kernel_crc": zlib.crc32(blob),
         })
         kbase += ceil_div(len(blob), 4096) * 4096
+        zl, zh = layer.zero_skip_bounds()
+        cnt["mac"] += layer.mac_products()
+        cnt["zs_lo"] += zl
+        cnt["zs_hi"] += zh
+        cnt["wr"] += sum(ceil_div(len(s), beat) for _, s in outs) + 16 // beat
+        cnt["rd_min"] += DESC_BYTES // beat + len(blob) // beat + in_beats
+        cnt["passes"] += layer.passes
+        expected["layers"][-1].update({
+            "shape": [layer.h, layer.w, layer.nin, layer.cpg, layer.kh, layer.kw,
+                      list(layer.pads), layer.nout, layer.np, 1 << layer.clog2, layer.shift,
+                      int(layer.pool), int(layer.pool_ceil)],
+            "mac_products": layer.mac_products(), "lane_cycles": layer.lane_cycles()})
         # next layer reads this output: groups are the passes
         in_base, in_stride = out_base, out_stride
         if i + 1 < len(layers):
@@ -321,11 +469,64 @@ def build_chain(layers, base=0x1000_0000):
             assert nxt_l.nin == y.shape[2] and nxt_l.cpg == layer.np
             nxt_l.fmap = y
             nxt_l.h, nxt_l.w = y.shape[0], y.shape[1]
+            nxt_l._acc = None
+    expected["counters"] = chain_counters(cnt, rd_latency)
     return img, expected
 
 
-def write_case(path_prefix, layers, base=0x1000_0000):
-    img, expected = build_chain(layers, base)
+def chain_counters(cnt, rd_latency):
+    """Expected performance counters of a chain run from reset (PERF_* registers; the
+    safety page, Performance counters), each as {"eq": v}, {"min": v}, {"max": v} or
+    {"max_busy": f} (at most f times BUSY), checked by check_case.py against the values
+    the bench reads after the chain:
+      MAC_ACTIVE  exactly the products of Layer.mac_products;
+      ZERO_SKIP   within Layer.zero_skip_bounds, summed (0 for inputs without a zero
+                  segment);
+      WR_BEATS    every output stream's beats and one 16-byte write-back per layer; and
+                  equal to the W handshakes the AXI memory model saw ("eq_axi");
+      RD_BEATS    equal to the R handshakes the AXI memory model saw, and at least each
+                  descriptor, the kernel blob and each input stream once;
+      STALL_KERNEL at least the read latency in every pass: the loader waits for the
+                  first beat of each pass's blob for the memory latency (rd_latency bus
+                  cycles, 1.25 core cycles each; counted here as 1.0 for margin);
+      BUSY        within 3% + 200 cycles of 1.25 x the bus cycles from the doorbell to
+                  the interrupt ("chain"), and every stall counter at most BUSY."""
+    return {
+        "MAC_ACTIVE": {"eq": cnt["mac"]},
+        "ZERO_SKIP": {"min": cnt["zs_lo"], "max": cnt["zs_hi"]},
+        "WR_BEATS": {"eq": cnt["wr"], "eq_axi": "n_w"},
+        "RD_BEATS": {"min": cnt["rd_min"], "eq_axi": "n_r"},
+        "STALL_KERNEL": {"min": cnt["passes"] * rd_latency, "max_busy": 1.0},
+        "STALL_INPUT": {"max_busy": 1.0},
+        "STALL_OUTPUT": {"max_busy": 1.0},
+        "STALL_BARRIER": {"max_busy": 1.0},
+        "BUSY": {"chain": True},
+    }
+
+
+def write_case(path_prefix, layers, base=0x1000_0000, cfg="fc", bench=None, rules=None):
+    """Write <prefix>.mem and <prefix>.json. bench: memory-model settings for the
+    testbench (rd_latency, p_rvalid, p_wready, and a slow range of the input,
+    slow_input = (latency, RVALID percent)), passed as plusargs by run_top.py; rules:
+    extra counter expectations, a function of the expected dict that returns
+    {counter: rule}, merged into expected["counters"]."""
+    bench = dict(bench or {})
+    img, expected = build_chain(layers, base, cfg, bench.get("rd_latency", 40))
+    plus = []
+    for k in ("rd_latency", "p_rvalid", "p_wready"):
+        if k in bench:
+            plus.append(f"+{k}={bench[k]}")
+    if "slow_input" in bench:
+        lat, pct = bench["slow_input"]
+        l0 = layers[0]
+        lo = expected["in_base"]
+        hi = lo + expected["in_stride"] * l0.groups
+        plus += [f"+slow_lo={lo:x}", f"+slow_hi={hi:x}", f"+slow_latency={lat}",
+                 f"+slow_p_rvalid={pct}"]
+    expected["plusargs"] = plus
+    if rules is not None:
+        for name, rule in rules(expected).items():
+            expected["counters"].setdefault(name, {}).update(rule)
     img.write(path_prefix + ".mem")
     with open(path_prefix + ".json", "w") as fh:
         json.dump(expected, fh, indent=1)

@@ -22,6 +22,9 @@
 // release_rd_withhold / release_wr_withhold remove the ranges of that
 // direction: every burst they held then answers as an ordinary one (at once
 // when its latency has passed; a write still takes all its W beats first).
+// add_rd_slow(lo, hi, latency, pct): a read burst touching [lo, hi) answers
+// after that latency (no jitter) and shows RVALID in pct percent of the
+// cycles instead of rd_latency and p_rvalid (a slow memory region).
 // Measurements (bus cycles, cyc counts from the start of run()): n_ar, n_r,
 // n_aw, n_w, n_b handshakes, first_* / last_* cycles of each (-1 = none yet),
 // clear_counters(); w_times keeps the cycle of every W handshake when
@@ -48,6 +51,7 @@ class lsn_axi_mem #(
     int unsigned     beat;
     bit              withheld;
     longint unsigned seq;
+    int unsigned     p_valid;  // RVALID percent of this read burst
   } burst_t;
 
   typedef struct {
@@ -112,6 +116,9 @@ class lsn_axi_mem #(
   local range_t wr_err[$];
   local range_t rd_hold[$];
   local range_t wr_hold[$];
+  local range_t rd_slow[$];
+  local int unsigned rd_slow_lat[$];
+  local int unsigned rd_slow_pct[$];
   local burst_t rd_q[$];
   local burst_t aw_q[$];
   local wbeat_t w_q[$];
@@ -215,6 +222,14 @@ class lsn_axi_mem #(
     rd_hold.push_back(r);
   endfunction
 
+  function void add_rd_slow(bit [39:0] lo, bit [39:0] hi, int unsigned latency,
+                            int unsigned pct);
+    range_t r = '{lo, hi, RESP_OKAY};
+    rd_slow.push_back(r);
+    rd_slow_lat.push_back(latency);
+    rd_slow_pct.push_back(pct);
+  endfunction
+
   function void add_wr_withhold(bit [39:0] lo, bit [39:0] hi);
     range_t r = '{lo, hi, RESP_OKAY};
     wr_hold.push_back(r);
@@ -240,6 +255,9 @@ class lsn_axi_mem #(
     wr_err.delete();
     rd_hold.delete();
     wr_hold.delete();
+    rd_slow.delete();
+    rd_slow_lat.delete();
+    rd_slow_pct.delete();
   endfunction
 
   local static function bit overlaps(const ref range_t q[$], input bit [39:0] a,
@@ -391,6 +409,16 @@ class lsn_axi_mem #(
     b.t_ready  = longint'(cyc) + rd_latency + ((rd_jitter > 0) ? $urandom_range(rd_jitter, 0) : 0);
     b.seq      = seq_n++;
     b.withheld = overlaps(rd_hold, b.addr, longint'(b.len + 1) << b.size, unused);
+    b.p_valid  = p_rvalid;
+    foreach (rd_slow[i]) begin
+      range_t one[$];
+      one.push_back(rd_slow[i]);
+      if (overlaps(one, b.addr, longint'(b.len + 1) << b.size, unused)) begin
+        b.t_ready = longint'(cyc) + rd_slow_lat[i];
+        b.p_valid = rd_slow_pct[i];
+        break;
+      end
+    end
     if (vif.cb_sub.arburst != 2'b01)
       fail($sformatf("AR burst type %0d is not INCR", vif.cb_sub.arburst));
     if ((1 << b.size) > NB) fail($sformatf("ARSIZE %0d wider than the bus", b.size));
@@ -581,7 +609,7 @@ class lsn_axi_mem #(
     bit [1:0] er;
     if (rvalid_q) return;  // a beat is shown and waits for RREADY
     if (r_cur < 0) r_cur = pick_r();
-    if (r_cur < 0 || !chance(p_rvalid)) begin
+    if (r_cur < 0 || !chance(rd_q[r_cur].p_valid)) begin
       vif.cb_sub.rvalid <= 1'b0;
       return;
     end
