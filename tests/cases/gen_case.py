@@ -149,23 +149,26 @@ def case_l3x3_128(rng, cfg):
 
 
 def case_slow_input(rng, cfg):
-    # The decoder catching the unpacker on the last rows of a stripe: the input region
-    # answers after 200 bus cycles and shows RVALID in 5% of the cycles (the kernel blob
-    # at the normal speed), while the layer's MAC work per input word is small (3x3,
-    # K = 8 on front-camera), so the row FSMs wait on the writer for the last row of
-    # every stripe. STALL_INPUT must then hold most of the layer's time: at least 30% of
-    # the time the input needs to arrive (beats / 5% x 1.25 core cycles per bus cycle).
-    # (driver-monitor, K = 2: 3% RVALID, so that the input still takes twice the MAC time.)
+    # The decoder catching the unpacker on the last rows of a stripe: the AXI memory model
+    # answers reads of the input region only after 4,000 bus cycles (8,000 on
+    # driver-monitor), at full rate once due, while the kernel blob comes at the normal
+    # latency. With at most 16 bursts of 16 beats outstanding, the input arrives at no
+    # more than 256 beats per latency, slower than the layer's MAC work (3x3, K = 8 on
+    # front-camera), so the row FSMs wait on the writer for the last row of every stripe.
+    # STALL_INPUT must then be at least 30% of that arrival time (in core cycles, 1.25 per
+    # bus cycle). (A region that also holds RVALID low mid-burst stalls every other read
+    # behind it, as the memory model never interleaves bursts: the kernel load then
+    # waits instead, so the slow region delays only the first beat.)
     lay = layer(rng, cfg, 16, 16, 64, 16, 3, 3, (1, 1, 1, 1), density=0.5, tag=0x51)
     beat = L.CONFIGS[cfg]["beat"]
-    pct = 5 if cfg == "fc" else 3
+    lat = 4000 if cfg == "fc" else 8000
     in_beats = sum(L.ceil_div(len(s), beat) for s in lay.input_streams())
-    t_in = in_beats / (pct / 100) * 1.25
+    t_in = in_beats * lat / 256 * 1.25
     assert t_in > 2 * lay.lane_cycles(), "the case must be input-bound"
 
     def rules(exp):
         return {"STALL_INPUT": {"min": int(0.3 * t_in)}}
-    return [lay], {"slow_input": (200, pct)}, rules
+    return [lay], {"slow_input": (lat, 100)}, rules
 
 
 def case_cnt_write(rng, cfg):
