@@ -397,6 +397,66 @@ layer's cycles at 25% against 100% density (target at most 35%); write-beat
 utilization on the 1x1, 3-in, 16-out layer (target at least 90%); read-channel
 utilization at 150-cycle memory latency (target at least 90%); fault latency
 per source (target at most 16 cycles, measured by the safety unit tests).
+``make perf`` runs three measurement sets side by side (``+perf_part``):
+top_perf (the figures above, and the MAC-active fraction after the initial
+load of the 3x3 layer with 256 input maps in two groups of 128, 128 out,
+50% density, 16x16, target at least 95%), top_perf_groups (read utilization
+at 150-cycle latency of the 3x3, 128-in, 128-out, 50% layer with its input
+in 1, 2, 4 and 8 groups, target at least 90% each) and top_perf_dens32 (the
+25% against 100% density comparison on a 32x32 map, target at most 35%),
+then the workload tests top_wl_* (front-camera), and prints the workload
+table (busy cycles and MAC-active fraction of each) and every measured
+figure (``dv/tests/perf_table.py``). The 32x32 comparison alone takes 1.5
+million core cycles (the dense layer is 131,072 pixels of nine taps each),
+so top_perf_dens32 exceeds the three-minute aim of a test; its map is the
+one asked for and is not reduced.
+
+Figures measured on the branch (front-camera, fixed seed 1, the tests
+named; the machine was shared, so the CPU seconds of each simulation are
+given):
+
+====================================================  ===============  ========  ============
+figure                                                result           target    test (CPU s)
+====================================================  ===============  ========  ============
+MAC-active after the initial load, 3x3, 128 in,       99.97%           >= 95%    top_perf
+128 out, 50%                                                                     (399)
+same, 256 input maps in two groups of 128             99.96%           >= 95%    top_perf
+25% against 100% density, 16x16 (93,974 / 300,531)    31.27%           <= 35%    top_perf
+read utilization, 150-cycle latency, one group        90.50%           >= 90%    top_perf
+(20,782 R beats in 22,964 bus cycles)
+write-beat utilization, 1x1, 3 in, 16 out, K = 8      99.91%           >= 90%    top_perf
+(2,176 W beats in 2,178 bus cycles)
+read utilization, 150-cycle latency, 1 group          90.50%           >= 90%    top_perf_groups
+(20,782 R beats in 22,964 bus cycles)
+same, 2 groups (20,810 in 23,562)                     88.32% (missed)  >= 90%    top_perf_groups
+same, 4 groups (20,812 in 23,129)                     89.98% (missed)  >= 90%    top_perf_groups
+same, 8 groups (20,868 in 24,692)                     84.51% (missed)  >= 90%    top_perf_groups
+====================================================  ===============  ========  ============
+
+Workloads (front-camera; busy core cycles from the doorbell to the end of
+the chain, MAC-active = MAC-block products / (128 x busy cycles), kernel and
+input loads included):
+
+==================  ===========  ==========  ==========  =====================
+test                busy cycles  products    MAC-active  CPU s of the run
+==================  ===========  ==========  ==========  =====================
+top_wl_evhist       119,078      9,250,048   60.69%      25
+top_wl_face36       19,958       672,112     26.31%      4
+top_wl_mixed        114,663      7,594,736   51.75%      26
+top_wl_vgg256       240,616      15,998,208  51.94%      51
+top_wl_vgg512       241,336      15,814,016  51.19%      156
+top_wl_l3x3_128     317,683      36,076,928  88.72%      118
+top_pool7x7         9,087        132,672     11.41%      1
+top_cluster         3,362        75,552      17.56%      1
+top_slow_input      31,181       1,095,696   27.45%      2
+==================  ===========  ==========  ==========  =====================
+
+The small layers are dominated by the kernel and first-row loads (the
+NullHop paper reports the same for its small networks, section V-C). The
+8x8 VGG-style layers spend about half of their cycles loading 1.2 MB of
+kernels each (two passes of 2,304 weights per bank; STALL_KERNEL 41,500 of
+240,616 on vgg256), while the same two-group input on a 16x16 map keeps the
+array 99.96% busy after the initial load (top_perf).
 
 Cover points
 ------------
