@@ -56,7 +56,7 @@ def main():
             bad = 1
             continue
         lines = [ln.rstrip() for ln in open(log, errors="replace")
-                 if "MEASURED" in ln or re.match(r"^\[\S+\]   ", ln)]
+                 if "MEASURED" in ln or re.match(r"^\[top_perf\S*\]   (ratio|= )", ln)]
         if not any("MEASURED" in ln for ln in lines):
             print(f"  {n}: no MEASURED line in {log}")
             bad = 1
