@@ -182,7 +182,8 @@ def main():
         if not os.path.exists(prefix + ".dump"):
             print(f"TEST FAILED {name}: no dump written for the case check")
             return 1
-        chk = [sys.executable, os.path.join(ROOT, "tests/cases/check_case.py"), prefix]
+        chk = [sys.executable, os.path.join(ROOT, "tests/cases/check_case.py"), prefix,
+               "--counters"]
         print("$ " + " ".join(chk), flush=True)
         if subprocess.run(chk, cwd=os.path.join(ROOT, "tests/cases")).returncode != 0:
             print(f"TEST FAILED {name}: tests/cases/check_case.py found a mismatch")

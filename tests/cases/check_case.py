@@ -6,9 +6,11 @@ memory-image format, holding every output region and every descriptor). Checks e
 pass's output stream byte for byte, decodes it back to a map, and checks the status
 write-back (STATUS, OUT_BYTES, OUT_CRC against zlib.crc32, KERNEL_CRC). The dump's comment
 lines "#perf <COUNTER> <value>" (the PERF_* shadows after the chain) and "#axi <name>
-<value>" (the AXI memory model's handshake counts and the chain's bus cycles) are checked
-against the counter expectations of the case (lsn_case.chain_counters and the case's own
-rules); a counter without its line is a mismatch. Exit 0 on a match.
+<value>" (the AXI memory model's handshake counts and the chain's bus cycles) are checked,
+with --counters (the top-level bench, dv/tests/run_top.py), against the counter
+expectations of the case (lsn_case.chain_counters and the case's own rules); a counter
+without its line is then a mismatch. Without --counters (the reference model's dump,
+dv/model/xcheck.py) only the outputs and the write-back are checked. Exit 0 on a match.
 """
 import argparse
 import json
@@ -91,6 +93,8 @@ def check_counters(exp, perf, axi, errors):
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("prefix")
+    ap.add_argument("--counters", action="store_true",
+                    help="check the performance counters of the dump (top-level bench)")
     args = ap.parse_args()
     with open(args.prefix + ".json") as fh:
         exp = json.load(fh)
@@ -123,7 +127,7 @@ def main():
             if got != want:
                 errors.append(f"layer {li}: {name} 0x{got:08x}, expected 0x{want:08x}")
     perf, axi = read_counters(args.prefix + ".dump")
-    if exp.get("counters"):
+    if args.counters and exp.get("counters"):
         check_counters(exp, perf, axi, errors)
     for e in errors:
         print("MISMATCH " + e)
