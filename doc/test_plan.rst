@@ -431,6 +431,9 @@ read utilization, 150-cycle latency, 1 group          90.50%           >= 90%   
 same, 2 groups (20,810 in 23,562)                     88.32% (missed)  >= 90%    top_perf_groups
 same, 4 groups (20,812 in 23,129)                     89.98% (missed)  >= 90%    top_perf_groups
 same, 8 groups (20,868 in 24,692)                     84.51% (missed)  >= 90%    top_perf_groups
+                                                                                 (136)
+25% against 100% density, 32x32 (310,406 /            26.37%           <= 35%    top_perf_dens32
+1,176,901)                                                                       (284)
 ====================================================  ===============  ========  ============
 
 Workloads (front-camera; busy core cycles from the doorbell to the end of
