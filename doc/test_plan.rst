@@ -454,6 +454,16 @@ top_cluster         3,362        75,552      17.56%      1
 top_slow_input      31,181       1,095,696   27.45%      2
 ==================  ===========  ==========  ==========  =====================
 
+Driver-monitor (MAC-active over 32 x busy cycles), the same cases and seed:
+top_wl_evhist 340,881 cycles, 84.80%; top_wl_face36 33,231, 63.20%;
+top_wl_mixed 330,558, 71.80%; top_wl_l3x3_128 1,256,471, 89.73% (129 CPU s);
+top_pool7x7 9,545, 43.44%; top_cluster 3,751, 62.94%; top_slow_input
+113,411, 30.19%. Every directed case of both configurations matched both
+checks and every counter rule (MAC_ACTIVE exactly). The new directed and
+test-class runs took about 420 CPU seconds on front-camera and 220 on
+driver-monitor; the perf sets 820 (top_perf 399 with its two-group layer,
+top_perf_groups 136, top_perf_dens32 284).
+
 The small layers are dominated by the kernel and first-row loads (the
 NullHop paper reports the same for its small networks, section V-C). The
 8x8 VGG-style layers spend about half of their cycles loading 1.2 MB of
