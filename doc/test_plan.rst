@@ -198,7 +198,7 @@ Workloads and top-level corner cases
     density keeps the driver-monitor run (1.1 million broadcast cycles)
     within the time budget.
   * top_pool7x7 and top_cluster: the cases of the SystemVerilog/Python
-    cross-check (ref_xcheck), now also through the top level.
+    cross-check (ref_xcheck), also run through the top level.
   * top_slow_input: 3x3, 64 in, 16 out, 16x16, 50%; the AXI memory model
     answers reads of the input region after 200 bus cycles with RVALID in
     5% of the cycles (3% on driver-monitor), the kernel blob at the normal
@@ -459,7 +459,7 @@ top_wl_evhist 340,881 cycles, 84.80%; top_wl_face36 33,231, 63.20%;
 top_wl_mixed 330,558, 71.80%; top_wl_l3x3_128 1,256,471, 89.73% (129 CPU s);
 top_pool7x7 9,545, 43.44%; top_cluster 3,751, 62.94%; top_slow_input
 113,411, 30.19%. Every directed case of both configurations matched both
-checks and every counter rule (MAC_ACTIVE exactly). The new directed and
+checks and every counter rule (MAC_ACTIVE exactly). The directed and
 test-class runs took about 420 CPU seconds on front-camera and 220 on
 driver-monitor; the perf sets 820 (top_perf 399 with its two-group layer,
 top_perf_groups 136, top_perf_dens32 284).
