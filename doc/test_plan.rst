@@ -466,10 +466,12 @@ top_perf_groups 136, top_perf_dens32 284).
 
 The small layers are dominated by the kernel and first-row loads (the
 NullHop paper reports the same for its small networks, section V-C). The
-8x8 VGG-style layers spend about half of their cycles loading 1.2 MB of
-kernels each (two passes of 2,304 weights per bank; STALL_KERNEL 41,500 of
-240,616 on vgg256), while the same two-group input on a 16x16 map keeps the
-array 99.96% busy after the initial load (top_perf).
+8x8 VGG-style layers load 1.2 MB of kernels each, 37,000 beats per pass
+at one beat per bus cycle (about 46,000 core cycles) before the pass can
+compute its 62,000 broadcast cycles, so about 40% of their cycles are
+kernel loads (STALL_KERNEL, the cycles the loader waits for a beat, is
+41,500 of 240,616 on vgg256); the same two-group input on a 16x16 map
+keeps the array 99.96% busy after the initial load (top_perf).
 
 Cover points
 ------------
