@@ -200,10 +200,16 @@ Workloads and top-level corner cases
   * top_pool7x7 and top_cluster: the cases of the SystemVerilog/Python
     cross-check (ref_xcheck), also run through the top level.
   * top_slow_input: 3x3, 64 in, 16 out, 16x16, 50%; the AXI memory model
-    answers reads of the input region after 200 bus cycles with RVALID in
-    5% of the cycles (3% on driver-monitor), the kernel blob at the normal
-    speed, so the row FSMs wait on the writer for the last row of each
-    stripe; STALL_INPUT must be at least 30% of the input's arrival time.
+    answers reads of the input region only 4,000 bus cycles after their AR
+    (8,000 on driver-monitor), at full rate once due, the kernel blob at the
+    normal latency, so the input arrives at no more than 256 beats per
+    latency and the row FSMs wait on the writer for the last row of each
+    stripe; STALL_INPUT must be at least 30% of that arrival time (measured:
+    21,793 of 31,181 busy cycles on front-camera). A first version held
+    RVALID low in 95% of the input region's cycles instead: as the memory
+    model never interleaves bursts, every kernel burst then waited behind a
+    slow input burst and the kernel load, not the input, held the layer
+    (STALL_KERNEL 29,496 of 40,210, STALL_INPUT 5,051, below its bound).
   * top_cnt_write: 1x1, 3 in, 16 out, K = 8, dense positive input, WREADY in
     50% of the cycles: STALL_OUTPUT and STALL_BARRIER at least half of what
     the write time implies (the case's comment gives the formula), ZERO_SKIP
