@@ -205,11 +205,12 @@ Workloads and top-level corner cases
     normal latency, so the input arrives at no more than 256 beats per
     latency and the row FSMs wait on the writer for the last row of each
     stripe; STALL_INPUT must be at least 30% of that arrival time (measured:
-    21,793 of 31,181 busy cycles on front-camera). A first version held
-    RVALID low in 95% of the input region's cycles instead: as the memory
-    model never interleaves bursts, every kernel burst then waited behind a
-    slow input burst and the kernel load, not the input, held the layer
-    (STALL_KERNEL 29,496 of 40,210, STALL_INPUT 5,051, below its bound).
+    21,793 of 31,181 busy cycles on front-camera). A run with the region
+    holding RVALID low in 95% of its cycles instead showed why the case
+    delays only the first beat: the memory model never interleaves bursts,
+    so every kernel burst waited behind a slow input burst and the kernel
+    load, not the input, held the layer (STALL_KERNEL 29,496 of 40,210,
+    STALL_INPUT 5,051, below its bound).
   * top_cnt_write: 1x1, 3 in, 16 out, K = 8, dense positive input, WREADY in
     50% of the cycles: STALL_OUTPUT and STALL_BARRIER at least half of what
     the write time implies (the case's comment gives the formula), ZERO_SKIP
