@@ -5,7 +5,10 @@ lsn_rdma is the AXI4 read manager of Lesath-NPU. It serves ten clients over
 one AR/R channel pair: descriptor fetch (client 0), the kernel stream
 (client 1) and the input group streams 0..7 (clients 2..9). It keeps up to 16
 bursts in flight, each with its own ID, writes every R beat into a reorder
-buffer (ROB) and hands the data to each client in address order. Ports are
+buffer (ROB) and hands the data to each client in address order; the beats
+of each input group pass through that group's staging region of the
+head-buffer RAM (HBR), so that a ROB slot is free again one round trip after
+its AR whether or not the unpacker is parsing that group. Ports are
 those of the ``lsn_rdma`` section of the unit-interfaces page; the core-side
 AXI channels go to lsn_axi_cdc. ``BB`` below is the beat size in bytes
 (``LSN_AXI_DW/8``: 16 on front-camera, 8 on driver-monitor).
@@ -13,7 +16,8 @@ AXI channels go to lsn_axi_cdc. ``BB`` below is the beat size in bytes
 Files: ``lsn_rdma.v`` (top: client set-up, slot policy, AR issue),
 ``lsn_rdma_stream.v`` (burst generator, one per client), ``lsn_rdma_slots.v``
 (ID/slot table, R write stage, timeout scan), ``lsn_rdma_rob.v`` (ROB RAM,
-in-order read scheduler, head buffers).
+in-order read scheduler, head buffers), ``lsn_rdma_stage.v`` (head-buffer
+RAM: group staging regions and their read scheduler).
 
 Client regions and bursts
 -------------------------
@@ -62,9 +66,10 @@ even when ``bytes`` is not a multiple of ``BB`` (clients know the length).
 
 * ``kd_last`` marks the last beat of the kernel region of the pass.
 * ``in_valid``/``in_data``/``in_end`` show the head beat of group ``in_sel``;
-  each group has its own head buffer of four beats (flops), so the outputs
+  each group has its own output FIFO of four beats (flops), so the outputs
   follow a change of ``in_sel`` in the same cycle (a combinational 8:1
-  select). ``in_ready`` pops group ``in_sel``. ``in_end`` marks the last beat
+  select). Behind it each group has a staging region of 256 beats in the
+  head-buffer RAM (section Head-buffer RAM). ``in_ready`` pops group ``in_sel``. ``in_end`` marks the last beat
   of the group's stride region. In the block ``in_sel`` and ``in_ready``
   come from the group-stream sender on the host side, which may pick another
   group every cycle (partitions page, group stream).
@@ -83,16 +88,22 @@ even when ``bytes`` is not a multiple of ``BB`` (clients know the length).
   is only delivered after it was received, and R beats of one ID come in
   order). Data of an error beat are delivered as received.
 
-Latency: a client beat is valid at the earliest 5 cycles after its R
-handshake (R register, ROB write, ROB read, ECC decode register, head
-buffer). ``r_ready`` is always high: every outstanding burst owns a ROB slot.
+Latency: a descriptor or kernel beat is valid at the earliest 5 cycles after
+its R handshake (R register, ROB write, ROB read, ECC decode register, output
+FIFO); an input-group beat at the earliest 9 cycles after it (R register, ROB
+write, ROB read, ECC decode, staging register and HBR write, HBR read, ECC
+decode, output FIFO). ``r_ready`` is always high: every outstanding burst
+owns a ROB slot.
 
 Slots, IDs and the slot policy
 ------------------------------
 
 The ROB holds 16 slots of 16 beats; slot s is ROB rows ``16*s .. 16*s+15``
-and AXI ID s. A slot is allocated with its AR and freed when its last beat is
-read out to the client (or, for a dropped slot, when its last R arrived).
+and AXI ID s. A slot is allocated with its AR and freed when its last beat
+is read out of the ROB (into the output FIFO of the descriptor or kernel
+client, into the staging region of an input group), or, for a dropped slot,
+when its last R arrived. The free reaches the slot table and the counts one
+cycle after that read (a registered free event).
 Slot state: ``free``, ``owner`` (client), ``len``, ``addr`` (burst address),
 ``region_last``, ``rcv`` (beats received, 0..16), ``cmpl`` (all beats in),
 ``err``, ``drop``, ``ts`` (allocation time), ``tmo_fired``.
@@ -100,31 +111,115 @@ Slot state: ``free``, ``owner`` (client), ``len``, ``addr`` (burst address),
 ::
 
   FREE --alloc (AR into the AR buffer)--> OPEN --last R--> CMPL
-  OPEN/CMPL --last beat read for the client--> FREE
+  OPEN/CMPL --last beat read out of the ROB--> FREE
   OPEN/CMPL --flush or in_grp_done of the owner--> drop set
   CMPL with drop --drop engine (one slot per cycle)--> FREE
 
 Allocation picks the lowest free ID (a priority encoder over the free mask).
-A client may allocate when it has a burst ready and (all counts are held in
-registers, the eligibility vector is registered):
+A client may allocate when it has a burst ready and (every term is held in a
+register, the eligibility vector is registered):
 
 * at least one slot is free;
-* it holds fewer slots than its cap: descriptor 1, kernel 15, input group
-  ``GCAP`` = 14, 7, 4, 3, 2, 2, 2, 1 for 1..8 groups (all groups together
-  never hold more than 14 slots, so the kernel and descriptor clients, which
-  always drain, can always get a slot and the input side cannot starve the
-  kernel load it depends on);
+* slot cap: it holds fewer slots than its cap: descriptor 1, kernel 15, each
+  input group 14, and all input groups together hold fewer than 14. So the
+  kernel and descriptor clients can always get a slot, and the input side
+  cannot starve the kernel load it depends on;
+* lease (input groups only): group g holds a lease of at most ``LEASE`` =
+  256 beats, its staging region (section Head-buffer RAM). The lease counts
+  the beats the group has requested by AR and not yet moved out of its
+  staging region into its output FIFO. A group may allocate while at least
+  16 beats of its lease are free (any burst fits). The grant takes
+  ``len + 1`` beats of lease; the staging read scheduler gives back one beat
+  for every beat it moves to the output FIFO (registered, one cycle later);
+  a clear of the group sets the lease back to 256;
 * reserved slot: a client other than group ``rsv_grp`` needs two free slots
-  when group ``rsv_grp`` has bursts left to issue and holds no slot.
-  ``rsv_grp`` is the group the unpacker parses (its ``in_sel``, registered at
-  the partition boundary), which therefore always gets a slot, and the
-  unpacker never waits on data that other groups keep from it. The group
-  delivered (``in_sel``) plays no part in the slot policy.
+  when group ``rsv_grp`` has bursts left to issue, holds no slot and has at
+  least 16 beats of free lease. ``rsv_grp`` is the group the unpacker parses
+  (its ``in_sel``, registered at the partition boundary), which therefore
+  always gets a slot, and the unpacker never waits on data that other
+  groups keep from it. The group delivered (``in_sel``) plays no part in
+  the slot policy.
+
+Policy and reasoning. Every beat a group requests has its place in the
+group's staging region before its AR is issued, so the ROB never waits on a
+consumer: a group's slot is free again about one round trip after its AR
+(its beats arrive and are moved to staging at one beat per cycle), whether
+or not the unpacker is parsing that group. The split of the 16 slots follows
+demand and draining state instead of a division by the group count: a group
+that is not drained fills its staging region, stops at 256 beats of lease
+and then holds no slot at all; a group that is drained gets its lease back
+at the rate it is read and takes the slots the others leave. A client that
+is not draining therefore never takes all slots (a group holds slots only
+for data in flight, at most 14; the kernel at most 15, so the parsed group
+keeps one through the reserved-slot rule even while the kernel loader
+stalls).
+
+The unpacker parses the groups of one image row one after the other (rows
+of all groups for row y are stored one after the other): group 0 for one
+compressed row of L beats, then group 1, and so on, so the parsed group
+changes every L beats, with L from a few beats (8 groups of 16 channels,
+narrow map) to thousands (128 channels per group, wide map). Let T be the
+round trip from a grant to the beat in staging, about 200 core cycles at a
+150-bus-cycle memory latency (section Throughput). A beat of group g that
+the unpacker takes at time t was requested when its lease became free, that
+is when the beat ``LEASE`` places earlier in the same group left the staging
+region, and it is in staging T cycles after that. A group is consumed at
+most one beat per cycle, so any ``LEASE`` consecutive beats of one group
+take at least ``LEASE`` cycles to be consumed; with ``LEASE`` >= T the beat
+is always there in time, for every row length and every group count, and R
+carries whatever the unpacker takes. The previous policy (a static cap of
+14, 7, 4, 3, 2, 2, 2, 1 slots per group for 1..8 groups, data held in the
+ROB until the unpacker took it) gave each group 256/N beats at most, less
+the unread part of its slots, and a group switch left the previous group's
+bursts holding slots until its next turn: 79% R utilization with two groups
+in the unit bench, and under 70% with eight. Sizing the lease by the group
+count instead (2048/N beats) would not help the common multi-group case:
+a layer has several groups because it has more than 128 input channels, so
+each group has up to 128 channels and long rows; a switch to the next group
+must find one round trip of its data staged, whatever N is.
 
 A round-robin arbiter (lsn_rr_arb, 10 requesters) picks among the eligible
-clients; at most one grant every second cycle, so the registered eligibility
-is always computed from state that includes the previous grant. AR payloads
-pass through an lsn_skid_buf (outputs from flops) to ``ar_*``.
+clients from registers; its grant is registered, and the allocation (free
+ID, slot table, order FIFO, counts, lease, AR buffer) is made in the next
+cycle from that register. At most one grant every third cycle, so the
+registered eligibility is always computed from state that includes the
+previous allocation (bursts are up to 16 beats; one burst per three cycles
+keeps R busy as long as bursts average three beats, and only a region's
+first burst is shorter than a window). AR payloads pass through an
+lsn_skid_buf (outputs from flops) to ``ar_*``.
+
+Head-buffer RAM
+---------------
+
+The head-buffer RAM (HBR) is one lsn_ram_1r1w_ecc of 2048 rows of
+``DW + 2`` bits (``{err, end, data}``, SEC-DED, MBIST identifier
+``LSN_MB_ID_RHB`` + 0, scan_en): 2048 x 139 bits on front-camera, 2048 x 74
+on driver-monitor. Rows ``256*g .. 256*g+255`` are the staging region of
+input group g, a circular FIFO with a write pointer, a read pointer and a
+count of staged beats, all in registers.
+
+* Write: a group beat read out of the ROB is decoded (D3), registered (H1)
+  and written at ``{g, wptr[g]}``; at most one write per cycle. The lease
+  guarantees the row is free.
+* Read: a round-robin scheduler over the 8 groups (H2) reads one staged beat
+  per cycle for a group whose output FIFO has a credit; the beat is decoded
+  (H4) and written into the group's output FIFO. A row is read at the
+  earliest one cycle after the edge that writes it (the count includes a
+  beat from that edge), so the RAM never sees a read and a write of one row
+  in one cycle.
+* Clear of a group (``in_grp_done``, flush, restart by ``pass_start``):
+  pointers and count reset, generation flipped so that beats of the group
+  still in the ROB read path or the HBR read path are dropped, lease 256.
+* Output FIFOs: every client has an output FIFO of four beats in flops
+  (``{err, end, data}``, the former head buffers). They stay in flops because
+  ``in_data`` follows ``in_sel`` in the same cycle: the head beat of every
+  group is read in parallel by the 8:1 select. Four entries are what one
+  beat per cycle needs across the read loop (credit, RAM read, decode, FIFO
+  write: four cycles from a credit's use to its return), so the FIFOs cannot
+  be shorter without changing the group-stream boundary (see the
+  known-issues page). The descriptor and kernel clients are written straight
+  from the ROB read path: they are drained by their clients (seq, the
+  kernel loader), and their ROB slots are their lease.
 
 Pipeline (2.0 ns per stage)
 ---------------------------
@@ -134,31 +229,45 @@ stage  work
 =====  ===================================================================
 S1     stream set-up: ``start + bytes - 1`` (40-bit add, own stage)
 S2     burst candidate: window compare, ``len`` (4-bit), registered
-A1     eligibility from slot counts (registered)
-A2     RR arbitration, priority encoder for the free ID, slot table write,
-       AR skid buffer input
+A1     eligibility from slot counts, group total, lease (registered)
+A2     RR arbitration; grant registered
+A3     allocation from the grant register: priority encoder for the free
+       ID, slot table write, counts and lease update, AR skid buffer input
 R1     R beat register (``r_last`` included); ROB write at
        ``{id, rcv[id]}``; ``rcv``/``cmpl``/``err`` update; open and
        RLAST checks; error event register
-D1     read scheduler: per client, head slot from its order FIFO, beat
-       available (``rcv > read pointer``), head-buffer credit; RR over 10
-       clients; ROB read
+D1     ROB read scheduler: per client, head slot from its order FIFO, beat
+       available (``rcv > read pointer``), for descriptor and kernel an
+       output-FIFO credit; RR over 10 clients; ROB read; free event
+       registered
 D2     ROB RAM read
-D3     registered SEC-DED decode (lsn_ram_1r1w_ecc); head-buffer write
+D3     registered SEC-DED decode (lsn_ram_1r1w_ecc); descriptor/kernel
+       output FIFO write, or group beat into the staging register
+H1     HBR write (SEC-DED encode in the wrapper)
+H2     HBR read scheduler (RR over groups with a staged beat and an
+       output-FIFO credit); HBR read; lease return registered
+H3     HBR RAM read
+H4     registered SEC-DED decode; group output FIFO write
 =====  ===================================================================
 
 Each client keeps an order FIFO of its slot IDs (pushed at allocation) and a
-read pointer; the scheduler reads one ROB beat per cycle (the unpacker and
-the loader each take at most one beat per cycle, and R brings 0.8 beats per
-core cycle). Head-buffer credits count buffered beats plus reads in flight,
-so a client streams one beat per cycle with four entries. Reads in flight
-carry a per-client generation bit, flipped when the client is cleared, so
-data of a dropped client never reach a head buffer.
+read pointer; the ROB read scheduler reads one ROB beat per cycle (the
+unpacker and the loader each take at most one beat per cycle, and R brings
+0.8 beats per core cycle). Output-FIFO credits count buffered beats plus
+reads in flight, so a client streams one beat per cycle with four entries.
+Reads in flight carry a per-client generation bit, flipped when the client
+is cleared, so data of a dropped client never reach its staging region or
+output FIFO.
+
+Timing: the slot counts, the group total and the leases are updated only
+from registers (the grant register, the registered free event, the
+registered lease return); the eligibility is registered. No path from the
+ROB read scheduler or from the arbiter reaches a count in the same cycle.
 
 Hazards: the ROB row of beat k is written in R1 and ``rcv`` counts it at
 the same clock edge, so a read of it is always at least one cycle after the
 write (the RAM never sees a read and a write of one row in one cycle). A
-slot freed by the read of its last beat can be reallocated the next cycle;
+slot freed by the read of its last beat can be reallocated two cycles later;
 its new data return only after a full AXI round trip.
 
 Timeout, errors, flush
@@ -175,10 +284,20 @@ Timeout, errors, flush
 * ``r_resp`` SLVERR or DECERR: ``rerr_ev`` with ``rerr_addr`` = burst address
   (the ``ar_addr`` of that ID) one cycle after R1, once per burst (first
   error beat); the slot's ``err`` bit drives ``dsc_err``.
-* ECC: a corrected ROB read raises ``rob_ce_ev``, an uncorrectable one
-  ``rob_ue_ev``, with ``rob_err_addr`` = ROB row (zero-extended), one cycle
-  after the decode. Data are delivered (corrected, or as read for an
+* ECC: the ROB and the head-buffer RAM are the read DMA's buffers and report
+  through the same sources (ROB_CE, ROB_UE). A corrected read raises
+  ``rob_ce_ev``, an uncorrectable one ``rob_ue_ev``, one cycle after the
+  decode, with ``rob_err_addr`` = the ROB row (0..255) for the ROB and
+  ``0x800`` + the HBR row (``0x800``..``0xFFF``) for the head-buffer RAM. If
+  both decode an error in one cycle, each event is the OR of the two and the
+  address is the ROB row. Data are delivered (corrected, or as read for an
   uncorrectable word; seq aborts on the fault).
+* Error injection: the ROB injection kind (``inj_ecc``, LSN_INJ_ROB) covers
+  both RAMs. The ROB takes the request on its next functional write; the
+  head-buffer RAM takes it on a write in a cycle without a ROB write, so one
+  request cycle corrupts one word. ``inj_done`` is the OR of the two. Armed
+  while nothing is in flight, the request corrupts the ROB write of the next
+  R beat (every beat is written to the ROB before it reaches the HBR).
 * R responses outside the AXI protocol raise the same ``rerr_ev`` (AXI
   read-error source), one cycle after R1 like SLVERR/DECERR, once per
   offending beat (not once per burst):
@@ -199,31 +318,60 @@ Timeout, errors, flush
   remaining beats never come; beats sent after a late RLAST are stray beats.
   The bound checker (lsn_rdma_chk) checks that each of them is reported,
   with its address.
-* ``flush``: no grant in the flush cycle; every stream stops; one cycle
-  later all order FIFOs and head buffers are cleared and every allocated
-  slot gets ``drop``. An AR already in the skid buffer is still issued (AXI
+* ``flush``: no grant in the flush cycle (an allocation made in that cycle
+  from the previous cycle's grant is dropped with the others); every stream
+  stops; one cycle later all order FIFOs, staging regions and output FIFOs
+  are cleared, every lease is set to 256 and every allocated slot gets
+  ``drop``. An AR already in the skid buffer is still issued (AXI
   valid stability). Dropped slots take their R beats (``r_ready`` stays high,
   nothing is written to the ROB) and are freed after their last R.
   ``rd_idle`` (registered) is high when every slot is free, the AR buffer,
-  the head buffers, the order FIFOs and the read pipeline are empty and no
-  stream has bursts left.
+  the staging regions, the output FIFOs, the order FIFOs, the grant register
+  and both read pipelines are empty and no stream has bursts left.
 
 Throughput
 ----------
 
 Memory latency 150 bus cycles plus the crossing (about 4 bus cycles each way)
-and the AR path (3 core cycles) gives a round trip of about 162 bus cycles.
-At one beat per bus cycle that needs 162 beats in flight; the ROB allows 16
+and the AR path (4 core cycles) gives a round trip of about 163 bus cycles.
+At one beat per bus cycle that needs 163 beats in flight; the ROB allows 16
 slots x 16 beats = 256. A slot is held for the round trip plus its 16 beats
-plus the read-out (about 6 core cycles), about 183 bus cycles, so 16 full
-slots sustain 256/183 = 1.4 beats per bus cycle: the R channel is the limit
-(100% while full-length bursts are requested). On the read target (kernel
-stream with one input group) both clients drain at one beat per core cycle
-(1.25 beats per bus cycle) and each can hold 14 or more slots, so the R
-channel stays busy while either stream has bursts left; the first burst of a
-region may be short (window alignment), at most once per region. With more
-groups, ``GCAP`` bounds a non-selected group's prefetch; the kernel and the
-selected group use the other slots.
+plus the read-out (about 6 core cycles), about 184 bus cycles, so 16 full
+slots sustain 256/184 = 1.4 beats per bus cycle: with the ROB emptied at
+the R rate (staging for the groups, a draining kernel client), the R channel
+is the limit (100% while full-length bursts are requested). In the unit
+bench, with R one beat per core cycle and a 190-core-cycle latency, T (grant
+to beat in staging) is about 200 core cycles and the 256-beat lease covers
+it with a margin of 56 beats (section Slots, IDs and the slot policy).
+
+* One input group and the kernel stream: both drain at one beat per core
+  cycle; the group's lease covers T, the kernel holds up to 15 slots; R
+  stays busy while either stream has bursts left; the first burst of a
+  region may be short (window alignment), at most once per region.
+* N input groups parsed row after row: whatever the row length, the parsed
+  group finds one round trip of its data staged when the unpacker turns to
+  it, and its new bursts are requested as it is read; the slots go to the
+  groups whose leases the unpacker frees. The start-up costs one round trip
+  (the first AR to the first R) and the end one drain of the last bursts.
+
+Verification
+------------
+
+Multi-group read rate (for the test plan; the unit bench's utilization case
+measures the same figure for one group). Memory latency 190 core cycles
+(150 bus cycles), AR ready always, R one beat per cycle whenever a beat is
+due (whole bursts, not interleaved), no error responses. One pass: a kernel
+region of 16 KB and N = 1, 2, 4, 8 input groups of 64/N KB each (the same
+bytes on both configurations). The kernel client is always ready. The input
+consumer is always ready and parses rows: it holds ``in_sel`` (registered,
+and ``rsv_grp`` = ``in_sel``) on group g until it has taken L beats of g,
+then moves to group g + 1 (mod N), skipping groups that have ended; a group
+ends with ``in_grp_done`` after its ``in_end`` beat. Row lengths L = 16
+beats, L = 144/N beats (the front-camera 3x3 target layer: a 16-column row
+of 128 channels at 50% density is 144 beats, split over N groups) and
+L = 256 beats. Figure: R handshakes / cycles from the first AR to the last R;
+target at least 90% (requirements: at least 90% read-channel utilization
+with a 150-cycle memory model latency) for every N and L.
 
 Verification
 ------------
