@@ -13,11 +13,13 @@ those of the ``lsn_rdma`` section of the unit-interfaces page; the core-side
 AXI channels go to lsn_axi_cdc. ``BB`` below is the beat size in bytes
 (``LSN_AXI_DW/8``: 16 on front-camera, 8 on driver-monitor).
 
-Files: ``lsn_rdma.v`` (top: client set-up, slot policy, AR issue),
+Files: ``lsn_rdma.v`` (top: client set-up, AR issue, client ports),
+``lsn_rdma_policy.v`` (slot counts, leases, eligibility, AR arbitration),
 ``lsn_rdma_stream.v`` (burst generator, one per client), ``lsn_rdma_slots.v``
 (ID/slot table, R write stage, timeout scan), ``lsn_rdma_rob.v`` (ROB RAM,
-in-order read scheduler, head buffers), ``lsn_rdma_stage.v`` (head-buffer
-RAM: group staging regions and their read scheduler).
+in-order read scheduler, descriptor and kernel output FIFOs),
+``lsn_rdma_stage.v`` (head-buffer RAM: group staging regions, their read
+scheduler, the group output FIFOs).
 
 Client regions and bursts
 -------------------------
@@ -48,8 +50,10 @@ group g       ``LC_IN_BASE + g*LC_IN_STR``, ``LC_IN_STR``   ``pass_start`` unles
   added in its own stage); group g starts ``g + 1`` cycles after it (the group
   address is accumulated, one addition per cycle, no multiplier). A stream's
   first burst candidate is ready three cycles after its start (byte count,
-  end address, candidate register); ``ar_valid`` follows the grant by one
-  cycle. Each stream advances one burst every second cycle at most.
+  end address, candidate register); the allocation follows the grant by one
+  cycle (grant register) and ``ar_valid`` the allocation by one cycle (AR
+  buffer). Each stream advances one burst every second cycle at most, and
+  the arbiter grants at most every third cycle.
 * A start also drops whatever is left of the same client's previous region
   (normally nothing: the loader takes the whole kernel region and the
   unpacker ends every group with ``in_grp_done``).
@@ -82,7 +86,9 @@ even when ``bytes`` is not a multiple of ``BB`` (clients know the length).
   after the pulse, and its outstanding bursts are drained and dropped. A beat
   of g taken in the pulse cycle itself is a normal transfer; from the cycle
   after the pulse, ``in_valid`` is low while ``in_sel == g`` until a later
-  ``pass_start`` restarts g.
+  ``pass_start`` restarts g. A pulse that comes after ``pass_start`` but
+  before group g's start (``g + 1`` cycles after it) keeps g from starting
+  in that pass.
 * ``dsc_err`` is high with a beat when that burst returned SLVERR or DECERR on
   any beat received so far; it is complete on the ``dsc_last`` beat (a beat
   is only delivered after it was received, and R beats of one ID come in

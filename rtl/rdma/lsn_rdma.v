@@ -4,17 +4,19 @@
 //
 // Function: one burst generator per client (16-beat windows, never 4 KB
 //   crossing); a round-robin arbiter over the clients that the slot policy
-//   allows (per-client caps, one slot kept for the group rsv_grp); 16 slots,
-//   slot index = AXI ID; a reorder buffer delivers each client's data in
-//   address order through 4-beat head buffers; in_avail shows which groups
-//   have a head beat. Per-ID response timeout, SLVERR/DECERR and ROB ECC
-//   events. flush stops issuing, drops all data and drains every outstanding
-//   R (r_ready stays high).
-// Latency: pass_start -> first kernel AR after 6 cycles at the earliest;
-//   R handshake -> client beat valid after 5 cycles at the earliest.
+//   allows (slot caps, a 256-beat lease per input group, one slot kept for
+//   the group rsv_grp), grant registered; 16 slots, slot index = AXI ID; a
+//   reorder buffer delivers each client's data in address order, the groups'
+//   through their staging regions of the head-buffer RAM, every client from
+//   a 4-beat output FIFO; in_avail shows which groups have a head beat.
+//   Per-ID response timeout, SLVERR/DECERR and buffer ECC events. flush stops
+//   issuing, drops all data and drains every outstanding R (r_ready high).
+// Latency: pass_start -> first kernel AR after 7 cycles at the earliest;
+//   R handshake -> descriptor/kernel beat valid after 5 cycles, group beat
+//   after 9 cycles at the earliest.
 // Handshakes: valid/ready on AR, R and every client port; in_valid/in_data
-//   follow in_sel in the same cycle. At most one AR allocation every second
-//   cycle (bursts are up to 16 beats).
+//   follow in_sel in the same cycle. At most one AR grant every third cycle
+//   (bursts are up to 16 beats).
 // ----------------------------------------------------------------------------
 module lsn_rdma #(
     parameter integer LCW = 374,          // LC_W of lsn_defs.vh
@@ -98,9 +100,7 @@ module lsn_rdma #(
   localparam integer BEAT_LSB = $clog2(DW / 8);
   localparam integer CNT_W = 5;  // slot counts 0..16
   localparam integer AR_W = IDW + 40 + 4;  // AR buffer entry {id, addr, len}
-  localparam [CNT_W-1:0] SLOTS = 5'd16;
-  localparam [CNT_W-1:0] CAP_DSC = 5'd1;
-  localparam [CNT_W-1:0] CAP_KER = 5'd15;
+  localparam integer LEASE = 256;  // staging beats per group (head-buffer RAM region)
 
   generate
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
@@ -110,22 +110,6 @@ module lsn_rdma #(
       $error("lsn_rdma: DW must be 64 or 128, IDW 4 and 8 groups");
     end
   endgenerate
-
-  // slots a single input group may hold, by group count (groups together
-  // hold at most 14, so the kernel and descriptor clients always find one)
-  function [CNT_W-1:0] grp_cap;
-    input [2:0] ngrp_m1;
-    begin
-      case (ngrp_m1)
-        3'd0:    grp_cap = 5'd14;
-        3'd1:    grp_cap = 5'd7;
-        3'd2:    grp_cap = 5'd4;
-        3'd3:    grp_cap = 5'd3;
-        3'd7:    grp_cap = 5'd1;
-        default: grp_cap = 5'd2;
-      endcase
-    end
-  endfunction
 
   // lowest set bit of a 16-bit mask (priority encoder)
   function [3:0] lowest16;
@@ -156,6 +140,7 @@ module lsn_rdma #(
   reg  [            39:0] kaddr_s1;
   reg                     grun_q;
   reg  [             2:0] gidx_q;
+  reg  [        NGRP-1:0] gstop_q;  // group stopped since pass_start (not started then)
   reg  [            39:0] gaddr_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -163,12 +148,15 @@ module lsn_rdma #(
       kstart_s1 <= 1'b0;
       grun_q    <= 1'b0;
       gidx_q    <= 3'd0;
+      gstop_q   <= {NGRP{1'b0}};
     end else if (flush) begin
       kstart_s1 <= 1'b0;
       grun_q    <= 1'b0;
       gidx_q    <= 3'd0;
+      gstop_q   <= {NGRP{1'b0}};
     end else begin
       kstart_s1 <= pass_start;
+      gstop_q   <= pass_start ? {NGRP{1'b0}} : (gstop_q | in_grp_done);
       if (pass_start) begin
         grun_q <= ~cfg_resid;
         gidx_q <= 3'd0;
@@ -213,10 +201,12 @@ module lsn_rdma #(
   genvar gg;
   generate
     for (gg = 0; gg < NGRP; gg = gg + 1) begin : g_grp_setup
-      assign st_start[CLI_GRP+gg]          = grun_q & (gidx_q == gg);
-      assign st_addr[(CLI_GRP+gg)*40+:40]  = gaddr_q;
+      // a group stopped by in_grp_done before its turn in the set-up is not
+      // started (it issues no AR until the next pass_start)
+      assign st_start[CLI_GRP+gg] = grun_q & (gidx_q == gg) & ~gstop_q[gg] & ~in_grp_done[gg];
+      assign st_addr[(CLI_GRP+gg)*40+:40] = gaddr_q;
       assign st_bytes[(CLI_GRP+gg)*32+:32] = cfg_in_str;
-      assign st_stop[CLI_GRP+gg]           = flush | in_grp_done[gg];
+      assign st_stop[CLI_GRP+gg] = flush | in_grp_done[gg];
     end
   endgenerate
 
@@ -262,107 +252,52 @@ module lsn_rdma #(
   end
 
   // ---------------------------------------------------------------- slot policy
-  wire [15:0] free_mask;
-  wire fe_valid;
-  wire [3:0] fe_id;
+  wire [     15:0] free_mask;
+  wire             fe_valid;
+  wire [      3:0] fe_id;
   wire [CLI_W-1:0] fe_cli;
-  wire al_valid;
-  wire [3:0] al_id;
+  wire             al_valid;
+  wire [      3:0] al_id;
   wire [CLI_W-1:0] al_cli;
-  reg [CNT_W-1:0] cnt_q[0:NCLI-1];  // slots held per client
-  reg [CNT_W-1:0] used_q;  // slots allocated
-  reg [NCLI-1:0] elig_q;  // client may allocate (registered)
-  wire [CNT_W-1:0] gcap = grp_cap(cfg_ngrp_m1);
-  wire [CLI_W-1:0] rsv_cli = {1'b0, rsv_grp} + CLI_GRP[CLI_W-1:0];
-  wire rsv_need = st_busy[rsv_cli] & (cnt_q[rsv_cli] == {CNT_W{1'b0}});
-  wire one_free = (used_q != SLOTS);
-  wire two_free = (used_q < SLOTS - 5'd1);
-
-  generate
-    for (gc = 0; gc < NCLI; gc = gc + 1) begin : g_policy
-      wire cap_ok;
-      if (gc == CLI_DSC) begin : g_dsc
-        assign cap_ok = (cnt_q[gc] < CAP_DSC);
-      end else if (gc == CLI_KER) begin : g_ker
-        assign cap_ok = (cnt_q[gc] < CAP_KER);
-      end else begin : g_grp
-        assign cap_ok = (cnt_q[gc] < gcap);
-      end
-      wire rsv_ok = (rsv_cli == gc) | ~rsv_need | two_free;
-      wire al_here = al_valid & (al_cli == gc);
-      wire fe_here = fe_valid & (fe_cli == gc);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          cnt_q[gc]  <= {CNT_W{1'b0}};
-          elig_q[gc] <= 1'b0;
-        end else begin
-          elig_q[gc] <= one_free & cap_ok & rsv_ok;
-          case ({
-            al_here, fe_here
-          })
-            2'b10:   cnt_q[gc] <= cnt_q[gc] + 5'd1;
-            2'b01:   cnt_q[gc] <= cnt_q[gc] - 5'd1;
-            default: cnt_q[gc] <= cnt_q[gc];
-          endcase
-        end
-      end
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      used_q <= {CNT_W{1'b0}};
-    end else begin
-      case ({
-        al_valid, fe_valid
-      })
-        2'b10:   used_q <= used_q + 5'd1;
-        2'b01:   used_q <= used_q - 5'd1;
-        default: used_q <= used_q;
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------- AR arbitration
-  // At most one grant every second cycle: elig_q then always includes the
-  // previous grant. A client that is started, stopped or flushed this cycle
-  // is not granted.
-  reg              gnt_last_q;
+  wire [      3:0] al_len;
+  wire [ NGRP-1:0] lse_ret;  // one beat of lease back per group
   wire             ar_in_ready;
-  wire [ NCLI-1:0] ar_req;
-  wire [ NCLI-1:0] gnt;
-  wire [CLI_W-1:0] gnt_idx;
-  wire             gnt_ok = ~gnt_last_q & ar_in_ready & ~flush & (|free_mask);
+  wire             gnt_pend;
+  wire [CNT_W-1:0] used_q;  // slots allocated
 
-  assign ar_req    = cand_valid & elig_q & ~st_stop & ~st_start & {NCLI{gnt_ok}};
-  assign cand_take = gnt;
-  assign al_valid  = |ar_req;
-  assign al_cli    = gnt_idx;
-  assign al_id     = lowest16(free_mask);
-
-  lsn_rr_arb #(
-      .N(NCLI)
-  ) u_ar_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (ar_req),
-      .take   (al_valid),
-      .gnt    (gnt),
-      .gnt_idx(gnt_idx)
+  lsn_rdma_policy #(
+      .NCLI (NCLI),
+      .NGRP (NGRP),
+      .CLI_W(CLI_W),
+      .LEASE(LEASE)
+  ) u_policy (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .cand_valid (cand_valid),
+      .cand_len   (cand_len),
+      .st_stop    (st_stop),
+      .st_start   (st_start),
+      .st_busy    (st_busy),
+      .clr_cli    (clr_q),
+      .cand_take  (cand_take),
+      .rsv_grp    (rsv_grp),
+      .ar_in_ready(ar_in_ready),
+      .free_any   (|free_mask),
+      .fe_valid   (fe_valid),
+      .fe_cli     (fe_cli),
+      .lse_ret    (lse_ret),
+      .al_valid   (al_valid),
+      .al_cli     (al_cli),
+      .al_len     (al_len),
+      .gnt_pend   (gnt_pend),
+      .used       (used_q)
   );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gnt_last_q <= 1'b0;
-    end else begin
-      gnt_last_q <= al_valid;
-    end
-  end
+  assign al_id = lowest16(free_mask);
 
-  wire [39:0] al_addr = cand_addr[gnt_idx*40+:40];
-  wire [ 3:0] al_len = cand_len[gnt_idx*4+:4];
-  wire        al_rlast = cand_last[gnt_idx];
+  wire [39:0] al_addr = cand_addr[al_cli*40+:40];
+  wire        al_rlast = cand_last[al_cli];
   wire [ 3:0] ar_len_b;
 
   // AR buffer: outputs from flops; never cleared (an AR shown stays shown)
@@ -433,17 +368,37 @@ module lsn_rdma #(
       .tmo_addr   (tmo_addr)
   );
 
+  localparam integer NDIR = 2;  // descriptor and kernel: output FIFOs fed from the ROB
+
   wire [   NCLI-1:0] hb_valid;
   wire [   NCLI-1:0] hb_ready;
   wire [NCLI*DW-1:0] hb_data;
   wire [   NCLI-1:0] hb_end;
   wire [   NCLI-1:0] hb_err;
   wire               dlv_idle;
+  wire               stg_idle;
+  wire               sw_valid;
+  wire [        2:0] sw_grp;
+  wire [     DW+1:0] sw_data;
+  wire               rob_ce;
+  wire               rob_ue;
+  wire [       39:0] rob_addr;
+  wire               hbr_ce;
+  wire               hbr_ue;
+  wire [       39:0] hbr_addr;
+  wire               rob_inj_done;
+  wire               hbr_inj_done;
+  wire [      143:0] rob_mbist_rdata;
+  wire [      143:0] hbr_mbist_rdata;
+  // the head-buffer RAM takes an injection only in a cycle without a ROB
+  // write, so one request cycle corrupts one word
+  wire [        1:0] hbr_inj = rob_wr_en ? 2'b00 : inj_ecc;
 
   lsn_rdma_rob #(
       .DW      (DW),
       .NCLI    (NCLI),
       .CLI_W   (CLI_W),
+      .NDIR    (NDIR),
       .HB_DEPTH(4),
       .OF_DEPTH(16)
   ) u_rob (
@@ -462,25 +417,69 @@ module lsn_rdma #(
       .rob_wr_en  (rob_wr_en),
       .rob_wr_addr(rob_wr_addr),
       .rob_wr_data(rob_wr_data),
-      .hb_valid   (hb_valid),
-      .hb_ready   (hb_ready),
-      .hb_data    (hb_data),
-      .hb_end     (hb_end),
-      .hb_err     (hb_err),
+      .hb_valid   (hb_valid[NDIR-1:0]),
+      .hb_ready   (hb_ready[NDIR-1:0]),
+      .hb_data    (hb_data[NDIR*DW-1:0]),
+      .hb_end     (hb_end[NDIR-1:0]),
+      .hb_err     (hb_err[NDIR-1:0]),
+      .sw_valid   (sw_valid),
+      .sw_grp     (sw_grp),
+      .sw_data    (sw_data),
       .dlv_idle   (dlv_idle),
-      .ce_ev      (rob_ce_ev),
-      .ue_ev      (rob_ue_ev),
-      .err_addr   (rob_err_addr),
+      .ce_ev      (rob_ce),
+      .ue_ev      (rob_ue),
+      .err_addr   (rob_addr),
       .inj_ecc    (inj_ecc),
-      .inj_done   (inj_done),
+      .inj_done   (rob_inj_done),
       .scan_en    (scan_en),
       .mbist_en   (mbist_en),
       .mbist_id   (mbist_id),
       .mbist_addr (mbist_addr),
       .mbist_we   (mbist_we),
       .mbist_wdata(mbist_wdata),
-      .mbist_rdata(mbist_rdata)
+      .mbist_rdata(rob_mbist_rdata)
   );
+
+  lsn_rdma_stage #(
+      .DW       (DW),
+      .NGRP     (NGRP),
+      .REG_DEPTH(LEASE),
+      .HB_DEPTH (4)
+  ) u_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sw_valid   (sw_valid),
+      .sw_grp     (sw_grp),
+      .sw_data    (sw_data),
+      .clr_grp    (clr_q[CLI_GRP+:NGRP]),
+      .ret        (lse_ret),
+      .hb_valid   (hb_valid[CLI_GRP+:NGRP]),
+      .hb_ready   (hb_ready[CLI_GRP+:NGRP]),
+      .hb_data    (hb_data[CLI_GRP*DW+:NGRP*DW]),
+      .hb_end     (hb_end[CLI_GRP+:NGRP]),
+      .hb_err     (hb_err[CLI_GRP+:NGRP]),
+      .stg_idle   (stg_idle),
+      .ce_ev      (hbr_ce),
+      .ue_ev      (hbr_ue),
+      .err_addr   (hbr_addr),
+      .inj_ecc    (hbr_inj),
+      .inj_done   (hbr_inj_done),
+      .scan_en    (scan_en),
+      .mbist_en   (mbist_en),
+      .mbist_id   (mbist_id),
+      .mbist_addr (mbist_addr),
+      .mbist_we   (mbist_we),
+      .mbist_wdata(mbist_wdata),
+      .mbist_rdata(hbr_mbist_rdata)
+  );
+
+  // both buffers report through the ROB sources; the ROB row wins when both
+  // decode an error in one cycle
+  assign rob_ce_ev    = rob_ce | hbr_ce;
+  assign rob_ue_ev    = rob_ue | hbr_ue;
+  assign rob_err_addr = (rob_ce | rob_ue) ? rob_addr : hbr_addr;
+  assign inj_done     = rob_inj_done | hbr_inj_done;
+  assign mbist_rdata  = rob_mbist_rdata | hbr_mbist_rdata;
 
   // ---------------------------------------------------------------- client ports
   // A client being cleared shows no beat in the clear cycle.
@@ -517,7 +516,7 @@ module lsn_rdma #(
       rd_beat_q <= 1'b0;
     end else begin
       rd_idle_q <= (&free_mask) & ~ar_valid & ar_in_ready & ~(|st_busy) & dlv_idle &
-                   ~kstart_s1 & ~grun_q & ~(|clr_q);
+                   stg_idle & ~gnt_pend & ~kstart_s1 & ~grun_q & ~(|clr_q);
       rd_beat_q <= r_valid & r_ready;
     end
   end
@@ -526,7 +525,7 @@ module lsn_rdma #(
   assign rd_beat = rd_beat_q;
 
   // the configuration buses carry fields of other units; fe_id is used
-  // inside the slot table.
-  wire unused_ok = ^{layer_cfg, pass_cfg, fe_id};
+  // inside the slot table; used_q is observed by the bound checker.
+  wire unused_ok = ^{layer_cfg, pass_cfg, fe_id, used_q};
 
 endmodule

@@ -1,26 +1,30 @@
 // ----------------------------------------------------------------------------
-// lsn_rdma_rob: reorder buffer, in-order read scheduler and client head
-//   buffers of the read DMA.
+// lsn_rdma_rob: reorder buffer and in-order read scheduler of the read DMA.
 //
 // Function: the ROB (lsn_ram_1r1w_ecc, 16 slots x 16 beats, SEC-DED) holds
 //   R beats at row {slot, beat}. Each client keeps an order FIFO of its slot
 //   IDs (pushed at allocation) and a read pointer; one beat per cycle is read
 //   for the client chosen by a round-robin arbiter among those whose next
-//   beat has arrived and whose head buffer has a credit. Reading the last
-//   beat of a slot frees it (fr_*). Each client has a 4-beat head buffer of
-//   flops ({err, end, data}); a client clear (clr_cli) empties its FIFOs and
-//   flips a generation bit so reads in flight are discarded.
+//   beat has arrived and, for the descriptor and kernel clients, whose
+//   4-beat output FIFO (flops, {err, end, data}) has a credit; an input
+//   group's beat goes to the staging register sw_* (the lease guarantees its
+//   staging row). Reading the last beat of a slot frees it (fr_*, registered).
+//   A client clear (clr_cli) empties its FIFOs and flips a generation bit so
+//   reads in flight are discarded.
 // Latency: read in cycle n (slot_rcv counted the beat at an earlier edge) ->
-//   corrected data written into the head buffer in cycle n+2 -> hb_valid in
-//   cycle n+3. Credits count stored beats plus reads in flight, so a client
-//   receives one beat per cycle with four entries.
-// Handshakes: hb_valid/hb_ready per client (valid from flops).
+//   corrected data written into the output FIFO, or the staging register, at
+//   the end of n+2 -> hb_valid or sw_valid in cycle n+3; fr_valid in n+1.
+//   Credits count stored beats plus reads in flight, so a client receives
+//   one beat per cycle with four entries.
+// Handshakes: hb_valid/hb_ready per direct client (valid from flops); sw_*
+//   is a push without back-pressure.
 // ----------------------------------------------------------------------------
 module lsn_rdma_rob #(
     parameter integer DW       = `LSN_AXI_DW,  // AXI data width
     parameter integer NCLI     = 10,           // clients
     parameter integer CLI_W    = 4,            // client index width
-    parameter integer HB_DEPTH = 4,            // head-buffer beats per client
+    parameter integer NDIR     = 2,            // clients 0..NDIR-1 have output FIFOs
+    parameter integer HB_DEPTH = 4,            // output-FIFO beats per direct client
     parameter integer OF_DEPTH = 16            // order-FIFO entries per client
 ) (
     input  wire               clk,
@@ -43,12 +47,16 @@ module lsn_rdma_rob #(
     input  wire               rob_wr_en,
     input  wire [        7:0] rob_wr_addr,
     input  wire [     DW-1:0] rob_wr_data,
-    // client head buffers
-    output wire [   NCLI-1:0] hb_valid,
-    input  wire [   NCLI-1:0] hb_ready,
-    output wire [NCLI*DW-1:0] hb_data,
-    output wire [   NCLI-1:0] hb_end,       // last beat of the client region
-    output wire [   NCLI-1:0] hb_err,       // the burst saw SLVERR/DECERR
+    // output FIFOs of the direct clients (descriptor, kernel)
+    output wire [   NDIR-1:0] hb_valid,
+    input  wire [   NDIR-1:0] hb_ready,
+    output wire [NDIR*DW-1:0] hb_data,
+    output wire [   NDIR-1:0] hb_end,       // last beat of the client region
+    output wire [   NDIR-1:0] hb_err,       // the burst saw SLVERR/DECERR
+    // input-group beats to the staging regions (H1 register)
+    output wire               sw_valid,
+    output wire [        2:0] sw_grp,
+    output wire [     DW+1:0] sw_data,      // {err, end, data}
     output wire               dlv_idle,     // nothing queued, buffered or in flight
     // ECC events and injection
     output wire               ce_ev,
@@ -74,8 +82,8 @@ module lsn_rdma_rob #(
   localparam [CRED_W-1:0] CRED_FULL = HB_DEPTH[CRED_W-1:0];
 
   generate
-    if (HB_DEPTH < 4 || OF_DEPTH < 16 || NCLI < 2) begin : g_bad_param
-      $error("lsn_rdma_rob: head buffers need 4 beats and order FIFOs 16 slots");
+    if (HB_DEPTH < 4 || OF_DEPTH < 16 || NCLI != NDIR + 8 || NDIR < 1) begin : g_bad_param
+      $error("lsn_rdma_rob: 4-beat output FIFOs, 16-slot order FIFOs, NDIR + 8 clients");
     end
   endgenerate
 
@@ -90,13 +98,19 @@ module lsn_rdma_rob #(
   wire [NCLI-1:0] last_beat;  // the next beat is the head slot's last
   wire [NCLI-1:0] gnt;
   wire [ARB_W-1:0] gnt_idx;
-  wire [NCLI-1:0] hb_wr;
-  wire [NCLI-1:0] hb_pop;
+  wire [NCLI-1:0] dlv_wr;  // the beat in the decode stage is delivered
+  wire [NDIR-1:0] hb_pop;
   wire [NCLI-1:0] of_wr_ready;
-  wire [NCLI-1:0] hb_wr_ready;
+  wire [NDIR-1:0] hb_wr_ready;
   wire [(NCLI*($clog2(OF_DEPTH)+1))-1:0] of_count;
-  wire [(NCLI*($clog2(HB_DEPTH)+1))-1:0] hb_count;
-  wire [HBE_W*NCLI-1:0] hb_rd_data;
+  wire [(NDIR*($clog2(HB_DEPTH)+1))-1:0] hb_count;
+  wire [HBE_W*NDIR-1:0] hb_rd_data;
+  wire [NCLI-1:0] cli_pop = {{(NCLI - NDIR) {1'b0}}, hb_pop};
+  reg fr_valid_q;
+  reg [3:0] fr_id_q;
+  reg sw_valid_q;
+  reg [2:0] sw_grp_q;
+  reg [HBE_W-1:0] sw_data_q;
 
   // ---------------------------------------------------------------- read pipeline tags
   reg t1_valid_s1;
@@ -127,13 +141,16 @@ module lsn_rdma_rob #(
       wire [3:0] head_len = slot_len[head_id*4+:4];
       wire       issue = gnt[gc];
 
+      // a direct client needs an output-FIFO credit; a group's staging row
+      // is guaranteed by its lease
+      wire       cred_ok = (gc >= NDIR) | (cred_q[gc] != {CRED_W{1'b0}});
+      wire       cred_use = issue & (gc < NDIR);  // groups keep their credits full
+
       assign last_beat[gc] = (dptr_q[gc] == head_len);
-      assign avail[gc]     = of_valid[gc] & (head_rcv > {1'b0, dptr_q[gc]}) &
-                             (cred_q[gc] != {CRED_W{1'b0}}) & ~clr_cli[gc];
+      assign avail[gc] = of_valid[gc] & (head_rcv > {1'b0, dptr_q[gc]}) & cred_ok & ~clr_cli[gc];
       assign of_ready[gc] = issue & last_beat[gc];
-      assign hb_wr[gc]     = rob_rvalid & t2_valid_s2 & (t2_cli_s2 == gc) &
+      assign dlv_wr[gc]    = rob_rvalid & t2_valid_s2 & (t2_cli_s2 == gc) &
                              (t2_gen_s2 == gen_q[gc]) & ~clr_cli[gc];
-      assign hb_pop[gc] = hb_valid[gc] & hb_ready[gc];
 
       // order FIFO: slot IDs of the client in allocation (address) order
       lsn_sync_fifo #(
@@ -152,23 +169,6 @@ module lsn_rdma_rob #(
           .count   (of_count[gc*($clog2(OF_DEPTH)+1)+:($clog2(OF_DEPTH)+1)])
       );
 
-      // head buffer: beats ready for the client
-      lsn_sync_fifo #(
-          .WIDTH(HBE_W),
-          .DEPTH(HB_DEPTH)
-      ) u_head (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .clr     (clr_cli[gc]),
-          .wr_valid(hb_wr[gc]),
-          .wr_ready(hb_wr_ready[gc]),
-          .wr_data ({t2_err_s2, t2_end_s2, rob_rdata}),
-          .rd_valid(hb_valid[gc]),
-          .rd_ready(hb_ready[gc]),
-          .rd_data (hb_rd_data[gc*HBE_W+:HBE_W]),
-          .count   (hb_count[gc*($clog2(HB_DEPTH)+1)+:($clog2(HB_DEPTH)+1)])
-      );
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           gen_q[gc]  <= 1'b0;
@@ -183,7 +183,7 @@ module lsn_rdma_rob #(
             dptr_q[gc] <= last_beat[gc] ? 4'd0 : dptr_q[gc] + 4'd1;
           end
           case ({
-            issue, hb_pop[gc]
+            cred_use, cli_pop[gc]
           })
             2'b10:   cred_q[gc] <= cred_q[gc] - {{(CRED_W - 1) {1'b0}}, 1'b1};
             2'b01:   cred_q[gc] <= cred_q[gc] + {{(CRED_W - 1) {1'b0}}, 1'b1};
@@ -191,12 +191,62 @@ module lsn_rdma_rob #(
           endcase
         end
       end
-
-      assign hb_data[gc*DW+:DW] = hb_rd_data[gc*HBE_W+:DW];
-      assign hb_end[gc]         = hb_rd_data[gc*HBE_W+DW];
-      assign hb_err[gc]         = hb_rd_data[gc*HBE_W+DW+1];
     end
   endgenerate
+
+  // ---------------------------------------------------------------- output FIFOs
+  genvar gd;
+  generate
+    for (gd = 0; gd < NDIR; gd = gd + 1) begin : g_dir
+      assign hb_pop[gd] = hb_valid[gd] & hb_ready[gd];
+
+      // beats ready for the descriptor or kernel client
+      lsn_sync_fifo #(
+          .WIDTH(HBE_W),
+          .DEPTH(HB_DEPTH)
+      ) u_head (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clr     (clr_cli[gd]),
+          .wr_valid(dlv_wr[gd]),
+          .wr_ready(hb_wr_ready[gd]),
+          .wr_data ({t2_err_s2, t2_end_s2, rob_rdata}),
+          .rd_valid(hb_valid[gd]),
+          .rd_ready(hb_ready[gd]),
+          .rd_data (hb_rd_data[gd*HBE_W+:HBE_W]),
+          .count   (hb_count[gd*($clog2(HB_DEPTH)+1)+:($clog2(HB_DEPTH)+1)])
+      );
+
+      assign hb_data[gd*DW+:DW] = hb_rd_data[gd*HBE_W+:DW];
+      assign hb_end[gd]         = hb_rd_data[gd*HBE_W+DW];
+      assign hb_err[gd]         = hb_rd_data[gd*HBE_W+DW+1];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- staging register (H1)
+  // A group beat leaves the decode stage into one register before the HBR
+  // write (its SEC-DED encode): one ECC operation per stage.
+  wire       sw_load = |dlv_wr[NCLI-1:NDIR];
+  wire [3:0] sw_cli = {{(4 - ARB_W) {1'b0}}, t2_cli_s2} - NDIR[3:0];  // group index in [2:0]
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sw_valid_q <= 1'b0;
+    end else begin
+      sw_valid_q <= sw_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sw_load) begin
+      sw_grp_q  <= sw_cli[2:0];
+      sw_data_q <= {t2_err_s2, t2_end_s2, rob_rdata};
+    end
+  end
+
+  assign sw_valid = sw_valid_q;
+  assign sw_grp   = sw_grp_q;
+  assign sw_data  = sw_data_q;
 
   // ---------------------------------------------------------------- read scheduler
   lsn_rr_arb #(
@@ -215,8 +265,20 @@ module lsn_rdma_rob #(
   wire       sel_last = last_beat[gnt_idx];
   wire       rd_en = |avail;
 
-  assign fr_valid = rd_en & sel_last;
-  assign fr_id    = sel_id;
+  // the free of a slot whose last beat is read reaches the slot table and
+  // the counts one cycle later (registered)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fr_valid_q <= 1'b0;
+      fr_id_q    <= 4'd0;
+    end else begin
+      fr_valid_q <= rd_en & sel_last;
+      fr_id_q    <= sel_id;
+    end
+  end
+
+  assign fr_valid = fr_valid_q;
+  assign fr_id    = fr_id_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,13 +351,14 @@ module lsn_rdma_rob #(
     end
   end
 
-  assign ce_ev    = ce_ev_q;
-  assign ue_ev    = ue_ev_q;
+  assign ce_ev = ce_ev_q;
+  assign ue_ev = ue_ev_q;
   assign err_addr = {32'd0, err_addr_q};
-  assign dlv_idle = ~(|of_valid) & ~(|hb_valid) & ~t1_valid_s1 & ~t2_valid_s2;
+  assign dlv_idle = ~(|of_valid) & ~(|hb_valid) & ~t1_valid_s1 & ~t2_valid_s2 & ~sw_valid_q &
+                    ~fr_valid_q;
 
   // FIFO fill levels and write readies are guaranteed by the credits and the
   // slot caps; they are observed by the bound checker only.
-  wire unused_ok = ^{of_wr_ready, hb_wr_ready, of_count, hb_count};
+  wire unused_ok = ^{of_wr_ready, hb_wr_ready, of_count, hb_count, sw_cli[3]};
 
 endmodule
