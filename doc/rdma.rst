@@ -379,6 +379,29 @@ L = 256 beats. Figure: R handshakes / cycles from the first AR to the last R;
 target at least 90% (requirements: at least 90% read-channel utilization
 with a 150-cycle memory model latency) for every N and L.
 
+Run for the lease policy and the head-buffer RAM (commit of this page):
+
+* The ten unit-test cases of tb_rdma on both configurations, built with the
+  test runner's Verilator command by hand (the runner's own build reached
+  its 900 s limit on the loaded machine, which is a build failure, not a
+  result) and run with the runner's seed arguments: 20 of 20 passed.
+  tb_rdma_util: 96.2% on front-camera, 98.1% on driver-monitor (one group
+  and the kernel; 95.9% on front-camera before the change).
+* The multi-group conditions above, run in a scratch bench in the build
+  folder (the tb_rdma harness with a row-by-row consumer; not a unit test,
+  the committed tests are the test plan's), front-camera: 93.3% to 96.0%
+  over N = 1, 2, 4, 8 and the three row lengths (lowest: N = 2, 93.3%; the
+  start-up round trip is most of the rest); driver-monitor (twice the
+  beats for the same bytes): 96.5% to 98.0%. The same bench on the previous
+  policy, front-camera, L = 16, 144/N, 64 and 256: 93.3% (N = 1), 61.2%
+  to 92.7% (N = 2), 29.0% to 79.5% (N = 4), 10.0% to 69.2% (N = 8). With 512 KB of input in total instead of 64 KB
+  and rows up to 1,024 beats: 94.4% (N = 8, L = 1,024) to 99.3%. With R
+  beats interleaved across IDs (not part of the conditions): 90.3% for
+  N = 8, L = 144/N; interleaving stretches every burst over the others and
+  the 16 slots, not the leases, are then the limit.
+* Not run: synthesis of the read DMA (no timing figure for the registered
+  grant and free event).
+
 Verification
 ------------
 
