@@ -394,11 +394,12 @@ Run for the lease policy and the head-buffer RAM (commit of this page):
   start-up round trip is most of the rest); driver-monitor (twice the
   beats for the same bytes): 96.5% to 98.0%. The same bench on the previous
   policy, front-camera, L = 16, 144/N, 64 and 256: 93.3% (N = 1), 61.2%
-  to 92.7% (N = 2), 29.0% to 79.5% (N = 4), 10.0% to 69.2% (N = 8). With 512 KB of input in total instead of 64 KB
-  and rows up to 1,024 beats: 94.4% (N = 8, L = 1,024) to 99.3%. With R
-  beats interleaved across IDs (not part of the conditions): 90.3% for
-  N = 8, L = 144/N; interleaving stretches every burst over the others and
-  the 16 slots, not the leases, are then the limit.
+  to 92.7% (N = 2), 29.0% to 79.5% (N = 4), 10.0% to 69.2% (N = 8). With
+  512 KB of input in total instead of 64 KB and rows up to 1,024 beats:
+  94.4% (N = 8, L = 1,024) to 99.3%. With R beats interleaved across IDs
+  (not part of the conditions), N = 8 and 128 KB of input: 93.2% with
+  L = 18, 90.3% with L = 144; interleaving stretches every burst over the
+  others, and the 16 slots, not the leases, are then the limit.
 * Not run: synthesis of the read DMA (no timing figure for the registered
   grant and free event).
 
