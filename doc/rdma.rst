@@ -403,9 +403,10 @@ Run for the lease policy and the head-buffer RAM (commit of this page):
 * Top level (dv/run_tests.py): top_3x3_directed, top_random_s1,
   top_abort_restart, top_err_rob_ce, top_err_rob_ue and top_mbist on
   driver-monitor, and top_perf on front-camera, passed. top_perf's read
-  figure (``make perf``: R handshakes / bus cycles at a 150-cycle memory
-  latency, one input group): 20,782 R beats in 22,648 bus cycles, 91.8%
-  (90.5% with the previous policy).
+  figure (top_perf@fc, the test of ``make perf``, run through
+  dv/run_tests.py: R handshakes / bus cycles at a 150-cycle memory latency,
+  one input group): 20,782 R beats in 22,648 bus cycles, 91.8% (90.5% with
+  the previous policy).
 * Not run: synthesis of the read DMA (no timing figure for the registered
   grant and free event); the head-buffer RAM is not in top_mbist's list of
   RAMs (that test checks the RAMs it names).
