@@ -8,9 +8,8 @@
 //   beat has arrived and, for the descriptor and kernel clients, whose
 //   4-beat output FIFO (flops, {err, end, data}) has a credit; an input
 //   group's beat goes to the staging register sw_* (the lease guarantees its
-//   staging row). Reading the last beat of a slot frees it (fr_*, registered).
-//   A client clear (clr_cli) empties its FIFOs and flips a generation bit so
-//   reads in flight are discarded.
+//   staging row). Reading a slot's last beat frees it (fr_*, registered). A
+//   clear (clr_cli) empties the client's FIFOs and drops its reads in flight.
 // Latency: read in cycle n (slot_rcv counted the beat at an earlier edge) ->
 //   corrected data written into the output FIFO, or the staging register, at
 //   the end of n+2 -> hb_valid or sw_valid in cycle n+3; fr_valid in n+1.
