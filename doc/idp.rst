@@ -8,7 +8,10 @@ III-B (row FSMs per vertical stripe, row-start pointers, find of the next
 non-zero position, zero padding at the borders). Files: ``lsn_idp.v`` (top:
 setup, stripes, row-start lookups, writer position), ``lsn_idp_rowfsm.v``
 (one row FSM: state, row starts, writer relation, credits),
-``lsn_idp_fetch.v`` (line fetch and line FIFO of a row FSM),
+``lsn_idp_fetch.v`` (one fetch lane of a row FSM: request rules, look-ahead,
+line FIFO; two per row FSM), ``lsn_idp_rdport.v`` (the pixel-memory read
+port of a row FSM: request register shared by the two lanes, answer
+routing),
 ``lsn_idp_fstage.v`` (stage F of a row FSM: cursors, window, find state, one
 action per cycle), ``lsn_idp_find2.v`` (the two lowest set bits of an
 eligible mask), ``lsn_idp_coord.v`` (channel pipeline), ``lsn_idp_merge.v``
@@ -146,15 +149,54 @@ below them) and the action selects one:
 So the loop does not gain a cycle: a segment loaded in cycle n emits in
 cycle n+1, as when the search ran at the start of the cycle.
 
-A group switch saves the cursor, loads the next one and empties the window
-in its cycle; the fetch restarts at ``lw`` in the next cycle (FIFO emptied,
-answers in flight dropped), from flops. In that restart cycle the new
-cursor's first line may already be requested when the writer allows it
-without a compare (resident input); otherwise the writer relation of the
-new (row, group) is one cycle old then, and the first request goes out in
-the cycle after, as when the restart was in the switch cycle. A line
-requested for the old cursor in the switch cycle is dropped. With one group
-nothing is saved and nothing refetched.
+Fetch lanes and group switches. A row FSM has two fetch lanes (A and B,
+``lsn_idp_fetch``), each with its own line FIFO, look-ahead, credits and
+writer relation, sharing the FSM's pixel-memory read port. One lane is
+*active*: it fetches for the active group g and fills the window. The other
+is the *next* lane: with more than one group it fetches, at the same time,
+the lines of the group that follows g in the column (g+1, or 0 after the
+last group) from that group's saved cursor (line ``lw`` of the cursor, its
+bound LB), under the same rules as the active lane: credits of its own
+FIFO, never past the row (its saved LB or its own look-ahead LA), never a
+line the writer has not completed. So when the active group ends its
+column, the lines the next group resumes on are already in the next lane's
+FIFO.
+
+A group switch (in its cycle, from the decision of stage F):
+
+* saves the cursor of g and loads the cursor of the next group, as before;
+* loads W0 with the head line of the next lane's FIFO (the line ``lw`` of
+  the next group; the FIFO pops it) and empties W1; W1 fills from that
+  lane's FIFO in the next cycle as usual. If the next lane's FIFO is empty
+  (or the lane restarts in that cycle), the window is left empty and fills
+  from the lane's FIFO when its lines arrive;
+* swaps the roles: the next lane becomes active;
+* the lane that was active takes the group after the new active one and
+  restarts in the next cycle (``restart``, from flops): its FIFO is
+  emptied, its answers in flight are dropped (a request not yet granted
+  stays until its grant, its answer dropped) and it fetches from the saved
+  cursor of its new group (line ``lw`` of that cursor). With two groups
+  this is the group just left, whose cursor was saved by the switch.
+
+In that restart cycle the lane's first line may already be requested when
+the writer allows it without a compare (resident input); otherwise the
+writer relation of the lane's new (row, group) is one cycle old then, and
+its first request goes out in the cycle after. The lines a switch discards
+(the window and the FIFO of the lane that was active) are fetched again by
+that lane while the other groups decode; the refetch is off the decode
+path. With one group lane B is never used: nothing is saved and nothing
+refetched. At a stripe launch lane A restarts for group 0 and lane B (with
+more than one group) for group 1, both from line 0.
+
+Read port (``lsn_idp_rdport``). One request register (``pm_rd_req``,
+``pm_rd_addr``, the lane it belongs to and whether its answer is kept) is
+held until granted. A lane may issue in a cycle when the register is empty
+or granted in that cycle; when both lanes may issue, they alternate (the
+lane not served last goes first), so a lane that consumes a line per cycle
+cannot keep the other from filling its FIFO. A grant enters a 3-cycle pipe
+tagged with the lane; the answer goes to that lane's FIFO, or is dropped
+when the lane restarted or a flush came after the grant. A kept answer of
+either lane with ``pm_rd_ue`` puts the FSM in ``POISON``.
 
 Pipeline (one add or compare per stage at 2.0 ns)
 -------------------------------------------------
@@ -162,13 +204,16 @@ Pipeline (one add or compare per stage at 2.0 ns)
 =====  ==================================================================
 stage  work
 =====  ==================================================================
-R      fetch: request register (``pm_rd_req``, address S + i, one add);
-       fetch allowed from registered compares (credits, LB or LA, writer)
-M1-M3  pixel memory (fixed 3 cycles); a 3-bit valid pipe marks the grants
-       whose answer is kept, so a switch or flush drops the rest
-Q      line FIFO (``lsn_sync_fifo``, 4 lines); zero flag per word computed
-       at the FIFO head; the window (two lines, W0 and W1) takes the head
-       when one of its slots is free at the start of the cycle
+R      fetch: request register of the read port (``pm_rd_req``, address
+       S + i of the lane served, one add in the lane); each lane's fetch
+       allowed from registered compares (credits, LB or LA, writer)
+M1-M3  pixel memory (fixed 3 cycles); a 3-bit valid pipe per lane marks the
+       grants whose answer is kept, so a lane restart or flush drops the
+       rest
+Q      line FIFO per lane (``lsn_sync_fifo``, ``LBD`` = 4 lines); zero flag
+       per word computed at the FIFO head; the window (two lines, W0 and
+       W1) takes the active lane's head when one of its slots is free at
+       the start of the cycle, and W0 the next lane's head at a switch
 F      action from flops (find state, cursor, window valid, credits); value
        mux by p and p+1; first non-zero segment word of W0; updates of p,
        E, L, segs; find state of the next cursor, selected by the action
@@ -183,8 +228,8 @@ MG     merge: heads of all FSM FIFOs, up to two FSMs with pixels (fixed
        is taken in the cycle it is formed
 =====  ==================================================================
 
-Credits make every stage non-stalling: a fetch is issued only while lines
-requested plus lines in the FIFO < 4; F makes an entry only while FIFO count
+Credits make every stage non-stalling: a lane issues a fetch only while its
+lines requested plus lines in its FIFO < 4; F makes an entry only while FIFO count
 plus entries in S2/S3 < 4. The window keeps two lines so a pixel pair may
 straddle lines. The fetch never passes the row: line i is requested only
 when 8i < LB or 8i < LA. LB starts at the segment count and grows by the
@@ -195,8 +240,8 @@ it watches the kept answers, which arrive in line order, and reads the
 segments of the row from them, one every 2 cycles (stage 1: the answer that
 holds word ``pos`` gives that segment's population count k; stage 2:
 ``pos += 1 + k`` and ``LA += k``, one add each). It starts at ``pos = 0``,
-``LA`` = segment count, with every cursor that fetches from line 0 (launch,
-or a group switch to a cursor still on line 0), and stops after the last
+``LA`` = segment count, with every lane restart from line 0 (launch, or a
+restart for a cursor still on line 0), and stops after the last
 segment (LA is then the row length) or when the line of ``pos`` passed in a
 stage-2 cycle (LA keeps its last value). It only reads words below LA, so LA
 stays a lower bound and keeps every rule above; on a dense row it lets the
@@ -260,8 +305,31 @@ Throughput
 * Stripe change: lookups (rows x groups cycles) + trk latency + 5 cycles of
   fetch + 1 LOAD, about 12 cycles for 3 rows and 1 group, overlapped with
   the merge draining the previous stripe.
-* Groups > 1: a group switch refetches the window: about 6 cycles per group
-  per column and FSM.
+* Groups > 1: a group switch costs no refetch cycle once the next lane has
+  the next group's line ``lw`` in its FIFO: the next group acts in the cycle
+  after the switch, as after a column end with one group. The next lane has
+  the whole decode time of the active group to fetch it (restart, about 5
+  cycles to its FIFO); only a group whose column takes fewer cycles than
+  that (zero or nearly empty columns, a group that has ended its row)
+  leaves the following group waiting on its lines. The lines dropped by a
+  switch are read again by the other lane: at most two extra line reads
+  per group, column and FSM.
+
+Storage
+-------
+
+The storage rule of the architecture (section Timing and layout: an array
+of 1,024 bits or more read or written one entry at a time sits behind the
+RAM wrappers) is met without a RAM: no array of the IDP reaches 1,024 bits.
+Per row FSM the arrays read or written one entry at a time are the two line
+FIFOs (one per lane, separate arrays with their own pointers, each ``LBD``
+x 128 bits = 512 bits), the pixel FIFO (4 x 56 bits) and the row starts
+(8 x 15 bits); in the top the trk tag FIFO (4 x 6 bits). The window (two
+lines) and the cursors are read in parallel every cycle (flops). The lines
+come from the pixel memory already corrected (its SEC-DED); the IDP has no
+RAM of its own, so the error sources IDP_CE and IDP_UE, the injection kind
+LSN_INJ_IDP and the MBIST IDs LSN_MB_ID_IDP stay unused: the host side ties
+the two sources and the injection-done bit to zero.
 
 Errors
 ------
