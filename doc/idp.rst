@@ -7,15 +7,15 @@ stripe column by column on the pixel bus. Reference: NullHop paper, section
 III-B (row FSMs per vertical stripe, row-start pointers, find of the next
 non-zero position, zero padding at the borders). Files: ``lsn_idp.v`` (top:
 setup, stripes, row-start lookups, writer position), ``lsn_idp_rowfsm.v``
-(one row FSM: state, row starts, writer relation, credits),
+(one row FSM: state, row starts, lane roles, writer relations, credits),
 ``lsn_idp_fetch.v`` (one fetch lane of a row FSM: request rules, look-ahead,
 line FIFO; two per row FSM), ``lsn_idp_rdport.v`` (the pixel-memory read
-port of a row FSM: request register shared by the two lanes, answer
-routing),
-``lsn_idp_fstage.v`` (stage F of a row FSM: cursors, window, find state, one
-action per cycle), ``lsn_idp_find2.v`` (the two lowest set bits of an
-eligible mask), ``lsn_idp_coord.v`` (channel pipeline), ``lsn_idp_merge.v``
-(column merge).
+port of a row FSM, shared by its two lanes), ``lsn_idp_fstage.v`` (stage F
+of a row FSM: cursors, window, find state, one action per cycle),
+``lsn_idp_nxwin.v`` (the next window: the first two lines of the next
+group's cursor), ``lsn_idp_find2.v`` (the two lowest set bits of an eligible
+mask), ``lsn_idp_coord.v`` (channel pipeline), ``lsn_idp_merge.v`` (column
+merge).
 
 Interfaces
 ----------
@@ -158,18 +158,21 @@ the lines of the group that follows g in the column (g+1, or 0 after the
 last group) from that group's saved cursor (line ``lw`` of the cursor, its
 bound LB), under the same rules as the active lane: credits of its own
 FIFO, never past the row (its saved LB or its own look-ahead LA), never a
-line the writer has not completed. So when the active group ends its
-column, the lines the next group resumes on are already in the next lane's
-FIFO.
+line the writer has not completed. The *next window* (``lsn_idp_nxwin``,
+two lines WN0 and WN1) takes the next lane's FIFO head whenever one of its
+slots is free at the start of the cycle, as the window does from the active
+lane, so it holds the lines ``lw`` and ``lw + 1`` of the next group. So when
+the active group ends its column, the lines the next group resumes on are
+already there.
 
 A group switch (in its cycle, from the decision of stage F):
 
 * saves the cursor of g and loads the cursor of the next group, as before;
-* loads W0 with the head line of the next lane's FIFO (the line ``lw`` of
-  the next group; the FIFO pops it) and empties W1; W1 fills from that
-  lane's FIFO in the next cycle as usual. If the next lane's FIFO is empty
-  (or the lane restarts in that cycle), the window is left empty and fills
-  from the lane's FIFO when its lines arrive;
+* copies the next window into the window (W0, W1, with what the next
+  window takes in that cycle) and empties the next window. The switch only
+  selects register inputs: no FIFO is popped by it, the pops of both
+  heads are decided from flops. Lines the next window did not hold yet
+  fill the window from the lane's FIFO when they arrive, as usual;
 * swaps the roles: the next lane becomes active;
 * the lane that was active takes the group after the new active one and
   restarts in the next cycle (``restart``, from flops): its FIFO is
@@ -182,7 +185,7 @@ In that restart cycle the lane's first line may already be requested when
 the writer allows it without a compare (resident input); otherwise the
 writer relation of the lane's new (row, group) is one cycle old then, and
 its first request goes out in the cycle after. The lines a switch discards
-(the window and the FIFO of the lane that was active) are fetched again by
+(the window, and the FIFO of the lane that was active) are fetched again by
 that lane while the other groups decode; the refetch is off the decode
 path. With one group lane B is never used: nothing is saved and nothing
 refetched. At a stripe launch lane A restarts for group 0 and lane B (with
@@ -210,10 +213,11 @@ R      fetch: request register of the read port (``pm_rd_req``, address
 M1-M3  pixel memory (fixed 3 cycles); a 3-bit valid pipe per lane marks the
        grants whose answer is kept, so a lane restart or flush drops the
        rest
-Q      line FIFO per lane (``lsn_sync_fifo``, ``LBD`` = 4 lines); zero flag
+Q      line FIFO per lane (``lsn_sync_fifo``, ``LBD`` = 3 lines); zero flag
        per word computed at the FIFO head; the window (two lines, W0 and
        W1) takes the active lane's head when one of its slots is free at
-       the start of the cycle, and W0 the next lane's head at a switch
+       the start of the cycle, the next window (WN0, WN1) the next lane's
+       head likewise; a switch copies the next window into the window
 F      action from flops (find state, cursor, window valid, credits); value
        mux by p and p+1; first non-zero segment word of W0; updates of p,
        E, L, segs; find state of the next cursor, selected by the action
@@ -229,7 +233,7 @@ MG     merge: heads of all FSM FIFOs, up to two FSMs with pixels (fixed
 =====  ==================================================================
 
 Credits make every stage non-stalling: a lane issues a fetch only while its
-lines requested plus lines in its FIFO < 4; F makes an entry only while FIFO count
+lines requested plus lines in its FIFO < 3; F makes an entry only while FIFO count
 plus entries in S2/S3 < 4. The window keeps two lines so a pixel pair may
 straddle lines. The fetch never passes the row: line i is requested only
 when 8i < LB or 8i < LA. LB starts at the segment count and grows by the
@@ -250,11 +254,15 @@ FSM. Writer rules and credits are unchanged.
 
 Timing of stage F: the flow synthesizes each module on its own (the
 synthesis page keeps the hierarchy), so a signal that enters a module late is
-not known there to be late. The signals stage F sends to the fetch are flops
-(``restart``, ``restart_issue``, ``nf_init``, ``lb``, the window pop) or, for
-the one flop per module that records a change of the active (row, group),
-a shallow decode; the window, whose shift is decided late in the cycle,
-sits in ``lsn_idp_fstage`` with the decision.
+not known there to be late. The signals stage F sends to the fetch lanes are flops
+(``nx_restart`` and the copies ``nx_lw``, ``nx_lb`` of the next cursor,
+``lb``, the pops of both FIFO heads) or, for the one flop per lane that
+records a change of its (row, group), a shallow decode of the switch; the
+window, whose shift and switch copy are decided late in the cycle, sits in
+``lsn_idp_fstage`` with the decision, and the switch reaches the next
+window only as the clear of its two valid flops. The decision logic of
+stage F (find state, action, column end, switch) is unchanged by the
+lanes; the switch selects one more input of the window registers.
 
 Unit-level synthesis (driver-monitor, ``lsn_idp`` alone in the stock flow
 with the settings of syn/config.mk, kept hierarchy, 2.0 ns with 30% of the
@@ -295,8 +303,9 @@ Throughput
   pixels/cycle at 50% density, 1.78 at full density. A column end costs no
   cycle when it falls in the last EMIT of the column, else one cycle.
 * Zero data: a whole window line of zero segments per cycle; the fetch
-  loop (request, 3 cycles, FIFO, window) gives 4 lines per 5 cycles per FSM
-  with the 4-line FIFO; the bus needs one cycle per column.
+  loop (request, 3 cycles, FIFO, window) gives 3 lines per 5 cycles per FSM
+  with the 3-line FIFO of a lane, after the two lines of the window; the
+  bus needs one cycle per column.
 * Total: up to 4 pixels per cycle on the bus, one column per cycle at most.
   The front-camera 3x3, 128-channel, 50% layer with K = 1 needs 1/3 pixel
   per cycle; 3 FSMs give up to 4 per cycle. At a column change the bus loses
@@ -322,10 +331,11 @@ The storage rule of the architecture (section Timing and layout: an array
 of 1,024 bits or more read or written one entry at a time sits behind the
 RAM wrappers) is met without a RAM: no array of the IDP reaches 1,024 bits.
 Per row FSM the arrays read or written one entry at a time are the two line
-FIFOs (one per lane, separate arrays with their own pointers, each ``LBD``
-x 128 bits = 512 bits), the pixel FIFO (4 x 56 bits) and the row starts
-(8 x 15 bits); in the top the trk tag FIFO (4 x 6 bits). The window (two
-lines) and the cursors are read in parallel every cycle (flops). The lines
+FIFOs (one per lane, each ``LBD`` x 128 = 384 bits, 768 bits per row FSM),
+the saved cursors (8 x 82 bits), the pixel FIFO (4 x 56 bits) and the row
+starts (8 x 15 bits); in the top the trk tag FIFO (4 x 6 bits). The window
+(two lines, read at any word pair) and the next window (two lines, copied
+whole at a switch) are read in parallel (flops). The lines
 come from the pixel memory already corrected (its SEC-DED); the IDP has no
 RAM of its own, so the error sources IDP_CE and IDP_UE, the injection kind
 LSN_INJ_IDP and the MBIST IDs LSN_MB_ID_IDP stay unused: the host side ties

@@ -1,20 +1,21 @@
 // lsn_idp_rowfsm_chk: bound checker of lsn_idp_rowfsm.
-// Credits: the pixel FIFO and the line FIFO are never written when full
-// (the FSM and the fetch issue only against free entries); at most one
-// action (EMIT, LOAD, column end) per cycle; a switch only with groups > 1.
-// Stage F (IDP manager page, row FSM pipeline): while the FSM runs, its
-// registered find state equals the two lowest eligible bits of the active
-// cursor (mask and bits below L), recomputed here; the fetch restarts in the
-// cycle after each group switch, and no window line is taken in a restart.
+// Credits: the pixel FIFO and the line FIFO of each fetch lane are never
+// written when full (the FSM and the lanes issue only against free
+// entries); at most one action (EMIT, LOAD, column end) per cycle; a switch
+// only with groups > 1. Stage F (IDP manager page, row FSM pipeline): while
+// the FSM runs, its registered find state equals the two lowest eligible
+// bits of the active cursor (mask and bits below L), recomputed here; the
+// lane that was active restarts in the cycle after each group switch, and
+// no lane's FIFO head is taken in its restart.
 // Row-length bounds: the checker parses every kept pixel-memory answer of
 // each cursor with the stream format (the row of group g has SEGF or SEGL
 // segments, each followed by its non-zero values) and keeps, per group, the
 // row length in words proven by the lines received so far; once all segments
-// are parsed it is the true row length. The answers belong to the group of
-// the last fetch restart. Asserted: the fetch look-ahead bound, while valid,
-// never exceeds it; no line i of the row is requested unless 8i is below it
-// (the fetch never passes the row); the answers of a cursor skip no line of
-// the row; groups take turns in order within a column. A stripe launch
+// are parsed it is the true row length. The answers of a lane belong to the
+// group of its last restart. Asserted per lane: the look-ahead bound, while
+// valid, never exceeds it; no line i of the row is requested unless 8i is
+// below it (the fetch never passes the row); the answers of a lane skip no
+// line of the row; groups take turns in order within a column. A stripe launch
 // starts every cursor at word 0; after an uncorrectable answer the rest of
 // that row is unknown and its checks stop until the next launch.
 module lsn_idp_rowfsm_chk #(
@@ -26,8 +27,8 @@ module lsn_idp_rowfsm_chk #(
     input logic            rst_n,
     input logic            px_wr,
     input logic            px_wr_ready,
-    input logic            line_wr,
-    input logic            line_wr_ready,
+    input logic [     1:0] line_wr,
+    input logic [     1:0] line_wr_ready,
     input logic            do_emit,
     input logic            do_load,
     input logic            do_cend,
@@ -43,22 +44,24 @@ module lsn_idp_rowfsm_chk #(
     input logic            f_has0,
     input logic            f_has1,
     input logic            f_has3,
-    input logic            hd_pop,
+    input logic [     1:0] hd_pop,         // per lane: its FIFO head is taken
     // row-length bounds
-    input logic            clr,
-    input logic            launch_go,      // a stripe starts: every cursor at line 0
-    input logic            restart,        // fetch restart (launch, or after a switch)
-    input logic [     2:0] g_q,            // active group
-    input logic [NF_W-1:0] nf_init,        // first line the restarted cursor fetches
-    input logic [    12:0] seg_full,       // SEGF
-    input logic [    12:0] seg_last,       // SEGL
-    input logic            ans_ok,         // kept answer, no uncorrectable error
-    input logic            ans_ue,         // kept answer with an uncorrectable error
-    input logic [   127:0] ans_data,
-    input logic            la_valid,       // the look-ahead bound belongs to the active row
-    input logic [LB_W-1:0] la_bound,       // look-ahead bound in words
-    input logic            fetch_issue,    // a line request is issued
-    input logic [NF_W-1:0] fetch_line      // its line index within the row
+    input logic              clr,
+    input logic              launch_go,    // a stripe starts: every cursor at line 0
+    input logic [       1:0] restart,      // lane restart (launch, or after a switch)
+    input logic              nx_restart,   // the next lane restarts (cycle after a switch)
+    input logic [       2:0] g_q,          // active group
+    input logic [       5:0] lane_grp,     // group of each lane
+    input logic [2*NF_W-1:0] nf_init,      // first line a restarted lane fetches
+    input logic [      12:0] seg_full,     // SEGF
+    input logic [      12:0] seg_last,     // SEGL
+    input logic [       1:0] ans_ok,       // kept answer of a lane, no uncorrectable error
+    input logic [       1:0] ans_ue,       // kept answer with an uncorrectable error
+    input logic [     127:0] ans_data,
+    input logic [       1:0] la_valid,     // a lane's look-ahead bound belongs to its row
+    input logic [2*LB_W-1:0] la_bound,     // look-ahead bound in words
+    input logic [       1:0] fetch_issue,  // a lane's line request is taken
+    input logic [2*NF_W-1:0] fetch_line    // its line index within the row
 );
 
   a_px_credit :
@@ -66,7 +69,7 @@ module lsn_idp_rowfsm_chk #(
   else $error("lsn_idp_rowfsm: pixel FIFO written while full");
 
   a_line_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) line_wr |-> line_wr_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) (line_wr & ~line_wr_ready) == 2'b00)
   else $error("lsn_idp_rowfsm: line FIFO written while full");
 
   a_one_action :
@@ -78,12 +81,12 @@ module lsn_idp_rowfsm_chk #(
   else $error("lsn_idp_rowfsm: group switch with one group");
 
   a_restart_after_switch :
-  assert property (@(posedge clk) disable iff (!rst_n) sw && !clr |=> restart || clr)
-  else $error("lsn_idp_rowfsm: no fetch restart in the cycle after a group switch");
+  assert property (@(posedge clk) disable iff (!rst_n) sw && !clr |=> nx_restart || clr)
+  else $error("lsn_idp_rowfsm: no lane restart in the cycle after a group switch");
 
   a_no_pop_in_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_pop |-> !restart && !clr)
-  else $error("lsn_idp_rowfsm: window line taken in a fetch restart");
+  assert property (@(posedge clk) disable iff (!rst_n) (hd_pop & (restart | {2{clr}})) == 2'b00)
+  else $error("lsn_idp_rowfsm: FIFO head of a lane taken in its restart");
 
   // ------------------------------------------------------------ find state
   // Independent of lsn_idp_find2: lowest set bits by two's-complement.
@@ -121,14 +124,16 @@ module lsn_idp_rowfsm_chk #(
   // ------------------------------------------------------------ row lengths
   // Per group: pos = word of the next segment not yet parsed, left = segments
   // not yet parsed, len = segments + values of the parsed segments (words).
+  // Per lane: cg = group of its answers (last restart), arr = line index of
+  // its next kept answer. One answer per cycle (one read port).
   int unsigned pos[NGRP];
   int unsigned left[NGRP];
   int unsigned len[NGRP];
   bit lost[NGRP];  // an uncorrectable answer: the rest is unknown
   bit on;  // a stripe was launched since the last clr
   int unsigned ecg;  // expected active group
-  int unsigned cg;  // group of the kept answers (last fetch restart)
-  int unsigned arr;  // line index of the next kept answer
+  int unsigned cg[2];
+  int unsigned arr[2];
 
   function automatic int unsigned segs_of(int unsigned g);
     return (g == int'(ngrp_m1)) ? int'(seg_last) : int'(seg_full);
@@ -147,101 +152,124 @@ module lsn_idp_rowfsm_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      on  <= 1'b0;
-      cg  <= 0;
-      arr <= 0;
+      on <= 1'b0;
+      for (int l = 0; l < 2; l++) begin
+        cg[l]  <= l;
+        arr[l] <= 0;
+      end
       for (int g = 0; g < NGRP; g++) lost[g] <= 1'b0;
     end else if (clr) begin
       on <= 1'b0;
     end else if (launch_go) begin
-      on  <= 1'b1;
-      cg  <= 0;
-      arr <= 0;
+      on <= 1'b1;
+      for (int l = 0; l < 2; l++) begin
+        cg[l]  <= l;
+        arr[l] <= 0;
+      end
       for (int g = 0; g < NGRP; g++) begin
         pos[g]  <= 0;
         left[g] <= segs_of(g);
         len[g]  <= segs_of(g);
         lost[g] <= 1'b0;
       end
-    end else if (restart) begin
-      // the cursor of the switch is active since the cycle before
-      cg  <= int'(g_q);
-      arr <= int'(nf_init);
-    end else if (on && (ans_ok || ans_ue)) begin
-      arr <= arr + 1;
-      if (ans_ue) lost[cg] <= 1'b1;
-      else if (!lost[cg] && left[cg] != 0 && (pos[cg] >> 3) == arr) begin
-        int unsigned p, l, n, c;
-        p = pos[cg];
-        l = left[cg];
-        n = len[cg];
-        // every segment that starts in this line (at most 8)
-        for (int k = 0; k < 8; k++) begin
-          if (l != 0 && (p >> 3) == arr) begin
-            c = $countones(ans_data[16*(p&7)+:16]);
-            n = n + c;
-            p = p + 1 + c;
-            l = l - 1;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        if (restart[l]) begin
+          // the lane's group is set since the switch of the cycle before
+          cg[l]  <= int'(lane_grp[3*l+:3]);
+          arr[l] <= int'(nf_init[NF_W*l+:NF_W]);
+        end else if (on && (ans_ok[l] || ans_ue[l])) begin
+          int unsigned c0;
+          c0 = cg[l];
+          arr[l] <= arr[l] + 1;
+          if (ans_ue[l]) lost[c0] <= 1'b1;
+          else if (!lost[c0] && left[c0] != 0 && (pos[c0] >> 3) == arr[l]) begin
+            int unsigned p, n, c, k0;
+            p = pos[c0];
+            k0 = left[c0];
+            n = len[c0];
+            // every segment that starts in this line (at most 8)
+            for (int k = 0; k < 8; k++) begin
+              if (k0 != 0 && (p >> 3) == arr[l]) begin
+                c  = $countones(ans_data[16*(p&7)+:16]);
+                n  = n + c;
+                p  = p + 1 + c;
+                k0 = k0 - 1;
+              end
+            end
+            pos[c0]  <= p;
+            left[c0] <= k0;
+            len[c0]  <= n;
           end
         end
-        pos[cg]  <= p;
-        left[cg] <= l;
-        len[cg]  <= n;
       end
     end
   end
-
-  // state of the fetch's group (the assertions sample plain signals); a
-  // request in a restart cycle is already for the new cursor
-  int unsigned ig;  // group of a request of this cycle
-  logic        known;
-  logic        iknown;
-  int unsigned cur_len;
-  int unsigned cur_left;
-  int unsigned cur_line;  // line of the next segment not yet parsed
-  int unsigned ilen;
-  int unsigned ileft;
-  assign ig       = (restart && !launch_go) ? int'(g_q) : cg;
-  assign known    = on && !lost[cg];
-  assign iknown   = on && !lost[ig];
-  assign cur_len  = len[cg];
-  assign cur_left = left[cg];
-  assign cur_line = pos[cg] >> 3;
-  assign ilen     = len[ig];
-  assign ileft    = left[ig];
 
   a_group_order :
   assert property (@(posedge clk) disable iff (!rst_n) on |-> int'(g_q) == ecg)
   else $error("lsn_idp_rowfsm: active group %0d, expected %0d", g_q, ecg);
 
-  a_la_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      known && la_valid |-> int'(la_bound) <= cur_len)
-  else
-    $error(
-        "lsn_idp_rowfsm: look-ahead bound %0d words, row length %0s %0d (group %0d)",
-        la_bound,
-        (cur_left == 0) ? "is" : "proven so far",
-        cur_len,
-        cg
-    );
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ans_ok | ans_ue))
+  else $error("lsn_idp_rowfsm: answers of both lanes in one cycle");
 
-  a_fetch_in_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      iknown && fetch_issue |-> 8 * int'(fetch_line) < ilen)
-  else
-    $error(
-        "lsn_idp_rowfsm: line %0d requested, row length %0s %0d words (group %0d)",
-        fetch_line,
-        (ileft == 0) ? "is" : "proven so far",
-        ilen,
-        ig
-    );
+  // per lane; a request in a restart cycle is already for the new group
+  for (genvar l = 0; l < 2; l++) begin : g_lane_chk
+    int unsigned ig;
+    logic        known;
+    logic        iknown;
+    int unsigned cur_len;
+    int unsigned cur_left;
+    int unsigned cur_line;  // line of the next segment not yet parsed
+    int unsigned ilen;
+    int unsigned ileft;
+    int unsigned fline;
+    int unsigned lbound;
+    assign ig       = (restart[l] && !launch_go) ? int'(lane_grp[3*l+:3]) : cg[l];
+    assign known    = on && !lost[cg[l]];
+    assign iknown   = on && !lost[ig];
+    assign cur_len  = len[cg[l]];
+    assign cur_left = left[cg[l]];
+    assign cur_line = pos[cg[l]] >> 3;
+    assign ilen     = len[ig];
+    assign ileft    = left[ig];
+    assign fline    = int'(fetch_line[NF_W*l+:NF_W]);
+    assign lbound   = int'(la_bound[LB_W*l+:LB_W]);
 
-  a_answer_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      known && ans_ok && cur_left != 0 |-> arr <= cur_line)
-  else $error("lsn_idp_rowfsm: answer of line %0d, line %0d of the row never came", arr, cur_line);
+    a_la_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        known && la_valid[l] |-> lbound <= cur_len)
+    else
+      $error(
+          "lsn_idp_rowfsm: lane %0d look-ahead bound %0d words, row length %0s %0d (group %0d)",
+          l,
+          lbound,
+          (cur_left == 0) ? "is" : "proven so far",
+          cur_len,
+          cg[l]
+      );
+
+    a_fetch_in_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        iknown && fetch_issue[l] |-> 8 * fline < ilen)
+    else
+      $error(
+          "lsn_idp_rowfsm: lane %0d line %0d requested, row length %0s %0d words (group %0d)",
+          l,
+          fline,
+          (ileft == 0) ? "is" : "proven so far",
+          ilen,
+          ig
+      );
+
+    a_answer_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        known && ans_ok[l] && cur_left != 0 |-> arr[l] <= cur_line)
+    else
+      $error("lsn_idp_rowfsm: lane %0d answer of line %0d, line %0d of the row never came", l,
+             arr[l], cur_line);
+  end
 
 endmodule
 
@@ -254,8 +282,9 @@ bind lsn_idp_rowfsm lsn_idp_rowfsm_chk #(
     .rst_n        (rst_n),
     .px_wr        (co_out_valid),
     .px_wr_ready  (unused_px_wr_ready),
-    .line_wr      (u_fetch.fifo_wr),
-    .line_wr_ready(u_fetch.unused_fifo_wr_ready),
+    .line_wr      ({g_lane[1].u_fetch.fifo_wr, g_lane[0].u_fetch.fifo_wr}),
+    .line_wr_ready({g_lane[1].u_fetch.unused_fifo_wr_ready,
+                    g_lane[0].u_fetch.unused_fifo_wr_ready}),
     .do_emit      (u_fstage.do_emit),
     .do_load      (u_fstage.do_load),
     .do_cend      (u_fstage.do_cend),
@@ -270,19 +299,21 @@ bind lsn_idp_rowfsm lsn_idp_rowfsm_chk #(
     .f_has0       (u_fstage.f_has0_q),
     .f_has1       (u_fstage.f_has1_q),
     .f_has3       (u_fstage.f_has3_q),
-    .hd_pop       (hd_pop),
+    .hd_pop       (ln_hd_pop),
     .clr          (clr),
     .launch_go    (launch_go),
-    .restart      (restart),
+    .restart      (ln_restart),
+    .nx_restart   (nx_restart),
     .g_q          (grp),
-    .nf_init      (nf_init),
+    .lane_grp     (ln_grp),
+    .nf_init      ({g_lane[1].nf_init, g_lane[0].nf_init}),
     .seg_full     (seg_full),
     .seg_last     (seg_last),
-    .ans_ok       (u_fetch.fifo_wr),
-    .ans_ue       (u_fetch.ue_ev),
+    .ans_ok       ({g_lane[1].u_fetch.fifo_wr, g_lane[0].u_fetch.fifo_wr}),
+    .ans_ue       (ln_ue),
     .ans_data     (pm_rd_data),
-    .la_valid     (u_fetch.la_lbv_q),
-    .la_bound     (u_fetch.la_lb_q),
-    .fetch_issue  (u_fetch.issue),
-    .fetch_line   (u_fetch.nf_cur)
+    .la_valid     ({g_lane[1].u_fetch.la_lbv_q, g_lane[0].u_fetch.la_lbv_q}),
+    .la_bound     ({g_lane[1].u_fetch.la_lb_q, g_lane[0].u_fetch.la_lb_q}),
+    .fetch_issue  (ln_take),
+    .fetch_line   ({g_lane[1].u_fetch.nf_cur, g_lane[0].u_fetch.nf_cur})
 );

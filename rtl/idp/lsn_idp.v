@@ -54,7 +54,7 @@ module lsn_idp (
 );
   `include "lsn_defs.vh"
 
-  parameter integer LBD = 4;  // line FIFO depth per row FSM
+  parameter integer LBD = 3;  // line FIFO depth per fetch lane (two per row FSM)
   parameter integer PXD = 4;  // pixel FIFO depth per row FSM
 
   localparam integer NFSM = LSN_NFSM;

@@ -1,8 +1,9 @@
 // ----------------------------------------------------------------------------
-// lsn_idp_fetch: line fetch of one row FSM.
+// lsn_idp_fetch: one fetch lane of a row FSM (two per FSM: active, next).
 //
-// Function: requests the lines of the active (row, group) from the pixel
-//           memory, start line + index (ring wrap by truncation), while
+// Function: requests the lines of the lane's (row, group) through the FSM's
+//           read port (lsn_idp_rdport), start line + index (ring wrap by
+//           truncation), while
 //           (a) lines requested + lines in the FIFO < LBD (credits),
 //           (b) 8 * index < lb or < the look-ahead bound (never past the
 //           row), (c) the writer allows it. Kept answers go to a line FIFO
@@ -11,18 +12,19 @@
 //           they arrive (one per 2 cycles) to raise the row-length bound
 //           early. restart empties the FIFO, drops every answer still due and
 //           sets the next line to nf_init; with restart_issue that line may be
-//           requested in the same cycle. A request not yet granted stays until
-//           its grant (req/gnt rule) and its answer is dropped.
-// Latency:  request register -> gnt -> LAT cycles -> FIFO; the head is
-//           readable the cycle after the answer.
-// Handshake: pm_rd_req held with pm_rd_addr until pm_rd_gnt; answers at a
+//           requested in the same cycle. A request of the lane not yet
+//           granted stays in the port until its grant; its answer is dropped.
+// Latency:  take -> port request register -> gnt -> LAT cycles -> FIFO; the
+//           head is readable the cycle after the answer.
+// Handshake: want/take with the read port (take only with want); fire_kept
+//           marks the grant of a kept request of this lane; answers at a
 //           fixed LAT after the grant, no back-pressure (credits).
 // ----------------------------------------------------------------------------
 module lsn_idp_fetch #(
     parameter integer LA_W = 15,  // line address width
     parameter integer NF_W = 14,  // line index within a row
     parameter integer LB_W = 17,  // words of a row
-    parameter integer LBD  = 4,   // line FIFO depth (credits)
+    parameter integer LBD  = 3,   // line FIFO depth (credits)
     parameter integer LAT  = 3    // pixel-memory grant to data
 ) (
     input  wire            clk,
@@ -33,18 +35,20 @@ module lsn_idp_fetch #(
     input  wire            restart_issue,  // the new cursor may fetch in the restart cycle
     input  wire [NF_W-1:0] nf_init,        // line index of the cursor's window line W0
     input  wire            cur_chg,        // the active (row, group) changes at this edge
-    input  wire            active,         // the cursor may fetch
-    input  wire [LA_W-1:0] s_line,         // start line of the active (row, group)
+    input  wire            active,         // the lane may fetch
+    input  wire [LA_W-1:0] s_line,         // start line of the lane's (row, group)
     input  wire            s_valid,
     input  wire [LB_W-1:0] lb,             // lower bound on the row length in words
     input  wire [LB_W-1:0] segs_init,      // segments of the new cursor's row (restart)
     input  wire            allow_all,      // row before the writer, or resident
     input  wire            allow_cur,      // row is the writer's current row
     input  wire [LA_W-1:0] wr_line_q,      // writer's next line (registered)
-    // pixel-memory read port
-    output wire            pm_rd_req,
-    input  wire            pm_rd_gnt,
-    output wire [LA_W-1:0] pm_rd_addr,
+    // read port (lsn_idp_rdport) and pixel-memory answers
+    output wire            want,           // a request may be issued this cycle
+    output wire [LA_W-1:0] rq_line,        // its line address
+    input  wire            take,           // the port takes the request
+    input  wire            pend,           // a request of the lane waits for its grant
+    input  wire            fire_kept,      // a kept request of the lane is granted
     input  wire            pm_rd_valid,
     input  wire [   127:0] pm_rd_data,
     input  wire            pm_rd_ue,
@@ -55,8 +59,7 @@ module lsn_idp_fetch #(
     input  wire            hd_pop,         // taken (never in a restart or clr cycle)
     // status
     output wire            ue_ev,          // a kept answer has an uncorrectable error
-    output wire            wr_block,       // the next fetch waits only on the writer
-    output wire            busy            // request pending or answer due
+    output wire            wr_block        // the next fetch waits only on the writer
 );
 
   localparam integer OCC_W = $clog2(LBD) + 1;
@@ -77,13 +80,9 @@ module lsn_idp_fetch #(
   endgenerate
 
   // ------------------------------------------------------------ request side
-  reg                  req_q;  // request pending
-  reg                  keep_q;  // its answer is kept
-  reg  [     LA_W-1:0] addr_q;
   reg  [     NF_W-1:0] nf_q;  // index of the next line to request
   reg  [    OCC_W-1:0] occ_q;  // lines requested (kept) + lines in the FIFO
   reg  [      LAT-1:0] kv_q;  // kept answer due, per cycle since grant
-  reg  [      LAT-1:0] due_q;  // any answer due
   reg  [     LA_W-1:0] wdist_q;  // wr_line - s_line, one cycle old
   reg                  wdist_ok_q;  // wdist_q belongs to the current s_line
 
@@ -99,7 +98,6 @@ module lsn_idp_fetch #(
   reg  [     NF_W-1:0] arr_q;  // line index of the next kept answer
 
   wire                 drop_all;
-  wire                 fire_gnt;
   wire [     NF_W-1:0] nf_cur;  // line index a request of this cycle asks for
   wire                 lb_fsm_ok;  // below the FSM's bound
   wire                 lb_la_ok;  // below the look-ahead bound
@@ -121,7 +119,6 @@ module lsn_idp_fetch #(
   // used and the credits are all free. clr and a launch restart (decodes
   // that arrive later) only block the request, as the last gate.
   assign drop_all = clr | restart;
-  assign fire_gnt = req_q & pm_rd_gnt;
   assign nf_cur = restart_issue ? nf_init : nf_q;
   assign lb_fsm_ok = ({{(LC_W2 - NF_W - 3) {1'b0}}, nf_cur, 3'b000} <
                       {{(LC_W2 - LB_W) {1'b0}}, lb});
@@ -131,27 +128,18 @@ module lsn_idp_fetch #(
   assign occ_ok = restart_issue | (occ_q < OCC_MAX);
   assign wr_ok = allow_all | (allow_cur & wdist_ok_q &
                  ({{(WC_W - LA_W) {1'b0}}, wdist_q} > {{(WC_W - NF_W) {1'b0}}, nf_cur}));
-  assign can_issue = active & s_valid & lb_ok & occ_ok & wr_ok & (~req_q | pm_rd_gnt);
-  assign issue = can_issue & ~clr & ~(restart & ~restart_issue);
+  assign can_issue = active & s_valid & lb_ok & occ_ok & wr_ok;
+  assign want = can_issue & ~clr & ~(restart & ~restart_issue);
+  assign issue = take;
   assign occ_up = issue ? occ_q + 1'b1 : occ_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q      <= 1'b0;
-      keep_q     <= 1'b0;
       nf_q       <= {NF_W{1'b0}};
       occ_q      <= {OCC_W{1'b0}};
       kv_q       <= {LAT{1'b0}};
-      due_q      <= {LAT{1'b0}};
       wdist_ok_q <= 1'b0;
     end else begin
-      if (issue) begin
-        req_q  <= 1'b1;
-        keep_q <= 1'b1;
-      end else begin
-        if (fire_gnt) req_q <= 1'b0;
-        if (drop_all) keep_q <= 1'b0;
-      end
       if (drop_all && !restart_issue) begin
         nf_q <= nf_init;
       end else if (issue) begin
@@ -168,21 +156,16 @@ module lsn_idp_fetch #(
       end else begin
         occ_q <= occ_up - {{(OCC_W - 1) {1'b0}}, hd_pop};
       end
-      kv_q       <= drop_all ? {LAT{1'b0}} : {kv_q[LAT-2:0], fire_gnt & keep_q};
-      due_q      <= {due_q[LAT-2:0], fire_gnt};
+      kv_q       <= drop_all ? {LAT{1'b0}} : {kv_q[LAT-2:0], fire_kept};
       wdist_ok_q <= ~(clr | cur_chg) & s_valid;
     end
   end
 
   always @(posedge clk) begin
-    if (issue) begin
-      addr_q <= s_line + nf_cur[LA_W-1:0];
-    end
     wdist_q <= wr_line_q - s_line;
   end
 
-  assign pm_rd_req = req_q;
-  assign pm_rd_addr = addr_q;
+  assign rq_line = s_line + nf_cur[LA_W-1:0];
 
   // ------------------------------------------------------------ answers
   assign ans_kept = kv_q[LAT-1] & pm_rd_valid;
@@ -290,7 +273,6 @@ module lsn_idp_fetch #(
   assign hd_valid = fifo_rd_valid;
   assign hd_data  = fifo_rd_data;
   assign hd_zero  = head_zero;
-  assign wr_block = active & s_valid & lb_ok & occ_ok & ~wr_ok & ~req_q;
-  assign busy     = req_q | (|due_q);
+  assign wr_block = active & s_valid & lb_ok & occ_ok & ~wr_ok & ~pend;
 
 endmodule

@@ -9,12 +9,16 @@
 //           is a register: the action is decided from flops, and the find
 //           state of each possible next cursor (after EMIT, LOAD, column end,
 //           group switch) is computed in the same cycle and selected by the
-//           action. The window fills from the line FIFO head when a slot is
-//           free at the start of the cycle. See the IDP manager page.
+//           action. The window fills from the active lane's FIFO head when a
+//           slot is free at the start of the cycle; the next window fills
+//           from the next lane's head the same way, and a group switch
+//           copies it into the window. See the IDP manager page.
 // Latency:  one action per cycle; an EMIT leaves for the channel pipeline in
-//           its cycle. After a group switch the fetch restarts one cycle
-//           later (restart, restart_issue); the window is emptied at once.
-// Handshake: co_push only with credit; hd_pop only with a free window slot.
+//           its cycle. After a group switch the lane that was active
+//           restarts one cycle later for the group after the new one
+//           (nx_restart, nx_lw, nx_lb from flops).
+// Handshake: co_push only with credit; hd_pop and nx_hd_pop (both from
+//           flops) only with a free slot of their window.
 // ----------------------------------------------------------------------------
 module lsn_idp_fstage #(
     parameter integer NGRP = 8,   // groups (cursors)
@@ -24,32 +28,39 @@ module lsn_idp_fstage #(
     input  wire            clk,
     input  wire            rst_n,
     // control from the row FSM
-    input  wire            clr,            // flush or pass start
-    input  wire            launch_go,      // a stripe starts: every cursor at word 0
-    input  wire            running,        // state RUN
-    input  wire            credit,         // a pixel-FIFO entry is free for this cycle
+    input  wire            clr,         // flush or pass start
+    input  wire            launch_go,   // a stripe starts: every cursor at word 0
+    input  wire            running,     // state RUN
+    input  wire            credit,      // a pixel-FIFO entry is free for this cycle
     // layer constants
     input  wire [     2:0] ngrp_m1,
-    input  wire [     7:0] n_full,         // CPG
-    input  wire [     7:0] n_last,         // CPGL
-    input  wire [    12:0] seg_full,       // segments per row, groups 0..NGRP-2
-    input  wire [    12:0] seg_last,       // segments per row, last group
-    // line FIFO head of the fetch
+    input  wire [     7:0] n_full,      // CPG
+    input  wire [     7:0] n_last,      // CPGL
+    input  wire [    12:0] seg_full,    // segments per row, groups 0..NGRP-2
+    input  wire [    12:0] seg_last,    // segments per row, last group
+    // line FIFO head of the active lane; next window (lsn_idp_nxwin) after
+    // this cycle's fill, copied into the window at a switch
     input  wire            hd_valid,
     input  wire [   127:0] hd_data,
     input  wire [     7:0] hd_zero,
     output wire            hd_pop,
-    // fetch control (from flops, except cur_chg)
-    output wire            restart,        // launch, or the cycle after a switch
-    output wire            restart_issue,  // the new cursor may fetch in the restart cycle
-    output wire [NF_W-1:0] nf_init,        // line index of the new cursor's W0
-    output wire [LB_W-1:0] segs_init,      // segments of the new cursor's row
-    output wire [LB_W-1:0] lb,             // lower bound on the row length in words
-    output wire [     2:0] grp,            // active group
-    output wire            cur_chg,        // the active group changes at this edge
+    input  wire            an0_valid,
+    input  wire            an1_valid,
+    input  wire [   127:0] an0_data,
+    input  wire [   127:0] an1_data,
+    input  wire [     7:0] an0_zero,
+    input  wire [     7:0] an1_zero,
+    // lane control (from flops, except grp_sw)
+    output wire            nx_restart,  // the next lane restarts (cycle after a switch)
+    output wire [NF_W-1:0] nx_lw,       // W0 line index of the next group's cursor
+    output wire [LB_W-1:0] nx_lb,       // its lower bound on the row length in words
+    output wire [LB_W-1:0] lb,          // bound of the active cursor
+    output wire [     2:0] grp,         // active group
+    output wire [     2:0] grp_nx,      // the group after it (the next lane's)
+    output wire            grp_sw,      // a group switch at this edge
     output wire            w0_valid,
     // to the channel pipeline (stage S2)
-    output wire            co_push,        // pixels or a marker leave this cycle
+    output wire            co_push,     // pixels or a marker leave this cycle
     output wire [     1:0] co_pv,
     output wire            co_eoc,
     output wire            co_eor,
@@ -59,7 +70,7 @@ module lsn_idp_fstage #(
     output wire [    15:0] co_v1,
     output wire [     8:0] co_e,
     // status
-    output wire            row_end,        // every group has ended the row
+    output wire            row_end,     // every group has ended the row
     output wire            zero_skip
 );
 
@@ -82,6 +93,10 @@ module lsn_idp_fstage #(
   reg  [     2:0] g_q;  // active group
   reg  [NGRP-1:0] c_done;
   reg             sw_q;  // a group switch in the last cycle
+  // copy of the saved cursor of the group after the active one (the next
+  // lane's): line of W0 and bound, set at a launch and at each switch
+  reg  [NF_W-1:0] nx_lw_q;
+  reg  [LB_W-1:0] nx_lb_q;
   // working cursor of the active group
   reg  [NF_W-1:0] w_lw;
   reg  [     2:0] w_p;
@@ -121,8 +136,11 @@ module lsn_idp_fstage #(
 
   assign last_grp = (g_q == ngrp_m1);
   assign g_next   = last_grp ? 3'd0 : g_q + 3'd1;
-  assign n_e      = {1'b0, (last_grp ? n_last : n_full)};
-  assign seg0     = (ngrp_m1 == 3'd0) ? seg_last : seg_full;
+  // the group after g_next (the next lane's group after a switch)
+  wire [2:0] g_nn;
+  assign g_nn = (g_next == ngrp_m1) ? 3'd0 : g_next + 3'd1;
+  assign n_e  = {1'b0, (last_grp ? n_last : n_full)};
+  assign seg0 = (ngrp_m1 == 3'd0) ? seg_last : seg_full;
 
   // bit b set when b < x (x signed): the bits of a segment in the column
   function [15:0] therm16;
@@ -511,17 +529,31 @@ module lsn_idp_fstage #(
     end
   end
 
+  // next lane's cursor copy: with two groups the group after the new one is
+  // the one that the switch saves (lw_d, lb_d), else a saved cursor
+  always @(posedge clk) begin
+    if (launch_go) begin
+      nx_lw_q <= {NF_W{1'b0}};
+      nx_lb_q <= {{(LB_W - SG_W) {1'b0}}, ((ngrp_m1 == 3'd1) ? seg_last : seg_full)};
+    end else if (sw) begin
+      nx_lw_q <= (g_nn == g_q) ? lw_d : c_lw[g_nn];
+      nx_lb_q <= (g_nn == g_q) ? lb_d : c_lb[g_nn];
+    end
+  end
+
   // ------------------------------------------------------------ window
-  // A line leaves the FIFO head when a window slot is free at the start of
-  // the cycle; it goes to W0 if W0 is empty after this cycle's shift, else
-  // to W1. A switch, launch or clr empties the window; the fetch restart
-  // (the cycle after a switch) empties the FIFO, so nothing is taken then.
+  // A line leaves the active lane's FIFO head when a window slot is free at
+  // the start of the cycle; it goes to W0 if W0 is empty after this cycle's
+  // shift, else to W1. A launch or clr empties the window (the lanes restart
+  // with the launch). A switch copies the next window (the next cursor's
+  // lines lw, lw+1) into it: the switch only selects register inputs and
+  // pops no FIFO; the line the active lane's head gave in that cycle is
+  // dropped with its lane (restarted next).
   wire aft_w0v;  // after the shift, before the fill
   wire aft_w1v;
   wire fill0;
   wire fill1;
-
-  assign hd_pop  = hd_valid & ~(w0v_q & w1v_q) & ~restart & ~clr;
+  assign hd_pop  = hd_valid & ~(w0v_q & w1v_q) & ~launch_go & ~clr;
   assign aft_w0v = shift ? w1v_q : w0v_q;
   assign aft_w1v = shift ? 1'b0 : w1v_q;
   assign fill0   = hd_pop & ~aft_w0v;
@@ -531,9 +563,12 @@ module lsn_idp_fstage #(
     if (!rst_n) begin
       w0v_q <= 1'b0;
       w1v_q <= 1'b0;
-    end else if (clr || launch_go || sw) begin
+    end else if (clr || launch_go) begin
       w0v_q <= 1'b0;
       w1v_q <= 1'b0;
+    end else if (sw) begin
+      w0v_q <= an0_valid;
+      w1v_q <= an1_valid;
     end else begin
       w0v_q <= aft_w0v | fill0;
       w1v_q <= aft_w1v | fill1;
@@ -541,14 +576,20 @@ module lsn_idp_fstage #(
   end
 
   always @(posedge clk) begin
-    if (fill0) begin
+    if (sw) begin
+      w0_q <= an0_data;
+      z0_q <= an0_zero;
+    end else if (fill0) begin
       w0_q <= hd_data;
       z0_q <= hd_zero;
     end else if (shift) begin
       w0_q <= w1_q;
       z0_q <= z1_q;
     end
-    if (fill1) begin
+    if (sw) begin
+      w1_q <= an1_data;
+      z1_q <= an1_zero;
+    end else if (fill1) begin
       w1_q <= hd_data;
       z1_q <= hd_zero;
     end
@@ -561,14 +602,13 @@ module lsn_idp_fstage #(
   assign win = {w1_q, w0_q};
   assign p1 = {1'b0, w_p} + 4'd1;
 
-  assign restart = launch_go | sw_q;
-  assign restart_issue = sw_q;
-  // used in restart cycles only: a launch when sw_q is low (flops only)
-  assign nf_init = sw_q ? w_lw : {NF_W{1'b0}};
-  assign segs_init = {{(LB_W - SG_W) {1'b0}}, (sw_q ? (last_grp ? seg_last : seg_full) : seg0)};
+  assign nx_restart = sw_q;
+  assign nx_lw = nx_lw_q;
+  assign nx_lb = nx_lb_q;
   assign lb = w_lb;
   assign grp = g_q;
-  assign cur_chg = launch_go | sw;
+  assign grp_nx = g_next;
+  assign grp_sw = sw;
   assign w0_valid = w0v_q;
 
   assign co_push = do_emit | (do_cend & push_marker);
