@@ -386,13 +386,48 @@ layer, in both structures; that set is not part of the unit's list. The perf
 test measured MAC-active 99.97%, 25% against 100% density 31.27%, read
 utilization 90.50% and write-beat utilization 99.63%.
 
+The two fetch lanes with the next window were run in the idp unit tests
+(``python3 dv/run_tests.py -k '^idp_'``: 70 of 70 passed, both
+configurations, with the checkers below). Against the single-lane structure
+every one-group layer of the list took the same number of cycles, run for
+run (idp_rate included: 11,295 and 11,619 cycles); every multi-group run
+took fewer cycles, except one run of idp_rand_abort2 (a flush) with 0.4%
+more (idp_g2 20.3% fewer, idp_g3 8.1%, idp_g8 19.0%; over the list
+413,649 cycles against 443,410); pixel-memory reads grew by at most 7%
+(idp_g2: 545 against 511). Extra layers outside the list, run with the
+unit bench, one row FSM (1x1 kernel, 4x32 map, 50% density unless stated),
+every port ready, in pixels per cycle (single-lane structure in brackets):
+128 channels in one group 1.473 (1.473); 256 in two groups of 128 1.484
+(1.305); 512 in four groups 1.489 (1.307); 256 in two groups at 25% 1.197
+(0.980) and at full density 1.729 (1.601); 64 in four groups of 16 1.217
+(0.669). These were run with line FIFOs of 4 lines per lane; with the 3
+lines of this design a second set (one and two groups of 128 channels at
+50% and 25%, four groups of 16, one and two groups with 60% of the
+segments all-zero) took the same cycles as with 4 lines, layer for layer
+within 0.7%. With three row FSMs (3x3, 6x32 map, resident input, two
+groups of 128) the merge's bus limit governs: 2.913 pixels per cycle
+(2.804).
+
+At the top level (front-camera, a scratch copy of the tree whose perf test
+takes the map size and channels from plusargs, the RTL unchanged), the
+3x3 layer with 256 input maps in two groups (CPG 128), 128 output maps,
+K = 1, 16x16 map, measured as the perf test measures: MAC-active 99.95%
+after the initial load at 50% density, 25% against 100% density 31.36%
+(188,412 against 600,860 core cycles). The main tree before the lanes gave
+the same cycles in the same scratch run (99.95%, 31.36%): at three cycles
+of MAC work per pixel the MAC array, not the decoder, sets the pace of this
+layer. The same scratch binary with the perf test's own layers measured
+MAC-active 99.97%, 25% against 100% density 31.27%, read utilization
+90.50% and write-beat utilization 99.63%. The top-level directed 3x3,
+random seed 1 and 2, cover and resident tests passed on driver-monitor.
 ``dv/sva/lsn_idp_chk.sv`` asserts bus stability, one ``px_eoc`` per column
 in increasing order, ``px_eos`` only with ``px_eoc`` and only on the last
 column, held pixel-memory and trk requests, lookups in (row, group) order
 and no answer without a lookup; ``dv/sva/lsn_idp_rowfsm_chk.sv`` asserts the
 FIFO credits, one action per cycle, the registered find state against the
 two lowest eligible bits recomputed from the cursor (two's-complement
-isolation, not ``lsn_idp_find2``) in every cycle of ``RUN``, the fetch
-restart in the cycle after each group switch, no window line taken in a
-restart, and the row-length bounds of the fetch (answers counted for the
-group of the last fetch restart).
+isolation, not ``lsn_idp_find2``) in every cycle of ``RUN``, the restart
+of the lane that was active in the cycle after each group switch, no FIFO
+head of a lane taken in its restart, at most one answer per cycle, and per
+lane the row-length bounds of the fetch (a lane's answers counted for the
+group of its last restart).

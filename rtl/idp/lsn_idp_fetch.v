@@ -3,17 +3,14 @@
 //
 // Function: requests the lines of the lane's (row, group) through the FSM's
 //           read port (lsn_idp_rdport), start line + index (ring wrap by
-//           truncation), while
-//           (a) lines requested + lines in the FIFO < LBD (credits),
-//           (b) 8 * index < lb or < the look-ahead bound (never past the
-//           row), (c) the writer allows it. Kept answers go to a line FIFO
-//           whose head (with a zero flag per word) the stage-F window takes.
-//           The look-ahead reads the segments of the row from the answers as
-//           they arrive (one per 2 cycles) to raise the row-length bound
-//           early. restart empties the FIFO, drops every answer still due and
-//           sets the next line to nf_init; with restart_issue that line may be
-//           requested in the same cycle. A request of the lane not yet
-//           granted stays in the port until its grant; its answer is dropped.
+//           truncation), while (a) lines requested + lines in the FIFO < LBD
+//           (credits), (b) 8 * index < lb or < the look-ahead bound (never
+//           past the row), (c) the writer allows it. Kept answers go to a
+//           line FIFO (head with a zero flag per word). The look-ahead reads
+//           the row's segments from the answers (one per 2 cycles) to raise
+//           the row-length bound early. restart empties the FIFO, drops every
+//           answer still due and sets the next line to nf_init; with
+//           restart_issue that line may be requested in the same cycle.
 // Latency:  take -> port request register -> gnt -> LAT cycles -> FIFO; the
 //           head is readable the cycle after the answer.
 // Handshake: want/take with the read port (take only with want); fire_kept

@@ -5,20 +5,16 @@
 //           one action per cycle: EMIT (the two lowest eligible bits), LOAD
 //           (next segment, skipping the zero segments of W0) or COLUMN END
 //           (marker, next column or group). The find state of the active
-//           cursor (two lowest eligible bits, the bits above them, counts)
-//           is a register: the action is decided from flops, and the find
-//           state of each possible next cursor (after EMIT, LOAD, column end,
-//           group switch) is computed in the same cycle and selected by the
-//           action. The window fills from the active lane's FIFO head when a
-//           slot is free at the start of the cycle; the next window fills
-//           from the next lane's head the same way, and a group switch
-//           copies it into the window. See the IDP manager page.
+//           cursor is a register: the action is decided from flops, and the
+//           find state of each possible next cursor (after EMIT, LOAD, column
+//           end, group switch) is computed in the same cycle and selected by
+//           the action. The window fills from the active lane's FIFO head; a
+//           group switch copies the next window (lsn_idp_nxwin) into it.
 // Latency:  one action per cycle; an EMIT leaves for the channel pipeline in
 //           its cycle. After a group switch the lane that was active
-//           restarts one cycle later for the group after the new one
-//           (nx_restart, nx_lw, nx_lb from flops).
-// Handshake: co_push only with credit; hd_pop and nx_hd_pop (both from
-//           flops) only with a free slot of their window.
+//           restarts one cycle later (nx_restart, nx_lw, nx_lb from flops).
+// Handshake: co_push only with credit; hd_pop (from flops) only with a free
+//           window slot. See the IDP manager page.
 // ----------------------------------------------------------------------------
 module lsn_idp_fstage #(
     parameter integer NGRP = 8,   // groups (cursors)
