@@ -290,6 +290,14 @@ set-up runs gave:
 
 The flush input carries the SDC's 600 ps input delay here; in the block it
 comes straight from a copy flop of the host partition (partitions page).
+These figures are of the row FSM with one fetch lane. The two fetch lanes,
+the read port and the next window have not been synthesized: ``make
+synth-unit UNIT=lsn_idp`` was not run on them, so no timing or size figure
+of the present tree exists. By construction the new paths start at flops
+(the pops, the lane restarts and the cursor copies) or end one multiplexer
+after the switch decision (the window registers); the request path of a
+lane gains the lane arbitration of the read port (two gates) and its
+bound's multiplexer (next cursor copy or active cursor).
 
 Column order: the FSMs run ahead into their FIFOs; the barrier is in the
 merge, which takes entries only of its column X and of FSMs that have not
