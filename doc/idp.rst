@@ -407,14 +407,14 @@ unit bench, one row FSM (1x1 kernel, 4x32 map, 50% density unless stated),
 every port ready, in pixels per cycle (single-lane structure in brackets):
 128 channels in one group 1.473 (1.473); 256 in two groups of 128 1.484
 (1.305); 512 in four groups 1.489 (1.307); 256 in two groups at 25% 1.197
-(0.980) and at full density 1.729 (1.601); 64 in four groups of 16 1.217
-(0.669). These were run with line FIFOs of 4 lines per lane; with the 3
-lines of this design a second set (one and two groups of 128 channels at
-50% and 25%, four groups of 16, one and two groups with 60% of the
-segments all-zero) took the same cycles as with 4 lines, layer for layer
-within 0.7%. With three row FSMs (3x3, 6x32 map, resident input, two
-groups of 128) the merge's bus limit governs: 2.913 pixels per cycle
-(2.804).
+(0.980) and at full density 1.729 (1.601); 64 in four groups of 16 1.208
+(0.669). With line FIFOs of 4 lines per lane the same layers took the same
+cycles except the last (1.217); a second set (one and two groups of 128
+channels at 50% and 25%, four groups of 16, one and two groups with 60% of
+the segments all-zero) also differed by at most 0.7% between 3 and 4
+lines. With three row FSMs (3x3, 6x32 map, two groups of 128, resident
+input) the merge's bus limit governs: 2.913 pixels per cycle (2.804); the
+same with the writer running 2.816 (2.697), at 25% density 2.732 (2.486).
 
 At the top level (front-camera, a scratch copy of the tree whose perf test
 takes the map size and channels from plusargs, the RTL unchanged), the
