@@ -421,13 +421,18 @@ takes the map size and channels from plusargs, the RTL unchanged), the
 3x3 layer with 256 input maps in two groups (CPG 128), 128 output maps,
 K = 1, 16x16 map, measured as the perf test measures: MAC-active 99.95%
 after the initial load at 50% density, 25% against 100% density 31.36%
-(188,412 against 600,860 core cycles). The main tree before the lanes gave
-the same cycles in the same scratch run (99.95%, 31.36%): at three cycles
-of MAC work per pixel the MAC array, not the decoder, sets the pace of this
-layer. The same scratch binary with the perf test's own layers measured
-MAC-active 99.97%, 25% against 100% density 31.27%, read utilization
-90.50% and write-beat utilization 99.63%. The top-level directed 3x3,
-random seed 1 and 2, cover and resident tests passed on driver-monitor.
+(188,412 against 600,860 core cycles); on a 32x32 map 26.48% (624,894
+against 2,360,123). The main tree before the lanes gave the same cycles in
+the same scratch run on the 16x16 map (99.95%, 31.36%; its 32x32 run was
+not made): at three cycles of MAC work per pixel the MAC array, not the
+decoder, sets the pace of this layer. Read utilization of that 50% layer
+at 150-cycle latency was 89.44% in both trees (41,538 R beats in 46,442 bus
+cycles; the read target names the 128-channel layer). The same scratch
+binary with the perf test's own layers measured MAC-active 99.97%, 25%
+against 100% density 31.27%, read utilization 90.50% and write-beat
+utilization 99.63%. The top-level directed 3x3, random seed 1 and 2, cover
+and resident tests passed on driver-monitor.
+
 ``dv/sva/lsn_idp_chk.sv`` asserts bus stability, one ``px_eoc`` per column
 in increasing order, ``px_eos`` only with ``px_eoc`` and only on the last
 column, held pixel-memory and trk requests, lookups in (row, group) order
