@@ -427,10 +427,10 @@ the same scratch run on the 16x16 map (99.95%, 31.36%; its 32x32 run was
 not made): at three cycles of MAC work per pixel the MAC array, not the
 decoder, sets the pace of this layer. Read utilization of that 50% layer
 at 150-cycle latency was 89.44% in both trees (41,538 R beats in 46,442 bus
-cycles; the read target names the 128-channel layer). The same scratch
-binary with the perf test's own layers measured MAC-active 99.97%, 25%
-against 100% density 31.27%, read utilization 90.50% and write-beat
-utilization 99.63%. The top-level directed 3x3, random seed 1 and 2, cover
+cycles; the read target names the 128-channel layer). top_perf@fc
+(``python3 dv/run_tests.py -k top_perf@fc``) passed with MAC-active
+99.97%, 25% against 100% density 31.27%, read utilization 90.50% and
+write-beat utilization 99.63%, the figures of the tree before. The top-level directed 3x3, random seed 1 and 2, cover
 and resident tests passed on driver-monitor.
 
 ``dv/sva/lsn_idp_chk.sv`` asserts bus stability, one ``px_eoc`` per column
