@@ -197,7 +197,8 @@ Test ports
 
 ``scan_en`` and ``scan_mode`` go to every partition without a register.
 The MBIST port is sampled on ``clk_core``: one raw access per cycle to the RAM
-that ``mbist_id`` selects (the registers page lists the identifiers), only
+that ``mbist_id`` selects (the registers page lists the identifiers; PRE's
+RAMs answer to ``LSN_MB_ID_PRE`` + index, PRE page, Storage), only
 while MBIST_CTRL.PORT_ENABLE is set. The host-side partition registers the
 request once per partition that holds RAMs, and each partition registers its
 read data on the way back, so a read presented in cycle T returns its

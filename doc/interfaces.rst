@@ -462,7 +462,10 @@ lsn_pre
   output        pre_idle
   output par_ev / [39:0] par_addr  // bias file parity
   input  inj_par / output inj_par_done
+  output ecc_ce_ev / ecc_ue_ev / [39:0] ecc_ce_addr / ecc_ue_addr  // column buffers, chunk FIFO
+  input  [1:0] inj_ecc / output inj_ecc_done
   output        stall_output       // performance: a column waits for its partner lanes
+  input  scan_en, MBIST bus (LSN_MB_ID_PRE + index, PRE page, Storage)
 
 ``bias_data`` word j goes to entry ``bias_base + j``; ``par_addr`` is the
 entry index; words of ``wd_words`` beyond ``wd_count`` are undefined.

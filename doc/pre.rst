@@ -6,19 +6,22 @@ partial sums of each cluster, adds the per-map bias, rescales, applies ReLU
 and the optional 2x2 max-pool, and encodes the stored output rows into the
 feature-map stream (sparsity-map segments, each followed by its non-zero
 values; NullHop paper, section III-D; architecture page, sections 3 and 4).
-Files in ``rtl/pre/`` (list in ``pre.f``): ``lsn_pre`` (top, configuration),
-``lsn_pre_colbuf`` (column buffers, credits), ``lsn_pre_sched`` (column and
-unit scheduler), ``lsn_pre_reduce`` (cluster tree), ``lsn_pre_biasrf`` (bias
-register file), ``lsn_pre_rescale`` (bias add, rounding, shift, saturation,
-ReLU), ``lsn_pre_pool`` (max-pool state), ``lsn_pre_align`` (pixels to
-segments), ``lsn_pre_encoder`` (compaction), ``lsn_pre_pack`` (word bundles).
+Files in ``rtl/pre/`` (list in ``pre.f``): ``lsn_pre`` (top, configuration,
+error-event merge), ``lsn_pre_colbuf`` (column-buffer RAMs, their encoders,
+fill counts, credits), ``lsn_pre_coldec`` (column read: lane select, SEC-DED
+decode, events), ``lsn_pre_sched`` (column and unit scheduler),
+``lsn_pre_reduce`` (cluster tree), ``lsn_pre_biasrf`` (bias file RAMs,
+parity), ``lsn_pre_rescale`` (bias add, rounding, shift, saturation, ReLU),
+``lsn_pre_pool`` (max-pool state), ``lsn_pre_ckfifo`` (chunk FIFO RAMs,
+SEC-DED, read pipeline), ``lsn_pre_align`` (pixels to segments),
+``lsn_pre_encoder`` (compaction), ``lsn_pre_pack`` (word bundles).
 
 Terms of this page: C slices, K = 2^CLUSTER_LOG2 lanes, Np' maps in the pass
 (``PC_NP_M1 + 1``), Q = ceil(Np'/16) map groups. Slice s is lane ``s mod K``
 of group ``q = s >> CLUSTER_LOG2``; block i of slice s holds pass-local map
 ``m = 16q + i``. A slice is active in a pass iff ``16q < Np'``. A *unit* is
 one map group q of one conv row r (0, or 1 in row-pair mode) of one column:
-16 values, the work of one cycle.
+16 values, the work of one cycle. ``C_W`` is log2(C).
 
 Ports
 -----
@@ -50,17 +53,31 @@ Ports
   output [127:0] wd_words            // word k in bits 16k+15:16k, word 0 first
   output [3:0] wd_count              // 1..8 valid words; words >= count undefined
   output wd_last                     // the bundle holds the last word of the pass
-  // safety
+  // safety: bias file parity
   output par_ev                      // pulse: bias parity mismatch
   output [39:0] par_addr             // entry index (pass-local map), zero-extended
   input  inj_par                     // level: invert the parity of written entries
   output inj_par_done                // pulse in the bias write cycle that used inj_par
+  // safety: SEC-DED of the column buffers and the chunk FIFO
+  output ecc_ce_ev                   // pulse: corrected error(s) in this cycle
+  output [39:0] ecc_ce_addr          // word of the first one (section Error addresses)
+  output ecc_ue_ev                   // pulse: uncorrectable error(s) in this cycle
+  output [39:0] ecc_ue_addr          // word of the first one
+  input  [1:0] inj_ecc               // level: 01 flip one bit, 1x two bits, of written words
+  output inj_ecc_done                // pulse in a write cycle that used inj_ecc
   output stall_output                // performance, registered
+  // test
+  input  scan_en                     // to every RAM wrapper
+  input  mbist_en, [7:0] mbist_id, [15:0] mbist_addr, mbist_we, [143:0] mbist_wdata
+  output [143:0] mbist_rdata         // OR of the RAM wrappers' MBIST read data
 
 Parameters: ``LCW``, ``PCW`` (must equal ``LC_W``, ``PC_W``), ``C``
-(default ``LSN_NUM_SLICES``; 2, 4 or 8) and ``CHUNK_DEPTH`` (16). Every
-output except ``inj_par_done`` and ``pre_idle`` (a combination of flops)
-comes from a flop.
+(default ``LSN_NUM_SLICES``; 2, 4 or 8), ``CREDITS`` (must equal
+``LSN_PRE_CREDITS``, 4), ``CB_DEPTH`` (32), ``CHUNK_DEPTH`` (32) and
+``BIAS_DEPTH`` (128), the word counts of the RAMs (section Storage). Every
+output except ``inj_par_done``, ``inj_ecc_done``, ``mbist_rdata`` (an OR of
+the wrappers' read data, each an AND of a RAM output with a flop) and
+``pre_idle`` (a combination of flops) comes from a flop.
 
 Handshakes and rules:
 
@@ -80,9 +97,15 @@ Handshakes and rules:
   biases of a pass are written before its first hand-off (the loader
   finishes them before ``kl_pass_done``) and the next pass starts only after
   ``pre_pass_done``, so reads never meet writes; PRE has no interlock.
+  Any base and any ``bias_be`` pattern are allowed: each entry is its own
+  RAM word (section Bias file), so no write merges with stored data.
 * ``flush``: every buffer, unit, segment and bundle is dropped, the
   pass ends, no credit is returned (controllers reset to 4 credits on
-  flush too); ``pre_idle`` is high the cycle after.
+  flush too); ``pre_idle`` is high the cycle after. RAM contents are not
+  cleared; nothing reads a word that was not written after the flush (a
+  column buffer after its hand-off, a chunk entry after its chunk, a bias
+  entry of map m < Np' after the pass's bias writes). A read in flight at
+  the flush is dropped and reports no error.
 
 Rescale arithmetic
 ------------------
@@ -98,27 +121,125 @@ or an odd bottom (row 2y+1 = HCV) pools the values it has; without it that
 window is dropped. The stored map is HO x WO (``LC_HO_M1``, ``LC_WO_M1``);
 stored row y comes from stripe y, stripes beyond HO-1 are consumed unused.
 
+Storage
+-------
+
+The architecture's storage rule (section 12: an array of 1,024 bits or more
+read or written one entry at a time sits behind the RAM wrappers) applies
+to three arrays of PRE. They are built from the plain ``lsn_ram_1r1w``
+wrapper (one read and one write per cycle; scan and MBIST ports), with the
+SEC-DED cells ``lsn_secded_enc`` / ``lsn_secded_dec`` (common cells page,
+SEC-DED code) or a parity bit composed around it. The ECC forms of the
+wrapper are not used: they decode inside every wrapper, while PRE selects
+the words it needs first and decodes only those (one decoder per lane and
+quarter instead of one per RAM).
+
+==================  ========================  =========  =======  ============
+array               RAMs (lsn_ram_1r1w)       words      raw bits protection
+==================  ========================  =========  =======  ============
+column buffers      8 per slice: row r        CB_DEPTH   137      SEC-DED
+                    (0, 1), quarter k (0..3)  (32; 4
+                                              used)
+chunk FIFO          2: half 0 (pixels 0..7),  CHUNK_     137,     SEC-DED
+                    half 1 (pixels 8..15 and  DEPTH      144
+                    the chunk tag)            (32)
+bias file           16 banks, one per entry   BIAS_DEPTH 33       parity
+                    position in a map group   (128; M/16
+                                              used)
+==================  ========================  =========  =======  ============
+
+Word counts: the wrapper keeps a RAM of 4,096 raw bits or fewer in flops
+and tiles a larger one from the platform's macros (common cells page,
+Technology mapping). The depths above are the smallest that take each RAM
+out of flops: 32 x 137 and 32 x 144 bits (three and four
+``fakeregfile_32x46`` each) and 128 x 33 bits (one ``fakeregfile_128x64``).
+The column buffers use 4 of their 32 words (``LSN_PRE_CREDITS`` buffers per
+slice) and the bias banks M/16 of 128 (2 on driver-monitor, 8 on
+front-camera); the other words are never written or read functionally (MBIST
+tests all of them).
+
+What stays in flops, and why: the pool state (C x 16 x 16 bits, read,
+compared and written for a whole map group every cycle: read in parallel);
+the lane registers behind the column-buffer read and the 16 biases of a unit
+(pipeline registers, read in parallel by the adders); the chunk FIFO's read
+pipeline (a codeword and a decoded chunk: two entries of a stalling
+pipeline); the aligner's 15 held pixels and the pack word buffer (32 x 16 =
+512 bits, below 1,024, and read at any word offset in parallel); counters
+and pointers.
+
+Column-buffer words. RAM (s, r, k) of slice s holds, at word e (e = 0..3,
+buffer e), the codeword of the 128 data bits {row r of blocks 4k+3, 4k+2,
+4k+1, 4k} (data bits 32t+31:32t = block 4k+t, row r; ``hand_data`` bits
+1024s+64(4k+t)+32r+31 .. +32r). A hand-off writes all 8 RAMs of the slice at
+word ``wp[s]`` in its cycle, each through its own ``lsn_secded_enc #(128)``.
+The codeword layout is the encoder's ``{p, c[7:0], data[127:0]}``.
+
+Chunk FIFO words. A chunk is 263 bits: pixels 0..15 (16 bits each, bits
+16i+15:16i), ``cnt`` (5 bits, 1..16) in bits 260:256, row end in 261, pass
+end in 262. Half 0 stores chunk bits 127:0 (``lsn_secded_enc #(128)``, 137
+raw bits), half 1 chunk bits 262:128 (``lsn_secded_enc #(135)``, 144 raw
+bits), both at the same word address.
+
+Bias words. Bank b (b = 0..15) holds entry ``16a + b`` at word a: bits 31:0
+the int32 bias, bit 32 its parity bit (even parity over the 33 bits, so
+``^word == 0`` when intact).
+
+MBIST identifiers (``LSN_MB_ID_PRE`` = 'h10 plus the index; indices are the
+same in both configurations):
+
+=========  ===========================  ====================================
+index      RAMs                         ``mbist_addr`` fields
+=========  ===========================  ====================================
+0 .. C-1   column buffers of slice s    [7] row r, [6:5] quarter k, [4:0]
+           (index s; 8 RAMs)            word
+C .. 7     none (front-camera has C =   --
+           8; driver-monitor leaves
+           2..7 unused)
+8          chunk FIFO (2 RAMs)          [5] half, [4:0] word
+9          bias file (16 banks)         [10:7] bank b, [6:0] word
+=========  ===========================  ====================================
+
+Address bits above the fields are ignored. Within an identifier, PRE gates
+``mbist_en`` of each RAM with its field value, so exactly one RAM of the
+group is selected; every RAM of the group carries the group's MB_ID. The
+raw word is the stored codeword (column buffers and chunk FIFO) or
+{parity, value} (bias file), zero-extended to 144 bits. MBIST is meant for an
+idle block: a functional access to a RAM while MBIST selects it is lost
+(wrapper rule). ``scan_en`` reaches every RAM wrapper.
+
 Pipeline
 --------
 
-One unit enters per cycle; stages do not stall (back-pressure is handled by
-slot credits in front of the chunk FIFO). ``LV = log2(C)`` tree levels.
+One unit enters per cycle; stages s0 to sLV+6 do not stall (back-pressure is
+handled by slot credits in front of the chunk FIFO). ``LV = log2(C)`` tree
+levels.
 
 =========  ==================================================================
-stage      work (each fits 2.0 ns: at most one 32-bit add)
+stage      work (each fits 2.0 ns: at most one 32-bit add, one SRAM access or
+           one ECC decode)
 =========  ==================================================================
 s0         scheduler: column ready = every active slice holds it; issue unit
-           (q, r); read entry ``n mod 4`` of slices ``qK .. qK+K-1``, row r:
-           an 8:1 and a C:1 select per lane (select logic only); lanes
-           j >= K read zero
-s1..sLV    reduction tree over C lanes, one add per level, modular int32;
-           the last level also reads the 16 biases of group q
-sLV+1      bias add (modular); parity check of the 16 biases read
-sLV+2      rounding add, 33 bits
-sLV+3      arithmetic shift by SHIFT, saturation to int16, ReLU
-sLV+4      pool: read, max and write the pool state of group q; a unit that
+           (q, r); read enable of the row-r RAMs (4 quarters) of slices
+           ``qK .. qK+K-1`` at word ``rp`` (the column's buffer)
+s1         SRAM access; lane j (j < K) selects the 4 row-r codewords of
+           slice ``qK + j`` (a C:1 select by q, a 2:1 by r); lanes j >= K
+           take the all-zero codeword (a valid codeword of zero data);
+           registered per lane (4 x 137 bits)
+s2         SEC-DED decode, 4 decoders per lane; the corrected values are
+           registered per lane (16 x 32 bits); the ce/ue flags of the unit
+           give the column-buffer event (section Error behaviour)
+s3..s2+LV  reduction tree over C lanes, one add per level, modular int32.
+           The bias banks are read in s1+LV (group q of the unit); their
+           16 words are registered in s2+LV
+s3+LV      bias add (modular); parity check of the 16 biases read
+s4+LV      rounding add, 33 bits
+s5+LV      arithmetic shift by SHIFT, saturation to int16, ReLU
+s6+LV      pool: read, max and write the pool state of group q; a unit that
            ends a window writes a chunk (16 pixels, count, row end, pass
-           end) into the chunk FIFO (lsn_sync_fifo, CHUNK_DEPTH)
+           end) into the chunk FIFO: both halves encoded and written at the
+           FIFO's write pointer at the end of the cycle
+f0..f2     chunk FIFO read pipeline (section Chunk FIFO): RAM read, codeword
+           register, SEC-DED decode into the chunk register
 e0         aligner: appends the chunk to up to 15 held pixels of the row and
            emits a 16-pixel segment when it has 16 or the row ends
 e1         non-zero flags, 4-level prefix sum of the flags (5-bit adds)
@@ -128,27 +249,43 @@ pack       word buffer (32 words): appends a group of 1..17 words, emits up
 =========  ==================================================================
 
 The sum sees log2(K) adds in the tree (levels above log2(K) add zero lanes)
-plus the bias add; the latency is fixed at LV+1 stages for every K. A unit
-issued in cycle t is written into the chunk FIFO at the end of cycle t+LV+4
-and can leave it from cycle t+LV+5. A unit is issued only while a chunk
-FIFO slot is free for it (slot counter: -1 at the issue of a unit that ends
-a window, +1 at each FIFO pop), so the FIFO never overflows and the
-non-stalling pipeline never loses a unit.
+plus the bias add; the latency is fixed at LV+3 stages from s0 to the bias
+add for every K. A unit issued in cycle t is written into the chunk FIFO at
+the end of cycle t+LV+6; the earliest the aligner can take it is cycle
+t+LV+10 (read in t+LV+7, codeword register at the end of t+LV+8, chunk
+register at the end of t+LV+9). A unit is issued only while a chunk FIFO
+slot is free for it (slot counter: CHUNK_DEPTH after reset and flush, -1 at
+the issue of a unit that ends a window, +1 when the aligner takes a chunk),
+so the FIFO never overflows and the non-stalling pipeline never loses a
+unit. The slot loop is LV+11 cycles (14 on front-camera), below the 32
+slots, so the slots do not limit the rate of one unit per cycle.
 
 Column buffers and credits
 --------------------------
 
-Per slice four 1,024-bit entries (parameter ``CREDITS``, equal to the
-controllers' credit count), a fill count (0..4) and a 2-bit write pointer;
-one read pointer for all slices (all active slices hold column n in entry
-``n mod 4``). A hand-off writes entry ``wp`` and increments the fill; lanes
-may be up to three columns apart. Four buffers cover the credit loop: a
-hand-off leaves the controller in cycle t, reaches PRE as ``hand_valid`` in
-t+7 (slice broadcast and MAC pipeline), is consumed in t+8 at the earliest,
-and its ``credit_ret`` is counted by the controller in t+10, so with four
-credits a slice can hand off one column per 2.5 cycles, faster than the
-17 words per column of a 16-map layer leave through the write DMA (about
-2.7 core cycles); two credits would limit it to one column per 5 cycles.
+Per slice four buffers (parameter ``CREDITS``, equal to the controllers'
+credit count) in the slice's 8 column-buffer RAMs (section Storage), a fill
+count (0..4) and a 2-bit write pointer; one read pointer ``rp`` for all
+slices (all active slices hold column n in buffer ``n mod 4``). A hand-off
+encodes and writes buffer ``wp`` and increments the fill; lanes may be up to
+three columns apart. The RAM write is at the end of the hand-off cycle, so a
+column handed off in cycle t can be read from cycle t+1, as with flop
+buffers.
+
+Four buffers cover the credit loop: a hand-off leaves the controller in
+cycle t, reaches PRE as ``hand_valid`` in t+7 (slice broadcast and MAC
+pipeline), is consumed in t+8 at the earliest, and its ``credit_ret`` is
+counted by the controller in t+10, so with four credits a slice can hand
+off one column per 2.5 cycles, faster than the 17 words per column of a
+16-map layer leave through the write DMA (about 2.7 core cycles); two
+credits would limit it to one column per 5 cycles. The RAM read latency is
+not in this loop: the RAM takes the read address at the end of s0, so a
+buffer may be overwritten from the next cycle on, and ``credit_ret`` still
+pulses in the cycle after the column's last read (s0 of its last unit),
+from the same flop as with flop buffers. The loop, and with it the
+hand-off rate, is unchanged; the two cycles of RAM access and decode only
+lengthen the latency from hand-off to output words.
+
 The scheduler starts column n when every active slice has fill >= 1, issues
 its Q*R units (R = 2 in row-pair mode when the stripe's row 1 exists, else
 1) and, in the cycle of the last unit, frees the column: fill decrements,
@@ -156,7 +293,51 @@ the read pointer advances (modulo 4) and ``credit_ret`` of
 every active slice pulses in the next cycle, so a slice overwrites a buffer
 only after its last read. A column that feeds no stored pixel (stripe beyond
 HO-1, or the dropped odd right column without POOL_CEIL) is freed in one
-cycle without issuing units.
+cycle without issuing units (and without reading the RAMs).
+
+RAM access rules that this keeps: a slice's RAMs are read only at a buffer
+that holds a column (fill >= 1) and written only at a free buffer (fill <
+4), so a read and a write of one RAM in one cycle never use the same word.
+Only the RAMs of the unit's row and group are read in a cycle.
+
+Chunk FIFO
+----------
+
+Write side: the pool stage's chunk is encoded (two encoders) and written at
+the write pointer (5 bits); the entry count (0..32) rises. The slot counter
+of the scheduler guarantees a free entry, so the FIFO has no full
+handshake (``ck_wr_ready``, used by the checker, is "count below
+CHUNK_DEPTH").
+
+Read side: a stalling three-stage pipeline between the RAMs and the
+aligner: A (the RAM output, which holds its word until the next read), B
+(the codeword register, 281 bits) and C (the decoded chunk register, 263
+bits, which the aligner sees as ``in_valid`` / ``in_val`` ...). In a cycle
+with *advance* = C empty or the aligner taking C, C takes the decode of B,
+B takes the RAM output (the word read in the previous advance) and, if the
+FIFO holds an entry, the read pointer's entry is read (the count falls).
+Without advance nothing moves and no RAM read is issued. A chunk written in
+cycle n is therefore read in n+1 at the earliest and reaches the aligner in
+n+4; with the aligner taking a chunk every cycle the FIFO delivers one per
+cycle. A read never meets a write of the same word: an entry is read only
+after its write cycle.
+
+Bias file
+---------
+
+16 banks of ``BIAS_DEPTH`` words (section Storage). A write beat writes, for
+each j with ``bias_be[j]`` and ``e = bias_base + j < M``, bank ``e mod 16``
+at word ``e >> 4`` with ``{parity, bias_data word j}``; the four entries of a
+beat are in four different banks, so a beat is at most one write per bank
+and each bank's data comes from one of the four words (a 4:1 select by
+``(b - bias_base) mod 16``). While ``inj_par`` is high the parity bit of
+every entry the beat writes is inverted, and ``inj_par_done`` pulses in that
+cycle (safety clears a ONCE injection).
+
+Read: the unit's group q is read from all 16 banks at word q in s1+LV (the
+unit's q and count come from a small delay line fed at s0); the 16 words are
+registered in s2+LV and used by the bias add in s3+LV, where the parity of
+the entries of the unit's valid maps (16q+i < Np') is checked.
 
 Pool state
 ----------
@@ -206,26 +387,82 @@ the row is ``0080 0007 8111 0010 0014 000A 0011 1100 001A 001E 0081 0014 001B
 Hazards and ordering
 --------------------
 
-* Column-buffer reuse: credit returned one cycle after the last read.
+* Column-buffer reuse: credit returned one cycle after the last read, which
+  the RAM took at the end of s0.
 * Pool state: single-stage read-modify-write per group.
-* Chunk FIFO: slot credits, counted at issue, so no stall reaches s0..sLV+4.
+* Chunk FIFO: slot credits, counted at issue, so no stall reaches s0..sLV+6;
+  its read pipeline stalls as a whole on the aligner.
 * Segment pipeline e0..e2 and pack: valid/ready; pack takes a group only
   while it holds at most 15 words (a registered compare), so its ready does
   not depend on ``wd_ready`` in the same cycle; the output register reloads
   when empty or accepted.
-* The last chunk of the pass carries *pass end* through the aligner, the
-  encoder and pack; the bundle holding its last word has ``wd_last``.
+* The last chunk of the pass carries *pass end* through the chunk FIFO, the
+  aligner, the encoder and pack; the bundle holding its last word has
+  ``wd_last``.
 
 Error behaviour
 ---------------
 
-Bias entries are 33 bits: value and an even-parity bit written by the
-loader write. Each unit checks the parity of the entries of its valid maps
-(16q+i < Np') in sLV+1; a mismatch gives ``par_ev`` (registered, one pulse
-per unit) with ``par_addr`` = the lowest failing entry index. The value is
-used as read; safety raises the fault and seq flushes. While ``inj_par`` is
-high, every entry a bias write beat writes gets an inverted parity bit and
-``inj_par_done`` pulses in that cycle (safety clears a ONCE injection).
+Bias file (parity, source BIAS_PAR). Each unit checks the parity of the
+entries of its valid maps (16q+i < Np') in s3+LV; a mismatch gives
+``par_ev`` (registered, one pulse per unit) with ``par_addr`` = the lowest
+failing entry index ``16q + i``. The value is used as read; safety raises the
+fault and seq flushes.
+
+Column buffers and chunk FIFO (SEC-DED, sources PRE_CE and PRE_UE). Check
+points: the column-buffer decoders in s2 (4 per lane, every read of a unit,
+lanes j < K; lanes j >= K decode the zero codeword and never report) and the
+chunk FIFO decoders at the advance that moves a chunk from B into C (both
+halves, each chunk once). A single-bit error is corrected (the corrected
+value goes on; a flipped check or parity bit leaves the data unchanged) and
+counts as corrected; a double-bit error, or a syndrome outside the code, is
+uncorrectable and the data pass uncorrected (safety raises the fault and seq
+flushes). ``ecc_ce_ev`` pulses in a cycle after one with at least one
+corrected read, ``ecc_ue_ev`` after one with at least one uncorrectable read;
+both can pulse in one cycle. Each has its own address register, loaded with
+its event and held otherwise. Timing: a column-buffer word decoded in cycle D
+(s2) gives the event in D+2 (a register after the decoders, then the merge
+register); a chunk decoded in cycle D likewise in D+2. Several failing words
+in one cycle give one event per class, with the address of the first in
+this order: column buffers before the chunk FIFO; lane (slice) ascending;
+quarter ascending; half 0 before half 1. At the top level the event crosses
+the PRE partition's output flop and the host side's register, so
+``fault_ce`` / ``fault_ue`` rise 7 cycles after the decode (safety page,
+Error pipeline).
+
+Error addresses (``ecc_ce_addr`` and ``ecc_ue_addr``, zero-extended to 40
+bits; ``PRE_EA_W = 9 + C_W`` bits are meaningful and cross the partition):
+
+========================  ===================================================
+bits                      value
+========================  ===================================================
+4:0                       word: the column buffer (0..3) or the chunk entry
+                          (0..31)
+7:5                       RAM in its group: column buffer ``4r + k`` (row,
+                          quarter); chunk FIFO: the half (0 or 1)
+8                         0: column buffers, 1: chunk FIFO
+8+C_W:9                   slice (column buffers); 0 for the chunk FIFO
+========================  ===================================================
+
+So bits 7:0 are the MBIST address of the failing word and its MBIST
+identifier is ``LSN_MB_ID_PRE`` + slice (bit 8 clear) or ``LSN_MB_ID_PRE`` +
+8 (bit 8 set).
+
+Injection (kind LSN_INJ_PRE). While ``inj_ecc`` is not zero, every codeword
+PRE writes into its SEC-DED RAMs is stored with code bit 0 inverted
+(``inj_ecc = 01``: data bit 0, a correctable error) or code bits 0 and 1
+inverted (``inj_ecc[1]`` set: data bits 0 and 1, uncorrectable), as the ECC
+wrappers do (common cells page, ECC RAM wrappers): the 8 words of every
+hand-off of that cycle and both halves of a chunk written in that cycle.
+``inj_ecc_done`` is high in every such write cycle (combinational: a
+column-buffer or chunk write AND ``|inj_ecc``). With ONCE, safety (through
+the partition's injection filter) drops the request after the first
+``inj_ecc_done``, so exactly the words of one write cycle are corrupted.
+MBIST writes are never corrupted. A corrupted column word is read once per
+unit of its row: each read reports (a correctable injection into a column
+of a row-pair stripe read as two units gives two PRE_CE events, one per row;
+a 16-map, K = 1 column gives one). A corrupted chunk is decoded once. The
+words stay corrupted until they are overwritten.
 
 Throughput
 ----------
@@ -236,7 +473,11 @@ per cycle and pack 8 words per cycle when ``wd_ready`` is high: the 1x1
 layer with 16 output maps and K = 8 (Q = R = 1) can hand one column per 2.5
 cycles (four credits over the 10-cycle credit loop, see above), 17 words per
 column, so PRE sends 6.8 words per core cycle against the write DMA's 6.4,
-and the back-pressure reaches the slices through the credits.
+and the back-pressure reaches the slices through the credits. The RAMs add
+five cycles of latency (two in the column read, three in the chunk FIFO)
+and no cycle to any loop that sets a rate: the credit loop, the chunk slot
+loop (LV+11 cycles against 32 slots) and the chunk FIFO's read pipeline
+(one chunk per cycle).
 ``stall_output`` counts cycles in which a column is partly handed (some
 active slice holds it, not all) or ``wd_valid`` waits for ``wd_ready``.
 
@@ -253,11 +494,12 @@ followed by a new pass, and parity injection. Expected words come from
 it gives the hand-off columns, the stored map and the word stream; the test
 compares the concatenated ``wd_words`` and measures words per cycle on the
 dense 16-map K = 8 case. ``dv/sva/lsn_pre_chk.sv`` checks the bundle
-handshake, ``wd_count``, the credits of every slice and one ``wd_last`` per
-pass. Lint: ``verilator --lint-only -Wall`` on both configurations.
+handshake, ``wd_count``, the credits of every slice, one ``wd_last`` per
+pass, the chunk FIFO's count against its pointers and slots, and that no
+column-buffer RAM is read at an empty buffer or written at a full one.
+Lint: ``verilator --lint-only -Wall`` on both configurations.
 
-What has been run: ``verilator --lint-only -Wall`` and slang on both
-configurations (clean), a Yosys read/proc/check of ``lsn_pre`` on both
-(no problem found), and ``pre_ref.py --selftest`` (the worked example above,
-rescale corners, encode/decode round trips). The unit tests are not yet
-written.
+The SEC-DED checks, the ECC injection, the error addresses and MBIST of the
+PRE RAMs are to be tested by unit tests written from this page; they are not
+yet written. The existing unit tests tie ``inj_ecc``, ``scan_en`` and the
+MBIST bus to zero.

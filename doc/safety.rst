@@ -72,8 +72,8 @@ E+3         ``fault_ce`` / ``fault_ue`` high
 
 So a fault output rises exactly 3 cycles after an enabled event at this
 unit's input (limit: 16 core cycles). At the top level an event of a
-datapath unit (pixel memory, tracker, kernel banks, controllers, bias file)
-crosses two more flops on its way: its partition's output register
+datapath unit (pixel memory, tracker, kernel banks, controllers, bias file,
+PRE's column buffers and chunk FIFO) crosses two more flops on its way: its partition's output register
 and the host side's combining register (partitions page), so ``fault_ce`` /
 ``fault_ue`` rise 5 cycles after the unit's event pulse; events of the
 host-side units (read and write DMA, sequencer) reach this unit directly and
@@ -143,8 +143,9 @@ ONCE, the bits stay and every write of that kind is injected. A register
 write in the same cycle D overwrites the byte lanes it writes (PSTRB);
 lanes it does not write get the clear. The routing of each kind to the units
 is in the top level: PM to lsn_pixmem, KM to every kernel bank, TRK to lsn_trk,
-ROB to lsn_rdma, WBUF to lsn_wdma; DESC to lsn_seq, CTRL to every lsn_ctrl,
-BIAS to lsn_pre. A kind with several RAMs ORs their ``inj_done``. A unit in
+ROB to lsn_rdma, WBUF to lsn_wdma, PRE to lsn_pre (its column buffers and
+chunk FIFO: every codeword written in the cycle, PRE page, Error behaviour);
+DESC to lsn_seq, CTRL to every lsn_ctrl, BIAS to lsn_pre. A kind with several RAMs ORs their ``inj_done``. A unit in
 another partition than this one sees the request through an injection filter
 (``lsn_bnd_inj``, partitions page) that takes ``inj_once`` (``par_once`` for
 parity): with ONCE set it masks the request from the cycle after the unit's
