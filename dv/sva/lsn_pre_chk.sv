@@ -8,7 +8,11 @@
 // -1 per hand-off, +1 per credit_ret; it never exceeds 4 and a hand-off
 // needs a credit (the credit_ret of the same cycle counts). Hand-offs come
 // only from active slices. Internal: the chunk FIFO is never written full
-// (the scheduler's slot count). Outputs are never X after reset.
+// (the scheduler's slot count), its entry count matches its pointers, and
+// its chunk register holds its chunk while the aligner stalls; a
+// column-buffer RAM is read only at a buffer that holds a column and written
+// only at a free one; the SEC-DED and parity events come with their flops
+// defined. Outputs are never X after reset.
 // ----------------------------------------------------------------------------
 module lsn_pre_chk #(
     parameter int C = 8
@@ -29,7 +33,23 @@ module lsn_pre_chk #(
     input logic         par_ev,
     input logic [C-1:0] active_q,
     input logic         ck_wr_valid,
-    input logic         ck_wr_ready
+    input logic         ck_wr_ready,
+    // column buffers: per slice fill count (3 bits each), read select, write
+    input logic [3*C-1:0] cb_fill,
+    input logic [  C-1:0] cb_rd_sel,
+    input logic [  C-1:0] cb_wr,
+    // chunk FIFO: pointers, count, chunk register and the aligner's take
+    input logic [    4:0] ck_wp,
+    input logic [    4:0] ck_rp,
+    input logic [    5:0] ck_cnt,
+    input logic           ck_rd_valid,
+    input logic           ck_rd_ready,
+    input logic [  262:0] ck_rd_data,
+    // SEC-DED events
+    input logic           ecc_ce_ev,
+    input logic           ecc_ue_ev,
+    input logic [   39:0] ecc_ce_addr,
+    input logic [   39:0] ecc_ue_addr
 );
 
   localparam logic [2:0] CreditMax = 3'd4;  // column buffers per slice
@@ -83,6 +103,46 @@ module lsn_pre_chk #(
     end
   endgenerate
 
+  // ------------------------------------------------------------ column-buffer RAMs
+  generate
+    for (gs = 0; gs < C; gs++) begin : g_cb
+      a_cb_read_held :
+      assert property (@(posedge clk) disable iff (!rst_n) cb_rd_sel[gs] |-> cb_fill[3*gs+:3] != 3'd0)
+      else $error("lsn_pre_chk: column-buffer RAMs of slice %0d read with no column held", gs);
+
+      a_cb_write_free :
+      assert property (@(posedge clk) disable iff (!rst_n) cb_wr[gs] |-> cb_fill[3*gs+:3] < CreditMax)
+      else $error("lsn_pre_chk: column-buffer RAMs of slice %0d written with every buffer full", gs);
+
+      a_cb_fill_max :
+      assert property (@(posedge clk) disable iff (!rst_n) cb_fill[3*gs+:3] <= CreditMax)
+      else $error("lsn_pre_chk: slice %0d holds more than %0d columns", gs, CreditMax);
+    end
+  endgenerate
+
+  // ------------------------------------------------------------ chunk FIFO
+  a_ck_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) ck_cnt <= 6'd32)
+  else $error("lsn_pre_chk: chunk FIFO count %0d above 32", ck_cnt);
+
+  a_ck_count_ptrs :
+  assert property (@(posedge clk) disable iff (!rst_n) ck_cnt[4:0] == 5'(ck_wp - ck_rp))
+  else $error("lsn_pre_chk: chunk FIFO count %0d disagrees with its pointers", ck_cnt);
+
+  a_ck_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   ck_rd_valid && !ck_rd_ready |=> ck_rd_valid && $stable(
+      ck_rd_data
+  ))
+  else $error("lsn_pre_chk: chunk register changed while the aligner stalled");
+
+  a_ecc_addr_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (ecc_ce_ev |-> !$isunknown(ecc_ce_addr)) and (ecc_ue_ev |-> !$isunknown(
+      ecc_ue_addr
+  )))
+  else $error("lsn_pre_chk: X on a SEC-DED event address");
+
   a_wd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wd_valid && !wd_ready && !flush |=>
@@ -119,7 +179,7 @@ module lsn_pre_chk #(
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {wd_valid, credit_ret, pre_pass_done, pre_idle, par_ev}
+      {wd_valid, credit_ret, pre_pass_done, pre_idle, par_ev, ecc_ce_ev, ecc_ue_ev}
   ))
   else $error("lsn_pre_chk: X on a control output");
 
@@ -150,5 +210,18 @@ bind lsn_pre lsn_pre_chk #(
     .par_ev       (par_ev),
     .active_q     (active_q),
     .ck_wr_valid  (ck_wr_valid),
-    .ck_wr_ready  (ck_wr_ready)
+    .ck_wr_ready  (ck_wr_ready),
+    .cb_fill      (u_colbuf.fill_q),
+    .cb_rd_sel    (u_colbuf.rd_sel),
+    .cb_wr        (u_colbuf.wr),
+    .ck_wp        (u_ckfifo.wp_q),
+    .ck_rp        (u_ckfifo.rp_q),
+    .ck_cnt       (u_ckfifo.cnt_q),
+    .ck_rd_valid  (ck_rd_valid),
+    .ck_rd_ready  (ck_rd_ready),
+    .ck_rd_data   (ck_rd_data),
+    .ecc_ce_ev    (ecc_ce_ev),
+    .ecc_ue_ev    (ecc_ue_ev),
+    .ecc_ce_addr  (ecc_ce_addr),
+    .ecc_ue_addr  (ecc_ue_addr)
 );

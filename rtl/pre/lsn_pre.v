@@ -7,10 +7,14 @@
 //           bias, rounds, shifts, saturates, applies ReLU and pooling, and
 //           encodes the stored rows as segments and non-zero values, sent to
 //           the write DMA as bundles of up to 8 words.
-// Pipeline: s0 schedule and column read, s1..sLV reduction (LV = log2(C)),
-//           bias add, rounding add, shift/saturate/ReLU, pool -> chunk FIFO,
-//           aligner, prefix, compaction, packer. One unit (16 values) per
-//           cycle, 8 output words per cycle.
+// Pipeline: s0 schedule and column-buffer read, s1 SRAM and lane select, s2
+//           SEC-DED decode, s3..s2+LV reduction (LV = log2(C)), bias add,
+//           rounding add, shift/saturate/ReLU, pool -> chunk FIFO (RAM and a
+//           three-stage read pipeline), aligner, prefix, compaction, packer.
+//           One unit (16 values) per cycle, 8 output words per cycle.
+// Storage:  column buffers, chunk FIFO (SEC-DED) and bias file (parity) in
+//           lsn_ram_1r1w (the PRE page, Storage); events PRE_CE / PRE_UE
+//           (ecc_*) and BIAS_PAR (par_*) from flops.
 // Handshakes: hand-off with credits; wd_* valid/ready; bias writes are
 //           unconditional; pre_pass_done is a level from the cycle after
 //           the wd_last bundle is accepted and every column of the pass is
@@ -20,8 +24,10 @@ module lsn_pre #(
     parameter integer LCW         = 374,              // LC_W of lsn_defs.vh
     parameter integer PCW         = 137,              // PC_W of lsn_defs.vh
     parameter integer C           = `LSN_NUM_SLICES,
-    parameter integer CHUNK_DEPTH = 16,               // chunk FIFO entries
-    parameter integer CREDITS     = 4                 // column buffers per slice
+    parameter integer CHUNK_DEPTH = 32,               // chunk FIFO entries
+    parameter integer CREDITS     = 4,                // column buffers per slice
+    parameter integer CB_DEPTH    = 32,               // column-buffer RAM words
+    parameter integer BIAS_DEPTH  = 128               // bias bank words
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -52,7 +58,21 @@ module lsn_pre #(
     output wire [       39:0] par_addr,
     input  wire               inj_par,
     output wire               inj_par_done,
-    output wire               stall_output
+    output wire               ecc_ce_ev,
+    output wire [       39:0] ecc_ce_addr,
+    output wire               ecc_ue_ev,
+    output wire [       39:0] ecc_ue_addr,
+    input  wire [        1:0] inj_ecc,
+    output wire               inj_ecc_done,
+    output wire               stall_output,
+    // test
+    input  wire               scan_en,
+    input  wire               mbist_en,
+    input  wire [        7:0] mbist_id,
+    input  wire [       15:0] mbist_addr,
+    input  wire               mbist_we,
+    input  wire [      143:0] mbist_wdata,
+    output wire [      143:0] mbist_rdata
 );
 
   `include "lsn_defs.vh"
@@ -73,6 +93,9 @@ module lsn_pre #(
   localparam integer CK_ROWEND = CK_CNT + 5;
   localparam integer CK_PASSEND = CK_ROWEND + 1;
   localparam integer CK_W = CK_PASSEND + 1;
+  localparam integer LV = $clog2(C);  // tree levels
+  localparam integer PW = $clog2(CREDITS);  // column-buffer pointer width
+  localparam integer EA_W = 9 + LSN_C_W;  // SEC-DED event address bits
 
   generate
     if (C < 2 || C > 8 || (C & (C - 1)) != 0) begin : g_bad_c
@@ -84,8 +107,8 @@ module lsn_pre #(
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
       $error("lsn_pre: LCW/PCW differ from LC_W/PC_W");
     end
-    if (CHUNK_DEPTH < 2) begin : g_bad_depth
-      $error("lsn_pre: CHUNK_DEPTH must be at least 2");
+    if (CK_W != 263) begin : g_bad_ck
+      $error("lsn_pre: the chunk FIFO word must be 263 bits");
     end
     // lsn_ctrl starts every slice with CRED_MAX = 4 credits
     if (CREDITS != LSN_PRE_CREDITS) begin : g_bad_credits
@@ -154,7 +177,7 @@ module lsn_pre #(
   wire               iss_pass_end;
   wire               sched_running;
   wire               sched_ending;
-  wire [C*NV*32-1:0] lane_data_s1;
+  wire [C*NV*32-1:0] lane_data_s3;
 
   lsn_pre_sched #(
       .QW   (QW),
@@ -187,49 +210,83 @@ module lsn_pre #(
       .ending      (sched_ending)
   );
 
+  wire [     PW-1:0] cb_ptr;
+  wire [C*8*137-1:0] cb_rdata;
+  wire               cb_inj_done;
+  wire [      143:0] cb_mbist_rdata;
+
   lsn_pre_colbuf #(
       .C  (C),
       .QW (QW),
-      .NCB(CREDITS)
+      .NCB(CREDITS),
+      .CBD(CB_DEPTH)
   ) u_colbuf (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clr         (flush || pass_start),
-      .flush       (flush),
-      .clog2       (cfg_clog2),
-      .active      (active_q),
-      .hand_valid  (hand_valid),
-      .hand_data   (hand_data),
-      .credit_ret  (credit_ret),
-      .rd_en       (iss_valid),
-      .rd_q        (iss_q),
-      .rd_row      (iss_row),
-      .consume     (consume),
-      .lane_data_s1(lane_data_s1),
-      .col_ready   (col_ready),
-      .col_partial (col_partial),
-      .empty       (colbuf_empty)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (flush || pass_start),
+      .flush      (flush),
+      .clog2      (cfg_clog2),
+      .active     (active_q),
+      .hand_valid (hand_valid),
+      .hand_data  (hand_data),
+      .credit_ret (credit_ret),
+      .rd_en      (iss_valid),
+      .rd_q       (iss_q),
+      .rd_row     (iss_row),
+      .consume    (consume),
+      .rd_ptr     (cb_ptr),
+      .ram_rdata  (cb_rdata),
+      .col_ready  (col_ready),
+      .col_partial(col_partial),
+      .empty      (colbuf_empty),
+      .inj_ecc    (inj_ecc),
+      .inj_done   (cb_inj_done),
+      .scan_en    (scan_en),
+      .mbist_en   (mbist_en),
+      .mbist_id   (mbist_id),
+      .mbist_addr (mbist_addr),
+      .mbist_we   (mbist_we),
+      .mbist_wdata(mbist_wdata),
+      .mbist_rdata(cb_mbist_rdata)
   );
 
-  // unit tag registered beside the lane data
-  reg             valid_s1;
-  reg [TAG_W-1:0] tag_s1;
+  // ------------------------------------------------------------ s1, s2: lane select, decode
+  wire             valid_s3;
+  wire [TAG_W-1:0] tag_s3;
+  wire             cb_ce_ev;
+  wire [ EA_W-1:0] cb_ce_addr;
+  wire             cb_ue_ev;
+  wire [ EA_W-1:0] cb_ue_addr;
+  wire             cb_busy;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s1 <= 1'b0;
-    end else begin
-      valid_s1 <= iss_valid && !flush;
-    end
-  end
+  lsn_pre_coldec #(
+      .C    (C),
+      .QW   (QW),
+      .PW   (PW),
+      .TAG_W(TAG_W),
+      .EA_W (EA_W)
+  ) u_coldec (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .clog2    (cfg_clog2),
+      .in_valid (iss_valid),
+      .in_q     (iss_q),
+      .in_row   (iss_row),
+      .in_ptr   (cb_ptr),
+      .in_tag   ({iss_pass_end, iss_row_end, iss_cnt, iss_last, iss_first, iss_q}),
+      .ram_rdata(cb_rdata),
+      .out_valid(valid_s3),
+      .out_data (lane_data_s3),
+      .out_tag  (tag_s3),
+      .ce_ev    (cb_ce_ev),
+      .ce_addr  (cb_ce_addr),
+      .ue_ev    (cb_ue_ev),
+      .ue_addr  (cb_ue_addr),
+      .busy     (cb_busy)
+  );
 
-  always @(posedge clk) begin
-    if (iss_valid) begin
-      tag_s1 <= {iss_pass_end, iss_row_end, iss_cnt, iss_last, iss_first, iss_q};
-    end
-  end
-
-  // ------------------------------------------------------------ s1..sLV: reduction
+  // ------------------------------------------------------------ s3..s2+LV: reduction
   wire             red_pre_valid;
   wire [TAG_W-1:0] red_pre_tag;
   wire             red_valid;
@@ -244,9 +301,9 @@ module lsn_pre #(
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (flush),
-      .in_valid (valid_s1),
-      .in_data  (lane_data_s1),
-      .in_tag   (tag_s1),
+      .in_valid (valid_s3),
+      .in_data  (lane_data_s3),
+      .in_tag   (tag_s3),
       .pre_valid(red_pre_valid),
       .pre_tag  (red_pre_tag),
       .out_valid(red_valid),
@@ -255,20 +312,16 @@ module lsn_pre #(
       .busy     (red_busy)
   );
 
-  // biases of group q, read in the last tree level, aligned with red_sum
-  wire    [NV*32-1:0] bias_rd;
-  reg     [   NV-1:0] bias_mask;
-  integer             i;
-
-  always @(*) begin
-    for (i = 0; i < NV; i = i + 1) begin
-      bias_mask[i] = (i < red_pre_tag[TG_CNT+:5]);
-    end
-  end
+  // biases of group q: requested with the unit in s0, registered so that
+  // they line up with red_sum in the bias-add stage s3+LV
+  wire [NV*32-1:0] bias_rd;
+  wire [    143:0] bias_mbist_rdata;
 
   lsn_pre_biasrf #(
-      .M (LSN_M),
-      .QW(QW)
+      .M    (LSN_M),
+      .QW   (QW),
+      .DEPTH(BIAS_DEPTH),
+      .LEAD (LV + 3)
   ) u_biasrf (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -279,12 +332,19 @@ module lsn_pre #(
       .bias_data   (bias_data),
       .inj_par     (inj_par),
       .inj_par_done(inj_par_done),
-      .rd_en       (red_pre_valid),
-      .rd_grp      (red_pre_tag[TG_Q+:QW]),
-      .rd_mask     (bias_mask),
+      .req_valid   (iss_valid),
+      .req_grp     (iss_q),
+      .req_cnt     (iss_cnt),
       .rd_data     (bias_rd),
       .par_ev      (par_ev),
-      .par_addr    (par_addr)
+      .par_addr    (par_addr),
+      .scan_en     (scan_en),
+      .mbist_en    (mbist_en),
+      .mbist_id    (mbist_id),
+      .mbist_addr  (mbist_addr),
+      .mbist_we    (mbist_we),
+      .mbist_wdata (mbist_wdata),
+      .mbist_rdata (bias_mbist_rdata)
   );
 
   // ------------------------------------------------------------ rescale
@@ -312,13 +372,12 @@ module lsn_pre #(
   );
 
   // ------------------------------------------------------------ pool, chunk FIFO
-  wire                         ck_wr_valid;
-  wire [             CK_W-1:0] ck_wr_data;
-  wire                         ck_wr_ready;
-  wire                         ck_rd_valid;
-  wire                         ck_rd_ready;
-  wire [             CK_W-1:0] ck_rd_data;
-  wire [$clog2(CHUNK_DEPTH):0] ck_count;
+  wire            ck_wr_valid;
+  wire [CK_W-1:0] ck_wr_data;
+  wire            ck_wr_ready;
+  wire            ck_rd_valid;
+  wire            ck_rd_ready;
+  wire [CK_W-1:0] ck_rd_data;
 
   lsn_pre_pool #(
       .QW(QW)
@@ -340,20 +399,41 @@ module lsn_pre #(
   );
 
   // never full on a write: the scheduler reserved the slot at issue
-  lsn_sync_fifo #(
-      .WIDTH(CK_W),
-      .DEPTH(CHUNK_DEPTH)
-  ) u_chunk_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clr     (flush),
-      .wr_valid(ck_wr_valid),
-      .wr_ready(ck_wr_ready),
-      .wr_data (ck_wr_data),
-      .rd_valid(ck_rd_valid),
-      .rd_ready(ck_rd_ready),
-      .rd_data (ck_rd_data),
-      .count   (ck_count)
+  wire            ck_idle;
+  wire            ck_ce_ev;
+  wire [EA_W-1:0] ck_ce_addr;
+  wire            ck_ue_ev;
+  wire [EA_W-1:0] ck_ue_addr;
+  wire            ck_inj_done;
+  wire [   143:0] ck_mbist_rdata;
+
+  lsn_pre_ckfifo #(
+      .DEPTH(CHUNK_DEPTH),
+      .EA_W (EA_W)
+  ) u_ckfifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (flush),
+      .wr_valid   (ck_wr_valid),
+      .wr_data    (ck_wr_data),
+      .wr_ready   (ck_wr_ready),
+      .rd_valid   (ck_rd_valid),
+      .rd_ready   (ck_rd_ready),
+      .rd_data    (ck_rd_data),
+      .ce_ev      (ck_ce_ev),
+      .ce_addr    (ck_ce_addr),
+      .ue_ev      (ck_ue_ev),
+      .ue_addr    (ck_ue_addr),
+      .idle       (ck_idle),
+      .inj_ecc    (inj_ecc),
+      .inj_done   (ck_inj_done),
+      .scan_en    (scan_en),
+      .mbist_en   (mbist_en),
+      .mbist_id   (mbist_id),
+      .mbist_addr (mbist_addr),
+      .mbist_we   (mbist_we),
+      .mbist_wdata(mbist_wdata),
+      .mbist_rdata(ck_mbist_rdata)
   );
 
   assign chunk_pop = ck_rd_valid && ck_rd_ready;
@@ -456,13 +536,42 @@ module lsn_pre #(
 
   assign pre_pass_done = pass_done_q;
   assign stall_output = stall_q;
-  assign pre_idle      = !sched_running && colbuf_empty && !valid_s1 && !red_busy
-                       && !rsc_busy && !ck_rd_valid && align_idle && enc_idle && pack_idle;
+  assign pre_idle      = !sched_running && colbuf_empty && !cb_busy && !valid_s3 && !red_busy
+                       && !rsc_busy && ck_idle && align_idle && enc_idle && pack_idle;
 
-  // wr_ready and count are covered by the slot counter (checker: no write
-  // while full)
-  wire unused_fifo = &{1'b0, ck_wr_ready, ck_count};
-  // the bias read uses only q and cnt of the tag entering the last level
-  wire unused_tag = &{1'b0, red_pre_tag};
+  // ------------------------------------------------------------ SEC-DED events
+  // one event per class and cycle; the column buffers' address before the
+  // chunk FIFO's when both report in one cycle
+  reg            ce_q;
+  reg            ue_q;
+  reg [EA_W-1:0] ce_addr_q;
+  reg [EA_W-1:0] ue_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce_q <= 1'b0;
+      ue_q <= 1'b0;
+    end else begin
+      ce_q <= (cb_ce_ev || ck_ce_ev) && !flush;
+      ue_q <= (cb_ue_ev || ck_ue_ev) && !flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cb_ce_ev || ck_ce_ev) ce_addr_q <= cb_ce_ev ? cb_ce_addr : ck_ce_addr;
+    if (cb_ue_ev || ck_ue_ev) ue_addr_q <= cb_ue_ev ? cb_ue_addr : ck_ue_addr;
+  end
+
+  assign ecc_ce_ev    = ce_q;
+  assign ecc_ce_addr  = {{(40 - EA_W) {1'b0}}, ce_addr_q};
+  assign ecc_ue_ev    = ue_q;
+  assign ecc_ue_addr  = {{(40 - EA_W) {1'b0}}, ue_addr_q};
+  assign inj_ecc_done = cb_inj_done || ck_inj_done;
+  assign mbist_rdata  = cb_mbist_rdata | ck_mbist_rdata | bias_mbist_rdata;
+
+  // wr_ready is covered by the slot counter (checker: no write while full)
+  wire unused_fifo = &{1'b0, ck_wr_ready};
+  // the bias read has its own request line from s0
+  wire unused_tag = &{1'b0, red_pre_valid, red_pre_tag};
 
 endmodule

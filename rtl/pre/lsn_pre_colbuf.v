@@ -1,44 +1,62 @@
 // ----------------------------------------------------------------------------
-// lsn_pre_colbuf: PRE column buffers, NCB per slice, and the credit return.
+// lsn_pre_colbuf: PRE column buffers in RAMs, NCB per slice, and the credits.
 //
-// Function: slice s writes its hand-off into entry wp[s] (a ring pointer);
-//           every active slice holds column n of the pass in entry n mod NCB,
-//           so one read pointer serves all slices. A read (rd_en) selects row rd_row
-//           of slices (rd_q << CLUSTER_LOG2) + j into lane j (j < K; other
-//           lanes read zero) and registers it (lane_data_s1). consume frees
-//           the column: fills drop, the read pointer toggles and credit_ret
-//           of every active slice pulses in the next cycle, after the read.
-// Latency:  read data one cycle after rd_en; credit one cycle after consume.
+// Function: slice s writes its hand-off into buffer wp[s] (a ring pointer) of
+//           its 8 RAMs (row r, quarter k: 4 values of 32 bits, SEC-DED
+//           encoded, 137 raw bits); every active slice holds column n in
+//           buffer n mod NCB, so one read pointer serves all slices. A read
+//           (rd_en) reads the row-rd_row RAMs of the slices of group rd_q at
+//           buffer rp; consume frees the column: fills drop, the read
+//           pointer steps and credit_ret of every active slice pulses in the
+//           next cycle. While inj_ecc is set every written codeword has bit
+//           0 (01) or bits 0 and 1 (1x) inverted; inj_done in that cycle.
+// Latency:  RAM output (ram_rdata) in the cycle after rd_en, held until the
+//           next read of that RAM; credit one cycle after consume.
 // Handshakes: hand-off is a valid with NCB credits; a hand-off from an
-//           inactive slice or with every entry full is ignored (the checker
-//           flags it).
+//           inactive slice or with every buffer full is ignored.
+// Test:     MBIST ID LSN_MB_ID_PRE + s for slice s, mbist_addr[7:5] = {r, k}
+//           selects the RAM, [4:0] the word; scan_en to every RAM.
 // ----------------------------------------------------------------------------
 module lsn_pre_colbuf #(
     parameter integer C   = `LSN_NUM_SLICES,
     parameter integer QW  = $clog2(C),        // map-group index width
-    parameter integer NCB = 4                 // column buffers (credits) per slice
+    parameter integer NCB = 4,                // column buffers (credits) per slice
+    parameter integer CBD = 32                // RAM words (NCB used)
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               clr,           // flush or pass start: empty
-    input  wire               flush,         // also drops pending credits
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   clr,          // flush or pass start: empty
+    input  wire                   flush,        // also drops pending credits
     // configuration of the pass
-    input  wire [        1:0] clog2,         // CLUSTER_LOG2
-    input  wire [      C-1:0] active,        // slices active in this pass
+    input  wire [            1:0] clog2,        // CLUSTER_LOG2
+    input  wire [          C-1:0] active,       // slices active in this pass
     // hand-off from the slices
-    input  wire [      C-1:0] hand_valid,
-    input  wire [C*16*64-1:0] hand_data,
-    output wire [      C-1:0] credit_ret,
+    input  wire [          C-1:0] hand_valid,
+    input  wire [    C*16*64-1:0] hand_data,
+    output wire [          C-1:0] credit_ret,
     // read port (scheduler, stage s0)
-    input  wire               rd_en,
-    input  wire [     QW-1:0] rd_q,          // map group of the unit
-    input  wire               rd_row,        // conv row of the unit
-    input  wire               consume,       // last read of the column
-    output wire [C*16*32-1:0] lane_data_s1,  // lane j block i: bits 512j+32i+31..
+    input  wire                   rd_en,
+    input  wire [         QW-1:0] rd_q,         // map group of the unit
+    input  wire                   rd_row,       // conv row of the unit
+    input  wire                   consume,      // last read of the column
+    output wire [$clog2(NCB)-1:0] rd_ptr,       // buffer being read (rp)
+    // RAM outputs, slice s row r quarter k: bits 137*(8s+4r+k) ..
+    output wire [    C*8*137-1:0] ram_rdata,
     // status
-    output wire               col_ready,     // every active slice holds the column
-    output wire               col_partial,   // some, not all, active slices hold it
-    output wire               empty          // no column held
+    output wire                   col_ready,    // every active slice holds the column
+    output wire                   col_partial,  // some, not all, active slices hold it
+    output wire                   empty,        // no column held
+    // error injection (LSN_INJ_PRE)
+    input  wire [            1:0] inj_ecc,
+    output wire                   inj_done,
+    // test
+    input  wire                   scan_en,
+    input  wire                   mbist_en,
+    input  wire [            7:0] mbist_id,
+    input  wire [           15:0] mbist_addr,
+    input  wire                   mbist_we,
+    input  wire [          143:0] mbist_wdata,
+    output wire [          143:0] mbist_rdata
 );
 
   `include "lsn_defs.vh"
@@ -47,9 +65,12 @@ module lsn_pre_colbuf #(
   localparam integer BLK_W = 64;  // hand-off bits per MAC block
   localparam integer VAL_W = 32;  // one partial sum
   localparam integer COL_W = LSN_MPS * BLK_W;  // one slice column (1024 bits)
-  localparam integer ROW_W = LSN_MPS * VAL_W;  // one row of a slice column (512 bits)
-  localparam integer PW = $clog2(NCB);  // entry pointer width
+  localparam integer DW = 4 * VAL_W;  // RAM data word: 4 values (128 bits)
+  localparam integer CW = 137;  // SEC-DED codeword of DW bits
+  localparam integer NRAM = 8;  // RAMs per slice: 2 rows x 4 quarters
+  localparam integer PW = $clog2(NCB);  // buffer pointer width
   localparam integer FW = $clog2(NCB + 1);  // fill count width: 0..NCB
+  localparam integer AW = $clog2(CBD);  // RAM word address width
   localparam [FW-1:0] FILL_FULL = NCB[FW-1:0];
   localparam [FW-1:0] FILL_ONE = {{(FW - 1) {1'b0}}, 1'b1};
   localparam [PW-1:0] PTR_ONE = {{(PW - 1) {1'b0}}, 1'b1};
@@ -61,68 +82,44 @@ module lsn_pre_colbuf #(
     if (QW != $clog2(C)) begin : g_bad_qw
       $error("lsn_pre_colbuf: QW must be log2(C)");
     end
-    if (C != LSN_C) begin : g_bad_cfg
-      $error("lsn_pre_colbuf: C must equal LSN_NUM_SLICES");
+    if (C != LSN_C || LSN_MPS != 16) begin : g_bad_cfg
+      $error("lsn_pre_colbuf: C must equal LSN_NUM_SLICES, 16 MAC blocks per slice");
     end
-    if (NCB < 2 || NCB > 8 || (NCB & (NCB - 1)) != 0) begin : g_bad_ncb
-      $error("lsn_pre_colbuf: NCB must be 2, 4 or 8");
+    if (NCB != 4) begin : g_bad_ncb
+      $error("lsn_pre_colbuf: NCB must be 4 (the controllers' credits)");
+    end
+    if (CBD < 2 * NCB || CBD > 32 || (CBD & (CBD - 1)) != 0) begin : g_bad_cbd
+      $error("lsn_pre_colbuf: CBD must be a power of two from 2 * NCB to 32");
     end
   endgenerate
 
-  reg     [   FW*C-1:0] fill_q;  // slice s: bits FW*s+FW-1:FW*s, 0..NCB columns held
-  reg     [   FW*C-1:0] fill_d;
-  reg     [   PW*C-1:0] wp_q;  // slice s: entry of its next hand-off
-  reg     [   PW*C-1:0] wp_d;
-  reg     [     PW-1:0] rp_q;  // entry of the column being read, all slices
-  reg     [      C-1:0] credit_q;
-  wire    [      C-1:0] wr;
-  reg     [      C-1:0] held;
-  wire    [C*COL_W-1:0] ent_rd;
-  reg     [C*ROW_W-1:0] slice_row;
-  reg     [C*ROW_W-1:0] lane_d;
-  reg     [C*ROW_W-1:0] lane_q;
-  reg     [     SW-1:0] grp_base;
-  reg     [      C-1:0] lane_en;
+  reg     [ FW*C-1:0] fill_q;  // slice s: bits FW*s+FW-1:FW*s, 0..NCB columns held
+  reg     [ FW*C-1:0] fill_d;
+  reg     [ PW*C-1:0] wp_q;  // slice s: buffer of its next hand-off
+  reg     [ PW*C-1:0] wp_d;
+  reg     [   PW-1:0] rp_q;  // buffer of the column being read, all slices
+  reg     [    C-1:0] credit_q;
+  wire    [    C-1:0] wr;
+  reg     [    C-1:0] held;
+  reg     [    C-1:0] rd_sel;  // slice s belongs to the unit's group
+  wire    [   CW-1:0] inj_mask;
+  wire    [C*144-1:0] mb_rdata_sl;
 
-  integer               s0;
-  integer               s1;
-  integer               s2;
-  integer               s3;
-  integer               i3;
-  integer               j4;
-  integer               s5;
-  integer               j5;
+  integer             s0;
+  integer             s1;
+  integer             s2;
+  integer             s3;
 
-  // ------------------------------------------------------------ write side
+  // a hand-off needs a free buffer: fill NCB means the slice had no credit
   genvar gs;
-  genvar ge;
   generate
-    for (gs = 0; gs < C; gs = gs + 1) begin : g_slice
-      // entry ge of the slice, flattened: bits COL_W*ge+COL_W-1:COL_W*ge
-      wire [NCB*COL_W-1:0] ent_all;
-
-      // a hand-off needs a free entry: fill NCB means the slice had no credit
+    for (gs = 0; gs < C; gs = gs + 1) begin : g_wr
       assign wr[gs] = hand_valid[gs] & active[gs] & (fill_q[FW*gs+:FW] != FILL_FULL);
-
-      for (ge = 0; ge < NCB; ge = ge + 1) begin : g_ent
-        localparam [PW-1:0] EIDX = ge;
-        reg [COL_W-1:0] ent_q;
-
-        always @(posedge clk) begin
-          if (wr[gs] && (wp_q[PW*gs+:PW] == EIDX)) begin
-            ent_q <= hand_data[gs*COL_W+:COL_W];
-          end
-        end
-
-        assign ent_all[ge*COL_W+:COL_W] = ent_q;
-      end
-
-      // the column being read sits in the same entry of every active slice
-      assign ent_rd[gs*COL_W+:COL_W] = ent_all[rp_q*COL_W+:COL_W];
     end
   endgenerate
 
-  // write pointers step by one entry per hand-off, wrapping at NCB
+  // ------------------------------------------------------------ pointers and fills
+  // write pointers step by one buffer per hand-off, wrapping at NCB
   always @(*) begin
     for (s0 = 0; s0 < C; s0 = s0 + 1) begin
       wp_d[PW*s0+:PW] = wp_q[PW*s0+:PW];
@@ -158,7 +155,8 @@ module lsn_pre_colbuf #(
       fill_q   <= fill_d;
       wp_q     <= wp_d;
       rp_q     <= clr ? {PW{1'b0}} : (consume ? rp_q + PTR_ONE : rp_q);
-      // credits are returned after the read edge; flush drops them (the
+      // the RAMs took the read address at this edge, so the buffer may be
+      // rewritten from the next cycle; flush drops the credits (the
       // controllers go back to NCB credits on flush)
       credit_q <= flush ? {C{1'b0}} : (consume ? active : {C{1'b0}});
     end
@@ -175,43 +173,93 @@ module lsn_pre_colbuf #(
   assign col_partial = (|(held & active)) && !col_ready;
   assign empty       = ~|held;
   assign credit_ret  = credit_q;
+  assign rd_ptr      = rp_q;
 
-  // ------------------------------------------------------------ read side
-  // row select per slice: block i, row rd_row
+  // the slices of group rd_q: s >> CLUSTER_LOG2 == rd_q
   always @(*) begin
     for (s3 = 0; s3 < C; s3 = s3 + 1) begin
-      for (i3 = 0; i3 < LSN_MPS; i3 = i3 + 1) begin
-        slice_row[s3*ROW_W+i3*VAL_W+:VAL_W] = ent_rd[s3*COL_W+i3*BLK_W+(rd_row?VAL_W : 0)+:VAL_W];
+      rd_sel[s3] = rd_en && ((s3[SW-1:0] >> clog2) == rd_q[SW-1:0]);
+    end
+  end
+
+  // ------------------------------------------------------------ RAMs
+  assign inj_mask = inj_ecc[1] ? {{(CW - 2) {1'b0}}, 2'b11} :
+      inj_ecc[0] ? {{(CW - 1) {1'b0}}, 1'b1} : {CW{1'b0}};
+  assign inj_done = (|wr) && (|inj_ecc) && !scan_en;
+
+  genvar gr;
+  generate
+    for (gs = 0; gs < C; gs = gs + 1) begin : g_slice
+      wire    [NRAM*144-1:0] mb_rdata_ram;
+      reg     [     144-1:0] mb_or;
+      integer                n;
+
+      for (gr = 0; gr < NRAM; gr = gr + 1) begin : g_ram
+        // RAM gr = 4r + k holds row r of blocks 4k..4k+3
+        localparam integer ROW = gr / 4;
+        localparam integer QTR = gr % 4;
+        localparam [2:0] SEL = gr;
+        wire [DW-1:0] data;
+        wire [CW-1:0] code;
+        wire          mb_en;
+        genvar gt;
+
+        for (gt = 0; gt < 4; gt = gt + 1) begin : g_val
+          assign data[gt*VAL_W+:VAL_W] = hand_data[gs*COL_W+(4*QTR+gt)*BLK_W+ROW*VAL_W+:VAL_W];
+        end
+
+        lsn_secded_enc #(
+            .DATA_W(DW)
+        ) u_enc (
+            .data(data),
+            .code(code)
+        );
+
+        assign mb_en = mbist_en && (mbist_addr[7:5] == SEL);
+
+        lsn_ram_1r1w #(
+            .DEPTH(CBD),
+            .WIDTH(CW),
+            .MB_ID(LSN_MB_ID_PRE + gs)
+        ) u_ram (
+            .clk        (clk),
+            .rd_en      (rd_sel[gs] && (rd_row == ROW[0])),
+            .rd_addr    ({{(AW - PW) {1'b0}}, rp_q}),
+            .rd_data    (ram_rdata[(NRAM*gs+gr)*CW+:CW]),
+            .wr_en      (wr[gs]),
+            .wr_addr    ({{(AW - PW) {1'b0}}, wp_q[PW*gs+:PW]}),
+            .wr_data    (code ^ inj_mask),
+            .scan_en    (scan_en),
+            .mbist_en   (mb_en),
+            .mbist_id   (mbist_id),
+            .mbist_addr (mbist_addr),
+            .mbist_we   (mbist_we),
+            .mbist_wdata(mbist_wdata),
+            .mbist_rdata(mb_rdata_ram[gr*144+:144])
+        );
       end
-    end
-  end
 
-  // first slice of the group and the lanes of the cluster (j < K)
-  always @(*) begin
-    grp_base = rd_q[SW-1:0] << clog2;
-    for (j4 = 0; j4 < C; j4 = j4 + 1) begin
-      lane_en[j4] = ((j4 >> clog2) == 0);
-    end
-  end
-
-  // lane j reads slice grp_base + j (j < K, so OR equals add)
-  always @(*) begin
-    lane_d = {C * ROW_W{1'b0}};
-    for (j5 = 0; j5 < C; j5 = j5 + 1) begin
-      for (s5 = 0; s5 < C; s5 = s5 + 1) begin
-        if (lane_en[j5] && (s5[SW-1:0] == (grp_base | j5[SW-1:0]))) begin
-          lane_d[j5*ROW_W+:ROW_W] = slice_row[s5*ROW_W+:ROW_W];
+      always @(*) begin
+        mb_or = 144'd0;
+        for (n = 0; n < NRAM; n = n + 1) begin
+          mb_or = mb_or | mb_rdata_ram[n*144+:144];
         end
       end
+
+      assign mb_rdata_sl[gs*144+:144] = mb_or;
+    end
+  endgenerate
+
+  reg     [143:0] mb_or_all;
+  integer         s4;
+
+  always @(*) begin
+    mb_or_all = 144'd0;
+    for (s4 = 0; s4 < C; s4 = s4 + 1) begin
+      mb_or_all = mb_or_all | mb_rdata_sl[s4*144+:144];
     end
   end
 
-  always @(posedge clk) begin
-    if (rd_en) begin
-      lane_q <= lane_d;
-    end
-  end
-
-  assign lane_data_s1 = lane_q;
+  assign mbist_rdata = mb_or_all;
 
 endmodule

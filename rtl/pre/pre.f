@@ -1,9 +1,11 @@
 rtl/pre/lsn_pre_colbuf.v
+rtl/pre/lsn_pre_coldec.v
 rtl/pre/lsn_pre_sched.v
 rtl/pre/lsn_pre_reduce.v
 rtl/pre/lsn_pre_biasrf.v
 rtl/pre/lsn_pre_rescale.v
 rtl/pre/lsn_pre_pool.v
+rtl/pre/lsn_pre_ckfifo.v
 rtl/pre/lsn_pre_align.v
 rtl/pre/lsn_pre_encoder.v
 rtl/pre/lsn_pre_pack.v

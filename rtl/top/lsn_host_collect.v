@@ -20,7 +20,8 @@ module lsn_host_collect #(
     parameter integer PM_EA_W   = $clog2(`LSN_PM_LINES),
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -64,7 +65,16 @@ module lsn_host_collect #(
     output wire                 ctrl_par_ev_s1,
     output wire [         39:0] ctrl_par_addr_s1,
     output wire [     C1_W-1:0] mac_slices_s1,
-    output wire                 stall_barrier_s1
+    output wire                 stall_barrier_s1,
+    // PRE RAMs (column buffers, chunk FIFO): SEC-DED events, and one cycle later
+    input  wire                 pre_ce_ev,
+    input  wire [ PRE_EA_W-1:0] pre_ce_addr,
+    input  wire                 pre_ue_ev,
+    input  wire [ PRE_EA_W-1:0] pre_ue_addr,
+    output wire                 pre_ce_ev_s1,
+    output wire [         39:0] pre_ce_addr_s1,
+    output wire                 pre_ue_ev_s1,
+    output wire [         39:0] pre_ue_addr_s1
 );
   `include "lsn_defs.vh"
 
@@ -80,6 +90,9 @@ module lsn_host_collect #(
     if (PM_EA_W != LSN_PM_LA_W || TRK_EA_W != TRK_ENTRY_W || KM_EA_W != 4 + LSN_KB_AW ||
         BIAS_EA_W != BIAS_ENTRY_W) begin : g_bad_ea
       $error("lsn_host_collect: event address widths differ from the partitions'");
+    end
+    if (PRE_EA_W != LSN_C_W + 9) begin : g_bad_pre_ea
+      $error("lsn_host_collect: the PRE SEC-DED event address differs from PRE's");
     end
   endgenerate
 
@@ -195,5 +208,31 @@ module lsn_host_collect #(
   assign ctrl_par_addr_s1 = par_addr_q;
   assign mac_slices_s1    = mac_slices_q;
   assign stall_barrier_s1 = stall_barrier_q;
+
+  // ------------------------------------------------------------------ PRE SEC-DED events
+  reg          pre_ce_q;
+  reg          pre_ue_q;
+  reg [AW-1:0] pre_ce_addr_q;
+  reg [AW-1:0] pre_ue_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_ce_q <= 1'b0;
+      pre_ue_q <= 1'b0;
+    end else begin
+      pre_ce_q <= pre_ce_ev;
+      pre_ue_q <= pre_ue_ev;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pre_ce_ev) pre_ce_addr_q <= {{(AW - PRE_EA_W) {1'b0}}, pre_ce_addr};
+    if (pre_ue_ev) pre_ue_addr_q <= {{(AW - PRE_EA_W) {1'b0}}, pre_ue_addr};
+  end
+
+  assign pre_ce_ev_s1   = pre_ce_q;
+  assign pre_ce_addr_s1 = pre_ce_addr_q;
+  assign pre_ue_ev_s1   = pre_ue_q;
+  assign pre_ue_addr_s1 = pre_ue_addr_q;
 
 endmodule

@@ -142,6 +142,13 @@ module lsn_host_engines #(
     input  wire            inj_par_done_ctrl,
     output wire            inj_par_bias,
     input  wire            inj_par_done_bias,
+    // datapath: PRE RAMs (column buffers, chunk FIFO) SEC-DED events and injection
+    input  wire            pre_ce_ev,
+    input  wire [    39:0] pre_ce_addr,
+    input  wire            pre_ue_ev,
+    input  wire [    39:0] pre_ue_addr,
+    output wire [     1:0] inj_ecc_pre,
+    input  wire            inj_done_pre,
     output wire            inj_once,
     output wire            par_once,
     // datapath: performance and progress
@@ -464,9 +471,10 @@ module lsn_host_engines #(
   assign err_ev[LSN_ES_FORMAT]             = fmt_ev;
   assign err_ev[LSN_ES_PM_OVF]             = ovf_ev;
   assign err_ev[LSN_ES_OUT_BOUND]          = bound_ev;
-  // PRE and IDP buffer RAM sources: no RAM reports them yet.
-  assign err_ev[LSN_ES_PRE_CE]             = 1'b0;
-  assign err_ev[LSN_ES_PRE_UE]             = 1'b0;
+  // PRE column buffers and chunk FIFO (SEC-DED)
+  assign err_ev[LSN_ES_PRE_CE]             = pre_ce_ev;
+  assign err_ev[LSN_ES_PRE_UE]             = pre_ue_ev;
+  // IDP buffer RAM sources: no RAM reports them yet.
   assign err_ev[LSN_ES_IDP_CE]             = 1'b0;
   assign err_ev[LSN_ES_IDP_UE]             = 1'b0;
 
@@ -491,8 +499,8 @@ module lsn_host_engines #(
   assign err_addr[LSN_ES_FORMAT*40+:40]    = fmt_addr;
   assign err_addr[LSN_ES_PM_OVF*40+:40]    = ovf_addr;
   assign err_addr[LSN_ES_OUT_BOUND*40+:40] = bound_addr;
-  assign err_addr[LSN_ES_PRE_CE*40+:40]    = 40'd0;
-  assign err_addr[LSN_ES_PRE_UE*40+:40]    = 40'd0;
+  assign err_addr[LSN_ES_PRE_CE*40+:40]    = pre_ce_addr;
+  assign err_addr[LSN_ES_PRE_UE*40+:40]    = pre_ue_addr;
   assign err_addr[LSN_ES_IDP_CE*40+:40]    = 40'd0;
   assign err_addr[LSN_ES_IDP_UE*40+:40]    = 40'd0;
 
@@ -503,13 +511,14 @@ module lsn_host_engines #(
   assign inj_ecc_trk                       = inj_ecc[LSN_INJ_TRK*2+:2];
   assign inj_ecc_rob                       = inj_ecc[LSN_INJ_ROB*2+:2];
   assign inj_ecc_wbuf                      = inj_ecc[LSN_INJ_WBUF*2+:2];
-  wire unused_inj_pre_idp = ^{inj_ecc[LSN_INJ_PRE*2+:2], inj_ecc[LSN_INJ_IDP*2+:2]};
+  assign inj_ecc_pre                       = inj_ecc[LSN_INJ_PRE*2+:2];
+  wire unused_inj_idp = ^inj_ecc[LSN_INJ_IDP*2+:2];
   assign inj_done[LSN_INJ_PM]        = inj_done_pm;
   assign inj_done[LSN_INJ_KM]        = inj_done_km;
   assign inj_done[LSN_INJ_TRK]       = inj_done_trk;
   assign inj_done[LSN_INJ_ROB]       = inj_done_rob;
   assign inj_done[LSN_INJ_WBUF]      = inj_done_wbuf;
-  assign inj_done[LSN_INJ_PRE]       = 1'b0;
+  assign inj_done[LSN_INJ_PRE]       = inj_done_pre;
   assign inj_done[LSN_INJ_IDP]       = 1'b0;
   assign inj_par_desc                = inj_par[LSN_PINJ_DESC];
   assign inj_par_ctrl                = inj_par[LSN_PINJ_CTRL];

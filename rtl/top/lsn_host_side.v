@@ -147,6 +147,13 @@ module lsn_host_side #(
     input  wire            inj_par_done_ctrl,
     output wire            inj_par_bias,
     input  wire            inj_par_done_bias,
+    // datapath: PRE RAMs (column buffers, chunk FIFO) SEC-DED events and injection
+    input  wire            pre_ce_ev,
+    input  wire [    39:0] pre_ce_addr,
+    input  wire            pre_ue_ev,
+    input  wire [    39:0] pre_ue_addr,
+    output wire [     1:0] inj_ecc_pre,
+    input  wire            inj_done_pre,
     output wire            inj_once,
     output wire            par_once,
     // datapath: performance and progress
@@ -475,6 +482,13 @@ module lsn_host_side #(
       .inj_par_done_ctrl(inj_par_done_ctrl),
       .inj_par_bias     (inj_par_bias),
       .inj_par_done_bias(inj_par_done_bias),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev),
+      .pre_ce_addr      (pre_ce_addr),
+      .pre_ue_ev        (pre_ue_ev),
+      .pre_ue_addr      (pre_ue_addr),
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
       .inj_once         (inj_once),
       .par_once         (par_once),
       .mac_slices       (mac_slices),

@@ -97,6 +97,7 @@ module lsn_npu (
   localparam integer TRK_EA_W = $clog2(LSN_TRK_ROWS * LSN_MAX_GROUPS);  // tracker entry
   localparam integer KM_EA_W = 4 + LSN_KB_AW;  // {MAC block, kernel-bank word}
   localparam integer BIAS_EA_W = $clog2(LSN_C) + 4;  // bias-file entry
+  localparam integer PRE_EA_W = $clog2(LSN_C) + 9;  // PRE SEC-DED {slice, unit, RAM, word}
 
   // ------------------------------------------------------------------ resets
   wire rst_bus_sync_n;
@@ -212,6 +213,19 @@ module lsn_npu (
   wire [          LSN_C-1:0] slc_hand_valid;
   wire [    LSN_C*16*64-1:0] slc_hand_data;
   wire [          LSN_C-1:0] slc_credit_ret;
+  // PRE RAMs: SEC-DED events, injection and MBIST bus copy
+  wire                       pre_ce_ev;
+  wire [       PRE_EA_W-1:0] pre_ce_addr;
+  wire                       pre_ue_ev;
+  wire [       PRE_EA_W-1:0] pre_ue_addr;
+  wire [                1:0] inj_ecc_pre;
+  wire                       inj_done_pre;
+  wire                       pre_mbist_en;
+  wire [                7:0] pre_mbist_id;
+  wire [               15:0] pre_mbist_addr;
+  wire                       pre_mbist_we;
+  wire [              143:0] pre_mbist_wdata;
+  wire [              143:0] pre_mbist_rdata;
 
   // ------------------------------------------------------------------ host side
   lsn_part_host #(
@@ -224,7 +238,8 @@ module lsn_npu (
       .PM_EA_W(PM_EA_W),
       .TRK_EA_W(TRK_EA_W),
       .KM_EA_W(KM_EA_W),
-      .BIAS_EA_W(BIAS_EA_W)
+      .BIAS_EA_W(BIAS_EA_W),
+      .PRE_EA_W(PRE_EA_W)
   ) u_part_host (
       .clk_bus          (clk_bus),
       .rst_bus_n        (rst_bus_sync_n),
@@ -373,7 +388,20 @@ module lsn_npu (
       .slc_mbist_addr   (slc_mbist_addr),
       .slc_mbist_we     (slc_mbist_we),
       .slc_mbist_wdata  (slc_mbist_wdata),
-      .slc_mbist_rdata  (slc_mbist_rdata)
+      .slc_mbist_rdata  (slc_mbist_rdata),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev),
+      .pre_ce_addr      (pre_ce_addr),
+      .pre_ue_ev        (pre_ue_ev),
+      .pre_ue_addr      (pre_ue_addr),
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
+      .pre_mbist_en     (pre_mbist_en),
+      .pre_mbist_id     (pre_mbist_id),
+      .pre_mbist_addr   (pre_mbist_addr),
+      .pre_mbist_we     (pre_mbist_we),
+      .pre_mbist_wdata  (pre_mbist_wdata),
+      .pre_mbist_rdata  (pre_mbist_rdata)
   );
 
   // ------------------------------------------------------------------ input side
@@ -497,7 +525,8 @@ module lsn_npu (
       .AXI_DW   (LSN_AXI_DW),
       .C        (LSN_C),
       .KB_AW    (LSN_KB_AW),
-      .BIAS_EA_W(BIAS_EA_W)
+      .BIAS_EA_W(BIAS_EA_W),
+      .PRE_EA_W (PRE_EA_W)
   ) u_part_pre (
       .clk              (clk_core),
       .rst_n            (rst_core_sync_n),
@@ -533,6 +562,21 @@ module lsn_npu (
       .inj_par_bias     (inj_par_bias),
       .inj_par_done_bias(inj_par_done_bias),
       .par_once         (par_once),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev),
+      .pre_ce_addr      (pre_ce_addr),
+      .pre_ue_ev        (pre_ue_ev),
+      .pre_ue_addr      (pre_ue_addr),
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
+      .inj_once         (inj_once),
+      .scan_en          (scan_en),
+      .mbist_en         (pre_mbist_en),
+      .mbist_id         (pre_mbist_id),
+      .mbist_addr       (pre_mbist_addr),
+      .mbist_we         (pre_mbist_we),
+      .mbist_wdata      (pre_mbist_wdata),
+      .mbist_rdata      (pre_mbist_rdata),
       .stall_output     (stall_output),
       .stall_kernel     (stall_kernel),
       .pre_progress     (pre_progress)

@@ -28,7 +28,8 @@ module lsn_part_host #(
     parameter integer PM_EA_W   = $clog2(`LSN_PM_LINES),
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
     // clocks and synchronized resets
     input  wire                 clk_bus,
@@ -193,11 +194,24 @@ module lsn_part_host #(
     output wire [     C*16-1:0] slc_mbist_addr,
     output wire [        C-1:0] slc_mbist_we,
     output wire [    C*144-1:0] slc_mbist_wdata,
-    input  wire [    C*144-1:0] slc_mbist_rdata
+    input  wire [    C*144-1:0] slc_mbist_rdata,
+    // PRE RAMs: SEC-DED events, injection and MBIST bus copy
+    input  wire                 pre_ce_ev,
+    input  wire [ PRE_EA_W-1:0] pre_ce_addr,
+    input  wire                 pre_ue_ev,
+    input  wire [ PRE_EA_W-1:0] pre_ue_addr,
+    output wire [          1:0] inj_ecc_pre,
+    input  wire                 inj_done_pre,
+    output wire                 pre_mbist_en,
+    output wire [          7:0] pre_mbist_id,
+    output wire [         15:0] pre_mbist_addr,
+    output wire                 pre_mbist_we,
+    output wire [        143:0] pre_mbist_wdata,
+    input  wire [        143:0] pre_mbist_rdata
 );
   `include "lsn_defs.vh"
 
-  localparam integer NCOPY = C + 2;  // MBIST copies: host side, input side, slices
+  localparam integer NCOPY = C + 3;  // MBIST copies: host side, input side, slices, PRE
   localparam integer KD_W = DW + 1;  // {kd_last, kd_data}
   localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
 
@@ -262,6 +276,11 @@ module lsn_part_host #(
   wire [         39:0] ctrl_par_addr_s1;
   wire [     C1_W-1:0] mac_slices_s1;
   wire                 stall_barrier_s1;
+  // PRE SEC-DED events, one cycle after the partition ports
+  wire                 pre_ce_ev_s1;
+  wire                 pre_ue_ev_s1;
+  wire [         39:0] pre_ce_addr_s1;
+  wire [         39:0] pre_ue_addr_s1;
 
   lsn_host_side #(
       .LCW (LCW),
@@ -386,6 +405,13 @@ module lsn_part_host #(
       .inj_par_done_ctrl(|slc_inj_par_done),
       .inj_par_bias     (inj_par_bias),
       .inj_par_done_bias(inj_par_done_bias),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev_s1),
+      .pre_ce_addr      (pre_ce_addr_s1),
+      .pre_ue_ev        (pre_ue_ev_s1),
+      .pre_ue_addr      (pre_ue_addr_s1),
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
       .inj_once         (inj_once),
       .par_once         (par_once),
       .mac_slices       (mac_slices_s1),
@@ -539,10 +565,10 @@ module lsn_part_host #(
       .cp_we            (mb_we),
       .cp_wdata         (mb_wdata),
       .host_rdata       (hs_mbist_rdata),
-      .part_rdata       ({slc_mbist_rdata, inp_mbist_rdata})
+      .part_rdata       ({pre_mbist_rdata, slc_mbist_rdata, inp_mbist_rdata})
   );
 
-  // copy 0: the host side's own RAMs; 1: input side; 2..C+1: slices
+  // copy 0: the host side's own RAMs; 1: input side; 2..C+1: slices; C+2: PRE
   assign inp_mbist_en    = mb_en[1];
   assign inp_mbist_id    = mb_id[8+:8];
   assign inp_mbist_addr  = mb_addr[16+:16];
@@ -553,6 +579,12 @@ module lsn_part_host #(
   assign slc_mbist_addr  = mb_addr[32+:C*16];
   assign slc_mbist_we    = mb_we[2+:C];
   assign slc_mbist_wdata = mb_wdata[288+:C*144];
+  assign pre_mbist_en    = mb_en[C+2];
+  assign pre_mbist_id    = mb_id[(C+2)*8+:8];
+  assign pre_mbist_addr  = mb_addr[(C+2)*16+:16];
+  assign pre_mbist_we    = mb_we[C+2];
+  assign pre_mbist_wdata = mb_wdata[(C+2)*144+:144];
+
 
   // ------------------------------------------------------------------ datapath collection
   lsn_host_collect #(
@@ -561,7 +593,8 @@ module lsn_part_host #(
       .PM_EA_W  (PM_EA_W),
       .TRK_EA_W (TRK_EA_W),
       .KM_EA_W  (KM_EA_W),
-      .BIAS_EA_W(BIAS_EA_W)
+      .BIAS_EA_W(BIAS_EA_W),
+      .PRE_EA_W (PRE_EA_W)
   ) u_collect (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -601,7 +634,16 @@ module lsn_part_host #(
       .ctrl_par_ev_s1   (ctrl_par_ev_s1),
       .ctrl_par_addr_s1 (ctrl_par_addr_s1),
       .mac_slices_s1    (mac_slices_s1),
-      .stall_barrier_s1 (stall_barrier_s1)
+      .stall_barrier_s1 (stall_barrier_s1),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev),
+      .pre_ce_addr      (pre_ce_addr),
+      .pre_ue_ev        (pre_ue_ev),
+      .pre_ue_addr      (pre_ue_addr),
+      .pre_ce_ev_s1     (pre_ce_ev_s1),
+      .pre_ce_addr_s1   (pre_ce_addr_s1),
+      .pre_ue_ev_s1     (pre_ue_ev_s1),
+      .pre_ue_addr_s1   (pre_ue_addr_s1)
   );
 
   // Idle: every partition idle (each from its flop), and nothing on the

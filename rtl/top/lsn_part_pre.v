@@ -4,10 +4,13 @@
 // lsn_pre and lsn_kmem_loader; the receiving skid buffer of the kernel
 // stream and the sending skid buffer of the word stream; one registered copy
 // of the kernel-write bus and of kl_pass_done per slice, in the same stage;
-// the injection filter of the bias parity.
+// the injection filters of the bias parity and of PRE's SEC-DED RAMs; the
+// output flops of PRE's SEC-DED events and of its MBIST read data.
 // Latency: kernel stream in -> loader one cycle (skid); PRE -> word stream
 // out one cycle (skid); loader kernel write -> slice one cycle; status
-// levels, events and performance bits one output flop. credit_ret leaves
+// levels, events, MBIST read data and performance bits one output flop
+// (MBIST: bus copy in -> RAM -> wrapper read data -> this flop, partitions
+// page). credit_ret leaves
 // PRE's column buffers from their own flop, one per slice (cleared by
 // flush), and goes to the port with no logic: no cycle is added to the
 // credit loop, which the output rate of 1x1 layers depends on.
@@ -19,14 +22,16 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_pre #(
-    parameter integer LCW       = 374,                         // LC_W of lsn_defs.vh
-    parameter integer PCW       = 137,                         // PC_W of lsn_defs.vh
+    parameter integer LCW       = 374,                          // LC_W of lsn_defs.vh
+    parameter integer PCW       = 137,                          // PC_W of lsn_defs.vh
     parameter integer AXI_DW    = `LSN_AXI_DW,
     parameter integer C         = `LSN_NUM_SLICES,
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
     parameter integer C_W       = (C > 1) ? $clog2(C) : 1,
     // bias-file event address bits that cross: the entry index
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    // PRE SEC-DED event address bits that cross: {slice, unit, RAM, word}
+    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -69,6 +74,22 @@ module lsn_part_pre #(
     input  wire                 inj_par_bias,
     output wire                 inj_par_done_bias,
     input  wire                 par_once,
+    // PRE SEC-DED events and injection (column buffers, chunk FIFO)
+    output wire                 pre_ce_ev,
+    output wire [ PRE_EA_W-1:0] pre_ce_addr,
+    output wire                 pre_ue_ev,
+    output wire [ PRE_EA_W-1:0] pre_ue_addr,
+    input  wire [          1:0] inj_ecc_pre,
+    output wire                 inj_done_pre,
+    input  wire                 inj_once,
+    // test: PRE's RAMs
+    input  wire                 scan_en,
+    input  wire                 mbist_en,
+    input  wire [          7:0] mbist_id,
+    input  wire [         15:0] mbist_addr,
+    input  wire                 mbist_we,
+    input  wire [        143:0] mbist_wdata,
+    output wire [        143:0] mbist_rdata,
     // performance and progress
     output wire                 stall_output,
     output wire                 stall_kernel,
@@ -87,6 +108,9 @@ module lsn_part_pre #(
     end
     if (BIAS_EA_W != $clog2(LSN_C) + 4) begin : g_bad_ea
       $error("lsn_part_pre: the bias-file entry index differs from PRE's");
+    end
+    if (PRE_EA_W != $clog2(LSN_C) + 9) begin : g_bad_pre_ea
+      $error("lsn_part_pre: the PRE SEC-DED event address differs from PRE's");
     end
   endgenerate
 
@@ -137,6 +161,22 @@ module lsn_part_pre #(
       .done_out (inj_par_done_bias),
       .req_unit (pre_inj_par),
       .done_unit(pre_inj_par_done)
+  );
+
+  // ------------------------------------------------------------------ PRE SEC-DED injection filter
+  wire [1:0] pre_inj_ecc;
+  wire       pre_inj_ecc_done;
+
+  lsn_bnd_inj #(
+      .W(2)
+  ) u_inj_ecc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_in   (inj_ecc_pre),
+      .once     (inj_once),
+      .done_out (inj_done_pre),
+      .req_unit (pre_inj_ecc),
+      .done_unit(pre_inj_ecc_done)
   );
 
   // ------------------------------------------------------------------ kernel loader
@@ -199,6 +239,11 @@ module lsn_part_pre #(
   wire          pre_par;
   wire [AW-1:0] pre_par_addr;
   wire          pre_stall;
+  wire          pre_ce;
+  wire [AW-1:0] pre_ce_addr_u;
+  wire          pre_ue;
+  wire [AW-1:0] pre_ue_addr_u;
+  wire [ 143:0] pre_mbist_rdata;
 
   lsn_pre #(
       .LCW(LCW),
@@ -229,7 +274,20 @@ module lsn_part_pre #(
       .par_addr     (pre_par_addr),
       .inj_par      (pre_inj_par),
       .inj_par_done (pre_inj_par_done),
-      .stall_output (pre_stall)
+      .ecc_ce_ev    (pre_ce),
+      .ecc_ce_addr  (pre_ce_addr_u),
+      .ecc_ue_ev    (pre_ue),
+      .ecc_ue_addr  (pre_ue_addr_u),
+      .inj_ecc      (pre_inj_ecc),
+      .inj_ecc_done (pre_inj_ecc_done),
+      .stall_output (pre_stall),
+      .scan_en      (scan_en),
+      .mbist_en     (mbist_en),
+      .mbist_id     (mbist_id),
+      .mbist_addr   (mbist_addr),
+      .mbist_we     (mbist_we),
+      .mbist_wdata  (mbist_wdata),
+      .mbist_rdata  (pre_mbist_rdata)
   );
 
   // ------------------------------------------------------------------ word stream sender
@@ -341,6 +399,39 @@ module lsn_part_pre #(
   always @(posedge clk) begin
     if (pre_par) par_addr_q <= pre_par_addr[BIAS_EA_W-1:0];
   end
+
+  // PRE SEC-DED events, their addresses (only the meaningful bits cross; the
+  // host side zero-extends them) and the MBIST read data: one flop each
+  reg pre_ce_q;
+  reg pre_ue_q;
+  reg [PRE_EA_W-1:0] pre_ce_addr_q;
+  reg [PRE_EA_W-1:0] pre_ue_addr_q;
+  reg [143:0] mbist_rdata_q;
+
+  wire unused_pre_ea_bits = ^{pre_ce_addr_u[AW-1:PRE_EA_W], pre_ue_addr_u[AW-1:PRE_EA_W]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pre_ce_q      <= 1'b0;
+      pre_ue_q      <= 1'b0;
+      mbist_rdata_q <= 144'd0;
+    end else begin
+      pre_ce_q      <= pre_ce;
+      pre_ue_q      <= pre_ue;
+      mbist_rdata_q <= pre_mbist_rdata;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pre_ce) pre_ce_addr_q <= pre_ce_addr_u[PRE_EA_W-1:0];
+    if (pre_ue) pre_ue_addr_q <= pre_ue_addr_u[PRE_EA_W-1:0];
+  end
+
+  assign pre_ce_ev     = pre_ce_q;
+  assign pre_ce_addr   = pre_ce_addr_q;
+  assign pre_ue_ev     = pre_ue_q;
+  assign pre_ue_addr   = pre_ue_addr_q;
+  assign mbist_rdata   = mbist_rdata_q;
 
   assign kl_pass_done  = kl_done_q;
   assign pre_pass_done = pre_done_q;

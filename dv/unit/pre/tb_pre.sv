@@ -90,7 +90,20 @@ module tb_pre;
       .par_addr     (par_addr),
       .inj_par      (inj_par),
       .inj_par_done (inj_par_done),
-      .stall_output (stall_output)
+      .ecc_ce_ev    (),
+      .ecc_ce_addr  (),
+      .ecc_ue_ev    (),
+      .ecc_ue_addr  (),
+      .inj_ecc      (2'b00),
+      .inj_ecc_done (),
+      .stall_output (stall_output),
+      .scan_en      (1'b0),
+      .mbist_en     (1'b0),
+      .mbist_id     (8'd0),
+      .mbist_addr   (16'd0),
+      .mbist_we     (1'b0),
+      .mbist_wdata  (144'd0),
+      .mbist_rdata  ()
   );
 
   // ---------------------------------------------------------------- case data
