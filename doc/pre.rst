@@ -503,3 +503,13 @@ The SEC-DED checks, the ECC injection, the error addresses and MBIST of the
 PRE RAMs are to be tested by unit tests written from this page; they are not
 yet written. The existing unit tests tie ``inj_ecc``, ``scan_en`` and the
 MBIST bus to zero.
+
+What has been run on the RAM-based PRE: ``verilator --lint-only -Wall`` and
+slang on ``lsn_pre``, ``lsn_part_pre``, ``lsn_part_host`` and ``lsn_npu`` in
+both configurations (clean); the 51 PRE unit tests of ``dv/unit/pre`` (both
+configurations, ``pre_rate@fc`` included) passed before the checker gained
+its RAM assertions, and the 24 driver-monitor ones passed again with them.
+Not run: the front-camera unit tests with the extended checker (their bench
+build ran out of time on the loaded machine), synthesis (no cell or timing
+figure of the RAM-based PRE exists) and, at the time of writing, the
+top-level tests.

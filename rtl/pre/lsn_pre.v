@@ -2,23 +2,21 @@
 // lsn_pre: PRE, partial-sum reduction, bias, rescale, ReLU, 2x2 max-pool and
 // the 16-pixel output encoder (unit 10; the PRE page).
 //
-// Function: takes one output column per active slice (hand-off with
-//           CREDITS credits per slice), sums the K partials of each map, adds the
+// Function: takes one output column per active slice (hand-off with CREDITS
+//           credits per slice), sums the K partials of each map, adds the
 //           bias, rounds, shifts, saturates, applies ReLU and pooling, and
 //           encodes the stored rows as segments and non-zero values, sent to
-//           the write DMA as bundles of up to 8 words.
+//           the write DMA as bundles of up to 8 words. Column buffers, chunk
+//           FIFO (SEC-DED) and bias file (parity) are lsn_ram_1r1w.
 // Pipeline: s0 schedule and column-buffer read, s1 SRAM and lane select, s2
 //           SEC-DED decode, s3..s2+LV reduction (LV = log2(C)), bias add,
 //           rounding add, shift/saturate/ReLU, pool -> chunk FIFO (RAM and a
 //           three-stage read pipeline), aligner, prefix, compaction, packer.
 //           One unit (16 values) per cycle, 8 output words per cycle.
-// Storage:  column buffers, chunk FIFO (SEC-DED) and bias file (parity) in
-//           lsn_ram_1r1w (the PRE page, Storage); events PRE_CE / PRE_UE
-//           (ecc_*) and BIAS_PAR (par_*) from flops.
 // Handshakes: hand-off with credits; wd_* valid/ready; bias writes are
-//           unconditional; pre_pass_done is a level from the cycle after
-//           the wd_last bundle is accepted and every column of the pass is
-//           consumed, to the next pass_start; flush clears all.
+//           unconditional; pre_pass_done is a level from the cycle after the
+//           wd_last bundle is accepted and every column is consumed, to the
+//           next pass_start; flush clears all. Events from flops.
 // ----------------------------------------------------------------------------
 module lsn_pre #(
     parameter integer LCW         = 374,              // LC_W of lsn_defs.vh

@@ -4,16 +4,13 @@
 // lsn_pre and lsn_kmem_loader; the receiving skid buffer of the kernel
 // stream and the sending skid buffer of the word stream; one registered copy
 // of the kernel-write bus and of kl_pass_done per slice, in the same stage;
-// the injection filters of the bias parity and of PRE's SEC-DED RAMs; the
-// output flops of PRE's SEC-DED events and of its MBIST read data.
+// the injection filters of the bias parity and of PRE's SEC-DED RAMs.
 // Latency: kernel stream in -> loader one cycle (skid); PRE -> word stream
 // out one cycle (skid); loader kernel write -> slice one cycle; status
-// levels, events, MBIST read data and performance bits one output flop
-// (MBIST: bus copy in -> RAM -> wrapper read data -> this flop, partitions
-// page). credit_ret leaves
-// PRE's column buffers from their own flop, one per slice (cleared by
-// flush), and goes to the port with no logic: no cycle is added to the
-// credit loop, which the output rate of 1x1 layers depends on.
+// levels, events, MBIST read data and performance bits one output flop.
+// credit_ret leaves PRE's column buffers from their own flop, one per slice
+// (cleared by flush), and goes to the port with no logic: no cycle is added
+// to the credit loop, which the output rate of 1x1 layers depends on.
 // Handshakes: kd_* and wd_* are valid/ready, every link output from a flop
 // (lsn_skid_buf drives valid, payload and ready from flops); the column
 // hand-off is credit based.
