@@ -509,7 +509,10 @@ slang on ``lsn_pre``, ``lsn_part_pre``, ``lsn_part_host`` and ``lsn_npu`` in
 both configurations (clean); the 51 PRE unit tests of ``dv/unit/pre`` (both
 configurations, ``pre_rate@fc`` included) passed before the checker gained
 its RAM assertions, and the 24 driver-monitor ones passed again with them.
-Not run: the front-camera unit tests with the extended checker (their bench
-build ran out of time on the loaded machine), synthesis (no cell or timing
-figure of the RAM-based PRE exists) and, at the time of writing, the
-top-level tests.
+Top level, driver-monitor (``python3 dv/run_tests.py``): top_3x3_directed,
+top_random_s1, top_err_bias_par and top_mbist passed. The Yosys elaboration
+check (``syn/elab.tcl``) of ``lsn_part_pre`` and the boundary check
+(``syn/bnd_check.tcl``) of ``lsn_part_pre`` (919 output bits) and
+``lsn_part_host`` passed on driver-monitor. Not run: synthesis (no cell or
+timing figure of the RAM-based PRE exists), the other top-level tests, and
+``make elab`` on front-camera.
