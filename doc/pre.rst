@@ -508,7 +508,8 @@ What has been run on the RAM-based PRE: ``verilator --lint-only -Wall`` and
 slang on ``lsn_pre``, ``lsn_part_pre``, ``lsn_part_host`` and ``lsn_npu`` in
 both configurations (clean); the 51 PRE unit tests of ``dv/unit/pre`` (both
 configurations, ``pre_rate@fc`` included) passed before the checker gained
-its RAM assertions, and the 24 driver-monitor ones passed again with them.
+its RAM assertions, and all 51 passed again with them (``pre_rate@fc``: 8.000
+words per cycle).
 Top level, driver-monitor (``python3 dv/run_tests.py``): top_3x3_directed,
 top_random_s1, top_err_bias_par and top_mbist passed. The Yosys elaboration
 check (``syn/elab.tcl``) of ``lsn_part_pre`` and the boundary check
