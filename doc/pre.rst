@@ -511,7 +511,11 @@ configurations, ``pre_rate@fc`` included) passed before the checker gained
 its RAM assertions, and all 51 passed again with them (``pre_rate@fc``: 8.000
 words per cycle).
 Top level, driver-monitor (``python3 dv/run_tests.py``): top_3x3_directed,
-top_random_s1, top_err_bias_par and top_mbist passed. The Yosys elaboration
+top_random_s1, top_err_bias_par, top_mbist, top_abort_restart,
+top_reset_traffic, top_inj_once_par, top_chain2 and top_err_pm_ue passed.
+Front-camera, top_perf@fc (``make perf``'s test) passed with the same figures
+as before the change: write-beat utilization 99.63%, MAC-active 99.97%,
+density ratio 31.27%, read utilization 90.50%. The Yosys elaboration
 check (``syn/elab.tcl``) of ``lsn_part_pre`` and the boundary check
 (``syn/bnd_check.tcl``) of ``lsn_part_pre`` (919 output bits) and
 ``lsn_part_host`` passed on driver-monitor. Not run: synthesis (no cell or
