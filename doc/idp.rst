@@ -345,9 +345,8 @@ starts (8 x 15 bits); in the top the trk tag FIFO (4 x 6 bits). The window
 (two lines, read at any word pair) and the next window (two lines, copied
 whole at a switch) are read in parallel (flops). The lines
 come from the pixel memory already corrected (its SEC-DED); the IDP has no
-RAM of its own, so the error sources IDP_CE and IDP_UE, the injection kind
-LSN_INJ_IDP and the MBIST IDs LSN_MB_ID_IDP stay unused: the host side ties
-the two sources and the injection-done bit to zero.
+RAM of its own, and the safety unit has no IDP error source, injection kind
+or MBIST ID.
 
 Errors
 ------

@@ -101,10 +101,8 @@ ES_DESC = {
     "FORMAT": "input stream format error",
     "PM_OVF": "one stripe does not fit the pixel memory",
     "OUT_BOUND": "output stream would pass its group stride",
-    "PRE_CE": "PRE column buffers and word FIFO: SEC-DED corrected error",
-    "PRE_UE": "PRE column buffers and word FIFO: SEC-DED uncorrectable error",
-    "IDP_CE": "IDP row-FSM line buffers: SEC-DED corrected error",
-    "IDP_UE": "IDP row-FSM line buffers: SEC-DED uncorrectable error",
+    "PRE_CE": "PRE column buffers and chunk FIFO: SEC-DED corrected error",
+    "PRE_UE": "PRE column buffers and chunk FIFO: SEC-DED uncorrectable error",
 }
 
 

@@ -10,8 +10,8 @@
 // unit's done pulse or a register write. The register strobes are exclusive.
 // ----------------------------------------------------------------------------
 module lsn_safety_chk #(
-    parameter integer ES_NUM   = 25,
-    parameter integer INJ_NUM  = 7,
+    parameter integer ES_NUM   = 23,
+    parameter integer INJ_NUM  = 6,
     parameter integer PINJ_NUM = 3
 ) (
     input logic                clk,

@@ -181,24 +181,21 @@ localparam integer LSN_ES_DESC_ERR   = 17;   // layer errors: end the layer, no 
 localparam integer LSN_ES_FORMAT     = 18;
 localparam integer LSN_ES_PM_OVF     = 19;
 localparam integer LSN_ES_OUT_BOUND  = 20;
-localparam integer LSN_ES_PRE_CE     = 21;   // PRE column buffers and word FIFO SEC-DED corrected
+localparam integer LSN_ES_PRE_CE     = 21;   // PRE column buffers and chunk FIFO SEC-DED corrected
 localparam integer LSN_ES_PRE_UE     = 22;
-localparam integer LSN_ES_IDP_CE     = 23;   // IDP row-FSM line buffers SEC-DED corrected
-localparam integer LSN_ES_IDP_UE     = 24;
-localparam integer LSN_ES_NUM        = 25;
+localparam integer LSN_ES_NUM        = 23;
 // class masks (bit set = member)
-localparam [LSN_ES_NUM-1:0] LSN_ES_CE_MASK    = 25'h0A0_0155;  // 0,2,4,6,8,21,23
-localparam [LSN_ES_NUM-1:0] LSN_ES_UE_MASK    = 25'h141_FEAA;  // 1,3,5,7,9,10..16,22,24
-localparam [LSN_ES_NUM-1:0] LSN_ES_LAYER_MASK = 25'h01E_0000;  // 17..20
+localparam [LSN_ES_NUM-1:0] LSN_ES_CE_MASK    = 23'h20_0155;  // 0,2,4,6,8,21
+localparam [LSN_ES_NUM-1:0] LSN_ES_UE_MASK    = 23'h41_FEAA;  // 1,3,5,7,9,10..16,22
+localparam [LSN_ES_NUM-1:0] LSN_ES_LAYER_MASK = 23'h1E_0000;  // 17..20
 // ECC injection targets: one single/double request pair per protected RAM kind
 localparam integer LSN_INJ_PM        = 0;
 localparam integer LSN_INJ_KM        = 1;
 localparam integer LSN_INJ_TRK       = 2;
 localparam integer LSN_INJ_ROB       = 3;
 localparam integer LSN_INJ_WBUF      = 4;
-localparam integer LSN_INJ_PRE       = 5;    // PRE column buffers and word FIFO
-localparam integer LSN_INJ_IDP       = 6;    // IDP row-FSM line buffers
-localparam integer LSN_INJ_NUM       = 7;
+localparam integer LSN_INJ_PRE       = 5;    // PRE column buffers and chunk FIFO
+localparam integer LSN_INJ_NUM       = 6;
 // parity injection targets
 localparam integer LSN_PINJ_DESC     = 0;
 localparam integer LSN_PINJ_CTRL     = 1;
@@ -269,7 +266,6 @@ localparam integer LSN_MB_ID_WBUF    = 'h0A;
 localparam integer LSN_MB_ID_DESC    = 'h0B; // descriptor slots of the sequencer
 localparam integer LSN_MB_ID_RHB     = 'h0C; // + read DMA head-buffer index (up to 4)
 localparam integer LSN_MB_ID_PRE     = 'h10; // + PRE RAM index (up to 16)
-localparam integer LSN_MB_ID_IDP     = 'h20; // + IDP line-buffer index (up to 32)
 localparam integer LSN_MB_ID_KB      = 'h80; // + MAC block index (up to 128)
 
 // ---------------------------------------------------------------- fixed latencies

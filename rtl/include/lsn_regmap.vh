@@ -212,7 +212,7 @@ localparam integer LSN_F_MBIST_CTRL_ACTIVE_W = 1;
 // ERR_STATUS (W1C): Error status, sticky
 localparam [11:0] LSN_R_ERR_STATUS = 12'h080;
 localparam [31:0] LSN_R_ERR_STATUS_RST = 32'h00000000;
-localparam [31:0] LSN_R_ERR_STATUS_MASK = 32'h01FFFFFF;
+localparam [31:0] LSN_R_ERR_STATUS_MASK = 32'h007FFFFF;
 localparam integer LSN_F_ERR_STATUS_PM_CE = 0;
 localparam integer LSN_F_ERR_STATUS_PM_CE_W = 1;
 localparam integer LSN_F_ERR_STATUS_PM_UE = 1;
@@ -259,15 +259,11 @@ localparam integer LSN_F_ERR_STATUS_PRE_CE = 21;
 localparam integer LSN_F_ERR_STATUS_PRE_CE_W = 1;
 localparam integer LSN_F_ERR_STATUS_PRE_UE = 22;
 localparam integer LSN_F_ERR_STATUS_PRE_UE_W = 1;
-localparam integer LSN_F_ERR_STATUS_IDP_CE = 23;
-localparam integer LSN_F_ERR_STATUS_IDP_CE_W = 1;
-localparam integer LSN_F_ERR_STATUS_IDP_UE = 24;
-localparam integer LSN_F_ERR_STATUS_IDP_UE_W = 1;
 
 // ERR_ENABLE (RW): Error enables (1: the source is recorded and reported)
 localparam [11:0] LSN_R_ERR_ENABLE = 12'h084;
-localparam [31:0] LSN_R_ERR_ENABLE_RST = 32'h01FFFFFF;
-localparam [31:0] LSN_R_ERR_ENABLE_MASK = 32'h01FFFFFF;
+localparam [31:0] LSN_R_ERR_ENABLE_RST = 32'h007FFFFF;
+localparam [31:0] LSN_R_ERR_ENABLE_MASK = 32'h007FFFFF;
 localparam integer LSN_F_ERR_ENABLE_PM_CE = 0;
 localparam integer LSN_F_ERR_ENABLE_PM_CE_W = 1;
 localparam integer LSN_F_ERR_ENABLE_PM_UE = 1;
@@ -314,10 +310,6 @@ localparam integer LSN_F_ERR_ENABLE_PRE_CE = 21;
 localparam integer LSN_F_ERR_ENABLE_PRE_CE_W = 1;
 localparam integer LSN_F_ERR_ENABLE_PRE_UE = 22;
 localparam integer LSN_F_ERR_ENABLE_PRE_UE_W = 1;
-localparam integer LSN_F_ERR_ENABLE_IDP_CE = 23;
-localparam integer LSN_F_ERR_ENABLE_IDP_CE_W = 1;
-localparam integer LSN_F_ERR_ENABLE_IDP_UE = 24;
-localparam integer LSN_F_ERR_ENABLE_IDP_UE_W = 1;
 
 // ERR_FIRST (RO): First error since ERR_STATUS was last all zero
 localparam [11:0] LSN_R_ERR_FIRST = 12'h088;
@@ -347,11 +339,11 @@ localparam integer LSN_F_ERR_FIRST_ADDR_HI_ADDR_W = 8;
 // ECC_INJECT (RW): SEC-DED error injection
 localparam [11:0] LSN_R_ECC_INJECT = 12'h094;
 localparam [31:0] LSN_R_ECC_INJECT_RST = 32'h00000000;
-localparam [31:0] LSN_R_ECC_INJECT_MASK = 32'h00017F7F;
+localparam [31:0] LSN_R_ECC_INJECT_MASK = 32'h00013F3F;
 localparam integer LSN_F_ECC_INJECT_SINGLE = 0;
-localparam integer LSN_F_ECC_INJECT_SINGLE_W = 7;
+localparam integer LSN_F_ECC_INJECT_SINGLE_W = 6;
 localparam integer LSN_F_ECC_INJECT_DOUBLE = 8;
-localparam integer LSN_F_ECC_INJECT_DOUBLE_W = 7;
+localparam integer LSN_F_ECC_INJECT_DOUBLE_W = 6;
 localparam integer LSN_F_ECC_INJECT_ONCE = 16;
 localparam integer LSN_F_ECC_INJECT_ONCE_W = 1;
 

@@ -495,9 +495,6 @@ module lsn_host_engines #(
   // PRE column buffers and chunk FIFO (SEC-DED)
   assign err_ev[LSN_ES_PRE_CE]             = pre_ce_ev;
   assign err_ev[LSN_ES_PRE_UE]             = pre_ue_ev;
-  // IDP buffer RAM sources: no RAM reports them yet.
-  assign err_ev[LSN_ES_IDP_CE]             = 1'b0;
-  assign err_ev[LSN_ES_IDP_UE]             = 1'b0;
 
   assign err_addr[LSN_ES_PM_CE*40+:40]     = pm_err_addr;
   assign err_addr[LSN_ES_PM_UE*40+:40]     = pm_err_addr;
@@ -522,8 +519,6 @@ module lsn_host_engines #(
   assign err_addr[LSN_ES_OUT_BOUND*40+:40] = bound_addr;
   assign err_addr[LSN_ES_PRE_CE*40+:40]    = pre_ce_addr;
   assign err_addr[LSN_ES_PRE_UE*40+:40]    = pre_ue_addr;
-  assign err_addr[LSN_ES_IDP_CE*40+:40]    = 40'd0;
-  assign err_addr[LSN_ES_IDP_UE*40+:40]    = 40'd0;
 
   // Injection routing: one single/double request pair per RAM kind, one
   // parity request per parity target.
@@ -533,14 +528,12 @@ module lsn_host_engines #(
   assign inj_ecc_rob                       = inj_ecc[LSN_INJ_ROB*2+:2];
   assign inj_ecc_wbuf                      = inj_ecc[LSN_INJ_WBUF*2+:2];
   assign inj_ecc_pre                       = inj_ecc[LSN_INJ_PRE*2+:2];
-  wire unused_inj_idp = ^inj_ecc[LSN_INJ_IDP*2+:2];
   assign inj_done[LSN_INJ_PM]        = inj_done_pm;
   assign inj_done[LSN_INJ_KM]        = inj_done_km;
   assign inj_done[LSN_INJ_TRK]       = inj_done_trk;
   assign inj_done[LSN_INJ_ROB]       = inj_done_rob;
   assign inj_done[LSN_INJ_WBUF]      = inj_done_wbuf;
   assign inj_done[LSN_INJ_PRE]       = inj_done_pre;
-  assign inj_done[LSN_INJ_IDP]       = 1'b0;
   assign inj_par_desc                = inj_par[LSN_PINJ_DESC];
   assign inj_par_ctrl                = inj_par[LSN_PINJ_CTRL];
   assign inj_par_bias                = inj_par[LSN_PINJ_BIAS];
