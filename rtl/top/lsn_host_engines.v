@@ -528,20 +528,20 @@ module lsn_host_engines #(
   assign inj_ecc_rob                       = inj_ecc[LSN_INJ_ROB*2+:2];
   assign inj_ecc_wbuf                      = inj_ecc[LSN_INJ_WBUF*2+:2];
   assign inj_ecc_pre                       = inj_ecc[LSN_INJ_PRE*2+:2];
-  assign inj_done[LSN_INJ_PM]        = inj_done_pm;
-  assign inj_done[LSN_INJ_KM]        = inj_done_km;
-  assign inj_done[LSN_INJ_TRK]       = inj_done_trk;
-  assign inj_done[LSN_INJ_ROB]       = inj_done_rob;
-  assign inj_done[LSN_INJ_WBUF]      = inj_done_wbuf;
-  assign inj_done[LSN_INJ_PRE]       = inj_done_pre;
-  assign inj_par_desc                = inj_par[LSN_PINJ_DESC];
-  assign inj_par_ctrl                = inj_par[LSN_PINJ_CTRL];
-  assign inj_par_bias                = inj_par[LSN_PINJ_BIAS];
-  assign inj_par_done[LSN_PINJ_DESC] = inj_par_done_desc;
-  assign inj_par_done[LSN_PINJ_CTRL] = inj_par_done_ctrl;
-  assign inj_par_done[LSN_PINJ_BIAS] = inj_par_done_bias;
+  assign inj_done[LSN_INJ_PM]              = inj_done_pm;
+  assign inj_done[LSN_INJ_KM]              = inj_done_km;
+  assign inj_done[LSN_INJ_TRK]             = inj_done_trk;
+  assign inj_done[LSN_INJ_ROB]             = inj_done_rob;
+  assign inj_done[LSN_INJ_WBUF]            = inj_done_wbuf;
+  assign inj_done[LSN_INJ_PRE]             = inj_done_pre;
+  assign inj_par_desc                      = inj_par[LSN_PINJ_DESC];
+  assign inj_par_ctrl                      = inj_par[LSN_PINJ_CTRL];
+  assign inj_par_bias                      = inj_par[LSN_PINJ_BIAS];
+  assign inj_par_done[LSN_PINJ_DESC]       = inj_par_done_desc;
+  assign inj_par_done[LSN_PINJ_CTRL]       = inj_par_done_ctrl;
+  assign inj_par_done[LSN_PINJ_BIAS]       = inj_par_done_bias;
 
-  assign units_idle                  = dp_idle && rd_idle && wd_idle;
+  assign units_idle                        = dp_idle && rd_idle && wd_idle;
 
   lsn_safety #(
       .ES_NUM  (LSN_ES_NUM),
