@@ -177,9 +177,12 @@ pixel memory         32,768 lines x 128 b, 8 banks   1RW    SEC-DED
 kernel banks         128 x 4,096 x 16 b              1RW    SEC-DED
 input tracker        512 rows x 8 groups x 15 b      1R1W   SEC-DED
 read reorder buffer  16 slots x 16 beats             1R1W   SEC-DED
+read staging buffer  8 groups x 256 beats            1R1W   SEC-DED
 write burst buffer   at least 2 bursts               1R1W   SEC-DED
 descriptor slots     4 x bytes 0x00-0x3F and flags   1R1W   parity
-bias register file   128 x 32 b                      flops  parity
+PRE column buffers   8 slices x 8 x 4 words x 137 b  1R1W   SEC-DED
+PRE chunk FIFO       32 x (137 b + 144 b)            1R1W   SEC-DED
+bias register file   16 banks x 128 x 33 b           1R1W   parity
 ===================  ==============================  =====  ==========
 
 Every RAM sits behind a common wrapper with ``scan_en`` and an MBIST port.
