@@ -9,6 +9,7 @@
 #               timing before placement (syn/config.mk, syn/sta_synth.tcl)
 #   make synth-dm  the same for driver-monitor
 #   make synth-unit UNIT=<module>  one core-domain unit alone (driver-monitor), the same flow
+#   make pnr [PART=<partition>]  layout of one partition of driver-monitor (syn/pnr.mk)
 #   make formal SymbiYosys proofs of dv/formal/*/*.sby (doc/formal.rst), work in build/formal/
 #   make mutants  the mutation-testing table dv/mutants/mutants.tsv, each mutant on a copy of
 #               the tree, work and results in build/mutants/ (MUT_BUILD)
@@ -112,6 +113,28 @@ synth-unit:
 	cd $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_3_synth_sta
 	@head -4 $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt
+
+# Layout of one partition in the stock flow (synthesis page, Layout), settings syn/pnr.mk,
+# constraints syn/lsn_part.sdc: synthesis, floorplan with the macros placed, placement,
+# clock tree, global and detailed route, the flow's final report, then syn/pnr_sta.tcl
+# (setup and hold at both corners, unrouted nets) and one line of figures from
+# syn/pnr_report.py, which fails the target on a missing report or a missed figure.
+#   make pnr [PART=lsn_part_macgrp] [PNR_CFG=dm] [PNR_CORES=3]   work in build/pnr/<part>-<cfg>/
+PART      ?= lsn_part_macgrp
+PNR_CFG   ?= dm
+PNR_CORES ?= 3
+PNR_WORK   = $(CURDIR)/$(BUILD)/pnr/$(PART)-$(PNR_CFG)
+PNR_ORFS   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(PNR_CORES) LSN_CFG=$(PNR_CFG) \
+  LSN_PART=$(PART) LSN_PNR_WORK=$(PNR_WORK)
+
+.PHONY: pnr
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	cd $(PNR_WORK) && $(PNR_ORFS) finish
+	cd $(PNR_WORK) && $(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta
+	python3 syn/pnr_report.py --work $(PNR_WORK) --part $(PART) --cfg $(PNR_CFG)
 
 # Formal proofs: every task of every dv/formal/<block>/<block>.sby, work folders in
 # build/formal/<block>/. A missing tool, an error, a failed, undecided (UNKNOWN) or

@@ -2,10 +2,11 @@ Partitions and registered boundaries
 ====================================
 
 The block is laid out in partitions (architecture section 12): the host
-side, the input side, one partition per slice, and PRE with the kernel
-loader. This page fixes the partition wrappers, what crosses between them,
-the boundary cells that carry it and the latency each boundary adds. It is
-the contract for ``rtl/top``; the unit pages and the interfaces page are
+side, the input side, per slice one slice-controller partition and four
+MAC-group partitions, and PRE with the kernel loader. This page fixes the
+partition wrappers, what crosses between them, the boundary cells that carry
+it, the latency each boundary adds and the timing budgets of the layout. It
+is the contract for ``rtl/top``; the unit pages and the interfaces page are
 unchanged inside a partition.
 
 Rule
@@ -17,9 +18,13 @@ input port may feed logic; the partition's own paths from its inputs are
 timed with an input delay in its layout. The top level ``lsn_npu`` holds the
 two reset synchronizers and wires; it has no other logic. Output ports that
 are top-level ports of ``lsn_npu`` (AXI, APB, ``irq``, ``fault_*``, the
-Q-channel) follow the integration page, not this rule. ``make elab`` checks
-the rule on each wrapper in both configurations and fails on any partition
-output driven by anything but a flop.
+Q-channel) follow the integration page, not this rule. One partition
+output is not a flop's: the MAC group's ``mbist_rdata`` is its kernel banks'
+raw MBIST read data (macro outputs through the read-select gates), which the
+slice controller registers (section Slice: controller and MAC groups); a
+flop in the group would add a cycle to the MBIST read latency. ``make elab``
+checks the rule on each wrapper in both configurations and fails on any
+partition output driven by anything but a flop, apart from that exemption.
 
 Wrappers (rtl/top)
 ------------------
@@ -34,8 +39,18 @@ lsn_part_host     lsn_host_side (crossings, regs, qch, seq, rdma, wdma,
                   MBIST read-data combiner
 lsn_part_input    unpack, pixmem, trk, idp, alloc, the group-stream receiver,
                   the lane senders
-lsn_part_slice    lsn_slice (controller, kernel banks, MAC blocks), the lane
-                  receiver; one instance per slice, parameter SLICE_IDX
+lsn_part_slice    no layout and no logic of its own: one lsn_part_sctl and
+                  four lsn_part_macgrp of one slice, connected by wires;
+                  one instance per slice, parameter SLICE_IDX
+lsn_part_sctl     lsn_ctrl on its clock gate, the lane receiver, the
+                  controller-parity injection filter, the hand-off credit
+                  input, the combining of the slice's MAC groups; parameter
+                  SLICE_IDX (lsn_ctrl takes the slice index as a parameter)
+lsn_part_macgrp   four MAC blocks with their kernel banks, the group's copy
+                  registers of the broadcast and of the kernel-write bus, its
+                  clock gate and kernel-bank injection filter; one module for
+                  every group of every slice: ``slice_idx`` and ``grp_idx``
+                  are inputs tied by lsn_part_slice
 lsn_part_pre      lsn_pre, lsn_kmem_loader, the kernel-stream and
                   word-stream skid buffers, one kernel-write bus copy per
                   slice
@@ -132,13 +147,14 @@ pop.
 * ``lx_credit[s]`` adds one, used in the same cycle;
 * ``tx_idle``: every counter full and no entry in the output flops.
 
-``lsn_bnd_lane_rx`` (slice partition):
+``lsn_bnd_lane_rx`` (slice-controller partition):
 
 * a FIFO of ``LSN_BND_LANE_DEPTH`` entries fed by ``lx_valid``/``lx_entry``;
 * lsn_slice's port is unchanged: ``sl_valid``, ``sl_entry`` show the FIFO
   head and ``sl_pop`` pops it; a pop sends ``lx_credit`` through a flop;
-* ``rx_idle``: FIFO empty. The slice partition's ``slice_idle`` output is
-  lsn_slice's idle and ``rx_idle``, registered.
+* ``rx_idle``: FIFO empty. The slice's ``slice_idle`` output is the
+  controller's idle, ``rx_idle`` and the MAC groups' idle levels, registered
+  in the slice-controller partition.
 * A slice that holds no output map in the pass pops its entries too: its
   controller discards every entry in the cycle it reaches the FIFO head
   (controllers page, lsn_ctrl: an unassigned slice's ``sl_pop`` is
@@ -172,8 +188,11 @@ Kernel-write bus (loader -> slices)
 ``lsn_part_pre`` registers the kernel-write bus (``kw_valid``, ``kw_slice``,
 ``kw_be``, ``kw_addr``, ``kw_data``) and ``kl_pass_done`` once per slice, in
 the same stage, so a slice never sees the pass's kernels done before the
-last write. The column hand-off (``hand_valid``, ``hand_data``) already
-leaves the MAC blocks from flops; ``credit_ret`` already leaves PRE's
+last write. Each slice's copy goes to its four MAC groups (wires); a group
+takes a beat for its slice with a byte enable of its blocks into its own
+copy register (the slice's former kernel-write register, same stage) and
+writes its banks from there. The column hand-off (``hand_valid``,
+``hand_data``) already leaves the MAC blocks from flops; ``credit_ret`` already leaves PRE's
 column buffers from a flop per slice (cleared by flush) and goes to the port
 with no further stage, so a credit returns as fast as without the boundary
 (an extra stage was measured to cost write-beat utilization: 96.16% against
@@ -195,15 +214,29 @@ Events, injection, performance and MBIST
   and the unit's ``inj_done``: with ``inj_once`` set, once an ``inj_done``
   has passed it masks the request until the request has been seen low.
   Without ``inj_once`` it passes the request through.
-* The kernel banks (kind KM) and the controllers (parity target CTRL) are in
-  every slice partition, and each partition sees the request at the same
-  time. With ONCE set only slice 0 may take it: the filters of slices 1 to
-  C-1 (``lsn_bnd_inj`` with ``ONCE_TAKE`` = 0) hold the request at zero while
+* The kernel banks (kind KM) are in every MAC group and the controllers
+  (parity target CTRL) in every slice-controller partition, and each
+  partition sees the request at the same time. With ONCE set only one copy
+  may take it. Controller parity: the filters of slices 1 to C-1
+  (``lsn_bnd_inj`` with ``ONCE_TAKE`` = 0) hold the request at zero while
   ``once`` is high, and slice 0's filter (``ONCE_TAKE`` = 1) works as above.
-  So a ONCE request is consumed by exactly one slice, and once. Slice 0 holds
-  map 0 of every pass, so its kernel banks are written in every pass (the
-  pass's first weight beat, c = 0, ky = kx = 0, chunk 0, is slice 0's) and a
-  ONCE kernel-bank request is always consumed by the next kernel load. The
+  Kernel banks: every MAC group has a filter with ``ONCE_TAKE`` = 1, fed with
+  the request held at zero while ``once`` is high unless the group's tied
+  slice index is 0 (the same behaviour as ``ONCE_TAKE`` = 0, with one module
+  for every group). Every group of a slice registers every kernel-write beat
+  of its slice (and writes the banks whose byte enable is set), so the four
+  groups of slice 0 see each beat in the same cycle; a group's done is a
+  registered beat of its slice with a request, also when none of its own
+  banks is in the beat, so all four filters mask from the same cycle. So a
+  ONCE request is consumed by exactly one slice on one beat (every bank that
+  beat writes, as with one slice partition), and once. Slice 0 holds map 0
+  of every pass, so its kernel banks are written in every pass (the pass's
+  first weight beat, c = 0, ky = kx = 0, chunk 0, is slice 0's) and a ONCE
+  kernel-bank request is always consumed by the next kernel load. A group's
+  ``inj_done`` leaves its filter's flop and the slice controller ORs the
+  four and registers them: the kernel-bank ``inj_done`` reaches safety one
+  cycle later than with one slice partition; the filters mask the request
+  from the cycle after the beat, so the later done adds no injection. The
   ONCE level and the requests leave safety's flops and reach every slice
   with no extra stage, so a write that sets ONCE and a request together is
   seen by every slice in one cycle. With ONCE clear every slice's filter
@@ -214,6 +247,94 @@ Events, injection, performance and MBIST
   OR-combined ``mbist_rdata``; the host side ORs them with its own (delayed
   to match) and registers the result to the ``mbist_rdata`` port. The read
   latency at the ports is ``LSN_MBIST_RD_LAT`` cycles (integration page).
+  In a slice the MAC groups take the slice's copy of the bus and send their
+  banks' raw read data unregistered; the slice controller ORs the four and
+  registers them in the cycle of the former slice partition's read-data
+  flop, so the latency is unchanged.
+
+Slice: controller and MAC groups
+--------------------------------
+
+The synthesis of the partitioned tree (synthesis page, driver-monitor) put a
+slice at about 98,000 cells: 16 MAC blocks of about 5,330 cells each, the
+controller about 1,800, the kernel banks' ECC, the copy registers and the
+kernel-write register the rest. A slice is therefore cut into a
+slice-controller partition (lsn_part_sctl) and ``LSN_MG_NUM`` = 4 MAC-group
+partitions (lsn_part_macgrp) of ``LSN_MG_BLKS`` = 4 MAC blocks each, one per
+broadcast copy register of the slice: about 4 x 5,330 + 3,000 = 24,000 cells
+and 16 kernel-bank macros (driver-monitor: four 256 x 32 macros per bank) per
+group, well under the 40,000-cell limit; eight blocks per group would be
+about 45,000. ``lsn_part_slice`` only connects them.
+
+* Broadcast: the controller's broadcast registers (``bc_*``) drive the
+  partition outputs; each group's copy register (stage t1 of the slice's
+  broadcast pipeline) takes them from its input port. The broadcast keeps
+  its latency: the copy register was already the first stage after the
+  controller, now on the other side of the boundary.
+* Hand-off: the MAC blocks' hand-off flops drive the group's
+  ``hand_data``; group 0's block 0 drives the slice's ``hand_valid`` (every
+  block hands off in the same cycle). ``credit_ret`` goes to the slice
+  controller's port and the controller unchanged, so the credit loop is the
+  one measured above.
+* Per-instance ties: a group takes ``slice_idx`` and ``grp_idx`` as inputs
+  (lsn_part_slice ties them), for the kernel-write select (``kw_slice``),
+  the used-block enables (block 4g + j of the slice is used when
+  ``16q + 4g + j <= NP_M1``), its MBIST IDs (bank j answers to
+  ``LSN_MB_ID_KB + 16 * slice + 4g + j``: the group passes the bus to its
+  banks, which carry the IDs ``LSN_MB_ID_KB + j``, only when the upper ID
+  bits name the group) and the ONCE select (slice 0). All groups of all slices are
+  one module, laid out once. The slice controller keeps ``SLICE_IDX`` as a
+  parameter, as lsn_ctrl does.
+* Events: a group registers its banks' ECC events once, with ``{block,
+  word}`` of the lowest reporting block (the slice's former event
+  register); the slice controller ORs the groups' events, adds the lowest
+  reporting group's index to the address and registers them (the slice's
+  former output flop). The event reaches safety in the same cycle as
+  before.
+* Idle: a group's ``grp_idle`` is registered from its drain counter, its
+  kernel-write register and its broadcast and kernel-write inputs; the slice
+  controller ANDs them with the controller's idle and ``rx_idle`` into the
+  ``slice_idle`` flop.
+* Clock gating: every partition gates its own clock. The slice controller:
+  lsn_ctrl's ``slice_active``, reset, ``cg_disable``. A MAC group: a
+  broadcast or hand-off at its input, its drain counter (8 cycles after
+  the last one), a kernel write for it (input and register), flush,
+  layer_start and pass_start (so the group's flops see them whatever the
+  broadcast did), MBIST, a bank event (so that it falls), reset,
+  ``cg_disable``; ``scan_mode`` forces every gate on.
+
+Layout budgets
+--------------
+
+``make pnr`` lays out one partition alone with ``syn/lsn_part.sdc``: the
+core clock ``clk`` at 2.0 ns, and on the host-side partition ``clk_bus`` at
+2.5 ns, asynchronous to it. Every input and output port other than the
+clocks has a delay, as a fraction of its clock's period (the AXI and APB
+ports, ``irq`` and ``rst_bus_n`` on the bus clock, every other on the core
+clock):
+
+================================  =======  =======  ========================
+ports                             max      min      reason
+================================  =======  =======  ========================
+inputs                            0.40     0.05     the sender's output
+                                                    budget (0.30) and 0.10 of
+                                                    wire between partitions
+outputs                           0.70     -0.05    a flop and its port
+                                                    drivers settle within
+                                                    0.30 of the edge and hold
+                                                    0.05 after it
+lsn_part_macgrp ``mbist_rdata``   0.40     -0.05    macro clock-to-output
+                                                    (about 0.22 ns) and the
+                                                    read-select and OR gates
+lsn_part_sctl                     0.70     0.05     only an OR of four into
+``grp_mbist_rdata``                                 a flop follows
+================================  =======  =======  ========================
+
+Inputs are driven as by a ``BUFx4`` cell. ``rst_n`` (the synchronized reset,
+released from a flop) has the input budget like any input, so recovery and
+removal are timed. There is no false path or multicycle path in the
+partition constraints. The budgets assume clock edges aligned at the
+partition clock ports (the top-level clock tree balances them).
 
 Constants (lsn_defs.vh)
 -----------------------
@@ -227,6 +348,9 @@ LSN_BND_DONE_LAT       4      seq samples pass-done levels from this cycle
 LSN_BND_CLR_LEN        3      clear window of a boundary cell, in cycles
 LSN_BND_GRP_DEPTH      4      group-stream receiver FIFO per group, credits
 LSN_BND_LANE_DEPTH     4      lane receiver FIFO per slice, credits
+LSN_MG_BLKS            4      MAC blocks (with kernel banks) per MAC group
+LSN_MG_NUM             4      MAC groups per slice (LSN_MPS / LSN_MG_BLKS)
+LSN_MG_W               2      MAC-group index width
 =====================  =====  ===============================================
 
 Boundary cell ports

@@ -378,33 +378,64 @@ peak of 9.6 GB, the whole target 3 h 24 min.
   tree's stage F removes the first group (IDP page, Pipeline); front-camera
   has not been synthesized with it.
 
-Toward make pnr
----------------
+Layout (make pnr)
+-----------------
 
-``make pnr`` is not written. The requirements gate a release on driver-monitor
-routing and closing timing at both corners, whole or in partitions of at most
-40,000 cells; architecture section 12 plans one partition per slice, the input
-side (unpack, pixmem, trk, idp, alloc), PRE with the kernel loader, and the
-host side. With the driver-monitor counts above none of these fits:
+The requirements gate a release on driver-monitor routing and closing timing
+at both corners, whole or in partitions of at most 40,000 cells. With the
+driver-monitor counts above a slice (98,000 cells), the input side (166,000),
+PRE with the loader (107,000) and the host side (128,000) are each too
+large. The slice is now cut into a slice-controller partition and four
+MAC-group partitions of four MAC blocks each (partitions page, Slice:
+controller and MAC groups), about 24,000 cells and 16 macros per group by
+the counts above; the other partitions are not yet cut finer.
 
-* slice: 98,000 cells (the 16 MAC blocks alone 85,000);
-* input side: 166,000 (idp 108,000);
-* PRE with the loader: 107,000;
-* host side: 128,000 (rdma 52,000).
+``make pnr PART=<partition>`` (default ``lsn_part_macgrp``, ``PNR_CFG=dm``,
+``PNR_CORES=3``) lays out one partition wrapper alone in the stock flow, in
+``build/pnr/<part>-<cfg>/``:
 
-So ``make pnr`` first needs either smaller units from the RTL or a finer
-partition with registered boundaries (for instance a slice split into groups
-of MAC blocks behind the registered broadcast copies), and the RTL must give
-those boundaries registers. Beyond that it needs: a floorplan per partition
-with macro placement (246 macros in driver-monitor, ``MACRO_PLACE_HALO = 2
-2``), the reset nets buffered (the flow's ``repair_design`` after placement)
-and their recovery checks timed, hold at BC after the clock tree, and a
-top-level assembly of the partitions' abstracts. The macros have one Liberty
-view, read for WC and again for BC; OpenSTA warns that the library already
-exists (STA-1140) on the second read, and whether the BC corner then times
-the macros with that view was not checked. On the tool notes' figures
-(about 30,000 cells routed per hour, 60,000 cells in 18 GB) a 40,000-cell
-partition takes over an hour and runs one at a time.
+1. ``finish`` of ``$(FLOW_HOME)/Makefile`` with ``DESIGN_CONFIG=syn/pnr.mk``:
+   synthesis (flat, the settings of ``syn/config.mk``: slang front end,
+   ``-noabc``, empty ``ADDER_MAP_FILE``, the macros' LEF and Liberty files,
+   ``CORNERS = WC BC``), floorplan (``CORE_UTILIZATION`` 40 of standard cells
+   and macros, ``MACRO_PLACE_HALO = 2 2``, the flow's macro placer and the
+   platform's power grid, which connects the macros' M4 pins to the M5
+   straps), placement (``PLACE_DENSITY`` 0.60), clock tree, timing repair
+   (``TNS_END_PERCENT`` 100), global and detailed route, fill and the flow's
+   final report with the parasitics it extracts (``6_final.spef``).
+2. ``run RUN_SCRIPT=syn/pnr_sta.tcl``: the routed design with that
+   parasitics file and propagated clocks; worst setup slack, total negative
+   slack and violating endpoints at WC and at BC, worst hold slack at BC and
+   at WC, and the signal nets of two or more pins with no routed wire, one
+   line each in ``reports/.../pnr_signoff.rpt``.
+3. ``syn/pnr_report.py`` reads the cell count after synthesis
+   (``synth_stat.txt``), the macro count and utilization (``6_report.json``),
+   the router's DRC count (``5_2_route.json``), the sign-off figures, and the
+   elapsed time and peak memory of every step log, and prints one line::
+
+     pnr <part> <cfg> src <hash>: cells .., macros .., util ..%, setup WC wns .. ps
+     tns .. ps, hold BC ws .. ps, setup BC wns .. ps, hold WC ws .. ps, drc ..,
+     unrouted .., time h:mm:ss, peak .. GB: MET
+
+   A missing report or step log, a step log without its time line (a step
+   that crashed), an unparsed line of the sign-off report or a missing metric
+   fails the target; so does a figure that misses the gate (more than 40,000
+   cells, negative setup or hold slack at either corner, a DRC violation, an
+   unrouted net): ``NOT MET (...)``. The hash (``--hash-only`` prints it
+   alone) is the first 12 hex digits of a SHA-256 over the partition's RTL
+   (its module file, every module below it found by name in
+   ``rtl/lsn_<cfg>.f``, the include files), ``syn/config.mk``,
+   ``syn/pnr.mk``, ``syn/lsn_part.sdc`` and ``syn/pnr_sta.tcl``: a figure
+   holds for every commit with the same hash.
+
+Constraints: ``syn/lsn_part.sdc``, budgets and reasons on the partitions
+page (section Layout budgets); no false or multicycle path. Each flow step
+already stops the target when it fails, and detailed routing stops with an
+error when a net is left unrouted.
+
+The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
+that the library already exists (STA-1140) on the second read, and whether
+the BC corner then times the macros with that view was not checked.
 
 Not run
 -------
@@ -412,8 +443,7 @@ Not run
 * Front-camera synthesis and timing of the present tree (the run above read
   the tree before the partition wrappers).
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
-* Floorplan, placement, clock tree, routing, hold timing and the BC corner's
-  setup: none run; no layout figure is claimed.
+* Layout of every partition other than the MAC group (section Layout).
 * Timing with buffered reset and high-fanout nets: the OpenROAD
   ``repair_design`` on the unplaced netlist (tried once outside the make
   target) inserted no buffer, so no buffered pre-placement figure exists.

@@ -7,7 +7,8 @@
 // receiver's clear window: the credits of an unassigned slice come back as
 // fast as those of a slice that pops every cycle.
 // Injection: with ONCE set, only slice 0 passes a kernel-bank or
-// controller-parity request to lsn_slice.
+// controller-parity request to its MAC groups (lsn_part_macgrp) or its
+// controller.
 // ----------------------------------------------------------------------------
 module lsn_part_slice_chk #(
     parameter int SLICE_IDX = 0
@@ -20,13 +21,13 @@ module lsn_part_slice_chk #(
     input logic       sl_pop,
     input logic       inj_once,
     input logic       par_once,
-    input logic [1:0] km_inj,
+    input logic [7:0] km_inj,       // groups 3..0, two bits each
     input logic       par_inj
 );
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sl_pop |-> sl_valid)
-  else $error("lsn_part_slice: lsn_slice pops an empty lane receiver");
+  else $error("lsn_part_slice: the controller pops an empty lane receiver");
 
   a_unassigned_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -35,7 +36,7 @@ module lsn_part_slice_chk #(
 
   if (SLICE_IDX != 0) begin : g_once
     a_km_once_slice0 :
-    assert property (@(posedge clk) disable iff (!rst_n) inj_once |-> km_inj == 2'b00)
+    assert property (@(posedge clk) disable iff (!rst_n) inj_once |-> km_inj == 8'd0)
     else $error("lsn_part_slice: slice %0d takes a ONCE kernel-bank injection", SLICE_IDX);
 
     a_par_once_slice0 :
@@ -50,12 +51,14 @@ bind lsn_part_slice lsn_part_slice_chk #(
 ) u_lsn_part_slice_chk (
     .clk          (clk),
     .rst_n        (rst_n),
-    .rx_win       (u_lane_rx.win),
-    .ctrl_assigned(u_slice.u_ctrl.assigned_q),
-    .sl_valid     (sl_valid),
-    .sl_pop       (sl_pop),
+    .rx_win       (u_sctl.u_lane_rx.win),
+    .ctrl_assigned(u_sctl.u_ctrl.assigned_q),
+    .sl_valid     (u_sctl.sl_valid),
+    .sl_pop       (u_sctl.sl_pop),
     .inj_once     (inj_once),
     .par_once     (par_once),
-    .km_inj       (km_inj),
-    .par_inj      (par_inj)
+    .km_inj       ({
+      g_grp[3].u_grp.km_inj, g_grp[2].u_grp.km_inj, g_grp[1].u_grp.km_inj, g_grp[0].u_grp.km_inj
+    }),
+    .par_inj      (u_sctl.par_inj)
 );

@@ -14,6 +14,13 @@ Exit 0 only when the simulation exits 0, prints
 With LSN_COVERAGE set (dv/run_tests.py --coverage), the bench is built with
 vbuild.COVERAGE_ARGS in its own folder (top_sim_<cfg>_cov) and the run writes
 <LSN_COVERAGE>/coverage.dat.
+--netlist <module>=<file> (the netlist smoke test, synthesis page, Layout) builds the
+bench in top_sim_<cfg>_<module> with the gate-level netlist <file> (make pnr's
+6_final.v) in place of that module's RTL: the ASAP7 cell models of the platform folder
+($FLOW_HOME/platforms/asap7/verilog/stdcell, its Verilator models of the flops that
+have no asynchronous reset and its empty physical cells), the project's models of the
+macros, the clock gate and the flops with asynchronous reset (rtl/common/asap7), and no
+unit checkers (they bind inside the RTL that the netlist replaces).
 """
 import argparse
 import fcntl
@@ -70,8 +77,61 @@ def file_list(path, seen=None):
     return out
 
 
-def build(cfg, sim_dir, unit_sva):
+FLOW_HOME = os.environ.get("FLOW_HOME", "/opt/orfs/flow")
+CELL_DIR = os.path.join(FLOW_HOME, "platforms/asap7/verilog/stdcell")
+# Platform cell models: the combinational cell files and the Verilator flop models;
+# the SEQ file's UDP models are left out (Verilator does not run UDP tables).
+CELL_FILES = ["asap7sc7p5t_AO_RVT_TT_201020.v", "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+              "asap7sc7p5t_OA_RVT_TT_201020.v", "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
+              "dff.v", "empty.v"]
+
+
+def netlist_flist(cfg, sim_dir, part, netlist):
+    """A .f list of the configuration with the netlist in place of the module's file."""
+    rtl = f"rtl/top/{part}.v"
+    lines = []
+    found = False
+
+    def walk(path):
+        nonlocal found
+        with open(os.path.join(ROOT, path)) as fh:
+            for line in fh:
+                w = line.split("//")[0].split()
+                if not w:
+                    continue
+                if w[0] == "-f":
+                    walk(w[1])
+                elif w[0] == rtl:
+                    found = True
+                elif w[0].startswith("+"):
+                    lines.append(w[0].replace("+incdir+", "+incdir+" + ROOT + "/"))
+                else:
+                    lines.append(os.path.join(ROOT, w[0]))
+    walk(f"rtl/lsn_{cfg}.f")
+    if not found:
+        print(f"TEST FAILED: {rtl} is not in rtl/lsn_{cfg}.f")
+        sys.exit(1)
+    cells = [os.path.join(CELL_DIR, f) for f in CELL_FILES]
+    for f in cells + [netlist]:
+        if not os.path.exists(f):
+            print(f"TEST FAILED: netlist smoke test: {f} not found")
+            sys.exit(1)
+    lines += [os.path.abspath(netlist)] + cells + ["-f", os.path.join(ROOT, MODELS_F)]
+    out = os.path.join(sim_dir, "netlist.f")
+    os.makedirs(sim_dir, exist_ok=True)
+    with open(out, "w") as fh:
+        fh.write("\n".join(lines) + "\n")
+    return out, cells + [os.path.abspath(netlist)]
+
+
+MODELS_F = "rtl/common/asap7/asap7_models.f"
+
+
+def build(cfg, sim_dir, unit_sva, netlist=None):
     flist = f"rtl/lsn_{cfg}.f"
+    extra = []
+    if netlist:
+        flist, extra = netlist_flist(cfg, sim_dir, *netlist)
     sva = unit_checkers() if unit_sva else []
     cov = vbuild.COVERAGE_ARGS if vbuild.coverage_dir() else []
     # the model's C++ grouped into one file per core (--output-groups), compiled in parallel
@@ -80,12 +140,15 @@ def build(cfg, sim_dir, unit_sva):
            "--output-groups", jobs, "--Mdir", os.path.join(sim_dir, "obj")] + [
            f"-I{d}" for d in INC] + ["-f", flist] + sva + DV + cov + ["--top-module", "tb_top", "-o", "sim"]
     h = hashlib.sha256(" ".join(cmd).encode())
-    srcs = file_list(flist) + sva + DV
+    srcs = file_list(f"rtl/lsn_{cfg}.f") + sva + DV + (file_list(MODELS_F) if netlist else [])
     for d in INC:
         srcs += sorted(glob.glob(os.path.join(ROOT, d, "*.svh")) +
                        glob.glob(os.path.join(ROOT, d, "*.vh")))
     for s in srcs:
         with open(os.path.join(ROOT, s), "rb") as fh:
+            h.update(fh.read())
+    for s in extra:
+        with open(s, "rb") as fh:
             h.update(fh.read())
     stamp = h.hexdigest()
     os.makedirs(sim_dir, exist_ok=True)
@@ -122,7 +185,16 @@ def main():
     ap.add_argument("--name", default=None)
     ap.add_argument("--timeout", type=int, default=1500)
     ap.add_argument("--no-unit-sva", action="store_true", help="leave out the unit checkers")
+    ap.add_argument("--netlist", default=None, metavar="MODULE=FILE",
+                    help="gate-level netlist FILE in place of MODULE's RTL (no unit checkers)")
     args = ap.parse_args()
+    netlist = None
+    if args.netlist:
+        part, _, path = args.netlist.partition("=")
+        if not part or not path:
+            print("TEST FAILED: --netlist takes MODULE=FILE")
+            return 1
+        netlist = (part, os.path.abspath(path))
     test = args.test or ("directed" if args.case else "random")
     name = args.name or ("top_" + (args.case or test) + (f"_s{args.seed}" if not args.case else ""))
     build_dir = os.path.abspath(args.build)
@@ -148,8 +220,9 @@ def main():
         plus += [f"+mem={prefix}.mem", f"+head={head:x}", f"+dump={prefix}.dump"]
     cov_dir = vbuild.coverage_dir()
     sim_dir = os.path.join(os.path.dirname(build_dir), f"top_sim_{args.config}" +
-                           ("_nosva" if args.no_unit_sva else "") + ("_cov" if cov_dir else ""))
-    sim = build(args.config, sim_dir, not args.no_unit_sva)
+                           ("_nosva" if args.no_unit_sva else "") + ("_cov" if cov_dir else "") +
+                           (f"_{netlist[0]}" if netlist else ""))
+    sim = build(args.config, sim_dir, not (args.no_unit_sva or netlist), netlist)
     cmd = [sim, f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"] + plus
     if cov_dir:
         cmd.append("+verilator+coverage+file+" +

@@ -52,6 +52,9 @@ localparam integer LSN_BND_CLR_LEN    = 3;   // clear window of a boundary cell,
 localparam integer LSN_BND_GRP_DEPTH  = 4;   // group-stream receiver FIFO per group (credits)
 localparam integer LSN_BND_LANE_DEPTH = 4;   // lane receiver FIFO per slice (credits)
 localparam integer LSN_MBIST_RD_LAT   = 4;   // MBIST port: read in cycle T, mbist_rdata in T+4
+localparam integer LSN_MG_BLKS        = 4;   // MAC blocks (with kernel banks) per MAC-group partition
+localparam integer LSN_MG_NUM         = LSN_MPS / LSN_MG_BLKS;  // MAC groups per slice
+localparam integer LSN_MG_W           = $clog2(LSN_MG_NUM);     // MAC-group index width
 
 // ---------------------------------------------------------------- limits
 localparam integer LSN_MAX_HW        = 512;   // rows and columns of a map

@@ -1,15 +1,15 @@
 // ----------------------------------------------------------------------------
-// lsn_part_slice: one slice partition (partitions page), parameter SLICE_IDX.
-//
-// lsn_slice (controller, 16 kernel banks, 16 MAC blocks, slice clock gate),
-// the lane receiver (lsn_bnd_lane_rx) between the lane link and the
-// controller, and the injection filters (lsn_bnd_inj) of the kernel banks
-// and of the controller-state parity (with ONCE set only slice 0's filters
-// pass a request: one injection in the array).
-// Latency: the column hand-off leaves the MAC blocks' own flops; every other
-// output to another partition leaves one output flop here (events, status,
-// performance, MBIST read data), the lane receiver's credit flop or an
-// injection filter's done flop.
+// lsn_part_slice: the slice (partitions page), parameter SLICE_IDX; no layout
+// of its own and no logic: one slice-controller partition (lsn_part_sctl:
+// controller, lane receiver, credit input, combining of the groups) and
+// LSN_MG_NUM MAC-group partitions (lsn_part_macgrp: LSN_MG_BLKS MAC blocks
+// with their kernel banks each), connected by wires. The MAC groups are one
+// module: slice and group index are inputs tied here.
+// Latency: the broadcast reaches each group's copy register from the
+// controller's flops (as the slice's copy registers before); the kernel-write
+// bus copy of the slice reaches every group; the column hand-off leaves the
+// MAC blocks' flops; events, status, performance and MBIST read data leave
+// the slice-controller partition's output flops.
 // Handshakes: the lane link runs on credits; the column hand-off on PRE's
 // credits (credit_ret); events are one-cycle pulses with their address.
 // Control: layer_cfg / pass_cfg stable through the layer / pass;
@@ -80,14 +80,16 @@ module lsn_part_slice #(
 );
   `include "lsn_defs.vh"
 
-  localparam integer AW = 40;  // event address width
+  localparam integer NG = LSN_MG_NUM;  // MAC groups
+  localparam integer NB = LSN_MG_BLKS;  // MAC blocks per group
+  localparam integer MG_EA_W = 2 + KB_AW;  // group event address: {block, word}
 
   generate
     if (LCW != LC_W || PCW != PC_W || EW != PXE_W || C != LSN_C || KB_AW != LSN_KB_AW)
     begin : g_bad_param
       $error("lsn_part_slice: parameters differ from lsn_defs.vh");
     end
-    if (KM_EA_W != 4 + LSN_KB_AW || LSN_MPS != 16) begin : g_bad_ea
+    if (KM_EA_W != 4 + LSN_KB_AW || LSN_MPS != 16 || NG != 4) begin : g_bad_ea
       $error("lsn_part_slice: the kernel-bank event address is {block[3:0], word}");
     end
     if (SLICE_IDX < 0 || SLICE_IDX >= C) begin : g_bad_idx
@@ -95,189 +97,138 @@ module lsn_part_slice #(
     end
   endgenerate
 
-  // lane head of lsn_slice, from the lane receiver
-  wire          sl_valid;
-  wire [EW-1:0] sl_entry;
-  wire          sl_pop;
-  wire          lane_rx_idle;
+  localparam [C_W-1:0] SIDX = SLICE_IDX[C_W-1:0];
 
-  // The controller pops every entry of its lane: an assigned slice to
-  // compute it, an unassigned one (no map of the pass) to drop it in the
-  // cycle it reaches the head, so the lane credits of every slice come back.
-  // The assignment rule is the controller's alone.
+  // broadcast, controller to groups
+  wire                  bc_mac;
+  wire [     KB_AW-1:0] bc_kaddr;
+  wire [          15:0] bc_value;
+  wire                  bc_orow;
+  wire [           2:0] bc_slot;
+  wire                  bc_hand;
+  wire [           2:0] bc_hand_slot;
+  // groups to controller
+  wire [        NG-1:0] grp_km_ce_ev;
+  wire [        NG-1:0] grp_km_ue_ev;
+  wire [NG*MG_EA_W-1:0] grp_km_err_addr;
+  wire [        NG-1:0] grp_inj_done;
+  wire [    NG*144-1:0] grp_mbist_rdata;
+  wire [        NG-1:0] grp_idle;
+  // every block hands off in the same cycle: group 0 drives hand_valid
+  // verilator lint_off UNUSEDSIGNAL
+  wire [        NG-1:0] grp_hand_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // ------------------------------------------------------------------ lane receiver
-  lsn_bnd_lane_rx #(
-      .EW   (EW),
-      .DEPTH(LSN_BND_LANE_DEPTH)
-  ) u_lane_rx (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (flush),
-      .lx_valid (lx_valid),
-      .lx_entry (lx_entry),
-      .lx_credit(lx_credit),
-      .sl_valid (sl_valid),
-      .sl_entry (sl_entry),
-      .sl_pop   (sl_pop),
-      .rx_idle  (lane_rx_idle)
-  );
-
-  // ------------------------------------------------------------------ injection filters
-  // The kernel banks and the controller have a copy in every slice. With
-  // ONCE set only slice 0 takes a request (its banks are written in every
-  // pass: it holds map 0), so a ONCE request gives exactly one injection in
-  // the array; with ONCE clear every slice takes it.
-  localparam integer ONCE_TAKE = (SLICE_IDX == 0) ? 1 : 0;
-
-  wire [1:0] km_inj;
-  wire       km_inj_done;
-  wire       par_inj;
-  wire       par_inj_done;
-
-  lsn_bnd_inj #(
-      .W        (2),
-      .ONCE_TAKE(ONCE_TAKE)
-  ) u_inj_km (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_in   (inj_ecc),
-      .once     (inj_once),
-      .done_out (inj_done),
-      .req_unit (km_inj),
-      .done_unit(km_inj_done)
-  );
-
-  lsn_bnd_inj #(
-      .W        (1),
-      .ONCE_TAKE(ONCE_TAKE)
-  ) u_inj_par (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_in   (inj_par),
-      .once     (par_once),
-      .done_out (inj_par_done),
-      .req_unit (par_inj),
-      .done_unit(par_inj_done)
-  );
-
-  // ------------------------------------------------------------------ slice
-  wire          km_ce;
-  wire          km_ue;
-  wire [AW-1:0] km_addr;
-  wire          ctrl_par;
-  wire [AW-1:0] ctrl_par_addr;
-  wire [ 143:0] sl_mbist_rdata;
-  wire          sl_mac_active;
-  wire          sl_stall_barrier;
-  wire          sl_idle;
-
-  lsn_slice #(
+  // ------------------------------------------------------------------ slice controller
+  lsn_part_sctl #(
       .LCW      (LCW),
       .PCW      (PCW),
       .EW       (EW),
-      .C        (C),
       .KB_AW    (KB_AW),
-      .SLICE_IDX(SLICE_IDX)
-  ) u_slice (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .layer_cfg    (layer_cfg),
-      .pass_cfg     (pass_cfg),
-      .layer_start  (layer_start),
-      .pass_start   (pass_start),
-      .sl_valid     (sl_valid),
-      .sl_pop       (sl_pop),
-      .sl_entry     (sl_entry),
-      .kw_valid     (kw_valid),
-      .kw_slice     (kw_slice),
-      .kw_be        (kw_be),
-      .kw_addr      (kw_addr),
-      .kw_data      (kw_data),
-      .credit_ret   (credit_ret),
-      .kl_pass_done (kl_pass_done),
-      .hand_valid   (hand_valid),
-      .hand_data    (hand_data),
-      .cg_disable   (cg_disable),
-      .scan_mode    (scan_mode),
-      .km_ce_ev     (km_ce),
-      .km_ue_ev     (km_ue),
-      .km_err_addr  (km_addr),
-      .par_ev       (ctrl_par),
-      .par_addr     (ctrl_par_addr),
-      .inj_ecc      (km_inj),
-      .inj_done     (km_inj_done),
-      .inj_par      (par_inj),
-      .inj_par_done (par_inj_done),
-      .scan_en      (scan_en),
-      .mbist_en     (mbist_en),
-      .mbist_id     (mbist_id),
-      .mbist_addr   (mbist_addr),
-      .mbist_we     (mbist_we),
-      .mbist_wdata  (mbist_wdata),
-      .mbist_rdata  (sl_mbist_rdata),
-      .mac_active   (sl_mac_active),
-      .stall_barrier(sl_stall_barrier),
-      .slice_idle   (sl_idle)
+      .NG       (NG),
+      .SLICE_IDX(SLICE_IDX),
+      .KM_EA_W  (KM_EA_W),
+      .MG_EA_W  (MG_EA_W)
+  ) u_sctl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .layer_cfg      (layer_cfg),
+      .pass_cfg       (pass_cfg),
+      .layer_start    (layer_start),
+      .pass_start     (pass_start),
+      .flush          (flush),
+      .lx_valid       (lx_valid),
+      .lx_entry       (lx_entry),
+      .lx_credit      (lx_credit),
+      .kl_pass_done   (kl_pass_done),
+      .credit_ret     (credit_ret),
+      .bc_mac         (bc_mac),
+      .bc_kaddr       (bc_kaddr),
+      .bc_value       (bc_value),
+      .bc_orow        (bc_orow),
+      .bc_slot        (bc_slot),
+      .bc_hand        (bc_hand),
+      .bc_hand_slot   (bc_hand_slot),
+      .cg_disable     (cg_disable),
+      .scan_mode      (scan_mode),
+      .grp_km_ce_ev   (grp_km_ce_ev),
+      .grp_km_ue_ev   (grp_km_ue_ev),
+      .grp_km_err_addr(grp_km_err_addr),
+      .grp_inj_done   (grp_inj_done),
+      .grp_mbist_rdata(grp_mbist_rdata),
+      .grp_idle       (grp_idle),
+      .km_ce_ev       (km_ce_ev),
+      .km_ue_ev       (km_ue_ev),
+      .km_err_addr    (km_err_addr),
+      .par_ev         (par_ev),
+      .inj_done       (inj_done),
+      .inj_par        (inj_par),
+      .inj_par_done   (inj_par_done),
+      .par_once       (par_once),
+      .mbist_rdata    (mbist_rdata),
+      .mac_active     (mac_active),
+      .stall_barrier  (stall_barrier),
+      .slice_idle     (slice_idle)
   );
 
-  // ------------------------------------------------------------------ output register
-  // One flop per event, status and performance bit and the MBIST read data,
-  // on the free-running clock (partitions page: nothing but a flop drives a
-  // port). hand_valid / hand_data come straight from the MAC blocks' flops.
-  // The kernel banks' MBIST read flag runs on the slice's gated clock, which
-  // stops with mbist_en, so a bank keeps showing its last raw word; the read
-  // data is passed on only in the cycle after a possible raw read.
-  reg               km_ce_q;
-  reg               km_ue_q;
-  reg [KM_EA_W-1:0] km_addr_q;
-  reg               par_q;
-  reg               mac_active_q;
-  reg               stall_barrier_q;
-  reg               idle_q;
-  reg [      143:0] mbist_rdata_q;
-  reg               mbist_rd_s1;  // a selected raw read was possible last cycle
+  // ------------------------------------------------------------------ MAC groups
+  genvar g;
+  generate
+    for (g = 0; g < NG; g = g + 1) begin : g_grp
+      localparam [LSN_MG_W-1:0] GIDX = g;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      km_ce_q         <= 1'b0;
-      km_ue_q         <= 1'b0;
-      par_q           <= 1'b0;
-      mac_active_q    <= 1'b0;
-      stall_barrier_q <= 1'b0;
-      idle_q          <= 1'b1;
-      mbist_rdata_q   <= 144'd0;
-      mbist_rd_s1     <= 1'b0;
-    end else begin
-      km_ce_q         <= km_ce;
-      km_ue_q         <= km_ue;
-      par_q           <= ctrl_par;
-      mac_active_q    <= sl_mac_active;
-      stall_barrier_q <= sl_stall_barrier;
-      idle_q          <= sl_idle && lane_rx_idle;
-      mbist_rdata_q   <= sl_mbist_rdata & {144{mbist_rd_s1}};
-      mbist_rd_s1     <= mbist_en && !mbist_we;
+      lsn_part_macgrp #(
+          .NB     (NB),
+          .C      (C),
+          .KB_AW  (KB_AW),
+          .C_W    (C_W),
+          .G_W    (LSN_MG_W),
+          .NPM_W  (PC_NP_M1_W),
+          .MG_EA_W(MG_EA_W)
+      ) u_grp (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .slice_idx   (SIDX),
+          .grp_idx     (GIDX),
+          .cluster_log2(layer_cfg[LC_CLOG2+:LC_CLOG2_W]),
+          .np_m1       (pass_cfg[PC_NP_M1+:PC_NP_M1_W]),
+          .layer_start (layer_start),
+          .pass_start  (pass_start),
+          .flush       (flush),
+          .bc_mac      (bc_mac),
+          .bc_kaddr    (bc_kaddr),
+          .bc_value    (bc_value),
+          .bc_orow     (bc_orow),
+          .bc_slot     (bc_slot),
+          .bc_hand     (bc_hand),
+          .bc_hand_slot(bc_hand_slot),
+          .kw_valid    (kw_valid),
+          .kw_slice    (kw_slice),
+          .kw_be       (kw_be[NB*g+:NB]),
+          .kw_addr     (kw_addr),
+          .kw_data     (kw_data[NB*16*g+:NB*16]),
+          .hand_valid  (grp_hand_valid[g]),
+          .hand_data   (hand_data[NB*64*g+:NB*64]),
+          .cg_disable  (cg_disable),
+          .scan_mode   (scan_mode),
+          .km_ce_ev    (grp_km_ce_ev[g]),
+          .km_ue_ev    (grp_km_ue_ev[g]),
+          .km_err_addr (grp_km_err_addr[MG_EA_W*g+:MG_EA_W]),
+          .inj_ecc     (inj_ecc),
+          .inj_once    (inj_once),
+          .inj_done    (grp_inj_done[g]),
+          .scan_en     (scan_en),
+          .mbist_en    (mbist_en),
+          .mbist_id    (mbist_id),
+          .mbist_addr  (mbist_addr),
+          .mbist_we    (mbist_we),
+          .mbist_wdata (mbist_wdata),
+          .mbist_rdata (grp_mbist_rdata[144*g+:144]),
+          .grp_idle    (grp_idle[g])
+      );
     end
-  end
+  endgenerate
 
-  // Event address, valid with its event. Only {block, word} crosses: the
-  // slice index and the zero bits above it are constants of this slice,
-  // which the host side adds (so that no port bit is a constant). The
-  // controller-state parity address is the slice index alone.
-  wire unused_ea_bits = ^{km_addr[AW-1:KM_EA_W], ctrl_par_addr};
-
-  always @(posedge clk) begin
-    if (km_ce || km_ue) km_addr_q <= km_addr[KM_EA_W-1:0];
-  end
-
-  assign km_ce_ev      = km_ce_q;
-  assign km_ue_ev      = km_ue_q;
-  assign km_err_addr   = km_addr_q;
-  assign par_ev        = par_q;
-  assign mac_active    = mac_active_q;
-  assign stall_barrier = stall_barrier_q;
-  assign slice_idle    = idle_q;
-  assign mbist_rdata   = mbist_rdata_q;
+  assign hand_valid = grp_hand_valid[0];
 
 endmodule

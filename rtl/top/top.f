@@ -5,6 +5,8 @@ rtl/top/lsn_host_mbist.v
 rtl/top/lsn_host_collect.v
 rtl/top/lsn_part_host.v
 rtl/top/lsn_part_input.v
+rtl/top/lsn_part_sctl.v
+rtl/top/lsn_part_macgrp.v
 rtl/top/lsn_part_slice.v
 rtl/top/lsn_part_pre.v
 rtl/top/lsn_npu.v

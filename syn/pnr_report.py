@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+"""One line of figures for a partition layout of make pnr (synthesis page, Layout).
+
+    pnr_report.py --work <WORK_HOME> --part <module> --cfg dm|fc [--hash-only]
+
+Reads the stock flow's reports and logs under <WORK_HOME> (synth_stat.txt, the
+step metrics 5_2_route.json and 6_report.json, the step logs with their elapsed
+time and peak memory) and reports/pnr_signoff.rpt (syn/pnr_sta.tcl), and prints
+
+    pnr <part> <cfg> src <hash>: cells ..., macros ..., util ...%, setup WC wns/tns,
+    hold BC ws, setup BC wns, hold WC ws, drc ..., unrouted ..., time ..., peak ... : MET
+
+The source hash covers the partition's RTL (its module and every module below it,
+found by name in the configuration's file list, and the include files), the flow
+settings (syn/config.mk, syn/pnr.mk, syn/lsn_part.sdc, syn/pnr_sta.tcl) and the
+configuration name: a figure holds for every commit with the same hash.
+Exit 1 on a missing report or step log, an unparsed line, a step log without its
+time line, or figures that miss the release gate (NOT MET); 0 when met.
+"""
+import argparse
+import glob
+import hashlib
+import json
+import os
+import re
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+FLOW_FILES = ["syn/config.mk", "syn/pnr.mk", "syn/lsn_part.sdc", "syn/pnr_sta.tcl"]
+STEPS = ["2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell", "2_4_floorplan_pdn",
+         "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt",
+         "5_2_route", "5_3_fillcell", "6_1_fill", "6_report"]
+
+
+class ReportError(Exception):
+    pass
+
+
+def flist(path):
+    """Files of a .f list, nested lists followed (as syn/config.mk does)."""
+    out = []
+    with open(os.path.join(ROOT, path)) as fh:
+        for line in fh:
+            line = line.split("//")[0].strip()
+            if not line or line.startswith("+"):
+                continue
+            if line.startswith("-f"):
+                out += flist(line.split()[1])
+            else:
+                out.append(line)
+    return out
+
+
+def source_files(part, cfg):
+    """The partition's module files, below it by instantiation, and the includes."""
+    index = {}
+    for f in flist(f"rtl/lsn_{cfg}.f"):
+        if not f.endswith(".v"):
+            continue
+        with open(os.path.join(ROOT, f)) as fh:
+            for m in re.finditer(r"^\s*module\s+(\w+)", fh.read(), re.M):
+                index[m.group(1)] = f
+    if part not in index:
+        raise ReportError(f"module {part} not in rtl/lsn_{cfg}.f")
+    seen = set()
+    todo = [part]
+    incs = set()
+    while todo:
+        mod = todo.pop()
+        if mod in seen:
+            continue
+        seen.add(mod)
+        with open(os.path.join(ROOT, index[mod])) as fh:
+            text = fh.read()
+        incs.update(re.findall(r'`include\s+"([^"]+)"', text))
+        for m in re.finditer(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", text, re.M):
+            if m.group(1) in index and m.group(1) != mod:
+                todo.append(m.group(1))
+    files = sorted({index[m] for m in seen})
+    todo = sorted(incs)
+    done = set()
+    while todo:
+        inc = todo.pop()
+        if inc in done:
+            continue
+        done.add(inc)
+        path = os.path.join(ROOT, "rtl/include", inc)
+        if not os.path.exists(path):
+            raise ReportError(f"include file {inc} not found in rtl/include")
+        with open(path) as fh:
+            todo += re.findall(r'^\s*`include\s+"([^"]+)"', fh.read(), re.M)
+    return files + [os.path.join("rtl/include", inc) for inc in sorted(done)]
+
+
+def source_hash(part, cfg):
+    h = hashlib.sha256()
+    h.update(f"cfg={cfg} part={part}\n".encode())
+    for f in source_files(part, cfg) + FLOW_FILES:
+        with open(os.path.join(ROOT, f), "rb") as fh:
+            data = fh.read()
+        h.update(f"{f} {len(data)}\n".encode())
+        h.update(data)
+    return h.hexdigest()[:12]
+
+
+def read(path):
+    if not os.path.exists(path):
+        raise ReportError(f"missing report {path}")
+    with open(path) as fh:
+        return fh.read()
+
+
+def metric(path, key):
+    data = json.loads(read(path))
+    if key not in data:
+        raise ReportError(f"{path}: no metric {key}")
+    return data[key]
+
+
+def synth_cells(path):
+    text = read(path)
+    m = re.search(r"Number of cells:\s+(\d+)", text) or re.search(r"^\s+(\d+)\s+cells\s*$", text,
+                                                                    re.M)
+    if not m:
+        raise ReportError(f"{path}: no cell count")
+    return int(m.group(1))
+
+
+def signoff(path):
+    fig = {}
+    for line in read(path).splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        m = re.fullmatch(r"setup (WC|BC) wns (-?[\d.]+) tns (-?[\d.]+) violators (\d+)", line)
+        if m:
+            fig[f"setup_{m.group(1)}"] = (float(m.group(2)), float(m.group(3)), int(m.group(4)))
+            continue
+        m = re.fullmatch(r"hold (WC|BC) ws (-?[\d.]+) violators (\d+)", line)
+        if m:
+            fig[f"hold_{m.group(1)}"] = (float(m.group(2)), int(m.group(3)))
+            continue
+        m = re.fullmatch(r"unrouted (\d+)", line)
+        if m:
+            fig["unrouted"] = int(m.group(1))
+            continue
+        raise ReportError(f"{path}: unparsed line '{line}'")
+    for key in ("setup_WC", "setup_BC", "hold_WC", "hold_BC", "unrouted"):
+        if key not in fig:
+            raise ReportError(f"{path}: no {key} figure")
+    return fig
+
+
+def step_times(log_dir):
+    """Sum of the elapsed times and the largest peak memory over every flow log."""
+    pat = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
+                     r"Peak memory: (\d+)KB")
+    total = 0.0
+    peak = 0
+    logs = sorted(glob.glob(os.path.join(log_dir, "*.log")))
+    names = {os.path.basename(p)[:-4] for p in logs}
+    for step in STEPS:
+        if step not in names:
+            raise ReportError(f"missing step log {log_dir}/{step}.log")
+    for p in logs:
+        text = read(p)
+        found = pat.findall(text)
+        base = os.path.basename(p)[:-4]
+        if not found:
+            if base in STEPS or base.startswith("1_2_yosys"):
+                raise ReportError(f"{p}: no elapsed-time line (step crashed?)")
+            continue
+        for h, m, s, kb in found:
+            total += int(h or 0) * 3600 + int(m) * 60 + float(s)
+            peak = max(peak, int(kb))
+    return total, peak
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--work", required=True)
+    ap.add_argument("--part", required=True)
+    ap.add_argument("--cfg", required=True, choices=["fc", "dm"])
+    ap.add_argument("--hash-only", action="store_true")
+    a = ap.parse_args()
+    try:
+        src = source_hash(a.part, a.cfg)
+        if a.hash_only:
+            print(src)
+            return 0
+        sub = os.path.join("asap7", f"{a.part}_{a.cfg}", "base")
+        rep = os.path.join(a.work, "reports", sub)
+        log = os.path.join(a.work, "logs", sub)
+        cells = synth_cells(os.path.join(rep, "synth_stat.txt"))
+        fin = os.path.join(log, "6_report.json")
+        macros = int(metric(fin, "finish__design__instance__count__macros"))
+        util = float(metric(fin, "finish__design__instance__utilization")) * 100.0
+        drc = int(metric(os.path.join(log, "5_2_route.json"), "detailedroute__route__drc_errors"))
+        fig = signoff(os.path.join(rep, "pnr_signoff.rpt"))
+        secs, peak_kb = step_times(log)
+    except (ReportError, ValueError, json.JSONDecodeError) as e:
+        print(f"pnr {a.part} {a.cfg}: FAILED: {e}")
+        return 1
+    sw, st, _ = fig["setup_WC"]
+    hb, _ = fig["hold_BC"]
+    sb, _, _ = fig["setup_BC"]
+    hw, _ = fig["hold_WC"]
+    miss = []
+    if cells > 40000:
+        miss.append("cells > 40,000")
+    if min(sw, sb) < 0:
+        miss.append("setup slack < 0")
+    if min(hb, hw) < 0:
+        miss.append("hold slack < 0")
+    if drc:
+        miss.append("router DRC violations")
+    if fig["unrouted"]:
+        miss.append("unrouted nets")
+    hms = f"{int(secs // 3600)}:{int(secs % 3600 // 60):02d}:{int(secs % 60):02d}"
+    verdict = "MET" if not miss else "NOT MET (" + ", ".join(miss) + ")"
+    print(f"pnr {a.part} {a.cfg} src {src}: cells {cells}, macros {macros}, util {util:.1f}%, "
+          f"setup WC wns {sw:.1f} ps tns {st:.1f} ps, hold BC ws {hb:.1f} ps, "
+          f"setup BC wns {sb:.1f} ps, hold WC ws {hw:.1f} ps, drc {drc}, "
+          f"unrouted {fig['unrouted']}, time {hms}, peak {peak_kb / 1048576:.1f} GB: {verdict}")
+    return 0 if not miss else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
