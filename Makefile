@@ -10,6 +10,7 @@
 #   make synth-dm  the same for driver-monitor
 #   make synth-unit UNIT=<module>  one core-domain unit alone (driver-monitor), the same flow
 #   make pnr [PART=<partition>]  layout of one partition of driver-monitor (syn/pnr.mk)
+#   make pnr-smoke [PART=..]  the directed 3x3 layer with that partition's routed netlist
 #   make formal SymbiYosys proofs of dv/formal/*/*.sby (doc/formal.rst), work in build/formal/
 #   make mutants  the mutation-testing table dv/mutants/mutants.tsv, each mutant on a copy of
 #               the tree, work and results in build/mutants/ (MUT_BUILD)
@@ -135,6 +136,16 @@ pnr:
 	cd $(PNR_WORK) && $(PNR_ORFS) finish
 	cd $(PNR_WORK) && $(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta
 	python3 syn/pnr_report.py --work $(PNR_WORK) --part $(PART) --cfg $(PNR_CFG)
+
+# Netlist smoke test: the directed 3x3 layer through lsn_npu with the routed netlist of
+# PART (make pnr's 6_final.v, ASAP7 cell models) in place of its RTL, checked by the
+# scoreboard and tests/cases/check_case.py.
+.PHONY: pnr-smoke
+
+pnr-smoke:
+	python3 dv/tests/run_top.py --config $(PNR_CFG) --build $(BUILD)/pnr-smoke/$(PART) \
+	  --test directed --case dir3x3 --timeout 6000 \
+	  --netlist $(PART)=$(PNR_WORK)/results/asap7/$(PART)_$(PNR_CFG)/base/6_final.v
 
 # Formal proofs: every task of every dv/formal/<block>/<block>.sby, work folders in
 # build/formal/<block>/. A missing tool, an error, a failed, undecided (UNKNOWN) or

@@ -433,6 +433,20 @@ page (section Layout budgets); no false or multicycle path. Each flow step
 already stops the target when it fails, and detailed routing stops with an
 error when a net is left unrouted.
 
+Netlist smoke test: ``make pnr-smoke [PART=lsn_part_macgrp]`` runs the
+directed 3x3 layer (``dv/tests/run_top.py --test directed --case dir3x3``,
+driver-monitor) with ``--netlist <part>=<6_final.v>``: the bench is built in
+its own folder with the routed netlist in place of the partition's RTL file,
+the platform's cell models (``$(FLOW_HOME)/platforms/asap7/verilog/stdcell``:
+the combinational cell files, ``dff.v`` with Verilator models of the flops
+without reset, ``empty.v``), the project's models of the macros, the clock
+gate and the flop with asynchronous reset and set (``rtl/common/asap7``; the
+platform's model of that flop is a UDP table, which Verilator does not run),
+and without the unit checkers, which bind inside the RTL the netlist
+replaces. The scoreboard and ``tests/cases/check_case.py`` check the output.
+The simulation has no delays (Verilator ignores the cells' specify blocks).
+Nothing is copied from the platform into the repository.
+
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
 the BC corner then times the macros with that view was not checked.
