@@ -119,8 +119,9 @@ def metric(path, key):
 
 def synth_cells(path):
     text = read(path)
-    m = re.search(r"Number of cells:\s+(\d+)", text) or re.search(r"^\s+(\d+)\s+cells\s*$", text,
-                                                                    re.M)
+    # "Number of cells: N" (older Yosys) or "N [area] cells" (the flow's Yosys)
+    m = re.search(r"Number of cells:\s+(\d+)", text) or \
+        re.search(r"^\s+(\d+)\s+(?:[\d.]+(?:E[+-]?\d+)?\s+)?cells\s*$", text, re.M)
     if not m:
         raise ReportError(f"{path}: no cell count")
     return int(m.group(1))
