@@ -440,8 +440,9 @@ its own folder with the routed netlist in place of the partition's RTL file,
 the platform's cell models (``$(FLOW_HOME)/platforms/asap7/verilog/stdcell``:
 the combinational cell files, ``dff.v`` with Verilator models of the flops
 without reset, ``empty.v``), the project's models of the macros, the clock
-gate and the flop with asynchronous reset and set (``rtl/common/asap7``; the
-platform's model of that flop is a UDP table, which Verilator does not run),
+gate and the flops that synthesis of the MAC group picks outside ``dff.v``
+(``DFFASRHQNx1``, ``DFFHQx4``; ``rtl/common/asap7``; the platform's models of
+them are UDP tables, which Verilator does not run),
 and without the unit checkers, which bind inside the RTL the netlist
 replaces. The scoreboard and ``tests/cases/check_case.py`` check the output.
 The simulation has no delays (Verilator ignores the cells' specify blocks).

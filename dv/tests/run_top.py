@@ -19,7 +19,7 @@ bench in top_sim_<cfg>_<module> with the gate-level netlist <file> (make pnr's
 6_final.v) in place of that module's RTL: the ASAP7 cell models of the platform folder
 ($FLOW_HOME/platforms/asap7/verilog/stdcell, its Verilator models of the flops that
 have no asynchronous reset and its empty physical cells), the project's models of the
-macros, the clock gate and the flops with asynchronous reset (rtl/common/asap7), and no
+macros, the clock gate and the flops outside dff.v (rtl/common/asap7), and no
 unit checkers (they bind inside the RTL that the netlist replaces).
 """
 import argparse
