@@ -448,6 +448,25 @@ replaces. The scoreboard and ``tests/cases/check_case.py`` check the output.
 The simulation has no delays (Verilator ignores the cells' specify blocks).
 Nothing is copied from the platform into the repository.
 
+Runs: lsn_part_macgrp, driver-monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr PART=lsn_part_macgrp PNR_CFG=dm PNR_CORES=3`` on a clone of commit
+87a9933 (source hash ``17a9994d1324``, unchanged by the later commits of this
+page's writing), started at 13:51 UTC on 2026-12-19, one layout on a machine
+loaded by other jobs (load average above 100 on 8 cores, memory full). The
+figures below are the flow's own reports of the steps that had finished when
+this page was written; the target had not finished, so no line of
+``syn/pnr_report.py`` and no routed, DRC or sign-off figure exists yet.
+
+* Synthesis (``synth_stat.txt``): 22,799 cells, of them 16 macros
+  (``fakeram7_256x32``), 2,731 ``DFFHQx4`` and 97 ``DFFASRHQNx1`` flops and one
+  ``ICGx2`` clock gate; 3 min 18 s of Yosys.
+* Floorplan (``2_1_floorplan.log``): die 151.6 x 151.6 um, 23,161 standard
+  cells (3,116 um2) and 16 macros (5,618 um2), design utilization 0.40.
+  Setup before placement (wire-load estimate, WC): worst slack +388.2 ps, no
+  violation, above the +300 ps that architecture section 12 aims at.
+
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
 the BC corner then times the macros with that view was not checked.
