@@ -466,6 +466,12 @@ this page was written; the target had not finished, so no line of
   cells (3,116 um2) and 16 macros (5,618 um2), design utilization 0.40.
   Setup before placement (wire-load estimate, WC): worst slack +388.2 ps, no
   violation, above the +300 ps that architecture section 12 aims at.
+* Macro placement (``2_2_floorplan_macro``): the 16 macros placed by the
+  flow's macro placer in 6 min 14 s.
+* Placement (``3_3_place_gp`` to ``3_5_place_dp``): 24,310 standard cells,
+  utilization 0.403 (standard cells alone 0.195), no detailed-placement
+  violation; setup at WC with placement wire estimates: worst slack
+  +127.7 ps (``detailedplace__timing__setup__ws``).
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
