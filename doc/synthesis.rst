@@ -472,6 +472,28 @@ this page was written; the target had not finished, so no line of
   utilization 0.403 (standard cells alone 0.195), no detailed-placement
   violation; setup at WC with placement wire estimates: worst slack
   +127.7 ps (``detailedplace__timing__setup__ws``).
+* Clock tree (``4_1_cts``): clock insertion delay about 443 ps on the
+  critical path's flop at WC (305 ps on the hold path), ``4_cts_final.rpt``;
+  after the flow's repair, 27,277 standard cells with 2,625 hold buffers,
+  hold met (worst +0.01 ps) and setup not met: worst slack -58.7 ps, total
+  -1,369.2 ps, 122 failing endpoints, all output ports ``hand_valid`` and
+  ``hand_data`` (``RSZ-0062``: unable to repair all setup violations). Before
+  the repair, 816 hold violations (worst -325.5 ps) were on inputs into flops
+  (``kwr_*``, ``kaddr_s1``, ``hslot_s1``).
+
+Both come from the port budgets, not from logic: the budgets are taken from
+the ideal clock edge at the partition's clock port (partitions page, Layout
+budgets), and the partition's own clock tree (about 0.44 ns at WC) is in
+every port path. An output must settle within 0.60 ns of the ideal edge, of
+which the tree takes 0.44 ns before the MAC block's hand-off flop launches;
+an input may arrive 0.10 ns after the edge while its capture flop's clock
+comes 0.3 to 0.44 ns later, so hold needs buffers on nearly every input. The
+budgets need the partitions' clock insertion delay (the same tree depth in
+sender and receiver, cancelling across the boundary), for instance by
+referring the port delays to a virtual clock with that latency; that change
+was not made or run. The run went on into global routing with these
+constraints; its final figures were not available when this page was last
+written.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
