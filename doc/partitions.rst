@@ -334,7 +334,12 @@ Inputs are driven as by a ``BUFx4`` cell. ``rst_n`` (the synchronized reset,
 released from a flop) has the input budget like any input, so recovery and
 removal are timed. There is no false path or multicycle path in the
 partition constraints. The budgets assume clock edges aligned at the
-partition clock ports (the top-level clock tree balances them).
+partition clock ports (the top-level clock tree balances them). They leave
+out the partition's own clock insertion delay, which the first MAC-group
+layout measured at about 0.44 ns (WC): its outputs then miss the 0.30 budget
+and most inputs need hold buffers (synthesis page, Layout); the budgets are
+to be referred to the flops' clock (the insertion delay of sender and
+receiver), which is not yet done.
 
 Constants (lsn_defs.vh)
 -----------------------
