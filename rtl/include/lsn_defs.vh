@@ -61,6 +61,9 @@ localparam integer LSN_CP_PRE  = 4;  // copy flop of the PRE partition
 localparam integer LSN_CP_SLC  = 5;  // copy flops of the slice partitions
 localparam integer LSN_CP_NUM  = 6;
 localparam integer LSN_MBIST_RD_LAT   = 4;   // MBIST port: read in cycle T, mbist_rdata in T+4
+localparam integer LSN_MG_BLKS        = 4;   // MAC blocks (with kernel banks) per MAC-group partition
+localparam integer LSN_MG_NUM         = LSN_MPS / LSN_MG_BLKS;  // MAC groups per slice
+localparam integer LSN_MG_W           = $clog2(LSN_MG_NUM);     // MAC-group index width
 
 // ---------------------------------------------------------------- limits
 localparam integer LSN_MAX_HW        = 512;   // rows and columns of a map
