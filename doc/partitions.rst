@@ -343,13 +343,19 @@ lsn_part_sctl                     0.70     0.05     only an OR of four into
 Inputs are driven as by a ``BUFx4`` cell. ``rst_n`` (the synchronized reset,
 released from a flop) has the input budget like any input, so recovery and
 removal are timed. There is no false path or multicycle path in the
-partition constraints. The budgets assume clock edges aligned at the
-partition clock ports (the top-level clock tree balances them). They leave
-out the partition's own clock insertion delay, which the first MAC-group
-layout measured at about 0.44 ns (WC): its outputs then miss the 0.30 budget
-and most inputs need hold buffers (synthesis page, Layout); the budgets are
-to be referred to the flops' clock (the insertion delay of sender and
-receiver), which is not yet done.
+partition constraints. The budgets count from the clock edge at the flops
+on either side of a port, not at the partition's clock port: the ports are
+timed against virtual clocks ``vclk_core`` and ``vclk_bus`` with a source
+latency of 450 ps, the clock tree's insertion delay that the first MAC-group
+layout measured (about 0.44 ns at WC), which every partition of the assembled
+block has alike (the top-level clock tree balances the partition roots). The
+real clocks carry the same latency while they are ideal, so the budgets do
+not change across the clock tree; once propagated they take their tree's
+latency. A partition whose tree differs from 450 ps by more than its port
+slack fails its layout, so the figure is checked on every run. The first
+MAC-group layout, timed with the budgets counted from the clock port, missed
+setup on its outputs by 58.7 ps after the clock tree (synthesis page,
+Layout).
 
 Constants (lsn_defs.vh)
 -----------------------

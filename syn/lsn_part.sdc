@@ -11,7 +11,6 @@ create_clock -name clk_core -period $core_period [get_ports clk]
 set lsn_bus_clk [llength [get_ports -quiet clk_bus]]
 if {$lsn_bus_clk} {
   create_clock -name clk_bus -period $bus_period [get_ports clk_bus]
-  set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_bus]
 }
 
 # Port classes. Bus domain: the AXI and APB ports and irq of the host side.
@@ -79,6 +78,25 @@ foreach p [all_outputs] {
   }
 }
 
+# Port clocks. The budgets count from the clock edge at the flops of the
+# partitions on either side of a port, not at the partition's clock port: the
+# ports are timed against virtual clocks that carry the clock tree's
+# insertion delay (partitions page, Layout budgets), the same in every
+# partition of the assembled block. The real clocks carry the same latency
+# while they are ideal (before the clock tree), so the budgets are the same
+# before and after it; once propagated they take the latency of their tree.
+set lsn_clk_lat 450
+create_clock -name vclk_core -period $core_period
+set_clock_latency -source $lsn_clk_lat [get_clocks vclk_core]
+set_clock_latency $lsn_clk_lat [get_clocks clk_core]
+if {$lsn_bus_clk} {
+  create_clock -name vclk_bus -period $bus_period
+  set_clock_latency -source $lsn_clk_lat [get_clocks vclk_bus]
+  set_clock_latency $lsn_clk_lat [get_clocks clk_bus]
+  set_clock_groups -asynchronous -group [get_clocks {clk_core vclk_core}] \
+    -group [get_clocks {clk_bus vclk_bus}]
+}
+
 proc lsn_io {clk period in out} {
   if {[llength $in]} {
     set_input_delay -max [expr 0.40 * $period] -clock $clk $in
@@ -89,17 +107,17 @@ proc lsn_io {clk period in out} {
     set_output_delay -min [expr -0.05 * $period] -clock $clk $out
   }
 }
-lsn_io clk_core $core_period $lsn_core_in $lsn_core_out
+lsn_io vclk_core $core_period $lsn_core_in $lsn_core_out
 if {$lsn_bus_clk} {
-  lsn_io clk_bus $bus_period $lsn_bus_in $lsn_bus_out
+  lsn_io vclk_bus $bus_period $lsn_bus_in $lsn_bus_out
 }
 if {[llength $lsn_mb_out]} {
-  set_output_delay -max [expr 0.40 * $core_period] -clock clk_core $lsn_mb_out
-  set_output_delay -min [expr -0.05 * $core_period] -clock clk_core $lsn_mb_out
+  set_output_delay -max [expr 0.40 * $core_period] -clock vclk_core $lsn_mb_out
+  set_output_delay -min [expr -0.05 * $core_period] -clock vclk_core $lsn_mb_out
 }
 if {[llength $lsn_mb_in]} {
-  set_input_delay -max [expr 0.70 * $core_period] -clock clk_core $lsn_mb_in
-  set_input_delay -min [expr 0.05 * $core_period] -clock clk_core $lsn_mb_in
+  set_input_delay -max [expr 0.70 * $core_period] -clock vclk_core $lsn_mb_in
+  set_input_delay -min [expr 0.05 * $core_period] -clock vclk_core $lsn_mb_in
 }
 
 # Every input is driven as by a partition's port driver.
