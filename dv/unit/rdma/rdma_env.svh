@@ -179,6 +179,11 @@ int in_ready_pct = 100;
 int dsc_ready_pct = 100;
 int sel_switch_pct = 0;
 int sel_fixed = -1;  // >= 0: in_sel held at this group
+// > 0: in_sel follows the unpacker's row order (tb_rdma_util_groups): it stays
+// on a group until sel_row_beats beats of it were taken (one row) or the group
+// stopped, then moves to the next running group in increasing order, wrapping
+int sel_row_beats = 0;
+int sel_row_cnt = 0;  // beats taken from the selected group since the switch
 int dsc_budget = 0;  // descriptor fetches still to request
 int dsc_req_pct = 10;
 int dsc_addr_span = 8192;  // descriptor addresses DSC_LO + 128*(0..span-1)
@@ -817,6 +822,7 @@ task automatic clients();
     if (!(grace && exp_beats[2+g].size() == 0)) begin
       check_beat(2 + g, in_data, in_end, $sformatf("group %0d", g));
       grp_taken[g]++;
+      sel_row_cnt++;
     end
   end else if (in_valid && exp_beats[2+g].size() == 0 && !grace) begin
     fail($sformatf(
@@ -879,6 +885,16 @@ task automatic drive_clients();
   for (int k = 0; k < 8; k++) if (!grp_stopped[k] && !grp_pulse_q[k]) cand.push_back(k);
   if (sel_fixed >= 0) begin
     in_sel <= 3'(sel_fixed);
+    sel_row_cnt = 0;
+  end else if (sel_row_beats > 0) begin
+    if (cand.size() != 0 && (grp_stopped[cur] || grp_pulse_q[cur] ||
+                             sel_row_cnt >= sel_row_beats)) begin
+      int nx = -1;
+      for (int k = 1; k <= 8 && nx < 0; k++)
+      if (!grp_stopped[(cur+k)%8] && !grp_pulse_q[(cur+k)%8]) nx = (cur + k) % 8;
+      in_sel <= 3'(nx);
+      sel_row_cnt = 0;
+    end
   end else if (cand.size() != 0 && (grp_stopped[cur] || grp_pulse_q[cur] || $urandom_range(
           1, 100
       ) <= sel_switch_pct)) begin

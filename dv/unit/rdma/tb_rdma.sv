@@ -10,7 +10,7 @@
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_rdma;
-  localparam string CASES = "stream restream starve errors timeout ecc flush reset util protocol";
+  localparam string CASES = "stream restream starve errors timeout ecc flush reset util protocol util_groups";
 
   // +test=<case>, or "" without it
   function automatic string test_plusarg();
@@ -35,6 +35,7 @@ module tb_rdma;
   `include "tb_rdma_reset.svh"
   `include "tb_rdma_util.svh"
   `include "tb_rdma_protocol.svh"
+  `include "tb_rdma_util_groups.svh"
 
   initial begin
     case (test_case)
@@ -48,6 +49,7 @@ module tb_rdma;
       "reset": test_reset();
       "util": test_util();
       "protocol": test_protocol();
+      "util_groups": test_util_groups();
       default: begin
         NAME = "tb_rdma";
         $display("TEST FAILED %s: %s; +test=<case> with a case of: %s", NAME,

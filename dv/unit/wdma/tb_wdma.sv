@@ -11,7 +11,7 @@
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_wdma;
-  localparam string CASES = "stream bound wb berr timeout ecc flush reset util protocol";
+  localparam string CASES = "stream bound wb berr timeout ecc flush reset util protocol early_b";
 
   // +test=<case>, or "" without it
   function automatic string test_plusarg();
@@ -36,6 +36,7 @@ module tb_wdma;
   `include "tb_wdma_reset.svh"
   `include "tb_wdma_util.svh"
   `include "tb_wdma_protocol.svh"
+  `include "tb_wdma_early_b.svh"
 
   initial begin
     case (test_case)
@@ -49,6 +50,7 @@ module tb_wdma;
       "reset": test_reset();
       "util": test_util();
       "protocol": test_protocol();
+      "early_b": test_early_b();
       default: begin
         NAME = "tb_wdma";
         $display("TEST FAILED %s: %s; +test=<case> with a case of: %s", NAME,

@@ -174,15 +174,20 @@ int cnt_max = 8;
 bit withhold_on = 1'b1;
 bit w_pat45 = 1'b0;  // W ready four cycles in five (the bus rate)
 
-// B responses outside the AXI protocol (tb_wdma_protocol); off by default. A
-// stray B carries an ID with no outstanding burst; the test picks the ID.
+// B responses outside the AXI protocol (tb_wdma_protocol, tb_wdma_early_b);
+// off by default. A stray B carries an ID with no outstanding burst; an early
+// B (early set) the ID of an issued burst whose last W handshake has not
+// happened. The test picks the ID.
 typedef struct {
   int id;
   logic [1:0] resp;
+  bit early;
 } bstray_t;
 bstray_t bstray_q[$];  // stray B to send, one per cycle, ahead of other B
 bit b_drv_stray = 1'b0;  // the B on the channel is a stray B
+bit b_drv_early = 1'b0;  // the B on the channel is an early B
 int n_bstray = 0;  // stray B taken
+int n_bearly = 0;  // early B taken
 longint id_free_at[16];  // cycle of the last B handshake of each ID
 
 typedef struct {
@@ -492,6 +497,7 @@ function automatic void model_reset();
   exp_berr.delete();
   bstray_q.delete();
   b_drv_stray = 1'b0;
+  b_drv_early = 1'b0;
   p_active = 1'b0;
   wdv = 1'b0;
   n_w = 0;  // W handshakes and wr_beat are compared since the last reset
@@ -635,6 +641,19 @@ endtask
 
 task automatic on_b();
   int id = int'(b_id);
+  if (b_drv_stray && b_drv_early) begin
+    // the burst of this ID still waits for W beats: one event at the burst's
+    // address, B dropped (the burst stays outstanding until its own B)
+    ev_t e;
+    if (!id_busy[id] || id_wdone[id])
+      fail($sformatf("bench: early B taken for ID %0d with its W beats complete", id));
+    n_bearly++;
+    if (verbose) $display("%0d: early B id %0d resp %0d", cyc, id, b_resp);
+    e.addr = id_addr[id];
+    e.t = cyc;
+    exp_berr.push_back(e);
+    return;
+  end
   if (b_drv_stray) begin
     // no outstanding burst has this ID: one event at address 0, B dropped
     ev_t e;
@@ -666,18 +685,37 @@ endtask
 
 int b_cur = -1;
 
+// W beats still to come up to and including the burst of ID id, in W order
+// (-1: no issued burst of that ID waits for W beats)
+function automatic int w_left_upto(int id);
+  int n = 0;
+  foreach (aw_order[i]) begin
+    n += aw_order[i].len + 1 - aw_order[i].nbeats;
+    if (aw_order[i].id == id) return n;
+  end
+  return -1;
+endfunction
+
 task automatic drive_b();
   int cand[$];
   int id;
   if (b_valid && !b_ready) return;
   b_drv_stray = 1'b0;
+  b_drv_early = 1'b0;
   if (bstray_q.size() != 0) begin
     bstray_t st = bstray_q.pop_front();
-    if (id_busy[st.id]) fail($sformatf("bench: stray B requested for outstanding ID %0d", st.id));
+    // an early B is taken at the next edge, when at most one more W beat can
+    // have been accepted: two beats must still be missing up to its burst
+    if (st.early && w_left_upto(st.id) < 2)
+      fail($sformatf(
+           "bench: early B requested for ID %0d with %0d W beats left", st.id, w_left_upto(st.id)));
+    if (!st.early && id_busy[st.id])
+      fail($sformatf("bench: stray B requested for outstanding ID %0d", st.id));
     b_valid <= 1'b1;
     b_id <= 4'(st.id);
     b_resp <= st.resp;
     b_drv_stray = 1'b1;
+    b_drv_early = st.early;
     return;
   end
   foreach (id_busy[i])
