@@ -76,6 +76,7 @@ RULES = [
     "IN_STRIDE_ALIGN", "OUT_STRIDE_ALIGN", "H_MAX", "W_MAX", "KH_MAX",
     "KW_MAX", "PAD_TOP", "PAD_BOTTOM", "PAD_LEFT", "PAD_RIGHT", "CLUSTER",
     "NP_LANES", "NP_NOUT", "HCV_MIN", "WCV_MIN", "GROUPS", "CAPACITY",
+    "IN_REGION", "KERNEL_REGION", "OUT_REGION",
 ]
 
 
@@ -300,6 +301,10 @@ def validate(img, cfg=FRONT_CAMERA, fetch_err=False):
         ("WCV_MIN", wcv < min_cv),
         ("GROUPS", n_groups(d) > 8),
         ("CAPACITY", ceil_div(d.nin, k) * d.kh * d.kw > cfg["KB_WORDS"]),
+        # region rules: base + size > 2^40 in exact integer arithmetic
+        ("IN_REGION", d.in_base + n_groups(d) * d.in_stride > ADDR_LIMIT),
+        ("KERNEL_REGION", d.kbase + blob_bytes(d) > ADDR_LIMIT),
+        ("OUT_REGION", d.out_base + n_passes(d) * d.out_stride > ADDR_LIMIT),
     ]
     assert [c[0] for c in checks] == RULES
     for name, failed in checks:

@@ -186,6 +186,12 @@ class lsn_ref_desc;
     else if (wcv < 1 || (wcv < 2 && pool && !pool_ceil)) rule = "WCV_MIN";
     else if (ngrp > LSN_MAX_GROUPS) rule = "GROUPS";
     else if (cdiv(nin, k) * kh * kw > cfg_kb_words) rule = "CAPACITY";
+    // region rules: base + size > 2^40 in exact arithmetic (64-bit sums of a
+    // base below 2^40 and a size below 2^42 do not wrap)
+    else if (in_base + longint'(ngrp) * longint'(in_stride) > 64'h100_0000_0000) rule = "IN_REGION";
+    else if (kbase + blob_bytes() > 64'h100_0000_0000) rule = "KERNEL_REGION";
+    else if (out_base + longint'(npass) * longint'(out_stride) > 64'h100_0000_0000)
+      rule = "OUT_REGION";
     return (rule == "") ? LSN_ST_OK : LSN_ST_DESC_ERR;
   endfunction
 

@@ -1,20 +1,25 @@
 // ----------------------------------------------------------------------------
-// tb_wdma_early_b: a B response for an ID whose burst has not had its last W
-// handshake (outside the AXI protocol: B follows the last W beat).
+// tb_wdma_early_b: B responses for an ID whose burst has not had its AW
+// handshake or its last W handshake (outside the AXI protocol: a B follows
+// both).
 //
-// The memory model sends such early B responses (OKAY, SLVERR or DECERR) on
-// issued bursts still waiting for W beats, at most one per burst, only when
-// at least two W beats of the bursts up to it in W order are still missing
-// when the B is taken: under traffic with W back-pressure in three passes;
-// with W held low, on every issued burst of a pass, then on a write-back's
-// burst, each held for 60 cycles before W is released. Checked, from the
-// write DMA page (ID table): one berr_ev per early B with berr_addr = the
-// burst's AW address, exactly two cycles after its handshake, whatever
-// b_resp, and no other berr_ev; no burst retired early: the ID is not reused
-// (an AW on an ID still outstanding fails), wd_pass_done and wd_idle stay low
-// until the real B of every burst, no wb_done and wb_ready low until the
-// write-back's own B; memory contents, byte count and CRC exact; later
-// passes and write-backs run exactly as before.
+// The memory model sends such early B responses (OKAY, SLVERR or DECERR):
+// on issued bursts still waiting for W beats, at most one per burst, only
+// when at least two W beats of the bursts up to it in W order are still
+// missing when the B is taken (so that the last W handshake cannot fall in
+// the B's cycle): under traffic with W back-pressure in three passes; with W
+// held low, on every issued burst of a pass and a write-back among them, then
+// on a write-back's burst alone;
+// with AW held low, on the ID shown on aw_id while its AW waits for aw_ready.
+// Each held case stays held for 60 cycles before the channel is released.
+// Checked, from the write DMA page (ID table): one berr_ev per early B with
+// berr_addr = the burst's address (its aw_addr), exactly two cycles after
+// the B handshake, whatever b_resp, and no other berr_ev; no burst retired
+// early: the ID is not reused (an AW on an ID the bench still holds
+// outstanding fails), wd_pass_done and wd_idle stay low until the real B of
+// every burst, no wb_done and wb_ready low until the write-back's own B;
+// memory contents, byte count and CRC exact; later passes and write-backs
+// run exactly as before.
 //
 // Test case of the tb_wdma bench (tb_wdma.sv), selected with +test=early_b.
 // ----------------------------------------------------------------------------
@@ -99,6 +104,8 @@ task automatic test_early_b();
     lat_min = 1;
     lat_max = 10;
     wd_valid_pct = 100;
+    wb_budget = 1;  // a write-back among the held bursts
+    wb_pct = 100;
     @(negedge clk);
     set_pass(3, 8 * WIN / 2);
     pulse_pass_start();
@@ -128,10 +135,43 @@ task automatic test_early_b();
     hold_low(60, 1'b1, "W held low");
     w_ready_pct = 100;
     wait_pass_done(20000, "W released");
+    while (wb_budget != 0 || wb_v || wb_exp.size() != 0 || wb_done_exp.size() != 0) @(negedge clk);
     repeat (3) @(negedge clk);
     check_totals("W released");
     check_memory("W released");
     wait_idle(5000, "W released");
+  end
+
+  // AW held low: an early B on the ID of the AW waiting for aw_ready
+  begin
+    bstray_t st;
+    aw_ready_pct = 0;
+    w_ready_pct  = 100;
+    @(negedge clk);
+    set_pass(4, 3 * WIN / 2);
+    pulse_pass_start();
+    k = 0;
+    while (!aw_valid) begin
+      @(negedge clk);
+      if (++k > 5000) fail("AW held low: no AW presented");
+    end
+    repeat (3) @(negedge clk);
+    st.id = int'(aw_id);
+    st.resp = 2'($urandom_range(0, 3));
+    st.early = 1'b1;
+    st.pre_aw = 1'b1;
+    st.addr = longint'(aw_addr);
+    bstray_q.push_back(st);
+    n_exp++;
+    $display("%s: AW held low: early B on ID %0d, AW at %010h", NAME, st.id, st.addr);
+    wait_berr(n_exp, "AW held low");
+    hold_low(60, 1'b1, "AW held low");
+    aw_ready_pct = 100;
+    wait_pass_done(20000, "AW released");
+    repeat (3) @(negedge clk);
+    check_totals("AW released");
+    check_memory("AW released");
+    wait_idle(5000, "AW released");
   end
 
   // a write-back whose burst gets an early B while W is held low
@@ -172,7 +212,7 @@ task automatic test_early_b();
   w_ready_pct = 80;
   lat_min = 1;
   lat_max = 100;
-  for (int p = 4; p < 6; p++) begin
+  for (int p = 5; p < 7; p++) begin
     int n0 = n_berr;
     wb_budget = 2;
     wb_pct = 5;

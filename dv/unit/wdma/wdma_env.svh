@@ -177,12 +177,16 @@ bit w_pat45 = 1'b0;  // W ready four cycles in five (the bus rate)
 // B responses outside the AXI protocol (tb_wdma_protocol, tb_wdma_early_b);
 // off by default. A stray B carries an ID with no outstanding burst; an early
 // B (early set) the ID of an issued burst whose last W handshake has not
-// happened. The test picks the ID.
+// happened, or (pre_aw set) the ID on aw_id while its AW waits for aw_ready,
+// whose address the test gives in addr. The test picks the ID.
 typedef struct {
   int id;
   logic [1:0] resp;
   bit early;
+  bit pre_aw;
+  longint addr;
 } bstray_t;
+bstray_t b_drv_st;  // the stray or early B on the channel
 bstray_t bstray_q[$];  // stray B to send, one per cycle, ahead of other B
 bit b_drv_stray = 1'b0;  // the B on the channel is a stray B
 bit b_drv_early = 1'b0;  // the B on the channel is an early B
@@ -645,11 +649,15 @@ task automatic on_b();
     // the burst of this ID still waits for W beats: one event at the burst's
     // address, B dropped (the burst stays outstanding until its own B)
     ev_t e;
-    if (!id_busy[id] || id_wdone[id])
-      fail($sformatf("bench: early B taken for ID %0d with its W beats complete", id));
+    if (b_drv_st.pre_aw ? id_busy[id] : (!id_busy[id] || id_wdone[id]))
+      fail($sformatf(
+           "bench: early B taken for ID %0d %s",
+           id,
+           b_drv_st.pre_aw ? "after its AW handshake" : "with its W beats complete"
+           ));
     n_bearly++;
     if (verbose) $display("%0d: early B id %0d resp %0d", cyc, id, b_resp);
-    e.addr = id_addr[id];
+    e.addr = b_drv_st.pre_aw ? b_drv_st.addr : id_addr[id];
     e.t = cyc;
     exp_berr.push_back(e);
     return;
@@ -706,7 +714,12 @@ task automatic drive_b();
     bstray_t st = bstray_q.pop_front();
     // an early B is taken at the next edge, when at most one more W beat can
     // have been accepted: two beats must still be missing up to its burst
-    if (st.early && w_left_upto(st.id) < 2)
+    // one before the AW handshake needs that AW held: aw_valid on this ID with
+    // aw_ready low now and at the next edge
+    if (st.pre_aw && !(aw_valid && int'(aw_id) == st.id && !aw_ready && aw_ready_pct == 0 &&
+                       longint'(aw_addr) == st.addr))
+      fail($sformatf("bench: early B before the AW of ID %0d without that AW held", st.id));
+    if (st.early && !st.pre_aw && w_left_upto(st.id) < 2)
       fail($sformatf(
            "bench: early B requested for ID %0d with %0d W beats left", st.id, w_left_upto(st.id)));
     if (!st.early && id_busy[st.id])
@@ -716,6 +729,7 @@ task automatic drive_b();
     b_resp <= st.resp;
     b_drv_stray = 1'b1;
     b_drv_early = st.early;
+    b_drv_st = st;
     return;
   end
   foreach (id_busy[i])

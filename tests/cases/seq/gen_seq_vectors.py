@@ -186,6 +186,17 @@ class Gen:
             elif rule == "GROUPS":
                 d.cpg = r.randint(1, 16)
                 d.nin = r.randint(8 * d.cpg + 1, 1024)
+            elif rule in ("IN_REGION", "KERNEL_REGION", "OUT_REGION"):
+                # the region ends 16..1024 bytes past 2^40 (its base stays below 2^40)
+                if rule == "IN_REGION":
+                    d.in_stride = r.randrange(2, 1 << 28) << 4
+                elif rule == "OUT_REGION":
+                    d.out_stride = r.randrange(2, 1 << 28) << 4
+                over = 16 * r.randint(1, 64)
+                size = region_size(d, rule)
+                if size <= over:
+                    continue
+                set_region_base(d, rule, dr.ADDR_LIMIT - size + over)
             elif rule == "CAPACITY":
                 d.cpg = 128
                 d.kh = d.kw = 7
@@ -197,6 +208,161 @@ class Gen:
             if got == rule:
                 return d, img, ferr
         raise RuntimeError("could not build a descriptor failing " + rule)
+
+
+REGIONS = {"in": "IN_REGION", "kernel": "KERNEL_REGION", "out": "OUT_REGION"}
+
+
+def region_size(d, rule):
+    """Bytes of the region of a region rule (descriptor page, Validation)."""
+    if rule == "IN_REGION":
+        return dr.n_groups(d) * d.in_stride
+    if rule == "KERNEL_REGION":
+        return dr.blob_bytes(d)
+    return dr.n_passes(d) * d.out_stride
+
+
+def set_region_base(d, rule, base):
+    f = {"IN_REGION": "in_base", "KERNEL_REGION": "kbase", "OUT_REGION": "out_base"}[rule]
+    setattr(d, f, base)
+
+
+def region_desc(g, rule, end, tweak=None):
+    """A descriptor valid by rules 1-36 whose `rule` region ends at byte `end`
+    (base = end - size); tweak(d, rng) may set the fields that fix the size
+    and returns False to retry."""
+    for _ in range(4000):
+        d = g.good()
+        if tweak is not None and tweak(d, g.rng) is False:
+            continue
+        size = region_size(d, rule)
+        base = end - size
+        if base < 0 or base >= dr.ADDR_LIMIT or base % 16 != 0:
+            continue
+        set_region_base(d, rule, base)
+        st, got = dr.validate(dr.pack(d), g.cfg)
+        if end <= dr.ADDR_LIMIT and st == dr.ST_OK:
+            return d
+        if end > dr.ADDR_LIMIT and got == rule:
+            return d
+    raise RuntimeError("no descriptor with %s ending at %#x" % (rule, end))
+
+
+def region_chains(g, region):
+    """Chains around the 2^40 boundary of one region. Each chain runs its valid
+    descriptors (region ending 16 bytes below 2^40 or exactly at it) and ends
+    at the first one whose region passes 2^40; the valid one after it never
+    runs."""
+    rule = REGIONS[region]
+    top = dr.ADDR_LIMIT
+    chains = []
+
+    def stride_upto(fld, limit):
+        def tw(d, r):
+            n = dr.n_groups(d) if fld == "in_stride" else dr.n_passes(d)
+            hi = min(1 << 28, limit // (16 * n))
+            if hi < 2:
+                return False
+            setattr(d, fld, r.randrange(1, hi) << 4)
+            return True
+        return tw
+
+    def fixed(**kw):
+        def tw(d, r):
+            for k, v in kw.items():
+                setattr(d, k, v)
+            return True
+        return tw
+
+    if region == "in":
+        small = stride_upto("in_stride", 1 << 36)
+        # NGRP*IN_GROUP_STRIDE of 2^32 (zero in 32 bits) and of 8*(2^32-16)
+        def two_groups(d, r):
+            d.cpg = r.randint(1, 64)
+            d.nin = d.cpg + r.randint(1, d.cpg)
+            d.in_stride = 1 << 31
+            return True
+        def eight_max(d, r):
+            d.cpg = r.randint(1, 16)
+            d.nin = 7 * d.cpg + r.randint(1, d.cpg)
+            d.in_stride = (1 << 32) - 16
+            return True
+        big = [two_groups, eight_max]
+        zero = fixed(in_stride=0)
+    elif region == "out":
+        small = stride_upto("out_stride", 1 << 36)
+        # NPASS*OUT_GROUP_STRIDE of exactly 2^40 (zero in 40 bits) and near 2^42
+        def p512(d, r):
+            d.clog2 = 0
+            d.nout, d.np = 512, 1
+            d.out_stride = 1 << 31
+            return True
+        def p1024(d, r):
+            d.clog2 = 0
+            d.nout, d.np = 1024, 1
+            d.out_stride = (1 << 32) - 16
+            return True
+        big = [p512, p1024]
+        zero = fixed(out_stride=0)
+    else:
+        small = None
+        # a large blob: many passes over many channels
+        def large(d, r):
+            c = g.cfg
+            d.clog2 = min(3, c["C"].bit_length() - 1)
+            k = 1 << d.clog2
+            d.kh = d.kw = 7
+            d.pad_top = d.pad_bottom = d.pad_left = d.pad_right = 3
+            d.nin = (c["KB_WORDS"] // 49) * k
+            d.cpg = 128
+            if dr.n_groups(d) > 8:
+                d.cpg = -(-d.nin // 8)
+            d.np = c["M"] // k
+            d.nout = 1024
+            return True
+        big = [large]
+        zero = None
+
+    # 1: 16 bytes below, exactly at, 16 bytes past 2^40; then one never run
+    chains.append([region_desc(g, rule, top - 16, small), region_desc(g, rule, top, small),
+                   region_desc(g, rule, top + 16, small), g.good()])
+    # 2: large sizes, whose sum with a base would pass a check that truncates
+    # the size or the sum: at the boundary, then 16 bytes past it
+    for tw in big:
+        if region == "out" and tw.__name__ == "p1024":
+            # NPASS*stride > 2^40: every base fails; base 0 (the 40-bit sum
+            # would be below 2^40)
+            for _ in range(4000):
+                d = g.good()
+                tw(d, g.rng)
+                d.out_base = 0
+                st, got = dr.validate(dr.pack(d), g.cfg)
+                if got == rule:
+                    break
+            assert got == rule, got
+            chains.append([d, g.good()])
+            continue
+        chains.append([region_desc(g, rule, top, tw), region_desc(g, rule, top + 16, tw), g.good()])
+    # 3: far past: the largest size with the base at the top of the address
+    # space, so that a sum taken modulo 2^40 would wrap below the base
+    d = region_desc(g, rule, top, big[0] if region == "out" else big[-1])
+    set_region_base(d, rule, top - 16)
+    st, got = dr.validate(dr.pack(d), g.cfg)
+    assert got == rule, (region, got)
+    chains.append([d, g.good()])
+    # 4: a zero stride never fails, even at the top base
+    if zero is not None:
+        a = g.good()
+        zero(a, g.rng)
+        set_region_base(a, rule, top - 16)
+        b = g.good()
+        zero(b, g.rng)
+        set_region_base(b, rule, 0)
+        for x in (a, b):
+            st, got = dr.validate(dr.pack(x), g.cfg)
+            assert st == dr.ST_OK, (region, got)
+        chains.append([a, b])
+    return chains
 
 
 def emit_chain(fh, cfg, descs, addrs, ferrs=None):
@@ -254,6 +420,12 @@ def main():
                 alist = addrs[:-1] + [baddr, addrs[-1]]
                 ferrs = [False] * len(pre) + [ferr, False]
                 emit_chain(fh, cfg, descs, alist, ferrs)
+        # chains around the 2^40 boundary of each region rule
+        for region in REGIONS:
+            with open(os.path.join(OUT, "seq_end_%s_%s.txt" % (region, name)), "w") as fh:
+                for descs in region_chains(g, region):
+                    addrs = g.chain_links(descs)
+                    emit_chain(fh, cfg, descs, addrs)
     return 0
 
 
