@@ -4,7 +4,7 @@
     gen_pre.py --case <name> --config fc|dm --out <folder> [--seed N]
 
 Cases: k1 k2 k4 k8 shift relu sat wrap pool_floor pool_ceil zero wo1 multipass
-nstr flush reset parity bias_range backpressure dense rate rand rand_abort.
+nstr flush reset parity bias_range backpressure dense rate ecc rand rand_abort.
 
 A case is a list of passes. For each pass it draws the cluster partials, the
 biases and the bias write beats, computes the expected word stream with
@@ -358,6 +358,11 @@ def case_passes(name, C, rng):
     if name == "rate":
         return [P(K=kmax, np=16, hcv=4, wcv=128, hand=100, ready=100, kind="dense",
                   rate=1, bias_mode="loader")]
+    if name == "ecc":
+        # ECC cases of tb_pre_ecc.svh: pass 0 single-row, pass 1 row pairs
+        return [P(K=2, np=M // 2, hcv=3, wcv=4, shift=4),
+                P(K=2, np=M // 2, hcv=4, wcv=4, pool=1, ceil=0, shift=3),
+                P(K=1, np=24, hcv=3, wcv=3, shift=2)]
     if name == "rand":
         return [rand_pass(rng, C, M) for _ in range(6)]
     if name == "rand_abort":

@@ -2,7 +2,7 @@
 """Driver of one lsn_pre unit test: generate the case, build the bench, run it.
 
 Called by dv/run_tests.py (test type 'python'):
-    run_pre.py --config fc|dm --build <folder> --case <name> [--seed N]
+    run_pre.py --config fc|dm --build <folder> --case <name> [--seed N] [--ecc <scenario>]
 
 The case files (gen_pre.py) go to <build>/case. The bench (rtl/pre/pre.f, the
 bound checkers, tb_pre.sv) is built by dv/lib/vbuild.py with the runner's
@@ -32,8 +32,11 @@ def main():
     ap.add_argument("--case", required=True)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--timeout", type=int, default=800)
+    ap.add_argument("--ecc", default="", help="tb_pre_ecc.svh scenario (+ecc=<name>)")
     a = ap.parse_args()
     name = f"pre_{a.case}_s{a.seed}_{a.config}"
+    if a.ecc:
+        name = f"pre_{a.case}_{a.ecc}_{a.config}"
     case_dir = os.path.join(os.path.abspath(a.build), "case")
     gen = [sys.executable, os.path.join(HERE, "gen_pre.py"), "--case", a.case,
            "--config", a.config, "--out", case_dir, "--seed", str(a.seed)]
@@ -41,9 +44,9 @@ def main():
     if subprocess.run(gen, cwd=ROOT).returncode != 0:
         print(f"TEST FAILED {name}: case generation failed")
         return 1
-    ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre", BENCH,
-                              [f"+case_dir={case_dir}", f"+name={name}"], seed=a.seed,
-                              timeout=a.timeout)
+    plus = [f"+case_dir={case_dir}", f"+name={name}"] + ([f"+ecc={a.ecc}"] if a.ecc else [])
+    ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre", BENCH, plus,
+                              vargs=["-Idv/unit/common"], seed=a.seed, timeout=a.timeout)
     return 0 if ok else 1
 
 

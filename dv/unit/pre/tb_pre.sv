@@ -60,6 +60,18 @@ module tb_pre;
   logic              inj_par = 1'b0;
   logic              inj_par_done;
   logic              stall_output;
+  logic              ecc_ce_ev;
+  logic [      39:0] ecc_ce_addr;
+  logic              ecc_ue_ev;
+  logic [      39:0] ecc_ue_addr;
+  logic [       1:0] inj_ecc = 2'b00;
+  logic              inj_ecc_done;
+  logic              mbist_en = 1'b0;
+  logic [       7:0] mbist_id = '0;
+  logic [      15:0] mbist_addr = '0;
+  logic              mbist_we = 1'b0;
+  logic [     143:0] mbist_wdata = '0;
+  logic [     143:0] mbist_rdata;
 
   lsn_pre #(
       .LCW(LC_W),
@@ -90,7 +102,20 @@ module tb_pre;
       .par_addr     (par_addr),
       .inj_par      (inj_par),
       .inj_par_done (inj_par_done),
-      .stall_output (stall_output)
+      .stall_output (stall_output),
+      .ecc_ce_ev    (ecc_ce_ev),
+      .ecc_ce_addr  (ecc_ce_addr),
+      .ecc_ue_ev    (ecc_ue_ev),
+      .ecc_ue_addr  (ecc_ue_addr),
+      .inj_ecc      (inj_ecc),
+      .inj_ecc_done (inj_ecc_done),
+      .scan_en      (1'b0),
+      .mbist_en     (mbist_en),
+      .mbist_id     (mbist_id),
+      .mbist_addr   (mbist_addr),
+      .mbist_we     (mbist_we),
+      .mbist_wdata  (mbist_wdata),
+      .mbist_rdata  (mbist_rdata)
   );
 
   // ---------------------------------------------------------------- case data
@@ -122,6 +147,8 @@ module tb_pre;
   logic hand_go = 1'b0;  // slice models may hand off
   logic mon_on = 1'b0;  // monitor compares (off from an abort to the next pass)
   logic after_flush = 1'b0;  // no credit_ret allowed until the next pass
+  int hand_limit = 1 << 30;  // columns a slice may hand in the pass (ECC cases)
+  logic skip_words = 1'b0;  // the pass's words are not compared (uncorrectable case)
 
   // ---------------------------------------------------------------- slice models
   localparam int CREDITS = 4;  // column buffers per slice (the PRE page)
@@ -160,7 +187,8 @@ module tb_pre;
         end
       end
       for (int s = 0; s < C; s++) begin
-        if (hand_go && cur_act[s] && col_idx[s] < cur_ncols && cred[s] > 0 &&
+        if (hand_go && cur_act[s] && col_idx[s] < cur_ncols && col_idx[s] < hand_limit &&
+            cred[s] > 0 &&
             ($urandom % 100) < cur_hand_pct) begin
           hv[s] = 1'b1;
           hand_data[1024*s+:1024] <= hand_mem[cur_hoff+col_idx[s]*cur_nact+rank[s]];
@@ -204,7 +232,14 @@ module tb_pre;
         $display("trace %0d: bias base %0d be %b data %h", cyc, bias_base, bias_be, bias_data);
       if (trace && wd_valid && wd_ready)
         $display("trace %0d: bundle count %0d last %b words %h", cyc, wd_count, wd_last, wd_words);
-      if (wd_valid && wd_ready) begin
+      if (wd_valid && wd_ready && skip_words) begin
+        if (wd_last) begin
+          got_last++;
+          t_last = cyc;
+        end
+        if (t_first < 0) t_first = cyc;
+        t_lastb = cyc;
+      end else if (wd_valid && wd_ready) begin
         if (got_last != 0) err("bundle after the wd_last bundle");
         if (t_first < 0) t_first = cyc;
         t_lastb = cyc;
@@ -268,6 +303,8 @@ module tb_pre;
     end
     done_q <= pre_pass_done;
   end
+
+  `include "tb_pre_ecc.svh"
 
   // ---------------------------------------------------------------- configuration
   task automatic set_cfg(input int p, input int pidx);
@@ -335,6 +372,7 @@ module tb_pre;
     @(negedge clk) rst_n = 1'b1;
     repeat (3) @(negedge clk);
     if (!pre_idle) err("pre_idle low after reset");
+    if (ecc_scn == "mbist") mbist_idle_rw();
 
     pidx = 0;
     for (int p = 0; p < npass; p++) begin
@@ -418,7 +456,9 @@ module tb_pre;
         inj_par <= 1'b0;
       end
       repeat (1 + $urandom % 3) @(negedge clk);
+      ecc_before_hand(p);
       hand_go <= 1'b1;
+      ecc_during_pass(p);
       limit = 20000 + 40 * (cur_nwords + cur_ncols * (100 / (cur_hand_pct > 0 ? cur_hand_pct : 1)))
           * (100 / (cur_ready_pct > 0 ? cur_ready_pct : 1));
       aborted = 1'b0;
@@ -473,7 +513,11 @@ module tb_pre;
         hand_go <= 1'b0;
       end
       @(negedge clk);
-      if (!aborted) begin
+      if (!aborted) ecc_after_pass(p);
+      if (!aborted && skip_words) begin
+        if (got_last != 1) err($sformatf("%0d wd_last bundles", got_last));
+        $display("pass %0d: words not compared (uncorrectable error), done at cycle %0d", p, cyc);
+      end else if (!aborted) begin
         if (widx != cur_nwords) err($sformatf("%0d of %0d words received", widx, cur_nwords));
         if (got_last != 1) err($sformatf("%0d wd_last bundles", got_last));
         if (npar_seen != cur_npar) err($sformatf("%0d par_ev, expected %0d", npar_seen, cur_npar));
@@ -524,6 +568,7 @@ module tb_pre;
       if (errors > 12) break;
     end
     repeat (5) @(negedge clk);
+    ecc_final();
     if (errors == 0) $display("TEST PASSED %s", name);
     else $display("TEST FAILED %s: %0d errors (first ones above)", name, errors);
     $finish;
