@@ -40,6 +40,17 @@
 //   bias_par         the kernel blob withheld from a window inside a pass's
 //                    bias chunks: the next bias beat (entries 4t..4t+3) gets
 //                    a parity error; expected entry 4t (PRE page).
+//   pre_ce, pre_ue   3x3 layer with K = 2 and 16 maps (slices 0 and 1, one
+//                    unit per column), its even channels all non-zero and its
+//                    odd channels all zero: lane 1 (slice 1) has no tap and
+//                    hands off column 0 long before lane 0. The injection is
+//                    set while idle, so the first PRE write of the layer,
+//                    slice 1's hand-off of column 0 (buffer 0), is the one
+//                    corrupted (PRE page, Injection); the unit of column 0
+//                    reads lanes 0 and 1, and only slice 1's words fail:
+//                    expected {slice 1, column buffers, RAM 0, word 0} =
+//                    0x200 (PRE page, Error addresses); for pre_ce
+//                    CE_COUNT 1 (one unit reads the words).
 //   fmt_pad          a padding bit set in the last segment of row 5 of group
 //                    1; fmt_stride and fmt_early: IN_GROUP_STRIDE (and
 //                    DESC_CRC) rewritten to end inside row 5 (read past the
@@ -278,6 +289,29 @@ class lsn_test_errors extends lsn_test_err_base;
            40'(beats % WBUF_ROWS), dbl ? -1 : 1, env.bld.head, wb);
   endtask
 
+  // ------------------------------------------------------------ PRE column buffers
+  local task automatic sc_pre(bit dbl);
+    lsn_layer_cfg l = mk_layer(8, 8, 8, 8, 3, 1, 16, 16, 2);
+    bit [31:0] wb;
+    l.clog2 = 1;
+    foreach (l.fmap[i]) begin
+      int c = i % int'(l.nin);
+      shortint v = shortint'($urandom_range(299, 1));
+      l.fmap[i] = (c % 2 == 1) ? 16'sd0 : (($urandom_range(0, 1) != 0) ? v : -v);
+    end
+    load_one(l, BASE);
+    predict();
+    wb = env.mem.read32(env.bld.head + 40'(LSN_DO_WB_STATUS));
+    reset_probe();
+    env.apb.wr(LSN_R_ECC_INJECT, ecc_req(LSN_INJ_PRE, dbl));
+    $display("[%s] ECC_INJECT set while idle: slice 1 hands column 0 first", name);
+    env.mem.clear_counters();
+    env.mem.wr_log.delete();
+    env.kick(env.bld.head);
+    finish(dbl ? LSN_ES_PRE_UE : LSN_ES_PRE_CE, '0, dbl ? END_FAULT : END_OK, l.tag, 40'h200,
+           dbl ? -1 : 1, env.bld.head, wb);
+  endtask
+
   // ------------------------------------------------------------ parity
   local task automatic sc_desc_par();
     lsn_layer_cfg la = mk_layer(8, 8, 8, 8, 3, 1, 16, 16, 2);
@@ -494,6 +528,8 @@ class lsn_test_errors extends lsn_test_err_base;
       "desc_par": sc_desc_par();
       "ctrl_par": sc_ctrl_par();
       "bias_par": sc_bias_par();
+      "pre_ce": sc_pre(1'b0);
+      "pre_ue": sc_pre(1'b1);
       "fmt_pad": sc_fmt_pad();
       "fmt_stride": sc_fmt_stride(1'b0);
       "fmt_early": sc_fmt_stride(1'b1);

@@ -5,14 +5,17 @@
 //   2. PORT_ENABLE set: one random raw word is written into a random address
 //      of one RAM of every partition that holds RAMs (pixel-memory banks,
 //      tracker, read reorder buffer, write burst buffer, a kernel bank of the
-//      first and of the last slice), writes in consecutive cycles.
+//      first and of the last slice; PRE: the column buffers of the first and
+//      of the last slice, the chunk FIFO and the bias file, PRE page,
+//      Storage), writes in consecutive cycles.
 //   3. The words are read back in consecutive cycles. A read presented in
 //      cycle k must return its word on mbist_rdata in cycle k + 4
 //      (LSN_MBIST_RD_LAT); mbist_rdata is zero in every cycle that follows no
 //      read by 4 cycles.
 //   4. MBIST_CTRL.ACTIVE reads 1 while mbist_en is held high, 0 after.
 // The words have 15 bits, the narrowest raw codeword of these RAMs (a
-// tracker entry), at addresses below 16.
+// tracker entry), at addresses below 16 (for PRE's RAMs row 0, quarter 0 or
+// half 0, bank 0: the first RAM of each identifier).
 // ----------------------------------------------------------------------------
 class lsn_test_mbist extends lsn_test_base;
   virtual lsn_mbist_if mb;
@@ -74,6 +77,18 @@ class lsn_test_mbist extends lsn_test_base;
       bit [7:0] ids[5];
       ids = '{8'(LSN_MB_ID_TRK), 8'(LSN_MB_ID_ROB), 8'(LSN_MB_ID_WBUF), 8'(LSN_MB_ID_KB),
               8'(LSN_MB_ID_KB + LSN_MPS * (LSN_C - 1))};
+      foreach (ids[k]) begin
+        req_t r;
+        r.id = ids[k];
+        rams.push_back(r);
+      end
+    end
+    begin
+      // PRE (PRE page, Storage): column buffers of slice s at LSN_MB_ID_PRE + s,
+      // the chunk FIFO at + 8, the bias file at + 9
+      bit [7:0] ids[4];
+      ids = '{8'(LSN_MB_ID_PRE), 8'(LSN_MB_ID_PRE + LSN_C - 1), 8'(LSN_MB_ID_PRE + 8),
+              8'(LSN_MB_ID_PRE + 9)};
       foreach (ids[k]) begin
         req_t r;
         r.id = ids[k];

@@ -10,7 +10,8 @@
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_rdma;
-  localparam string CASES = "stream restream starve errors timeout ecc flush reset util protocol util_groups";
+  localparam string CASES =
+      "stream restream starve errors timeout ecc flush reset util protocol util_groups";
 
   // +test=<case>, or "" without it
   function automatic string test_plusarg();

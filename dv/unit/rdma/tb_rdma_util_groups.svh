@@ -45,9 +45,10 @@ task automatic ug_measure(int ngrp, int idx, output real u);
             ngrp);
   run_pass(idx, 0, UG_KBYTES, 1'b0, 0, 1000000, $sformatf("%0d groups", ngrp));
   u = 100.0 * real'(n_r) / real'(last_r_cyc - first_ar_cyc + 1);
-  $display(
-      "%s: %0d groups (CPG %0d, rows of %0d beats, stride %0d bytes): %0d R beats in %0d cycles from the first AR to the last R: %0.1f%%",
-      NAME, ngrp, cpg, row_bytes / BB, stride, n_r, last_r_cyc - first_ar_cyc + 1, u);
+  $display("%s: %0d groups (CPG %0d, rows of %0d beats, stride %0d bytes):", NAME, ngrp, cpg,
+           row_bytes / BB, stride);
+  $display("%s:   %0d R beats in %0d cycles from the first AR to the last R: %0.1f%%", NAME, n_r,
+           last_r_cyc - first_ar_cyc + 1, u);
   sel_row_beats = 0;
 endtask
 
