@@ -81,6 +81,11 @@ wire rerr_ev, tmo_ev, rob_ce_ev, rob_ue_ev;
 wire [39:0] rerr_addr, tmo_addr, rob_err_addr;
 logic [1:0] inj_ecc = 2'b00;
 wire inj_done;
+logic mbist_en = 1'b0;  // MBIST bus (tb_rdma_mbist); idle otherwise
+logic [7:0] mbist_id = '0;
+logic [15:0] mbist_addr = '0;
+logic mbist_we = 1'b0;
+logic [143:0] mbist_wdata = '0;
 wire [143:0] mbist_rdata;
 
 lsn_rdma #(
@@ -119,7 +124,7 @@ lsn_rdma #(
     .kd_last      (kd_last),
     .in_sel       (in_sel),
     .in_avail     (in_avail),
-    .rsv_grp      (in_sel),          // the slot is kept for the group being read
+    .rsv_grp      (in_sel),         // the slot is kept for the group being read
     .in_valid     (in_valid),
     .in_ready     (in_ready),
     .in_data      (in_data),
@@ -137,11 +142,11 @@ lsn_rdma #(
     .inj_ecc      (inj_ecc),
     .inj_done     (inj_done),
     .scan_en      (1'b0),
-    .mbist_en     (1'b0),
-    .mbist_id     (8'd0),
-    .mbist_addr   (16'd0),
-    .mbist_we     (1'b0),
-    .mbist_wdata  (144'd0),
+    .mbist_en     (mbist_en),
+    .mbist_id     (mbist_id),
+    .mbist_addr   (mbist_addr),
+    .mbist_we     (mbist_we),
+    .mbist_wdata  (mbist_wdata),
     .mbist_rdata  (mbist_rdata)
 );
 
@@ -305,6 +310,11 @@ bit tmo_expect_window = 1'b1;  // a tmo_ev is checked against the window
 bit inj_pending = 1'b0;
 bit inj_ecc_double = 1'b0;  // an uncorrectable word: its data are not checked
 int inj_row = -1;  // ROB row of the corrupted beat
+// head-buffer RAM injection (tb_rdma_hbr_ecc): the row is not known in
+// advance; the event must name one of the candidate rows, which then becomes
+// inj_row (and its beat inj_beat_addr)
+bit inj_hbr = 1'b0;
+longint hbr_cand[int];  // candidate event address -> beat address
 longint inj_beat_addr = -1;
 int n_ce = 0;
 int n_ue = 0;
@@ -606,7 +616,7 @@ task automatic on_r();
     e.t = cyc;
     exp_rerr.push_back(e);
   end
-  if (inj_pending && inj_row < 0) begin
+  if (inj_pending && inj_row < 0 && !inj_hbr) begin
     inj_row = 16 * id + m_sent[id];
     inj_beat_addr = m_addr[id] + m_sent[id] * BB;
   end
@@ -748,6 +758,16 @@ task automatic check_events();
              i,
              cyc - m_alloc[i]
              ));
+  if ((rob_ce_ev || rob_ue_ev) && inj_hbr && inj_row < 0) begin
+    if (!hbr_cand.exists(int'(rob_err_addr)))
+      fail($sformatf(
+           "rob_%s_ev at %03h: not the head-buffer RAM row of a beat written after the injection",
+           rob_ce_ev ? "ce" : "ue",
+           rob_err_addr
+           ));
+    inj_row = int'(rob_err_addr);
+    inj_beat_addr = hbr_cand[inj_row];
+  end
   if (rob_ce_ev || rob_ue_ev) begin
     if (inj_row < 0)
       fail($sformatf("rob_%s_ev (row %0d) without injection", rob_ce_ev ? "ce" : "ue", rob_err_addr
@@ -779,7 +799,7 @@ task automatic check_events();
     );
   if (inj_done) begin
     if (inj_ecc == 2'b00) fail("inj_done without injection request");
-    if (inj_row < 0) fail("inj_done before any R beat was taken");
+    if (inj_row < 0 && !inj_hbr) fail("inj_done before any R beat was taken");
     n_inj_done++;
     inj_ecc <= 2'b00;
     inj_pending = 1'b0;

@@ -10,8 +10,10 @@
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_rdma;
-  localparam string CASES =
-      "stream restream starve errors timeout ecc flush reset util protocol util_groups";
+  localparam string CASES = {
+    "stream restream starve errors timeout ecc flush reset util protocol util_groups ",
+    "hbr_ecc mbist"
+  };
 
   // +test=<case>, or "" without it
   function automatic string test_plusarg();
@@ -37,6 +39,8 @@ module tb_rdma;
   `include "tb_rdma_util.svh"
   `include "tb_rdma_protocol.svh"
   `include "tb_rdma_util_groups.svh"
+  `include "tb_rdma_hbr_ecc.svh"
+  `include "tb_rdma_mbist.svh"
 
   initial begin
     case (test_case)
@@ -51,6 +55,8 @@ module tb_rdma;
       "util": test_util();
       "protocol": test_protocol();
       "util_groups": test_util_groups();
+      "hbr_ecc": test_hbr_ecc();
+      "mbist": test_mbist();
       default: begin
         NAME = "tb_rdma";
         $display("TEST FAILED %s: %s; +test=<case> with a case of: %s", NAME,
