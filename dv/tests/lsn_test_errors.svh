@@ -33,7 +33,9 @@
 //                    withheld until the injection is set: its first stored
 //                    beat gets a parity error (sequencer page): the first
 //                    layer completes and is checked, the second ends with
-//                    FAULT at its load; expected word index 0 and its tag.
+//                    FAULT at its load; expected {slot 1, word 0} = 0x20
+//                    (the chain's second descriptor is fetched into slot 1,
+//                    sequencer page, Descriptor fetch and slots) and its tag.
 //   ctrl_par         the injection set once the layer writes output: one
 //                    CTRL_PAR event (one rising edge at the safety input) of
 //                    controller 0; expected address 0 (controllers page).
@@ -330,7 +332,8 @@ class lsn_test_errors extends lsn_test_err_base;
     wb = env.mem.read32(db + 40'(LSN_DO_WB_STATUS));
     stall_inject(db, LSN_R_PAR_INJECT, par_req(LSN_PINJ_DESC), ok);
     if (!ok) return;
-    finish(LSN_ES_DESC_PAR, '0, END_FAULT, lb.tag, 40'd0, -1, db, wb, 1);
+    // the second descriptor of the chain is fetched into slot 1: {slot 1, word 0}
+    finish(LSN_ES_DESC_PAR, '0, END_FAULT, lb.tag, 40'h20, -1, db, wb, 1);
   endtask
 
   local task automatic sc_ctrl_par();

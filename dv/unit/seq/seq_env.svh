@@ -68,7 +68,14 @@ logic [7:0] layer_err_code = '0;
 wire desc_err_ev, desc_par_ev;
 wire [39:0] desc_err_addr, desc_par_addr;
 logic inj_par = 1'b0;
-wire  inj_par_done;
+wire inj_par_done;
+// descriptor slot RAM test port (tb_seq_mbist); idle otherwise
+logic mbist_en = 1'b0;
+logic [7:0] mbist_id = '0;
+logic [15:0] mbist_addr = '0;
+logic mbist_we = 1'b0;
+logic [143:0] mbist_wdata = '0;
+wire [143:0] mbist_rdata;
 
 lsn_seq #(
     .LCW(LC_W),
@@ -133,7 +140,14 @@ lsn_seq #(
     .desc_par_ev     (desc_par_ev),
     .desc_par_addr   (desc_par_addr),
     .inj_par         (inj_par),
-    .inj_par_done    (inj_par_done)
+    .inj_par_done    (inj_par_done),
+    .scan_en         (1'b0),
+    .mbist_en        (mbist_en),
+    .mbist_id        (mbist_id),
+    .mbist_addr      (mbist_addr),
+    .mbist_we        (mbist_we),
+    .mbist_wdata     (mbist_wdata),
+    .mbist_rdata     (mbist_rdata)
 );
 
 int errors = 0;

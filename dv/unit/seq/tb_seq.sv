@@ -19,7 +19,8 @@ module tb_seq;
   function automatic bit is_test(input string c);
     case (c)
       "abort", "bad_desc", "chain", "chain_active", "drain_tmo", "fence", "fetch_err",
-      "jobq", "layer_err", "parity", "qch_hold", "stale_done", "end_in", "end_kernel", "end_out":
+      "jobq", "layer_err", "parity", "qch_hold", "stale_done", "end_in", "end_kernel", "end_out",
+      "mbist":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -43,6 +44,7 @@ module tb_seq;
   `include "tb_seq_qch_hold.svh"
   `include "tb_seq_stale_done.svh"
   `include "tb_seq_end.svh"
+  `include "tb_seq_mbist.svh"
 
   // Each test runs in an initial block of its own, as in a bench of its own, so
   // that its statements draw from the random number generator they drew from
@@ -65,6 +67,7 @@ module tb_seq;
   initial if (test_case == "end_in") test_end("in", 32'h5E90_0010);
   initial if (test_case == "end_kernel") test_end("kernel", 32'h5E90_0011);
   initial if (test_case == "end_out") test_end("out", 32'h5E90_0012);
+  initial if (test_case == "mbist") test_mbist();
 
   initial
     if (!is_test(test_case)) begin

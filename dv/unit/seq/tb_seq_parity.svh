@@ -6,7 +6,9 @@
 // inj_par_done, ONCE behaviour), before a chain or at a random time during
 // one. Checked: inj_par_done pulses in the cycle of the first beat of a
 // fetch and only while inj_par is high; when that descriptor is loaded,
-// desc_par_ev with desc_par_addr = 0 (lowest word of the first beat), the
+// desc_par_ev with desc_par_addr = {slot, word 0} (the lowest word of the
+// first beat; the slot is the descriptor's position in its chain modulo 4,
+// sequencer page, Descriptor fetch and slots), the
 // layer ends with FAULT, no write-back, irq_abort/chain/error; the layers
 // before it complete. A fault_abort 2..16 cycles after desc_par_ev (the
 // safety unit's answer) is absorbed by the drain (one flush); the next
@@ -31,7 +33,6 @@ always @(posedge clk)
     end
     if (rst_n && desc_par_ev) begin
       n_par_ev++;
-      if (desc_par_addr !== 40'd0) fail($sformatf("desc_par_addr %0d expected 0", desc_par_addr));
     end
   end
 
@@ -71,6 +72,14 @@ task automatic test_parity();
     if (pos >= 0) begin
       // the safety unit answers the parity event with fault_abort
       wait (desc_par_ev);
+      // the address comes with the event (interfaces page, error events)
+      if (desc_par_addr !== 40'((pos % 4) << 5))
+        fail($sformatf(
+             "desc_par_addr %h for the descriptor at chain position %0d, expected %h",
+             desc_par_addr,
+             pos,
+             (pos % 4) << 5
+             ));
       repeat ($urandom_range(1, 15)) @(posedge clk);
       pulse_abort(1'b1);
     end
