@@ -5,9 +5,10 @@
 //   2. PORT_ENABLE set: one random raw word is written into a random address
 //      of one RAM of every partition that holds RAMs (pixel-memory banks,
 //      tracker, read reorder buffer, write burst buffer, a kernel bank of the
-//      first and of the last slice; PRE: the column buffers of the first and
-//      of the last slice, the chunk FIFO and the bias file, PRE page,
-//      Storage), writes in consecutive cycles.
+//      first and of the last slice; the sequencer's descriptor slot RAM,
+//      sequencer page; the read DMA's head-buffer RAM, read DMA page; PRE:
+//      the column buffers of the first and of the last slice, the chunk FIFO
+//      and the bias file, PRE page, Storage), writes in consecutive cycles.
 //   3. The words are read back in consecutive cycles. A read presented in
 //      cycle k must return its word on mbist_rdata in cycle k + 4
 //      (LSN_MBIST_RD_LAT); mbist_rdata is zero in every cycle that follows no
@@ -84,11 +85,12 @@ class lsn_test_mbist extends lsn_test_base;
       end
     end
     begin
-      // PRE (PRE page, Storage): column buffers of slice s at LSN_MB_ID_PRE + s,
-      // the chunk FIFO at + 8, the bias file at + 9
-      bit [7:0] ids[4];
-      ids = '{8'(LSN_MB_ID_PRE), 8'(LSN_MB_ID_PRE + LSN_C - 1), 8'(LSN_MB_ID_PRE + 8),
-              8'(LSN_MB_ID_PRE + 9)};
+      // descriptor slots, read DMA head-buffer RAM (index 0), PRE (PRE page,
+      // Storage): column buffers of slice s at LSN_MB_ID_PRE + s, the chunk
+      // FIFO at + 8, the bias file at + 9
+      bit [7:0] ids[6];
+      ids = '{8'(LSN_MB_ID_DESC), 8'(LSN_MB_ID_RHB), 8'(LSN_MB_ID_PRE),
+              8'(LSN_MB_ID_PRE + LSN_C - 1), 8'(LSN_MB_ID_PRE + 8), 8'(LSN_MB_ID_PRE + 9)};
       foreach (ids[k]) begin
         req_t r;
         r.id = ids[k];
