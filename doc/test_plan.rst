@@ -13,7 +13,9 @@ implementations, never from the design: the SystemVerilog reference model
 per-unit Python references written from the unit pages.
 
 The column "status" says what exists now: *runs* (in the suite and passing
-at the last full run), *planned* (not written yet; also listed in the
+at the last full run), *fails* (in the suite, failing on the RTL named in
+the section "Tests of the RAM, validation and DMA changes"; also listed in
+the known-issues list), *planned* (not written yet; also listed in the
 known-issues list).
 
 Levels
@@ -59,11 +61,15 @@ APB and AXI crossings, one beat per bus cycle     common_apb_cdc, common_axi_cdc
 descriptor validation, every rule                 tb_seq_bad_desc (tb_seq_*: one       runs
                                                   bench, tb_seq, the case chosen by
                                                   +test=<case>)
+descriptor region rules, both sides of 2^40:      tb_seq_end_in, tb_seq_end_kernel,    STATUS_SEQ
+input, kernel blob, output                        tb_seq_end_out (fc, dm)
 layer and pass fields of descriptor chains        tb_seq_chain                         runs
 job queue, doorbell while full                    tb_seq_jobq, tb_regs_access          runs
 fence, abort, drain time-out, layer errors        tb_seq_fence, tb_seq_abort,          runs
                                                   tb_seq_drain_tmo, tb_seq_layer_err
 descriptor fetch error, descriptor parity         tb_seq_fetch_err, tb_seq_parity      runs
+descriptor slot RAM: MBIST raw access, entry      tb_seq_mbist, tb_seq_parity          STATUS_SEQ
+layout, parity address {slot, word}               (fc, dm)
 pass-done levels stale after pass_start           tb_seq_stale_done (fc, dm; run with  runs
                                                   the sequencer tests only, not yet
                                                   in a full run)
@@ -79,9 +85,15 @@ Q-channel accept, deny, accept after chain        tb_qch_random, tb_seq_qch_hold
 read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,       runs
                                                   the case chosen by +test=<case>)
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
+read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)         STATUS_RU
+groups at 150-cycle latency, >= 90%
+read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       STATUS_RH
+address, MBIST raw access                         (fc, dm)
 write DMA: bursts, WSTRB, bytes, CRC, bound       tb_wdma_* (one bench, tb_wdma,       runs
                                                   the case chosen by +test=<case>)
 write DMA: stray B, no burst retired early        tb_wdma_protocol (fc, dm)            runs
+write DMA: early B (before the AW or last W       tb_wdma_early_b (fc, dm)             STATUS_WE
+handshake), no burst retired early
 unpacker: line alignment, groups, format errors   unpack_*                             runs
 free-space stall, overflow, ring wrap             unpack_stall, unpack_ovf,            runs
                                                   unpack_wrap
@@ -97,6 +109,9 @@ IDP fetch look-ahead bound within the row length  idp_* and every top_* bench   
                                                   top case pool7x7 (private bench)
 pooling on odd sizes, floor and ceil              pre_pool_floor, pre_pool_ceil,       runs
                                                   ctrl_7x7_borders_ceil
+PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       STATUS_PU
+injection, addresses; MBIST of every              _ck_ue, pre_mbist (fc, dm)
+PRE RAM, stored codewords
 cluster reduction when Nout < M                   pre_k2/k4/k8, ctrl_cluster           runs
 kernel load, placement, kernel CRC                kmem_loader*, kmem_kbank             runs
 tap iteration, hand-off, credits, lockstep        ctrl_*, mac_*                        runs
@@ -122,6 +137,7 @@ unassigned slice pops its head in the same cycle  every top_* bench             
                                                   (lsn_part_slice_chk, lsn_ctrl_chk)
 at most one inj_done per ONCE request, slice 0    every top_* bench (lsn_npu_chk)      runs
 ECC CE and UE of each RAM kind through lsn_npu    top_err_{pm,trk,rob,wbuf}_{ce,ue}    runs
+PRE SEC-DED through lsn_npu                       top_err_pre_ce, top_err_pre_ue       STATUS_PT
 ONCE kernel-bank injection: slice 0 only          top_err_km_ce, top_err_km_ue         runs
 parity: descriptor, controller, bias file         top_err_desc_par, _ctrl_par,         runs
                                                   _bias_par
