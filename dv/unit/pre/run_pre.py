@@ -46,7 +46,8 @@ def main():
         return 1
     plus = [f"+case_dir={case_dir}", f"+name={name}"] + ([f"+ecc={a.ecc}"] if a.ecc else [])
     ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre", BENCH, plus,
-                              vargs=["-Idv/unit/pre", "-Idv/unit/common"], seed=a.seed, timeout=a.timeout)
+                              vargs=["-Idv/unit/pre", "-Idv/unit/common"], seed=a.seed,
+                              timeout=a.timeout)
     return 0 if ok else 1
 
 
