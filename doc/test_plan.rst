@@ -61,14 +61,14 @@ APB and AXI crossings, one beat per bus cycle     common_apb_cdc, common_axi_cdc
 descriptor validation, every rule                 tb_seq_bad_desc (tb_seq_*: one       runs
                                                   bench, tb_seq, the case chosen by
                                                   +test=<case>)
-descriptor region rules, both sides of 2^40:      tb_seq_end_in, tb_seq_end_kernel,    STATUS_SEQ
+descriptor region rules, both sides of 2^40:      tb_seq_end_in, tb_seq_end_kernel,    runs
 input, kernel blob, output                        tb_seq_end_out (fc, dm)
 layer and pass fields of descriptor chains        tb_seq_chain                         runs
 job queue, doorbell while full                    tb_seq_jobq, tb_regs_access          runs
 fence, abort, drain time-out, layer errors        tb_seq_fence, tb_seq_abort,          runs
                                                   tb_seq_drain_tmo, tb_seq_layer_err
 descriptor fetch error, descriptor parity         tb_seq_fetch_err, tb_seq_parity      runs
-descriptor slot RAM: MBIST raw access, entry      tb_seq_mbist, tb_seq_parity          STATUS_SEQ
+descriptor slot RAM: MBIST raw access, entry      tb_seq_mbist, tb_seq_parity          runs
 layout, parity address {slot, word}               (fc, dm)
 pass-done levels stale after pass_start           tb_seq_stale_done (fc, dm; run with  runs
                                                   the sequencer tests only, not yet
@@ -85,14 +85,14 @@ Q-channel accept, deny, accept after chain        tb_qch_random, tb_seq_qch_hold
 read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,       runs
                                                   the case chosen by +test=<case>)
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
-read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)         STATUS_RU
+read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)         fails
 groups at 150-cycle latency, >= 90%
-read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       STATUS_RH
+read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       planned
 address, MBIST raw access                         (fc, dm)
 write DMA: bursts, WSTRB, bytes, CRC, bound       tb_wdma_* (one bench, tb_wdma,       runs
                                                   the case chosen by +test=<case>)
 write DMA: stray B, no burst retired early        tb_wdma_protocol (fc, dm)            runs
-write DMA: early B (before the AW or last W       tb_wdma_early_b (fc, dm)             STATUS_WE
+write DMA: early B (before the AW or last W       tb_wdma_early_b (fc, dm)             runs
 handshake), no burst retired early
 unpacker: line alignment, groups, format errors   unpack_*                             runs
 free-space stall, overflow, ring wrap             unpack_stall, unpack_ovf,            runs
@@ -109,7 +109,7 @@ IDP fetch look-ahead bound within the row length  idp_* and every top_* bench   
                                                   top case pool7x7 (private bench)
 pooling on odd sizes, floor and ceil              pre_pool_floor, pre_pool_ceil,       runs
                                                   ctrl_7x7_borders_ceil
-PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       STATUS_PU
+PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       planned
 injection, addresses; MBIST of every              _ck_ue, pre_mbist (fc, dm)
 PRE RAM, stored codewords
 cluster reduction when Nout < M                   pre_k2/k4/k8, ctrl_cluster           runs
@@ -137,7 +137,7 @@ unassigned slice pops its head in the same cycle  every top_* bench             
                                                   (lsn_part_slice_chk, lsn_ctrl_chk)
 at most one inj_done per ONCE request, slice 0    every top_* bench (lsn_npu_chk)      runs
 ECC CE and UE of each RAM kind through lsn_npu    top_err_{pm,trk,rob,wbuf}_{ce,ue}    runs
-PRE SEC-DED through lsn_npu                       top_err_pre_ce, top_err_pre_ue       STATUS_PT
+PRE SEC-DED through lsn_npu                       top_err_pre_ce, top_err_pre_ue       planned
 ONCE kernel-bank injection: slice 0 only          top_err_km_ce, top_err_km_ue         runs
 parity: descriptor, controller, bias file         top_err_desc_par, _ctrl_par,         runs
                                                   _bias_par
@@ -247,6 +247,84 @@ it also failed against eight other one-line faults of the counters, five of
 which tb_safety_perf passed: the high shadow with the carry added twice, a
 pending carry kept or added to HI over a CLEAR, and a pending carry dropped
 or kept while disabled.
+
+Tests of the RAM, validation and DMA changes
+--------------------------------------------
+
+Written from the descriptor, sequencer, read DMA, write DMA, PRE and IDP
+pages (the versions committed with the RAM, validation and DMA changes),
+independently of the RTL; expected values from ``dv/model/desc_ref.py``
+and ``lsn_ref_desc.svh`` (region rules), the SEC-DED reference of the
+common-cell tests (``dv/unit/common/secded_ref.svh``) and the pages'
+address and layout tables.
+
+Sequencer. ``tb_seq_end_in``, ``tb_seq_end_kernel`` and ``tb_seq_end_out``
+run chains from ``tests/cases/seq/seq_end_<region>_<cfg>.txt``: a region
+ending 16 bytes below 2^40 and exactly at 2^40 (valid, the layer runs) and
+16 bytes past it (DESC_ERR, rule 37, 38 or 39); sizes that a check
+truncating the size or the sum would pass (NGRP*IN_GROUP_STRIDE = 2^32 and
+8*(2^32-16); NPASS*OUT_GROUP_STRIDE = 2^40, and about 2^42 with base 0; a
+kernel blob of 64 passes), on both sides; the largest size at the top base;
+zero strides at the top base and at 0 (valid). The generator's valid
+descriptors now respect the region rules, so every vector file was
+regenerated. ``tb_seq_mbist`` reads the descriptor slot RAM raw (idle
+read-back; the page's entry layout of the descriptors fetched ahead of a
+held layer, parity and flag entry included) and inverts one parity bit by
+MBIST: the load reports ``{slot 2, word}``. ``tb_seq_parity`` and
+``top_err_desc_par`` expect the ``{slot, word}`` parity address.
+
+Write DMA. ``tb_wdma_early_b`` sends B responses for issued bursts whose
+last W handshake has not happened (under traffic with W back-pressure, with
+W held low on every issued burst and a write-back, and before the AW
+handshake with AW held low): one ``berr_ev`` each with the burst's address
+two cycles after the B, no ID reused, no ``wd_pass_done``, ``wd_idle`` or
+``wb_done`` before the burst's own B, memory, byte count and CRC exact.
+
+Read DMA. ``tb_rdma_util_groups`` measures R handshakes over the cycles from
+the first AR to the last R at 190 core cycles (150 bus cycles) of latency
+with the input consumer parsing rows group after group: the read DMA page's
+loads (16 KB kernel, N groups of 64/N KB, rows of 16, 144/N and 256 beats)
+and the 3x3 layer's initial load of 128 channels as N groups, N = 1, 2, 4
+and 8; each must reach 90%. ``tb_rdma_hbr_ecc`` corrupts one head-buffer
+RAM write (the injection raised after the last ROB write of a pass) and
+checks the class, the ``0x800 + row`` address and the delivered data;
+``tb_rdma_mbist`` reads the head-buffer RAM and the ROB raw, checks the
+staged beats as their codewords and a flipped bit corrected on the
+functional read.
+
+PRE. ``pre_ecc_cb_ce``/``_cb_ue`` corrupt the first hand-off of a pass (row
+pairs for the single error) and check one event per unit reading a
+corrupted slice, its address ``{slice, 0, RAM 4r, word 0}`` and its cycle
+window; ``pre_ecc_ck_ce``/``_ck_ue`` corrupt the first chunk of a pass
+(address ``0x100``); ``pre_mbist`` writes and reads every PRE RAM by
+identifier and field and reads the column buffers and bias banks after a
+pass as the page's codewords. ``top_err_pre_ce``/``_ue`` raise PRE_CE and
+PRE_UE through ``lsn_npu`` (a K = 2 layer whose lane 1 hands off first:
+address 0x200) with the checks of the other top-level error tests;
+``top_mbist`` also reads the descriptor slots, the head-buffer RAM and
+PRE's RAMs.
+
+IDP. The IDP page adds no RAM (IDP_CE, IDP_UE, LSN_INJ_IDP and
+LSN_MB_ID_IDP stay unused), so there is no IDP error test.
+``idp_rate_g4`` and ``idp_rate_g8`` run the front-camera 3x3 target
+layer's 128 channels as 4 and 8 groups against the 1/3 pixel per cycle the
+IDP page gives for that layer.
+
+What was run (scratch merges of this test branch with one designer branch
+each, through ``dv/run_tests.py`` unless stated): against the write DMA and
+sequencer commits b8d7598 and 8f0bcaf, every ``tb_wdma_*`` (22 runs) and
+``tb_seq_*`` (32 runs, the new cases included) passed; against main
+(291d078) ``tb_wdma_early_b`` failed in both configurations (an early B
+freed the ID, which the next AW reused), ``tb_seq_end_*`` and
+``tb_seq_bad_desc`` failed (a region past 2^40 started its layer), and
+``tb_rdma_util_groups`` failed (front-camera: 93.5% with one group of the
+3x3 layer's load, 57.3%, 30.4% and 9.7% with 2, 4 and 8; of the read DMA
+page's loads N = 2 with L = 72 and 256, N = 4 with L = 36 and 256 and
+N = 8 at every L below 90%). ``idp_rate``, ``idp_rate_g4`` and
+``idp_rate_g8`` passed on main (front-camera: 2.906, 2.393 and 1.748
+pixels per cycle on the writer-ahead run). Not run at the time of writing:
+the PRE, read DMA head-buffer and top-level cases against their designers'
+RTL (see the status of each row).
 
 Partition boundary cells
 ------------------------
