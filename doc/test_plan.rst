@@ -15,8 +15,9 @@ per-unit Python references written from the unit pages.
 The column "status" says what exists now: *runs* (in the suite and passing
 at the last full run), *fails* (in the suite, failing on the RTL named in
 the section "Tests of the RAM, validation and DMA changes"; also listed in
-the known-issues list), *planned* (not written yet; also listed in the
-known-issues list).
+the known-issues list), *written* (in the suite, not yet run against the
+RTL it needs), *planned* (not written yet; also listed in the known-issues
+list).
 
 Levels
 ------
@@ -87,7 +88,7 @@ read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
 read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)         fails
 groups at 150-cycle latency, >= 90%
-read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       planned
+read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       written
 address, MBIST raw access                         (fc, dm)
 write DMA: bursts, WSTRB, bytes, CRC, bound       tb_wdma_* (one bench, tb_wdma,       runs
                                                   the case chosen by +test=<case>)
@@ -109,7 +110,7 @@ IDP fetch look-ahead bound within the row length  idp_* and every top_* bench   
                                                   top case pool7x7 (private bench)
 pooling on odd sizes, floor and ceil              pre_pool_floor, pre_pool_ceil,       runs
                                                   ctrl_7x7_borders_ceil
-PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       planned
+PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       written
 injection, addresses; MBIST of every              _ck_ue, pre_mbist (fc, dm)
 PRE RAM, stored codewords
 cluster reduction when Nout < M                   pre_k2/k4/k8, ctrl_cluster           runs
@@ -137,7 +138,7 @@ unassigned slice pops its head in the same cycle  every top_* bench             
                                                   (lsn_part_slice_chk, lsn_ctrl_chk)
 at most one inj_done per ONCE request, slice 0    every top_* bench (lsn_npu_chk)      runs
 ECC CE and UE of each RAM kind through lsn_npu    top_err_{pm,trk,rob,wbuf}_{ce,ue}    runs
-PRE SEC-DED through lsn_npu                       top_err_pre_ce, top_err_pre_ue       planned
+PRE SEC-DED through lsn_npu                       top_err_pre_ce, top_err_pre_ue       written
 ONCE kernel-bank injection: slice 0 only          top_err_km_ce, top_err_km_ue         runs
 parity: descriptor, controller, bias file         top_err_desc_par, _ctrl_par,         runs
                                                   _bias_par
