@@ -126,7 +126,7 @@ abort with reads outstanding, immediate restart   top_abort_restart             
 top-level drain time-out, only reset leaves it    top_drain_tmo                        runs
 top-level drain with a late answer, next job      top_drain_release                    runs
 reset under traffic                               top_reset_traffic                    runs
-MBIST port: one RAM per partition, read latency   top_mbist                            runs
+MBIST port: one RAM per partition, read latency   top_mbist                            written
 ONCE kernel-bank injection: one beat of slice 0   top_inj_once_kbank                   runs
 in the array (MBIST scan of every written word)
 ONCE parity injection: controller 0 only, idle    top_inj_once_par                     runs
@@ -325,7 +325,12 @@ N = 8 at every L below 90%). ``idp_rate``, ``idp_rate_g4`` and
 ``idp_rate_g8`` passed on main (front-camera: 2.906, 2.393 and 1.748
 pixels per cycle on the writer-ahead run). Not run at the time of writing:
 the PRE, read DMA head-buffer and top-level cases against their designers'
-RTL (see the status of each row).
+RTL (see the status of each row). The top-level cases (``top_err_pre_ce``,
+``top_err_pre_ue``, and ``top_mbist`` and ``top_err_desc_par`` as changed
+for the new RAMs and the ``{slot, word}`` address) were not run: the
+front-camera build of the top-level bench on the merge of this branch with
+the sequencer and PRE commits was stopped after an hour with 18 of its 150
+C++ files compiled (machine load 90 to 140).
 
 Partition boundary cells
 ------------------------
