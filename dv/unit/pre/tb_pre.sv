@@ -149,6 +149,7 @@ module tb_pre;
   logic after_flush = 1'b0;  // no credit_ret allowed until the next pass
   int hand_limit = 1 << 30;  // columns a slice may hand in the pass (ECC cases)
   logic skip_words = 1'b0;  // the pass's words are not compared (uncorrectable case)
+  logic skip_q;  // skip_words of the pass that just ended
 
   // ---------------------------------------------------------------- slice models
   localparam int CREDITS = 4;  // column buffers per slice (the PRE page)
@@ -513,8 +514,9 @@ module tb_pre;
         hand_go <= 1'b0;
       end
       @(negedge clk);
+      skip_q = skip_words;
       if (!aborted) ecc_after_pass(p);
-      if (!aborted && skip_words) begin
+      if (!aborted && skip_q) begin
         if (got_last != 1) err($sformatf("%0d wd_last bundles", got_last));
         $display("pass %0d: words not compared (uncorrectable error), done at cycle %0d", p, cyc);
       end else if (!aborted) begin

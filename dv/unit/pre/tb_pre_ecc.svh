@@ -274,10 +274,10 @@ task automatic mbist_idle_rw();
   for (int s = 0; s < C; s++)
     for (int r = 0; r < 2; r++)
       for (int k = 0; k < 4; k++)
-        q.push_back('{MB_PRE + s, (r << 7) | (k << 5) | ($urandom % 32), CBW, '0});
+        q.push_back('{MB_PRE + s, (r << 7) | (k << 5) | $urandom_range(0, 31), CBW, '0});
   for (int h = 0; h < 2; h++)
-    q.push_back('{MB_PRE + 8, (h << 5) | ($urandom % 32), h ? CK1W : CBW, '0});
-  for (int b = 0; b < 16; b++) q.push_back('{MB_PRE + 9, (b << 7) | ($urandom % 128), BIW, '0});
+    q.push_back('{MB_PRE + 8, (h << 5) | $urandom_range(0, 31), h ? CK1W : CBW, '0});
+  for (int b = 0; b < 16; b++) q.push_back('{MB_PRE + 9, (b << 7) | $urandom_range(0, 127), BIW, '0});
   foreach (q[i]) begin
     logic [143:0] d = {$urandom, $urandom, $urandom, $urandom, $urandom};
     q[i].d = d & ((144'h1 << q[i].w) - 1);
@@ -296,7 +296,7 @@ task automatic mbist_idle_rw();
   end
   // identifiers without a PRE RAM
   for (int id = MB_PRE + C; id < MB_PRE + 8; id++) begin
-    mb_read(id, $urandom % 256, v);
+    mb_read(id, $urandom_range(0, 255), v);
     if (v !== '0) err($sformatf("MBIST id %02h (no RAM) read %h", id, v));
   end
   mb_read(MB_PRE + 10, 0, v);
