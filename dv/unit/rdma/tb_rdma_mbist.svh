@@ -61,12 +61,13 @@ function automatic logic [143:0] hbr_code(logic [DW-1:0] d, bit e, bit err);
   return 144'(c[HBR_CW-1:0]);
 endfunction
 
+typedef struct {
+  int id;
+  int a;
+  logic [143:0] d;
+} mw_t;
+
 task automatic test_mbist();
-  typedef struct {
-    int id;
-    int a;
-    logic [143:0] d;
-  } mw_t;
   mw_t q[$];
   logic [143:0] v;
   int g = 5;
