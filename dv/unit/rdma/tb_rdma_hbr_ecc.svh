@@ -9,7 +9,8 @@
 // the burst is released, and inj_ecc is raised three cycles after its last R
 // handshake, after that beat's ROB write (R1): the next write is then a
 // head-buffer write of one of the burst's last beats (no R beat and no ROB
-// write follow). Checked: inj_done once; exactly one rob_ce_ev (single) or
+// write follow); after inj_done the consumer takes the group again, and the
+// corrupted row is decoded when it is read. Checked: inj_done once; exactly one rob_ce_ev (single) or
 // rob_ue_ev (double), whose rob_err_addr is 0x800 + 256*g + i for one of the
 // last six beats i of the group (staging rows from 256*g at pass_start);
 // with a single error every beat delivered exact (corrected), with a double
@@ -79,10 +80,18 @@ task automatic test_hbr_ecc();
     repeat (2) @(negedge clk);
     inj_ecc = inj_ecc_double ? ((i % 4 == 1) ? 2'b10 : 2'b11) : 2'b01;
     inj_pending = 1'b1;
+    // the write takes the request; the error is found when the row is read,
+    // once the consumer takes the group again
+    k = 0;
+    while (n_inj_done == d0) begin
+      @(negedge clk);
+      if (++k > 200) fail($sformatf("injection %0d: no inj_done (no head-buffer write)", i));
+    end
+    in_ready_pct = 100;
     k = 0;
     while (n_ce == ce0 && n_ue == ue0) begin
       @(negedge clk);
-      if (++k > 200) fail($sformatf("injection %0d: no ECC event of the head-buffer RAM", i));
+      if (++k > 2000) fail($sformatf("injection %0d: no ECC event of the head-buffer RAM", i));
     end
     in_ready_pct = 100;
     wait_cond_pass(100000, $sformatf("injection %0d", i));
