@@ -86,7 +86,7 @@ Q-channel accept, deny, accept after chain        tb_qch_random, tb_seq_qch_hold
 read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,       runs
                                                   the case chosen by +test=<case>)
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
-read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)         fails
+read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)         runs
 groups at 150-cycle latency, >= 90%
 read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       written
 address, MBIST raw access                         (fc, dm)
@@ -110,7 +110,7 @@ IDP fetch look-ahead bound within the row length  idp_* and every top_* bench   
                                                   top case pool7x7 (private bench)
 pooling on odd sizes, floor and ceil              pre_pool_floor, pre_pool_ceil,       runs
                                                   ctrl_7x7_borders_ceil
-PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       written
+PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       runs
 injection, addresses; MBIST of every              _ck_ue, pre_mbist (fc, dm)
 PRE RAM, stored codewords
 cluster reduction when Nout < M                   pre_k2/k4/k8, ctrl_cluster           runs
@@ -323,7 +323,17 @@ freed the ID, which the next AW reused), ``tb_seq_end_*`` and
 page's loads N = 2 with L = 72 and 256, N = 4 with L = 36 and 256 and
 N = 8 at every L below 90%). ``idp_rate``, ``idp_rate_g4`` and
 ``idp_rate_g8`` passed on main (front-camera: 2.906, 2.393 and 1.748
-pixels per cycle on the writer-ahead run). Not run at the time of writing:
+pixels per cycle on the writer-ahead run). Against the PRE commit 2e84dd3
+every ``pre_*`` test passed in both configurations (61 runs, the five new
+cases included; front-camera cb_ce: 6 PRE_CE events for three corrupted
+groups of two rows, cb_ue 4 PRE_UE, ck_ce and ck_ue one event at 0x100),
+after two bench faults found in the first run were fixed (the uncorrectable
+cases compared the words of their pass; three MBIST addresses drawn
+negative). Against the read DMA commit 0bdec5b ``tb_rdma_util_groups``
+passed on front-camera: 92.7% to 96.4% over the read DMA page's twelve
+loads and 93.5% to 94.6% over the 3x3 layer's four (against main: 9.7% to
+94.6%), and the ten earlier ``tb_rdma_*`` cases and ``tb_rdma_mbist``
+passed on front-camera. Not run at the time of writing:
 the PRE, read DMA head-buffer and top-level cases against their designers'
 RTL (see the status of each row). The top-level cases (``top_err_pre_ce``,
 ``top_err_pre_ue``, and ``top_mbist`` and ``top_err_desc_par`` as changed

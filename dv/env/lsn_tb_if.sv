@@ -13,5 +13,5 @@ interface lsn_tb_if (
   logic irq;
   logic fault_ce;
   logic fault_ue;
-  logic [20:0] err_ev;  // the safety unit's err_ev input (tb_top), for the error tests
+  logic [24:0] err_ev;  // the safety unit's err_ev input (tb_top, LSN_ES_NUM bits), error tests
 endinterface
