@@ -315,6 +315,12 @@ int inj_row = -1;  // ROB row of the corrupted beat
 // inj_row (and its beat inj_beat_addr)
 bit inj_hbr = 1'b0;
 longint hbr_cand[int];  // candidate event address -> beat address
+longint hbr_bad_addr = -1;  // beat delivered with a double error (head-buffer RAM)
+
+function automatic bit hbr_cand_beat(longint a);
+  foreach (hbr_cand[k]) if (hbr_cand[k] == a) return 1'b1;
+  return 1'b0;
+endfunction
 longint inj_beat_addr = -1;
 int n_ce = 0;
 int n_ue = 0;
@@ -681,7 +687,13 @@ task automatic check_beat(int c, logic [DW-1:0] d, bit last, string nm);
   if (exp_beats[c].size() == 0) fail($sformatf("%s beat beyond the expected stream", nm));
   b = exp_beats[c].pop_front();
   n_rd_beats[c]++;
-  if (d !== beat_data(b.addr) && !(inj_row >= 0 && b.addr == inj_beat_addr && inj_ecc_double))
+  // a head-buffer RAM double error may be delivered in the cycle of its event:
+  // the beat of a candidate row is taken as the corrupted one and checked
+  // against the event's row by the test (hbr_bad_addr)
+  if (d !== beat_data(b.addr) && inj_hbr && inj_ecc_double && hbr_bad_addr < 0 &&
+      hbr_cand_beat(b.addr))
+    hbr_bad_addr = b.addr;
+  else if (d !== beat_data(b.addr) && !(inj_row >= 0 && b.addr == inj_beat_addr && inj_ecc_double))
     fail($sformatf("%s beat at %010h: data %h expected %h", nm, b.addr, d, beat_data(b.addr)));
   if (last !== b.last)
     fail($sformatf("%s beat at %010h: last/end flag %0b expected %0b", nm, b.addr, last, b.last));

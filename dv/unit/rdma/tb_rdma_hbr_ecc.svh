@@ -53,6 +53,7 @@ task automatic test_hbr_ecc();
     inj_hbr = 1'b1;
     inj_ecc_double = (i % 2 == 1);
     hbr_cand.delete();
+    hbr_bad_addr = -1;
     for (int b = nb - 6; b < nb; b++)
     hbr_cand[32'h800+256*g+b] = cfg_in_base + g * cfg_in_str + b * BB;
     held_beats = int'((cfg_in_base + g * cfg_in_str + nb * BB - last_burst) / BB);
@@ -107,6 +108,11 @@ task automatic test_hbr_ecc();
            n_ce - ce0,
            n_ue - ue0
            ));
+    if (inj_ecc_double && hbr_bad_addr >= 0 && hbr_bad_addr != inj_beat_addr)
+      fail($sformatf("injection %0d: beat %010h delivered corrupted, the event names %010h", i,
+                     hbr_bad_addr, inj_beat_addr));
+    if (inj_ecc_double && hbr_bad_addr < 0)
+      $display("%s: injection %0d: the corrupted beat's data happened to be exact", NAME, i);
     $display("%s: injection %0d (%s) reported at %03h: group %0d, staging row %0d", NAME, i,
              inj_ecc_double ? "double" : "single", inj_row, g, inj_row - 32'h800 - 256 * g);
     inj_row = -1;
