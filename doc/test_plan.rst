@@ -88,7 +88,7 @@ read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
 read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)         runs
 groups at 150-cycle latency, >= 90%
-read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       written
+read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       runs
 address, MBIST raw access                         (fc, dm)
 write DMA: bursts, WSTRB, bytes, CRC, bound       tb_wdma_* (one bench, tb_wdma,       runs
                                                   the case chosen by +test=<case>)
@@ -332,15 +332,29 @@ cases compared the words of their pass; three MBIST addresses drawn
 negative). Against the read DMA commit 0bdec5b ``tb_rdma_util_groups``
 passed on front-camera: 92.7% to 96.4% over the read DMA page's twelve
 loads and 93.5% to 94.6% over the 3x3 layer's four (against main: 9.7% to
-94.6%), and the ten earlier ``tb_rdma_*`` cases and ``tb_rdma_mbist``
-passed on front-camera. Not run at the time of writing:
-the PRE, read DMA head-buffer and top-level cases against their designers'
-RTL (see the status of each row). The top-level cases (``top_err_pre_ce``,
-``top_err_pre_ue``, and ``top_mbist`` and ``top_err_desc_par`` as changed
-for the new RAMs and the ``{slot, word}`` address) were not run: the
-front-camera build of the top-level bench on the merge of this branch with
-the sequencer and PRE commits was stopped after an hour with 18 of its 150
-C++ files compiled (machine load 90 to 140).
+94.6%), ``tb_rdma_util_groups``, ``tb_rdma_mbist``, ``tb_rdma_hbr_ecc`` and
+``tb_rdma_ecc`` passed in both configurations and the ten earlier
+``tb_rdma_*`` cases on front-camera (the other nine on driver-monitor were
+not run); ``tb_rdma_hbr_ecc`` after two bench faults were fixed (it waited
+for the event with the consumer stalled, and a double-error beat may be
+delivered in the cycle of its event). Each of its six injections was
+reported at the head-buffer row of beat 61 of its group, 0x800 + 256*g +
+61. Against the IDP commit c918491 every ``idp_*`` front-camera case of a
+first selection passed (g2, g3, g8, 3x3, rand1, flush, ue, rate, rate_g4,
+rate_g8): 2.850 and 2.737 pixels per cycle with 4 groups, 2.761 and 2.611
+with 8 (main: 2.393 and 2.204, 1.748 and 1.593).
+
+Top level: ``top_err_pre_ce`` ran once on front-camera on the merge of this
+branch with the sequencer and PRE commits (8f0bcaf and later, 2e84dd3):
+ERR_STATUS had only PRE_CE, ERR_FIRST named source 21 and the layer's tag,
+ERR_FIRST_ADDR was 0x200, CE_COUNT 1, FAULT_STATUS CE, and the following
+good layer was checked; the test failed because the bench interface carried
+only 21 error-source bits (``lsn_tb_if``), so the probe saw no PRE_CE event.
+The interface now carries all 25; the rerun, and ``top_err_pre_ue``,
+``top_mbist`` and ``top_err_desc_par`` (changed for the new RAMs and the
+``{slot, word}`` address), were not run: the bench rebuild did not finish
+in time (the machine's load was 20 to 140 during the session; one build took
+over an hour).
 
 Partition boundary cells
 ------------------------
