@@ -345,7 +345,7 @@ rate_g8): 2.850 and 2.737 pixels per cycle with 4 groups, 2.761 and 2.611
 with 8 (main: 2.393 and 2.204, 1.748 and 1.593).
 
 Top level: ``top_err_pre_ce`` ran once on front-camera on the merge of this
-branch with the sequencer and PRE commits (8f0bcaf and later, 2e84dd3):
+branch with the sequencer and PRE commits 5344c15 and 2e84dd3:
 ERR_STATUS had only PRE_CE, ERR_FIRST named source 21 and the layer's tag,
 ERR_FIRST_ADDR was 0x200, CE_COUNT 1, FAULT_STATUS CE, and the following
 good layer was checked; the test failed because the bench interface carried
