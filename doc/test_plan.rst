@@ -138,7 +138,7 @@ unassigned slice pops its head in the same cycle  every top_* bench             
                                                   (lsn_part_slice_chk, lsn_ctrl_chk)
 at most one inj_done per ONCE request, slice 0    every top_* bench (lsn_npu_chk)      runs
 ECC CE and UE of each RAM kind through lsn_npu    top_err_{pm,trk,rob,wbuf}_{ce,ue}    runs
-PRE SEC-DED through lsn_npu                       top_err_pre_ce, top_err_pre_ue       written
+PRE SEC-DED through lsn_npu                       top_err_pre_ce, top_err_pre_ue       runs
 ONCE kernel-bank injection: slice 0 only          top_err_km_ce, top_err_km_ue         runs
 parity: descriptor, controller, bias file         top_err_desc_par, _ctrl_par,         runs
                                                   _bias_par
@@ -344,17 +344,19 @@ first selection passed (g2, g3, g8, 3x3, rand1, flush, ue, rate, rate_g4,
 rate_g8): 2.850 and 2.737 pixels per cycle with 4 groups, 2.761 and 2.611
 with 8 (main: 2.393 and 2.204, 1.748 and 1.593).
 
-Top level: ``top_err_pre_ce`` ran once on front-camera on the merge of this
-branch with the sequencer and PRE commits 5344c15 and 2e84dd3:
-ERR_STATUS had only PRE_CE, ERR_FIRST named source 21 and the layer's tag,
-ERR_FIRST_ADDR was 0x200, CE_COUNT 1, FAULT_STATUS CE, and the following
-good layer was checked; the test failed because the bench interface carried
-only 21 error-source bits (``lsn_tb_if``), so the probe saw no PRE_CE event.
-The interface now carries all 25; the rerun, and ``top_err_pre_ue``,
-``top_mbist`` and ``top_err_desc_par`` (changed for the new RAMs and the
-``{slot, word}`` address), were not run: the bench rebuild did not finish
-in time (the machine's load was 20 to 140 during the session; one build took
-over an hour).
+Top level, front-camera, on the merge of this branch with the sequencer and
+PRE commits 5344c15 and 2e84dd3 (``dv/tests/run_top.py``, one bench build):
+``top_err_pre_ce`` passed (ERR_STATUS only PRE_CE, ERR_FIRST source 21 with
+the layer's tag, ERR_FIRST_ADDR 0x200, CE_COUNT 1, fault output 3 cycles
+after the event at the safety input, the following good layer checked), as
+did ``top_err_pre_ue`` (PRE_UE, 0x200, FAULT) and ``top_err_desc_par``
+(DESC_PAR at 0x20, slot 1, word 0). ``top_mbist`` failed only on the read
+DMA's head-buffer RAM (identifier 0x0C read zero): that merge holds no read
+DMA change; the descriptor slot RAM and PRE's RAMs read back. The first run
+of ``top_err_pre_ce`` had failed on the bench: ``lsn_tb_if`` carried only 21
+error-source bits, so the probe saw no PRE_CE event; it carries all 25 now.
+Not run: the top-level tests in driver-monitor, ``top_mbist`` with the read
+DMA commit, and the other top-level tests on the merged tree.
 
 Partition boundary cells
 ------------------------
