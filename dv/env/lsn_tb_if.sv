@@ -14,9 +14,9 @@ interface lsn_tb_if (
   logic irq;
   logic fault_ce;
   logic fault_ue;
-  logic [20:0] err_ev;
+  logic [22:0] err_ev;  // the safety unit's err_ev input (tb_top, LSN_ES_NUM bits), error tests
   logic qreq_n = 1'b1;
   logic qaccept_n;
   logic qdeny;
-  logic qactive;  // the safety unit's err_ev input (tb_top), for the error tests
+  logic qactive;
 endinterface

@@ -81,6 +81,11 @@ wire rerr_ev, tmo_ev, rob_ce_ev, rob_ue_ev;
 wire [39:0] rerr_addr, tmo_addr, rob_err_addr;
 logic [1:0] inj_ecc = 2'b00;
 wire inj_done;
+logic mbist_en = 1'b0;  // MBIST bus (tb_rdma_mbist); idle otherwise
+logic [7:0] mbist_id = '0;
+logic [15:0] mbist_addr = '0;
+logic mbist_we = 1'b0;
+logic [143:0] mbist_wdata = '0;
 wire [143:0] mbist_rdata;
 
 lsn_rdma #(
@@ -119,7 +124,7 @@ lsn_rdma #(
     .kd_last      (kd_last),
     .in_sel       (in_sel),
     .in_avail     (in_avail),
-    .rsv_grp      (in_sel),          // the slot is kept for the group being read
+    .rsv_grp      (in_sel),         // the slot is kept for the group being read
     .in_valid     (in_valid),
     .in_ready     (in_ready),
     .in_data      (in_data),
@@ -137,11 +142,11 @@ lsn_rdma #(
     .inj_ecc      (inj_ecc),
     .inj_done     (inj_done),
     .scan_en      (1'b0),
-    .mbist_en     (1'b0),
-    .mbist_id     (8'd0),
-    .mbist_addr   (16'd0),
-    .mbist_we     (1'b0),
-    .mbist_wdata  (144'd0),
+    .mbist_en     (mbist_en),
+    .mbist_id     (mbist_id),
+    .mbist_addr   (mbist_addr),
+    .mbist_we     (mbist_we),
+    .mbist_wdata  (mbist_wdata),
     .mbist_rdata  (mbist_rdata)
 );
 
@@ -179,6 +184,11 @@ int in_ready_pct = 100;
 int dsc_ready_pct = 100;
 int sel_switch_pct = 0;
 int sel_fixed = -1;  // >= 0: in_sel held at this group
+// > 0: in_sel follows the unpacker's row order (tb_rdma_util_groups): it stays
+// on a group until sel_row_beats beats of it were taken (one row) or the group
+// stopped, then moves to the next running group in increasing order, wrapping
+int sel_row_beats = 0;
+int sel_row_cnt = 0;  // beats taken from the selected group since the switch
 int dsc_budget = 0;  // descriptor fetches still to request
 int dsc_req_pct = 10;
 int dsc_addr_span = 8192;  // descriptor addresses DSC_LO + 128*(0..span-1)
@@ -300,6 +310,17 @@ bit tmo_expect_window = 1'b1;  // a tmo_ev is checked against the window
 bit inj_pending = 1'b0;
 bit inj_ecc_double = 1'b0;  // an uncorrectable word: its data are not checked
 int inj_row = -1;  // ROB row of the corrupted beat
+// head-buffer RAM injection (tb_rdma_hbr_ecc): the row is not known in
+// advance; the event must name one of the candidate rows, which then becomes
+// inj_row (and its beat inj_beat_addr)
+bit inj_hbr = 1'b0;
+longint hbr_cand[int];  // candidate event address -> beat address
+longint hbr_bad_addr = -1;  // beat delivered with a double error (head-buffer RAM)
+
+function automatic bit hbr_cand_beat(longint a);
+  foreach (hbr_cand[k]) if (hbr_cand[k] == a) return 1'b1;
+  return 1'b0;
+endfunction
 longint inj_beat_addr = -1;
 int n_ce = 0;
 int n_ue = 0;
@@ -601,7 +622,7 @@ task automatic on_r();
     e.t = cyc;
     exp_rerr.push_back(e);
   end
-  if (inj_pending && inj_row < 0) begin
+  if (inj_pending && inj_row < 0 && !inj_hbr) begin
     inj_row = 16 * id + m_sent[id];
     inj_beat_addr = m_addr[id] + m_sent[id] * BB;
   end
@@ -666,7 +687,13 @@ task automatic check_beat(int c, logic [DW-1:0] d, bit last, string nm);
   if (exp_beats[c].size() == 0) fail($sformatf("%s beat beyond the expected stream", nm));
   b = exp_beats[c].pop_front();
   n_rd_beats[c]++;
-  if (d !== beat_data(b.addr) && !(inj_row >= 0 && b.addr == inj_beat_addr && inj_ecc_double))
+  // a head-buffer RAM double error may be delivered in the cycle of its event:
+  // the beat of a candidate row is taken as the corrupted one and checked
+  // against the event's row by the test (hbr_bad_addr)
+  if (d !== beat_data(b.addr) && inj_hbr && inj_ecc_double && hbr_bad_addr < 0 &&
+      hbr_cand_beat(b.addr))
+    hbr_bad_addr = b.addr;
+  else if (d !== beat_data(b.addr) && !(inj_row >= 0 && b.addr == inj_beat_addr && inj_ecc_double))
     fail($sformatf("%s beat at %010h: data %h expected %h", nm, b.addr, d, beat_data(b.addr)));
   if (last !== b.last)
     fail($sformatf("%s beat at %010h: last/end flag %0b expected %0b", nm, b.addr, last, b.last));
@@ -743,6 +770,16 @@ task automatic check_events();
              i,
              cyc - m_alloc[i]
              ));
+  if ((rob_ce_ev || rob_ue_ev) && inj_hbr && inj_row < 0) begin
+    if (!hbr_cand.exists(int'(rob_err_addr)))
+      fail($sformatf(
+           "rob_%s_ev at %03h: not the head-buffer RAM row of a beat written after the injection",
+           rob_ce_ev ? "ce" : "ue",
+           rob_err_addr
+           ));
+    inj_row = int'(rob_err_addr);
+    inj_beat_addr = hbr_cand[inj_row];
+  end
   if (rob_ce_ev || rob_ue_ev) begin
     if (inj_row < 0)
       fail($sformatf("rob_%s_ev (row %0d) without injection", rob_ce_ev ? "ce" : "ue", rob_err_addr
@@ -774,7 +811,7 @@ task automatic check_events();
     );
   if (inj_done) begin
     if (inj_ecc == 2'b00) fail("inj_done without injection request");
-    if (inj_row < 0) fail("inj_done before any R beat was taken");
+    if (inj_row < 0 && !inj_hbr) fail("inj_done before any R beat was taken");
     n_inj_done++;
     inj_ecc <= 2'b00;
     inj_pending = 1'b0;
@@ -817,6 +854,7 @@ task automatic clients();
     if (!(grace && exp_beats[2+g].size() == 0)) begin
       check_beat(2 + g, in_data, in_end, $sformatf("group %0d", g));
       grp_taken[g]++;
+      sel_row_cnt++;
     end
   end else if (in_valid && exp_beats[2+g].size() == 0 && !grace) begin
     fail($sformatf(
@@ -879,6 +917,16 @@ task automatic drive_clients();
   for (int k = 0; k < 8; k++) if (!grp_stopped[k] && !grp_pulse_q[k]) cand.push_back(k);
   if (sel_fixed >= 0) begin
     in_sel <= 3'(sel_fixed);
+    sel_row_cnt = 0;
+  end else if (sel_row_beats > 0) begin
+    if (cand.size() != 0 && (grp_stopped[cur] || grp_pulse_q[cur] ||
+                             sel_row_cnt >= sel_row_beats)) begin
+      int nx = -1;
+      for (int k = 1; k <= 8 && nx < 0; k++)
+      if (!grp_stopped[(cur+k)%8] && !grp_pulse_q[(cur+k)%8]) nx = (cur + k) % 8;
+      in_sel <= 3'(nx);
+      sel_row_cnt = 0;
+    end
   end else if (cand.size() != 0 && (grp_stopped[cur] || grp_pulse_q[cur] || $urandom_range(
           1, 100
       ) <= sel_switch_pct)) begin

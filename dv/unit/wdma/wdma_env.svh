@@ -174,15 +174,24 @@ int cnt_max = 8;
 bit withhold_on = 1'b1;
 bit w_pat45 = 1'b0;  // W ready four cycles in five (the bus rate)
 
-// B responses outside the AXI protocol (tb_wdma_protocol); off by default. A
-// stray B carries an ID with no outstanding burst; the test picks the ID.
+// B responses outside the AXI protocol (tb_wdma_protocol, tb_wdma_early_b);
+// off by default. A stray B carries an ID with no outstanding burst; an early
+// B (early set) the ID of an issued burst whose last W handshake has not
+// happened, or (pre_aw set) the ID on aw_id while its AW waits for aw_ready,
+// whose address the test gives in addr. The test picks the ID.
 typedef struct {
   int id;
   logic [1:0] resp;
+  bit early;
+  bit pre_aw;
+  longint addr;
 } bstray_t;
+bstray_t b_drv_st;  // the stray or early B on the channel
 bstray_t bstray_q[$];  // stray B to send, one per cycle, ahead of other B
 bit b_drv_stray = 1'b0;  // the B on the channel is a stray B
+bit b_drv_early = 1'b0;  // the B on the channel is an early B
 int n_bstray = 0;  // stray B taken
+int n_bearly = 0;  // early B taken
 longint id_free_at[16];  // cycle of the last B handshake of each ID
 
 typedef struct {
@@ -492,6 +501,7 @@ function automatic void model_reset();
   exp_berr.delete();
   bstray_q.delete();
   b_drv_stray = 1'b0;
+  b_drv_early = 1'b0;
   p_active = 1'b0;
   wdv = 1'b0;
   n_w = 0;  // W handshakes and wr_beat are compared since the last reset
@@ -635,6 +645,23 @@ endtask
 
 task automatic on_b();
   int id = int'(b_id);
+  if (b_drv_stray && b_drv_early) begin
+    // the burst of this ID still waits for W beats: one event at the burst's
+    // address, B dropped (the burst stays outstanding until its own B)
+    ev_t e;
+    if (b_drv_st.pre_aw ? id_busy[id] : (!id_busy[id] || id_wdone[id]))
+      fail($sformatf(
+           "bench: early B taken for ID %0d %s",
+           id,
+           b_drv_st.pre_aw ? "after its AW handshake" : "with its W beats complete"
+           ));
+    n_bearly++;
+    if (verbose) $display("%0d: early B id %0d resp %0d", cyc, id, b_resp);
+    e.addr = b_drv_st.pre_aw ? b_drv_st.addr : id_addr[id];
+    e.t = cyc;
+    exp_berr.push_back(e);
+    return;
+  end
   if (b_drv_stray) begin
     // no outstanding burst has this ID: one event at address 0, B dropped
     ev_t e;
@@ -666,18 +693,43 @@ endtask
 
 int b_cur = -1;
 
+// W beats still to come up to and including the burst of ID id, in W order
+// (-1: no issued burst of that ID waits for W beats)
+function automatic int w_left_upto(int id);
+  int n = 0;
+  foreach (aw_order[i]) begin
+    n += aw_order[i].len + 1 - aw_order[i].nbeats;
+    if (aw_order[i].id == id) return n;
+  end
+  return -1;
+endfunction
+
 task automatic drive_b();
   int cand[$];
   int id;
   if (b_valid && !b_ready) return;
   b_drv_stray = 1'b0;
+  b_drv_early = 1'b0;
   if (bstray_q.size() != 0) begin
     bstray_t st = bstray_q.pop_front();
-    if (id_busy[st.id]) fail($sformatf("bench: stray B requested for outstanding ID %0d", st.id));
+    // an early B is taken at the next edge, when at most one more W beat can
+    // have been accepted: two beats must still be missing up to its burst
+    // one before the AW handshake needs that AW held: aw_valid on this ID with
+    // aw_ready low now and at the next edge
+    if (st.pre_aw && !(aw_valid && int'(aw_id) == st.id && !aw_ready && aw_ready_pct == 0 &&
+                       longint'(aw_addr) == st.addr))
+      fail($sformatf("bench: early B before the AW of ID %0d without that AW held", st.id));
+    if (st.early && !st.pre_aw && w_left_upto(st.id) < 2)
+      fail($sformatf(
+           "bench: early B requested for ID %0d with %0d W beats left", st.id, w_left_upto(st.id)));
+    if (!st.early && id_busy[st.id])
+      fail($sformatf("bench: stray B requested for outstanding ID %0d", st.id));
     b_valid <= 1'b1;
     b_id <= 4'(st.id);
     b_resp <= st.resp;
     b_drv_stray = 1'b1;
+    b_drv_early = st.early;
+    b_drv_st = st;
     return;
   end
   foreach (id_busy[i])
