@@ -1,6 +1,8 @@
 # Lesath-NPU make targets. Run from the repository root.
 #   make lint   Verilator -Wall and slang on each shipped configuration, Verible format check
-#   make test   every unit and top-level test (dv/run_tests.py), ends with "N passed, N failed"
+#   make test   every unit and top-level test (dv/run_tests.py), built with Verilator line and
+#               user coverage (COVERAGE=0: without), data kept in build/test/ for make coverage;
+#               ends with "N passed, N failed"
 #   make elab   Yosys (read_slang) reads the design of each configuration and checks it,
 #               and that every partition-wrapper output leaves a flop
 #   make run    the directed 3x3 layer through the top level, printing cycles and figures
@@ -9,12 +11,15 @@
 #               timing before placement (syn/config.mk, syn/sta_synth.tcl)
 #   make synth-dm  the same for driver-monitor
 #   make synth-unit UNIT=<module>  one core-domain unit alone (driver-monitor), the same flow
-#   make formal SymbiYosys proofs of dv/formal/*/*.sby (doc/formal.rst), work in build/formal/
+#   make formal SymbiYosys proofs of dv/formal/*/*.sby (doc/formal.rst), all files at once,
+#               work in build/formal/
+#   make coverage  merges and judges the coverage data of the last make test of this tree
+#               against the requirements' figures (dv/coverage_report.py): make test coverage
 #   make mutants  the mutation-testing table dv/mutants/mutants.tsv, each mutant on a copy of
-#               the tree, work and results in build/mutants/ (MUT_BUILD)
-#   make coverage  every test of make test with Verilator line and user coverage, merged and
-#               judged against the requirements' figures (dv/coverage_report.py)
-# Builds go to build/<target>/.
+#               the tree, against the unmutated verdicts of the last make test of this tree
+#               (or a run of its own), work and results in build/mutants/ (MUT_BUILD)
+#   make ci     what bash .ci/run runs: lint test elab coverage formal mutants
+# Builds go to build/<target>/. JOBS (default: nproc) sets the parallel jobs of every target.
 
 SHELL      := /bin/bash
 CONFIGS    := fc dm
@@ -25,19 +30,21 @@ TOPS       ?= $(shell grep -v '^\s*\#' lint/tops.txt | grep -v '^\s*$$')
 RTL_SRCS   := $(shell find rtl -name '*.v' | sort)
 VERIBLE    := verible-verilog-format --flagfile lint/verible_format.flags
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab run perf synth synth-dm synth-fc \
-  synth-unit clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab run perf synth synth-dm \
+  synth-fc synth-unit clean
 
 all: lint test elab
+
+ci: lint test elab coverage formal mutants
 
 lint: lint-verilator lint-slang lint-format
 
 # lint and elab run their (configuration, top) checks side by side, LINT_JOBS at a time
-# (elab, which holds whole-chip netlists in Yosys, ELAB_JOBS at a time); each check prints
-# one line (and the boundary check its per-partition lines), and the tail of its output
-# when it fails. Any failure fails the target.
+# (elab, which holds whole-chip netlists in Yosys, ELAB_JOBS at a time: JOBS, at most 4);
+# each check prints one line (and the boundary check its per-partition lines), and the tail
+# of its output when it fails. Any failure fails the target.
 LINT_JOBS  ?= $(JOBS)
-ELAB_JOBS  ?= 4
+ELAB_JOBS  ?= $(shell n=$(JOBS); echo $$(( n < 4 ? n : 4 )))
 PAIRS      := $(foreach c,$(CONFIGS),$(foreach t,$(TOPS),$(c):$(t)))
 # one check of a pair, $(1): its label, $(2): the command; $$cfg and $$top are set
 define run_pair
@@ -61,8 +68,14 @@ lint-format:
 	  $(VERIBLE) --verify $$f >/dev/null 2>&1 || { echo "  not formatted: $$f"; bad=1; }; \
 	done; exit $$bad
 
+# make test builds every bench with coverage instrumentation and keeps each test's data and
+# the manifest (verdicts, times, the sources' fingerprint) in TEST_BUILD; make coverage and
+# make mutants read them from there.
+TEST_BUILD ?= $(BUILD)/test
+COVERAGE   ?= 1
+
 test:
-	python3 dv/run_tests.py -j $(JOBS)
+	python3 dv/run_tests.py -j $(JOBS) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 # elab also checks the registered partition boundaries of each configuration
 # (synthesis page, Registered partition boundaries): the pair <cfg>:bnd.
@@ -125,49 +138,48 @@ formal:
 	@for t in $(FORMAL_TOOLS); do command -v $$t >/dev/null || \
 	  { echo "formal: $$t not found"; exit 1; }; done; \
 	test -n "$(FORMAL_SBY)" || { echo "formal: no .sby file in dv/formal"; exit 1; }; \
-	bad=0; for f in $(FORMAL_SBY); do \
-	  b=$$(basename $$f .sby); out=$(CURDIR)/$(BUILD)/formal/$$b; rm -rf $$out; mkdir -p $$out; \
-	  echo "sby $$f"; \
+	printf '%s\n' $(FORMAL_SBY) | xargs -P $(JOBS) -n 1 bash -c '\
+	  f=$$0; b=$$(basename $$f .sby); out=$(abspath $(BUILD))/formal/$$b; \
+	  rm -rf $$out; mkdir -p $$out; msg="sby $$f"; bad=0; \
 	  ( cd $$(dirname $$f) && sby -f $$b.sby --prefix $$out/$$b ) > $$out/sby.log 2>&1 || \
-	    { echo "  sby failed (rc $$?), see $$out/sby.log"; bad=1; }; \
+	    { msg="$$msg"$$'"'"'\n'"'"'"  sby failed (rc $$?), see $$out/sby.log"; bad=1; }; \
 	  tasks=$$(cd $$(dirname $$f) && sby --dumptasks $$b.sby); \
 	  for t in $${tasks:-_}; do \
 	    d=$$out/$$b; [ "$$t" = _ ] || d=$$out/$${b}_$$t; \
-	    st=$$(cat $$d/status 2>/dev/null | cut -d' ' -f1); \
-	    echo "  $$(basename $$d): $${st:-NO STATUS}"; \
+	    st=$$(cut -d" " -f1 $$d/status 2>/dev/null); \
+	    msg="$$msg"$$'"'"'\n'"'"'"  $$(basename $$d): $${st:-NO STATUS}"; \
 	    [ "$$st" = PASS ] || bad=1; \
-	  done; \
-	done; \
-	if [ $$bad -ne 0 ]; then echo "formal: FAILED"; exit 1; fi; echo "formal: all tasks PASS"
+	  done; echo "$$msg"; exit $$bad' || { echo "formal: FAILED"; exit 1; }; \
+	echo "formal: all tasks PASS"
 
-# Coverage: dv/run_tests.py --coverage builds and runs every registered test with
-# --coverage-line --coverage-user (one coverage file per bench run, in the test's folder),
-# then dv/coverage_report.py merges them with verilator_coverage and reports RTL line and
-# branch points and the cover points against the targets; exclusions with reasons in
-# dv/coverage_waivers.txt, missed figures named in the known-issues list. The target fails
-# when either step fails (a test failure not in the known-issues list, a missed figure not
-# in it, or a report that cannot run). The doc's test plan, section Coverage, has the figures.
-COV_BUILD   ?= $(BUILD)/coverage
-COV_TIMEOUT ?= 3600
-
+# Coverage: make test (dv/run_tests.py --coverage) builds and runs every registered test with
+# --coverage-line --coverage-user (one coverage file per bench run, in the test's folder) and
+# writes TEST_BUILD/coverage_manifest.json; dv/coverage_report.py merges the data with
+# verilator_coverage and reports RTL line and branch points and the cover points against the
+# targets; exclusions with reasons in dv/coverage_waivers.txt, missed figures named in the
+# known-issues list. It fails on data of another tree (the manifest's fingerprint of the
+# sources), a partial run, a missed figure not in the list, or a report that cannot run.
+# Test failures fail make test. The doc's test plan, section Coverage, has the figures.
 .PHONY: coverage
 
 coverage:
 	@command -v verilator_coverage >/dev/null || \
 	  { echo "coverage: verilator_coverage not found"; exit 1; }
-	@python3 dv/run_tests.py --coverage -j $(JOBS) --timeout $(COV_TIMEOUT) --build $(COV_BUILD); \
-	  rc=$$?; python3 dv/coverage_report.py --build $(COV_BUILD) || exit 1; exit $$rc
+	python3 dv/coverage_report.py --build $(TEST_BUILD)
 
 # Mutation testing: the one-line RTL faults of dv/mutants/mutants.tsv (drawn once by
 # dv/mutants/draw.py), each applied to a copy of the tree in $(MUT_BUILD)/<id>/tree and run
-# against its unit's tests, MUT_JOBS mutants at a time (test plan, Mutation testing).
+# against its unit's tests until the first failure, MUT_JOBS tests at a time over all mutants;
+# the unmutated verdicts, times and coverage data come from TEST_BUILD when they are of this
+# tree (test plan, Mutation testing).
 MUT_BUILD ?= $(BUILD)/mutants
-MUT_JOBS  ?= 3
+MUT_JOBS  ?= $(JOBS)
 
 .PHONY: mutants
 
 mutants:
-	python3 dv/mutants/run.py --build $(MUT_BUILD) -j $(MUT_JOBS)
+	python3 dv/mutants/run.py --build $(MUT_BUILD) --baseline $(TEST_BUILD)/coverage_manifest.json \
+	  -j $(MUT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

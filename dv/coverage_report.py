@@ -3,7 +3,8 @@
 
     coverage_report.py --build <folder of the run> [--partial] [--rank]
 
-Reads <build>/coverage_manifest.json (written by the runner), merges the coverage
+Reads <build>/coverage_manifest.json (written by the runner; its fingerprint of the
+sources must match this tree's, so data of an older tree is never judged), merges the coverage
 files of every passing test with verilator_coverage --write (also --write-info and
 --annotate, into <build>/coverage/), and reads the merged file back. Every line of
 it must parse; verilator_coverage --report summary on it must parse line by line and
@@ -41,6 +42,8 @@ import sys
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
 import run_tests  # noqa: E402  (the registered tests)
+sys.path.insert(0, os.path.join(ROOT, "dv", "lib"))
+import vbuild  # noqa: E402  (tree_fingerprint)
 
 # Requirements, "Verification and sign-off": 90% of the RTL's lines and branches,
 # and the test plan's cover points.
@@ -208,6 +211,9 @@ def report(args):
         raise CannotRun(f"no {mpath}: run dv/run_tests.py --coverage --build {args.build} first")
     with open(mpath) as fh:
         manifest = json.load(fh)
+    if manifest.get("tree") != vbuild.tree_fingerprint():
+        raise CannotRun(f"{mpath} holds the data of another tree (its sources differ from this "
+                        "one's): run the tests again (make test) before the report")
     waivers = read_waivers(args.waivers)
     known = known_coverage_issues()
     out = os.path.join(build, "coverage")

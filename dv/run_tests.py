@@ -29,6 +29,7 @@ coverage files) for dv/coverage_report.py, which merges and judges them.
 """
 import argparse
 import concurrent.futures as cf
+import fcntl
 import glob
 import hashlib
 import json
@@ -133,7 +134,10 @@ def build_key(t):
 
 def build_sim(t, build_root, build_jobs, timeout, coverage=False):
     """Build the Verilator binary of a test once; tests that compile the same top,
-    files and arguments in the same configuration share it."""
+    files and arguments in the same configuration share it, also across runner
+    processes on one build folder (dv/mutants/run.py starts one per test): a file lock
+    serializes them and a stamp (vbuild's: the command, the Verilator version and every
+    source) lets a later process reuse the binary."""
     key = build_key(t)
     digest = hashlib.sha1(repr(key).encode()).hexdigest()[:12]
     bdir = os.path.join(build_root, "_bin", f"{t['top']}_{t['cfg']}_{digest}")
@@ -144,14 +148,36 @@ def build_sim(t, build_root, build_jobs, timeout, coverage=False):
             return _build_results[key]
         os.makedirs(bdir, exist_ok=True)
         log = os.path.join(bdir, "build.log")
-        open(log, "w").close()
         mdir = os.path.join(bdir, "obj")
+        sim = os.path.join(mdir, "sim")
         cmd = vbuild.verilator_cmd(t["cfg"], t["top"], t["files"], t["vargs"], mdir,
                                    jobs=build_jobs, coverage=coverage)
-        rc = run(cmd, ROOT, log, timeout)
-        sim = os.path.join(mdir, "sim")
-        ok = rc == 0 and os.path.exists(sim)
-        vbuild.prune(mdir, keep=("sim",) if ok else ())
+        with open(os.path.join(bdir, "lock"), "w") as lk:
+            fcntl.flock(lk, fcntl.LOCK_EX)
+            try:
+                stamp = vbuild.source_stamp(cmd)
+            except RuntimeError as e:
+                with open(log, "w") as fh:
+                    fh.write(f"bench build failed: {e}\n")
+                res = (None, log)
+                _build_results[key] = res
+                return res
+            sp = os.path.join(bdir, "stamp")
+            if os.path.exists(sim) and os.path.exists(sp):
+                with open(sp) as fh:
+                    if fh.read() == stamp:
+                        res = (sim, log)
+                        _build_results[key] = res
+                        return res
+            if os.path.exists(sp):
+                os.remove(sp)
+            open(log, "w").close()
+            rc = run(cmd, ROOT, log, timeout)
+            ok = rc == 0 and os.path.exists(sim)
+            vbuild.prune(mdir, keep=("sim",) if ok else ())
+            if ok:
+                with open(sp, "w") as fh:
+                    fh.write(stamp)
         res = (sim if ok else None, log)
         _build_results[key] = res
         return res
@@ -233,17 +259,18 @@ def schedule(tests):
     return first + [t for t in rest if not is_top(t)] + late
 
 
-def write_manifest(build_root, results, secs):
-    """<build>/coverage_manifest.json: each test's verdict and coverage files."""
+def write_manifest(build_root, results, secs, tree, complete):
+    """<build>/coverage_manifest.json: the tree's fingerprint, whether every registered
+    test ran, and each test's verdict, seconds and coverage files."""
     rows = []
-    for t, ok, tag in sorted(results, key=lambda r: r[0]["id"]):
+    for t, ok, tag, tsecs in sorted(results, key=lambda r: r[0]["id"]):
         bdir = os.path.join(build_root, t["id"].replace("@", "_"))
         rows.append(dict(id=t["id"], name=t["name"], cfg=t["cfg"], top=t["top"], src=t["src"],
-                         verdict=tag, data=coverage_files(bdir)))
+                         verdict=tag, seconds=round(tsecs, 1), data=coverage_files(bdir)))
     path = os.path.join(build_root, "coverage_manifest.json")
     with open(path + ".tmp", "w") as fh:
-        json.dump(dict(wall_seconds=round(secs, 1), args=vbuild.COVERAGE_ARGS, tests=rows),
-                  fh, indent=1)
+        json.dump(dict(wall_seconds=round(secs, 1), args=vbuild.COVERAGE_ARGS, tree=tree,
+                       complete=complete, tests=rows), fh, indent=1)
     os.replace(path + ".tmp", path)
     print(f"coverage data of {sum(1 for r in rows if r['data'])} tests listed in {path}")
 
@@ -251,12 +278,14 @@ def write_manifest(build_root, results, secs):
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("-k", "--filter", default="", help="regular expression on test ids")
-    ap.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    ap.add_argument("-j", "--jobs", type=int, default=vbuild.cpus())
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
     ap.add_argument("--timeout", type=int, default=900, help="seconds per build and per run")
     ap.add_argument("--driver-timeout", type=int, default=2700,
                     help="seconds for a Python test, which may build its bench first (the "
                     "top-level bench build alone takes 5 to 15 minutes)")
+    ap.add_argument("--order", default="",
+                    help="file of test ids, one a line: these start first, in that order")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--coverage", action="store_true",
                     help="build with Verilator line and user coverage, keep each test's data")
@@ -271,12 +300,17 @@ def main():
             print(t["id"], t["src"])
         return 0
     known = known_issues()
+    if args.order:
+        with open(args.order) as fh:
+            rank = {ln.strip(): i for i, ln in enumerate(fh) if ln.strip()}
+        tests.sort(key=lambda t: rank.get(t["id"], len(rank)))
     os.makedirs(args.build, exist_ok=True)
     build_jobs = 2 if args.jobs > 1 else 4
     manifest = os.path.join(args.build, "coverage_manifest.json")
     if args.coverage and os.path.exists(manifest):
         os.remove(manifest)  # a run that stops early leaves no manifest of an older run
     results = []
+    tree = vbuild.tree_fingerprint() if args.coverage else None
     t_start = time.time()
     disk = shutil.disk_usage(args.build)
     print(f"{len(tests)} tests, {args.jobs} at a time; {disk.free / 2**30:.1f} GiB free "
@@ -285,17 +319,17 @@ def main():
         drv_timeout = max(args.driver_timeout, args.timeout)
         futs = [ex.submit(run_one, t, args.build, build_jobs, args.timeout, args.coverage,
                           drv_timeout)
-                for t in schedule(tests)]
+                for t in (tests if args.order else schedule(tests))]
         for fut in cf.as_completed(futs):
             t, ok, why, secs = fut.result()
             tag = "PASS" if ok else ("KNOWN" if (t["id"] in known or t["name"] in known)
                                      else "FAIL")
             print(f"{tag:5} {t['id']:48} {secs:7.1f} s  {why}", flush=True)
-            results.append((t, ok, tag))
-    n_pass = sum(1 for _, ok, _ in results if ok)
+            results.append((t, ok, tag, secs))
+    n_pass = sum(1 for _, ok, _, _ in results if ok)
     n_fail = len(results) - n_pass
-    n_known = sum(1 for _, _, tag in results if tag == "KNOWN")
-    fixed = [t["id"] for t, ok, _ in results if ok and (t["id"] in known)]
+    n_known = sum(1 for _, _, tag, _ in results if tag == "KNOWN")
+    fixed = [t["id"] for t, ok, _, _ in results if ok and (t["id"] in known)]
     if fixed:
         print("listed as known issues but passed: " + ", ".join(sorted(fixed)))
     if n_known:
@@ -303,7 +337,8 @@ def main():
     if not results:
         print("no test ran")
     if args.coverage:
-        write_manifest(args.build, results, time.time() - t_start)
+        write_manifest(args.build, results, time.time() - t_start, tree,
+                       not args.filter and len(results) == len(tests))
     print(f"{n_pass} passed, {n_fail} failed")
     unexpected = n_fail - n_known
     return 1 if (unexpected or not results) else 0

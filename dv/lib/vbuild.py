@@ -19,6 +19,12 @@ verdict() is the pass rule of a run: exit 0 and none of "TEST FAILED",
 line starting with "TEST PASSED". bench_test() does all three for a driver
 whose test is one run of one bench.
 
+tree_fingerprint() is a hash of the sources a test can read (rtl/, dv/, tests/, sw/
+and the known-issues list; not the mutation-testing files, the coverage report and its
+exclusions, which only read the results): dv/run_tests.py writes it into its coverage manifest, and
+dv/coverage_report.py and dv/mutants/run.py use that manifest only when it matches the
+tree they judge. cpus() is the number of cores this process may run on (nproc).
+
 Coverage: when the environment variable LSN_COVERAGE names a folder (set by
 dv/run_tests.py --coverage to the test's own folder), build() adds
 COVERAGE_ARGS (Verilator line coverage, which also marks each branch arm, and
@@ -47,6 +53,43 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_ENV = "LSN_COVERAGE"
 _cov_count = itertools.count()
 _cov_lock = threading.Lock()
+
+
+FINGERPRINT_DIRS = ("rtl", "dv", "tests", "sw")
+FINGERPRINT_FILES = ("doc/known_issues.rst",)
+# read after the tests only (the mutation table, the coverage report and its exclusions)
+FINGERPRINT_SKIP = ("dv/mutants", "dv/coverage_report.py", "dv/coverage_waivers.txt")
+
+
+def cpus():
+    """Cores this process may use: the affinity mask (what nproc prints), not the host's."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except (AttributeError, OSError):
+        return max(1, os.cpu_count() or 1)
+
+
+def tree_fingerprint(root=ROOT):
+    """sha256 over the path and contents of every source file of the tree (see the module
+    text); caches and compiled Python are left out."""
+    h = hashlib.sha256()
+    paths = [os.path.join(root, f) for f in FINGERPRINT_FILES]
+    for d in FINGERPRINT_DIRS:
+        for dirpath, dirnames, names in os.walk(os.path.join(root, d)):
+            dirnames[:] = sorted(n for n in dirnames if n != "__pycache__" and
+                                 os.path.relpath(os.path.join(dirpath, n), root)
+                                 not in FINGERPRINT_SKIP)
+            paths += [os.path.join(dirpath, n) for n in names if not n.endswith(".pyc") and
+                      os.path.relpath(os.path.join(dirpath, n), root) not in FINGERPRINT_SKIP]
+    for p in sorted(paths):
+        h.update(os.path.relpath(p, root).encode() + b"\0")
+        try:
+            with open(p, "rb") as fh:
+                h.update(fh.read())
+        except OSError:
+            h.update(b"<missing>")
+        h.update(b"\0")
+    return h.hexdigest()
 
 
 def coverage_dir():
@@ -141,7 +184,8 @@ def _sources(cmd):
     return sorted(set(files))
 
 
-def _stamp(cmd):
+def source_stamp(cmd):
+    """Hash of the command, the Verilator version and every source it may read."""
     h = hashlib.sha256("\0".join(cmd).encode())
     try:
         ver = subprocess.run(["verilator", "--version"], stdout=subprocess.PIPE,
@@ -178,7 +222,7 @@ def build(cfg, build_dir, top, files, vargs=(), timeout=BUILD_TIMEOUT):
     with open(os.path.join(sdir, "lock"), "w") as lk:
         fcntl.flock(lk, fcntl.LOCK_EX)
         try:
-            stamp = _stamp(cmd)
+            stamp = source_stamp(cmd)
         except RuntimeError as e:
             print(f"bench build failed: {e}", flush=True)
             return None

@@ -407,9 +407,11 @@ def candidates(path, lines):
 
 
 def tests_of(path):
+    """The tests column of a row, or None for a file of rtl/common or rtl/host that
+    FILE_TESTS does not name (not a candidate; the table header lists such files)."""
     if path in FILE_TESTS:
         return FILE_TESTS[path]
-    return FOLDER_TESTS[path.split("/")[1]]
+    return FOLDER_TESTS.get(path.split("/")[1])
 
 
 def module_of(lines):
@@ -437,6 +439,11 @@ def main():
 
     files = sorted(f for f in glob.glob(os.path.join(ROOT, "rtl", "*", "*.v"))
                    if f.split(os.sep)[-2] not in ("top", "include"))
+    untested = [os.path.relpath(f, ROOT) for f in files
+                if tests_of(os.path.relpath(f, ROOT)) is None]
+    files = [f for f in files if os.path.relpath(f, ROOT) not in untested]
+    if untested:
+        print("files without named tests, not candidates: " + ", ".join(untested))
     pool, text = [], {}
     for f in files:
         rel = os.path.relpath(f, ROOT)
@@ -500,6 +507,8 @@ def main():
                  "# These are deliberate test bugs. dv/mutants/run.py applies each one to a copy "
                  "of the tree only,\n# never to rtl/, finding the original line by its exact "
                  "stripped text.\n"
+                 + (f"# Files without named tests (not candidates): {', '.join(untested)}.\n"
+                    if untested else "") +
                  "# Columns: id, class, unit folder, file, source line (at the draw), change,\n"
                  "# original line (stripped), replacement line (stripped), tests (manifest"
                  "[:name prefix] ...).\n")

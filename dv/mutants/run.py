@@ -1,43 +1,65 @@
 #!/usr/bin/env python3
 """Run the mutation-testing table (dv/mutants/mutants.tsv, drawn by draw.py).
 
-First the unmutated tree: a copy in <build>/base/tree runs every test the table
-names (dv/run_tests.py); a test that fails there, and is not a known issue,
-fails the run, and no failure of that test counts as a kill.
+The unmutated tree. Every test the table names must pass there, and no failure of a
+test that fails there counts as a kill. The verdicts, times and coverage data come
+from the coverage manifest of a dv/run_tests.py --coverage run (--baseline, by
+default build/test/coverage_manifest.json, which make test writes) when its
+fingerprint of the sources matches this tree and it holds every test the table
+names; otherwise an unmutated copy in <build>/base/tree runs those tests first
+(dv/run_tests.py --coverage). A test that fails there and is not a known issue
+fails the run; a known failing test is not run on the mutants.
 
-Then each mutant, -j at a time: the repository is copied with rsync (without
-build/ and .git/) to <build>/<id>/tree, the mutant's original line is looked up
-by its exact whitespace-stripped text in its file (an error unless found exactly
-once) and replaced, keeping the indentation, and the tests of the row (its
-manifests, each optionally narrowed to a name prefix, both configurations as
-the manifests say) run there through dv/run_tests.py -k '<tests>' -j 1, builds
-in <build>/<id>/build. The first failing test ends the run of that mutant.
+Each mutant: the repository is copied with rsync (without build/ and .git/) to
+<build>/<id>/tree; the mutant's original line is looked up by its exact
+whitespace-stripped text in its file (an error unless found exactly once, so a
+line that changed since the draw is reported, never tested by its number) and
+replaced, keeping the indentation. Its tests are those of the row (manifests, each
+optionally narrowed to a name prefix, both configurations as the manifests say),
+ordered so that the likeliest killers come first: the tests whose unmutated run
+executed the mutated line (a line or branch point of it hit in their coverage
+data), then those that executed any point of the file, then the rest, each group
+by its unmutated run time. The first failing test ends the mutant: its other tests
+are stopped or not started.
+
+Scheduling: -j workers (default: the cores this process may use) share one queue of
+(mutant, test) runs, each a dv/run_tests.py -k '^<test>$' -j 1 in the mutant's
+copy, with builds in <build>/<id>/build. A mutant's tests share its bench builds
+(the runner's and dv/lib/vbuild.py's file lock and stamp). A worker starts a
+mutant's next test beside one already running only when no other mutant is
+waiting to start, so at first every worker builds and runs a different mutant.
+Time limits per test: the larger of --min-timeout and four times its unmutated
+time (a hang is a failure of the test, hence a kill).
 
 Results: KILLED (a test that passed on the unmutated tree failed; its name is
-given), SURVIVED (every test passed), ERROR (the line was not found exactly
-once, no test was selected, or a bench did not build: a build error is never a
-kill). A survivor listed in dv/mutants/survivors.tsv is reported EQUIVALENT
-when eqy proves it equal to the original in both configurations in this run
-(dv/mutants/equiv.py; otherwise it stays SURVIVED) or WAIVED (at most two,
-each with a reason). The table <build>/results.tsv and a summary are written; the exit code
-is non-zero when a mutant is in ERROR, a survivor is not listed, more than two
-are waived, or a test fails on the unmutated tree.
+given), SURVIVED (every test passed), ERROR (the line was not found exactly once,
+no test was selected, or a bench did not build: a build error is never a kill).
+A survivor listed in dv/mutants/survivors.tsv is reported EQUIVALENT when eqy
+proves it equal to the original in both configurations in this run
+(dv/mutants/equiv.py; otherwise it stays SURVIVED) or WAIVED (at most two, each
+with a reason). The table <build>/results.tsv and a summary are written; the exit
+code is non-zero when a mutant is in ERROR or SURVIVED, more than two are waived,
+or a test fails on the unmutated tree.
 
-    run.py [--build DIR] [-j 3] [--only C01,D02] [--table FILE]
+    run.py [--build DIR] [-j N] [--only C01,D02] [--table FILE] [--baseline FILE]
 """
 import argparse
-import concurrent.futures as cf
 import datetime
+import json
 import os
 import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 HERE = os.path.join(ROOT, "dv", "mutants")
+sys.path.insert(0, os.path.join(ROOT, "dv", "lib"))
+import vbuild  # noqa: E402  (cpus, tree_fingerprint)
+
 LINE = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+)\s+[\d.]+ s\s*(.*)$")
 MAX_WAIVED = 2
 
@@ -85,19 +107,30 @@ def copy_tree(dst):
                     ROOT + "/", dst + "/"], check=True)
 
 
-def apply(tree, row):
-    """Replace the row's original line in the copy; None or the reason it failed."""
+def find_line(tree, row):
+    """(line number, None) of the row's original line in the tree, or (None, reason)."""
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
-        return f"file not found: {row['file']}"
+        return None, f"file not found: {row['file']}"
     with open(path) as fh:
         lines = fh.read().split("\n")
     hits = [i for i, ln in enumerate(lines) if ln.strip() == row["original"]]
     if len(hits) != 1:
-        return f"original line found {len(hits)} times in {row['file']}"
-    old = lines[hits[0]]
-    lines[hits[0]] = old[:len(old) - len(old.lstrip())] + row["replacement"]
-    if lines[hits[0]] == old:
+        return None, f"original line found {len(hits)} times in {row['file']}"
+    return hits[0] + 1, None
+
+
+def apply(tree, row):
+    """Replace the row's original line in the copy; None or the reason it failed."""
+    no, why = find_line(tree, row)
+    if why:
+        return why
+    path = os.path.join(tree, row["file"])
+    with open(path) as fh:
+        lines = fh.read().split("\n")
+    old = lines[no - 1]
+    lines[no - 1] = old[:len(old) - len(old.lstrip())] + row["replacement"]
+    if lines[no - 1] == old:
         return "replacement equals the original line"
     with open(path, "w") as fh:
         fh.write("\n".join(lines))
@@ -114,82 +147,223 @@ def build_failed(tree, why):
     return False
 
 
-def run_suite(tree, regex, build, jobs, log, stop_at_failure, ignore=()):
-    """dv/run_tests.py in the copy. Returns (list of (tag, test, why), stopped early)."""
-    cmd = [sys.executable, "dv/run_tests.py", "-k", regex, "-j", str(jobs), "--build", build]
-    seen, stopped = [], False
-    with open(log, "w") as fh:
-        fh.write("$ " + " ".join(cmd) + "\n")
-        fh.flush()
-        p = subprocess.Popen(cmd, cwd=tree, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                             stdin=subprocess.DEVNULL, text=True, start_new_session=True)
-        for line in p.stdout:
-            fh.write(line)
-            fh.flush()
-            m = LINE.match(line.strip())
-            if not m:
-                continue
-            seen.append(m.groups())
-            if stop_at_failure and m.group(1) != "PASS" and m.group(2) not in ignore:
-                stopped = True
-                os.killpg(p.pid, signal.SIGTERM)
-                break
-        p.stdout.close()
-        p.wait()
-    return seen, stopped
+def manifest_ids(tree, names):
+    """Test ids (name@cfg) of the named tests, from the tree's manifests."""
+    sys.path.insert(0, os.path.join(tree, "dv"))
+    import run_tests  # noqa: E402
+    want = set(names)
+    return [t["id"] for t in run_tests.parse_manifests("") if t["name"] in want]
 
 
-def check_equivalent(row, args):
-    """eqy on a survivor listed as equivalent (dv/mutants/equiv.py, both configurations)."""
-    log = os.path.join(args.build, row["id"], "equiv.log")
-    with open(log, "w") as fh:
-        rc = subprocess.run([sys.executable, os.path.join(HERE, "equiv.py"), row["id"],
-                             "--table", args.table, "--build", args.build], cwd=ROOT,
-                            stdout=fh, stderr=subprocess.STDOUT).returncode
-    return rc == 0, log
+# ---------------------------------------------------------------- the unmutated tree
+
+def load_baseline(path, need):
+    """{id: test entry} of a coverage manifest, or (None, reason) when it cannot serve."""
+    if not path or not os.path.exists(path):
+        return None, f"no {path}"
+    with open(path) as fh:
+        man = json.load(fh)
+    if man.get("tree") != vbuild.tree_fingerprint():
+        return None, f"{path} is of another tree"
+    tests = {t["id"]: t for t in man["tests"]}
+    missing = [i for i in need if i not in tests]
+    if missing:
+        return None, f"{path} lacks {len(missing)} of the tests (first: {missing[0]})"
+    return tests, None
 
 
-def run_mutant(row, args, base_fail, listed):
-    t0 = time.time()
-    wdir = os.path.join(args.build, row["id"])
-    tree = os.path.join(wdir, "tree")
+def run_baseline(args, names):
+    """The named tests on an unmutated copy, with coverage; its manifest's entries."""
+    base = os.path.join(args.build, "base")
+    tree = os.path.join(base, "tree")
+    copy_tree(tree)
+    cmd = [sys.executable, "dv/run_tests.py", "--coverage", "-k", regex_of(names), "-j",
+           str(args.jobs), "--build", os.path.join(base, "build")]
+    with open(os.path.join(base, "run.log"), "w") as fh:
+        subprocess.run(cmd, cwd=tree, stdout=fh, stderr=subprocess.STDOUT,
+                       stdin=subprocess.DEVNULL)
+    mpath = os.path.join(base, "build", "coverage_manifest.json")
+    if not os.path.exists(mpath):
+        sys.exit(f"unmutated tree: the run wrote no manifest (see {base}/run.log)")
+    with open(mpath) as fh:
+        return {t["id"]: t for t in json.load(fh)["tests"]}
+
+
+def hit_lines(entry, files):
+    """{file: (lines of a hit point, lines of any point)} of one test's coverage data, for
+    the given RTL files. A point's lines are its S field (ranges), else its line."""
+    out = {f: (set(), set()) for f in files}
+    keys = {f"\x01f\x02{f}\x01": f for f in files}
+    rx = re.compile(r"\x01(\w+)\x02([^\x01']*)")
+    for dat in entry.get("data", []):
+        try:
+            fh = open(dat, errors="replace")
+        except OSError:
+            continue
+        with fh:
+            for line in fh:
+                k = next((k for k in keys if k in line), None)
+                if k is None:
+                    continue
+                fields = dict(rx.findall(line))
+                span = set()
+                for part in (fields.get("S") or fields.get("l", "0")).split(","):
+                    a, _, b = part.partition("-")
+                    if a.isdigit():
+                        span |= set(range(int(a), int(b or a) + 1))
+                hit, anyp = out[keys[k]]
+                anyp |= span
+                if not line.rstrip().endswith(" 0"):
+                    hit |= span
+    return out
+
+
+# ---------------------------------------------------------------- mutants
+
+class Mutant:
+    def __init__(self, row):
+        self.row = row
+        self.id = row["id"]
+        self.wdir = None
+        self.tree = None
+        self.lineno = None
+        self.pending = []      # test ids not started
+        self.inflight = {}     # test id -> Popen
+        self.passed = 0
+        self.result = None     # KILLED, SURVIVED, ERROR, ... once decided
+        self.detail = ""
+        self.t0 = None
+        self.t1 = None
+        self.order_note = ""
+
+
+def prepare(m, args, base, ids_of, files_hits):
+    m.wdir = os.path.join(args.build, m.id)
+    m.tree = os.path.join(m.wdir, "tree")
+    shutil.rmtree(os.path.join(m.wdir, "logs"), ignore_errors=True)
+    os.makedirs(os.path.join(m.wdir, "logs"), exist_ok=True)
     try:
-        copy_tree(tree)
+        copy_tree(m.tree)
     except subprocess.CalledProcessError as e:
-        return row, "ERROR", f"copy failed: {e}", 0, time.time() - t0
-    why = apply(tree, row)
+        m.result, m.detail = "ERROR", f"copy failed: {e}"
+        return
+    m.lineno, why = find_line(m.tree, m.row)
+    why = why or apply(m.tree, m.row)
     if why:
-        return row, "ERROR", why, 0, time.time() - t0
-    try:
-        names = test_names(tree, row["tests"])
-    except RuntimeError as e:
-        return row, "ERROR", str(e), 0, time.time() - t0
-    if not names:
-        return row, "ERROR", "no test selected", 0, time.time() - t0
-    seen, stopped = run_suite(tree, regex_of(names), os.path.join(wdir, "build"), 1,
-                              os.path.join(wdir, "run.log"), True, base_fail)
-    secs = time.time() - t0
-    fails = [(tid, why) for tag, tid, why in seen if tag != "PASS" and tid not in base_fail]
-    if fails:
-        tid, why = fails[0]
-        if build_failed(tree, why):
-            return row, "ERROR", f"build failed: {tid} ({why})", len(seen), secs
-        return row, "KILLED", tid, len(seen), secs
-    if not seen:
-        return row, "ERROR", "no test ran (see run.log)", 0, secs
-    detail = f"{len(seen)} tests passed"
-    entry = listed.get(row["id"])
-    if entry and entry["verdict"] == "waived":
-        return row, "WAIVED", f"{detail}; {entry['reason']}", len(seen), secs
-    if entry and entry["verdict"] == "equivalent":
-        ok, log = check_equivalent(row, args)
-        secs = time.time() - t0
-        if ok:
-            return row, "EQUIVALENT", f"{detail}; eqy PASS (fc, dm); {entry['reason']}", \
-                len(seen), secs
-        return row, "SURVIVED", f"{detail}; listed as equivalent but eqy did not pass " \
-            f"(log {log})", len(seen), secs
-    return row, "SURVIVED", detail, len(seen), secs
+        m.result, m.detail = "ERROR", why
+        return
+    ids = [i for i in ids_of[m.id] if base[i]["verdict"] == "PASS"]
+    if not ids:
+        m.result, m.detail = "ERROR", "no test selected"
+        return
+    f = m.row["file"]
+
+    def rank(i):
+        hit, anyp = files_hits[i][f]
+        group = 0 if m.lineno in hit else (1 if hit else 2)
+        return (group, base[i].get("seconds", 0.0), i)
+
+    m.pending = sorted(ids, key=rank)
+    groups = [rank(i)[0] for i in m.pending]
+    m.order_note = f"{groups.count(0)} tests ran the line, {groups.count(1)} the file only"
+
+
+class Scheduler:
+    def __init__(self, mutants, args, base):
+        self.mutants = mutants
+        self.args = args
+        self.base = base
+        self.cv = threading.Condition()
+        self.done = []
+
+    def pick(self):
+        """Next (mutant, test) or None when no work is left; called with the lock held."""
+        open_ = [m for m in self.mutants if m.result is None and m.pending]
+        if not open_:
+            return None
+        fresh = [m for m in open_ if not m.inflight]
+        m = fresh[0] if fresh else min(open_, key=lambda x: len(x.inflight))
+        return m, m.pending.pop(0)
+
+    def finish_if_done(self, m):
+        if m.result is None and not m.pending and not m.inflight:
+            m.result = "SURVIVED"
+            m.detail = f"{m.passed} tests passed"
+            m.t1 = time.time()
+        if m.result is not None and not m.inflight and m not in self.done:
+            self.done.append(m)
+            self.cv.notify_all()
+            return True
+        return False
+
+    def stop(self, m, result, detail):
+        m.result, m.detail, m.t1 = result, detail, time.time()
+        m.pending = []
+        for p in m.inflight.values():
+            try:
+                os.killpg(p.pid, signal.SIGKILL)
+            except OSError:
+                pass
+
+    def worker(self):
+        while True:
+            with self.cv:
+                while True:
+                    task = self.pick()
+                    if task is not None:
+                        break
+                    if all(m.result is not None and not m.inflight for m in self.mutants):
+                        return
+                    self.cv.wait(5)
+                m, tid = task
+                m.t0 = m.t0 or time.time()
+                b = self.base[tid].get("seconds", 0.0)
+                limit = int(max(self.args.min_timeout, 4 * b))
+                log = os.path.join(m.wdir, "logs", tid.replace("@", "_") + ".log")
+                cmd = [sys.executable, "dv/run_tests.py", "-k", f"^{re.escape(tid)}$",
+                       "-j", "1", "--build", os.path.join(m.wdir, "build"),
+                       "--timeout", str(limit), "--driver-timeout", str(limit)]
+                fh = open(log, "w")
+                fh.write("$ " + " ".join(cmd) + "\n")
+                fh.flush()
+                p = subprocess.Popen(cmd, cwd=m.tree, stdout=fh, stderr=subprocess.STDOUT,
+                                     stdin=subprocess.DEVNULL, start_new_session=True)
+                m.inflight[tid] = p
+            p.wait()
+            fh.close()
+            with open(log, errors="replace") as lf:
+                lines = [LINE.match(ln.strip()) for ln in lf]
+            verdict = next((x for x in lines if x and x.group(2) == tid), None)
+            with self.cv:
+                del m.inflight[tid]
+                if m.result is None:
+                    if verdict is None:
+                        self.stop(m, "ERROR", f"{tid}: no verdict from the runner (log {log})")
+                    elif verdict.group(1) == "PASS":
+                        m.passed += 1
+                    elif build_failed(m.tree, verdict.group(3)):
+                        self.stop(m, "ERROR", f"build failed: {tid} ({verdict.group(3)})")
+                    else:
+                        self.stop(m, "KILLED", tid)
+                if self.finish_if_done(m):
+                    report(m)
+
+
+def report(m):
+    secs = (m.t1 or time.time()) - (m.t0 or m.t1 or time.time())
+    print(f"{m.id:4} {m.row['class']:8} {m.row['file']:36} {m.result:10} {secs:6.0f} s  "
+          f"{m.detail}", flush=True)
+
+
+def check_equivalent(m, args):
+    """eqy on a survivor listed as equivalent (dv/mutants/equiv.py, both configurations)."""
+    log = os.path.join(m.wdir, "equiv.log")
+    with open(log, "w") as fh:
+        rc = subprocess.run([sys.executable, os.path.join(HERE, "equiv.py"), m.id,
+                             "--table", args.table, "--build", args.build], cwd=ROOT,
+                            stdout=fh, stderr=subprocess.STDOUT,
+                            stdin=subprocess.DEVNULL).returncode
+    return rc == 0, log
 
 
 def git(*a):
@@ -203,7 +377,13 @@ def main():
     ap.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     ap.add_argument("--survivors", default=os.path.join(HERE, "survivors.tsv"))
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
-    ap.add_argument("-j", "--jobs", type=int, default=3, help="mutants run in parallel")
+    ap.add_argument("--baseline", default=os.path.join(ROOT, "build", "test",
+                                                       "coverage_manifest.json"),
+                    help="coverage manifest of a run_tests.py --coverage run of this tree")
+    ap.add_argument("-j", "--jobs", type=int, default=vbuild.cpus(),
+                    help="tests run at a time, over all mutants")
+    ap.add_argument("--min-timeout", type=int, default=600,
+                    help="least time limit of a test, seconds")
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
     args = ap.parse_args()
     args.build = os.path.abspath(args.build)
@@ -223,63 +403,94 @@ def main():
         if r["verdict"] not in ("equivalent", "waived") or not r["reason"].strip():
             sys.exit(f"{args.survivors}: {r['id']}: verdict must be equivalent or waived, "
                      "with a reason")
+    if sum(1 for r in listed.values() if r["verdict"] == "waived") > MAX_WAIVED:
+        sys.exit(f"{args.survivors}: more than {MAX_WAIVED} waivers")
     os.makedirs(args.build, exist_ok=True)
     commit = git("rev-parse", "--short", "HEAD") or "unknown"
-    dirty = git("status", "--porcelain", "--", "rtl", "dv", "doc")
+    dirty = git("status", "--porcelain", "--", "rtl", "dv", "doc", "tests")
     start = datetime.datetime.now().strftime("%Y-%m-%d %H:%M")
+    t_start = time.time()
     print(f"mutants: {len(rows)} from {os.path.relpath(args.table, ROOT)}, commit {commit}"
-          f"{' with uncommitted changes' if dirty else ''}, {start}", flush=True)
+          f"{' with uncommitted changes' if dirty else ''}, {start}, {args.jobs} tests at a time",
+          flush=True)
 
-    # the unmutated tree: every test the rows name must pass there
-    base = os.path.join(args.build, "base")
-    copy_tree(os.path.join(base, "tree"))
-    names = []
+    # the tests of every row, and the unmutated tree's verdicts
+    ids_of, names = {}, []
     for r in rows:
         try:
-            names += [n for n in test_names(os.path.join(base, "tree"), r["tests"])
-                      if n not in names]
+            n = test_names(ROOT, r["tests"])
         except RuntimeError as e:
             sys.exit(f"{r['id']}: {e}")
-    seen, _ = run_suite(os.path.join(base, "tree"), regex_of(names), os.path.join(base, "build"),
-                        args.jobs, os.path.join(base, "run.log"), False)
-    base_fail = {tid for tag, tid, _ in seen if tag != "PASS"}
-    base_bad = sorted(tid for tag, tid, _ in seen if tag == "FAIL")
-    print(f"unmutated tree: {len(seen)} tests, {len(base_fail)} failing"
-          f"{': ' + ', '.join(sorted(base_fail)) if base_fail else ''}", flush=True)
-    if not seen:
-        sys.exit("unmutated tree: no test ran (see " + os.path.join(base, "run.log") + ")")
+        ids_of[r["id"]] = manifest_ids(ROOT, n)
+        names += [x for x in n if x not in names]
+    need = sorted({i for v in ids_of.values() for i in v})
+    base, why = load_baseline(args.baseline, need)
+    if base is None:
+        print(f"unmutated tree: {why}; running the {len(need)} tests on a copy", flush=True)
+        base = run_baseline(args, names)
+        missing = [i for i in need if i not in base]
+        if missing:
+            sys.exit(f"unmutated tree: {len(missing)} tests did not run (first: {missing[0]})")
+        src = os.path.join(args.build, "base")
+    else:
+        src = os.path.relpath(args.baseline, ROOT)
+    base_fail = sorted(i for i in need if base[i]["verdict"] != "PASS")
+    base_bad = sorted(i for i in need if base[i]["verdict"] == "FAIL")
+    print(f"unmutated tree ({src}): {len(need)} tests, {len(base_fail)} failing"
+          f"{': ' + ', '.join(base_fail) if base_fail else ''}", flush=True)
 
-    results = []
-    with cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
-        futs = [ex.submit(run_mutant, r, args, base_fail, listed) for r in rows]
-        for fut in cf.as_completed(futs):
-            row, res, detail, ntests, secs = fut.result()
-            print(f"{row['id']:4} {row['class']:8} {row['file']:36} {res:10} {secs:7.0f} s  "
-                  f"{detail}", flush=True)
-            results.append((row, res, detail, ntests, secs))
-    results.sort(key=lambda x: x[0]["id"])
+    files = sorted({r["file"] for r in rows})
+    files_hits = {i: hit_lines(base[i], files) for i in need}
+    mutants = [Mutant(r) for r in rows]
+    for m in mutants:
+        prepare(m, args, base, ids_of, files_hits)
+    sched = Scheduler(mutants, args, base)
+    with sched.cv:
+        for m in mutants:
+            if sched.finish_if_done(m):
+                report(m)
+    threads = [threading.Thread(target=sched.worker, daemon=True) for _ in range(args.jobs)]
+    for t in threads:
+        t.start()
+    for t in threads:
+        t.join()
+
+    # survivors listed in survivors.tsv
+    for m in mutants:
+        entry = listed.get(m.id)
+        if m.result != "SURVIVED" or not entry:
+            continue
+        if entry["verdict"] == "waived":
+            m.result, m.detail = "WAIVED", f"{m.detail}; {entry['reason']}"
+        else:
+            ok, log = check_equivalent(m, args)
+            if ok:
+                m.result = "EQUIVALENT"
+                m.detail = f"{m.detail}; eqy PASS (fc, dm); {entry['reason']}"
+            else:
+                m.detail = f"{m.detail}; listed as equivalent but eqy did not pass (log {log})"
+        report(m)
 
     out = os.path.join(args.build, "results.tsv")
     with open(out, "w") as fh:
         fh.write(f"# dv/mutants/run.py results: commit {commit}"
                  f"{' with uncommitted changes' if dirty else ''}, started {start}\n")
-        fh.write("id\tclass\tunit\tfile\tresult\ttests run\tseconds\tdetail\n")
-        for row, res, detail, ntests, secs in results:
-            fh.write("\t".join([row["id"], row["class"], row["unit"], row["file"], res,
-                                str(ntests), f"{secs:.0f}", detail]) + "\n")
-    counts = {}
-    for row, res, *_ in results:
-        counts.setdefault(row["class"], {}).setdefault(res, 0)
-        counts[row["class"]][res] += 1
+        fh.write("id\tclass\tunit\tfile\tline now\tresult\ttests passed\tseconds\torder\tdetail\n")
+        for m in sorted(mutants, key=lambda x: x.id):
+            secs = (m.t1 or 0) - (m.t0 or m.t1 or 0)
+            fh.write("\t".join([m.id, m.row["class"], m.row["unit"], m.row["file"],
+                                str(m.lineno or "-"), m.result, str(m.passed), f"{secs:.0f}",
+                                m.order_note, m.detail]) + "\n")
+    counts, total = {}, {}
+    for m in mutants:
+        counts.setdefault(m.row["class"], {}).setdefault(m.result, 0)
+        counts[m.row["class"]][m.result] += 1
+        total[m.result] = total.get(m.result, 0) + 1
     for cls in sorted(counts):
         print(f"{cls:8}: " + ", ".join(f"{n} {k.lower()}" for k, n in sorted(counts[cls].items())))
-    total = {}
-    for c in counts.values():
-        for k, n in c.items():
-            total[k] = total.get(k, 0) + n
     print("total   : " + ", ".join(f"{n} {k.lower()}" for k, n in sorted(total.items())))
-    print(f"results: {out}")
-    stale = [r for r in listed if any(x[0]["id"] == r and x[1] == "KILLED" for x in results)]
+    print(f"results: {out}; {time.time() - t_start:.0f} s")
+    stale = [m.id for m in mutants if m.id in listed and m.result == "KILLED"]
     if stale:
         print("listed in survivors.tsv but killed: " + ", ".join(stale))
     bad = total.get("ERROR", 0) + total.get("SURVIVED", 0)
@@ -289,6 +500,7 @@ def main():
     if base_bad:
         print("failing on the unmutated tree: " + ", ".join(base_bad))
         bad += 1
+    print(f"mutants: {'FAILED' if bad else 'PASS'}")
     return 1 if bad else 0
 
 
