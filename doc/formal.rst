@@ -3,11 +3,15 @@ Formal proofs
 
 ``make formal`` runs every task of every ``dv/formal/<block>/<block>.sby``
 with SymbiYosys (Yosys with its built-in ``read_slang`` front end) and writes
-the work folders to ``build/formal/<block>/``. The target fails on a missing
-tool, an error, a failed, undecided (UNKNOWN) or timed-out task, and on a
-task whose work folder holds no PASS status. Each task has a time-out of 600
-seconds (900 for lsn_ctrl); the whole run took 8 seconds when last
-run.
+the work folders to ``build/formal/<block>/``. The ``.sby`` files run side by
+side, ``JOBS`` at a time (by default the machine's core count), and SymbiYosys
+runs the tasks of one file in parallel; each file's status lines are printed
+together when it ends. The target fails on a missing tool, an error, a
+failed, undecided (UNKNOWN) or timed-out task, and on a task whose work
+folder holds no PASS status. Each task has a time-out of 600 seconds (900 for
+lsn_ctrl). ``make formal JOBS=3`` took 10.6 s of wall time (6.8 s of CPU)
+for the eight tasks, on the shared 8-core machine under the load of other
+jobs; it is one step of ``bash .ci/run``.
 
 Method
 ------

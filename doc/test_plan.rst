@@ -296,9 +296,9 @@ per source (target at most 16 cycles, measured by the safety unit tests).
 Cover points
 ------------
 
-The top-level covergroups (dv/env; ``make test`` compiles them without
-``--coverage-user``, so only the environment's own hit counts are printed,
-``make coverage`` with it) cover kernel height and width (1 to 7, square and
+The top-level covergroups (dv/env; ``make test`` compiles them with
+``--coverage-user`` and keeps the data for ``make coverage``; a run of
+``make test COVERAGE=0`` prints only the environment's own hit counts) cover kernel height and width (1 to 7, square and
 non-square), padding (none, partial, full), pass mode (one pass, several
 passes, resident input), cluster mode (K = 1, 2, 4, 8 where
 the configuration allows), pooling (off, floor, ceil) and density (0, 25%,
@@ -376,8 +376,7 @@ per unit folder (``rtl/<folder>``), and every cover point hit.
 Cover points are the bins of the top-level covergroup cg_layer (coverpoints
 and crosses; Verilator names an array bin by its index, so ``cp_kh.k[0]``
 is kh = 1) and the cover properties of the bound checkers (the sequencer
-checker's five). ``make test`` compiles the covergroup without
-``--coverage-user``, ``make coverage`` with it. The bins are merged over
+checker's five). The bins are merged over
 both configurations, so K = 4 and K = 8 count as hit when front-camera hits
 them. One item of the list above has no bin of its own: padding per
 border (cp_pad takes the four borders in turn without telling them apart;
@@ -485,25 +484,46 @@ Table
   and write DMA tests).
 
 How it runs
-  ``make mutants`` (``dv/mutants/run.py -j 3``, work in ``build/mutants``,
-  ``MUT_BUILD``): first an unmutated copy of the tree runs every test the
-  table names, which must all pass. Then each mutant, three at a time: an
-  rsync copy of the repository without ``build/`` in
-  ``<MUT_BUILD>/<id>/tree``, the original line found by its exact text (an
-  error unless found exactly once, so a table that no longer matches the RTL
-  fails loudly instead of testing nothing), the replacement applied, and the
-  unit's tests run there through ``dv/run_tests.py -k`` in both
-  configurations as the manifests say, until the first failure. A mutant is
-  KILLED (a test that passed unmutated failed; its name is recorded),
-  SURVIVED, or ERROR (line not found, no test selected, or a bench that does
-  not build: a build error never counts as a kill). A survivor listed in
-  ``dv/mutants/survivors.tsv`` as equivalent counts as EQUIVALENT only when
-  ``dv/mutants/equiv.py`` proves it with eqy in that run, in both
-  configurations (the mutated module against an unmutated copy, read with
-  read_slang from the configuration's file list; sat, then sby strategy);
-  one listed as waived (at most two) counts as WAIVED with its reason. The
-  results table is ``<MUT_BUILD>/results.tsv``; the target fails on an
-  ERROR, an unlisted survivor, a third waiver or a test failing unmutated.
+  ``make mutants`` (``dv/mutants/run.py``, work in ``build/mutants``,
+  ``MUT_BUILD``; ``MUT_JOBS`` tests at a time, by default ``JOBS``, the
+  machine's core count). The unmutated verdicts come from the last
+  ``make test`` of the same tree: its coverage manifest
+  (``build/test/coverage_manifest.json``) holds every test's verdict, time
+  and coverage files and a fingerprint of the sources, and is used only when
+  that fingerprint matches the tree and it holds every test the table names;
+  otherwise an unmutated copy runs those tests first. A test failing there
+  and not listed as a known issue fails the target; a known failing test is
+  not run on the mutants. Each mutant: an rsync copy of the repository
+  without ``build/`` in ``<MUT_BUILD>/<id>/tree``, the original line found
+  by its exact text (an error unless found exactly once, so a line that
+  changed since the draw is reported as ERROR instead of testing another
+  line), the replacement applied with the line's indentation. Its tests are
+  the row's (both configurations as the manifests say), ordered by the
+  unmutated run's coverage data: first the tests that executed the mutated
+  line (a line or branch point of it hit), then those that executed some
+  other point of the file, then the rest, each group by its unmutated run
+  time. One pool of ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
+  ``dv/run_tests.py -k '^<test>$' -j 1`` in the mutant's copy; the tests of
+  one mutant share its bench builds (the runner's file lock and stamp), and
+  a worker starts a second test of a mutant only when no other mutant is
+  waiting for its first. The first failing test ends the mutant: its running
+  tests are stopped and the others not started. A test's time limit is the
+  larger of 1,800 seconds (a bench build on a loaded machine must fit) and
+  four times its unmutated time; a hang fails the test (the kill is marked
+  "time-out"). A mutant is KILLED (a test that passed unmutated failed; its name is
+  recorded), SURVIVED (every test passed), or ERROR (line not found, no test
+  selected, or a bench that does not build: a build error never counts as a
+  kill). A survivor listed in ``dv/mutants/survivors.tsv`` as equivalent
+  counts as EQUIVALENT only when ``dv/mutants/equiv.py`` proves it with eqy
+  in that run, in both configurations (the mutated module against an
+  unmutated copy, read with read_slang from the configuration's file list;
+  sat, then sby strategy); one listed as waived (at most two) counts as
+  WAIVED with its reason. The results table is ``<MUT_BUILD>/results.tsv``
+  (with the line number found, the test order and the seconds per mutant);
+  the target fails on an ERROR, a survivor not proved or waived, a third
+  waiver or a test failing unmutated. The mutants run the benches without
+  coverage instrumentation, the unmutated verdicts are those of the
+  instrumented ``make test``; instrumentation adds counters only.
 
 Result
   Run on 2026-12-19 (``make mutants``, 61 minutes at ``-j 3`` on the shared

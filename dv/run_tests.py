@@ -188,17 +188,19 @@ def coverage_files(bdir):
     return sorted(glob.glob(os.path.join(bdir, "coverage*.dat")))
 
 
-def run_one(t, build_root, build_jobs, timeout, coverage=False, driver_timeout=None):
+def run_one(t, build_root, build_jobs, timeout, coverage=False, driver_timeout=None,
+            build_timeout=None):
     """One test, never raising: an error of the runner itself (a full disk, say) is
     that test's failure, reported with the others."""
     t0 = time.time()
     try:
-        return _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout)
+        return _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout,
+                        build_timeout or vbuild.BUILD_TIMEOUT)
     except Exception as e:  # noqa: BLE001  (any runner error fails the test, loudly)
         return t, False, f"runner error: {type(e).__name__}: {e}", time.time() - t0
 
 
-def _run_one(t, build_root, build_jobs, timeout, coverage=False, driver_timeout=None):
+def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build_timeout):
     bdir = os.path.join(build_root, t["id"].replace("@", "_"))
     os.makedirs(bdir, exist_ok=True)
     log = os.path.join(bdir, "test.log")
@@ -220,7 +222,7 @@ def _run_one(t, build_root, build_jobs, timeout, coverage=False, driver_timeout=
         ok = rc == 0
         why = "time-out" if rc == "timeout" else f"exit {rc}"
         return t, ok, "" if ok else f"{why} (log {os.path.relpath(log, ROOT)})", time.time() - t0
-    sim, blog = build_sim(t, build_root, build_jobs, timeout, coverage)
+    sim, blog = build_sim(t, build_root, build_jobs, build_timeout, coverage)
     if sim is None:
         return t, False, f"build failed (log {os.path.relpath(blog, ROOT)})", time.time() - t0
     cov = [f"+verilator+coverage+file+{os.path.join(bdir, 'coverage.dat')}"] if coverage else []
@@ -280,10 +282,14 @@ def main():
     ap.add_argument("-k", "--filter", default="", help="regular expression on test ids")
     ap.add_argument("-j", "--jobs", type=int, default=vbuild.cpus())
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "test"))
-    ap.add_argument("--timeout", type=int, default=900, help="seconds per build and per run")
-    ap.add_argument("--driver-timeout", type=int, default=2700,
+    ap.add_argument("--timeout", type=int, default=900, help="seconds per bench run")
+    ap.add_argument("--build-timeout", type=int, default=vbuild.BUILD_TIMEOUT,
+                    help="seconds per bench build (a build on a loaded machine has taken over "
+                    "15 minutes)")
+    ap.add_argument("--driver-timeout", type=int, default=3600,
                     help="seconds for a Python test, which may build its bench first (the "
-                    "top-level bench build alone takes 5 to 15 minutes)")
+                    "top-level bench build alone takes 5 to 15 minutes, over 30 on a loaded "
+                    "machine)")
     ap.add_argument("--order", default="",
                     help="file of test ids, one a line: these start first, in that order")
     ap.add_argument("--list", action="store_true")
@@ -300,6 +306,8 @@ def main():
             print(t["id"], t["src"])
         return 0
     known = known_issues()
+    # the Python drivers' bench builds (dv/lib/vbuild.py) take the same limit
+    os.environ["LSN_BUILD_TIMEOUT"] = str(args.build_timeout)
     if args.order:
         with open(args.order) as fh:
             rank = {ln.strip(): i for i, ln in enumerate(fh) if ln.strip()}
@@ -318,7 +326,7 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
         drv_timeout = max(args.driver_timeout, args.timeout)
         futs = [ex.submit(run_one, t, args.build, build_jobs, args.timeout, args.coverage,
-                          drv_timeout)
+                          drv_timeout, args.build_timeout)
                 for t in (tests if args.order else schedule(tests))]
         for fut in cf.as_completed(futs):
             t, ok, why, secs = fut.result()

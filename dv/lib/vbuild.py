@@ -46,7 +46,9 @@ import threading
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CFG_DEFINE = {"fc": "LSN_CFG_FRONT_CAMERA", "dm": "LSN_CFG_DRIVER_MONITOR"}
 BUILD_JOBS = 2
-BUILD_TIMEOUT = 900
+# a bench build's time limit: generous, as a build on a machine loaded by other jobs has
+# taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
+BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
 HDL_EXT = (".v", ".sv", ".vh", ".svh")
 FAIL_MARKS = ("TEST FAILED", "Assertion failed", "%Error", "%Fatal")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]

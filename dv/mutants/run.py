@@ -28,8 +28,9 @@ copy, with builds in <build>/<id>/build. A mutant's tests share its bench builds
 (the runner's and dv/lib/vbuild.py's file lock and stamp). A worker starts a
 mutant's next test beside one already running only when no other mutant is
 waiting to start, so at first every worker builds and runs a different mutant.
-Time limits per test: the larger of --min-timeout and four times its unmutated
-time (a hang is a failure of the test, hence a kill).
+Time limits per test: the larger of --min-timeout (1,800 s: a bench build on a loaded
+machine must fit) and four times its unmutated time; a hang is a failure of the test,
+hence a kill, marked "(time-out)".
 
 Results: KILLED (a test that passed on the unmutated tree failed; its name is
 given), SURVIVED (every test passed), ERROR (the line was not found exactly once,
@@ -344,7 +345,8 @@ class Scheduler:
                     elif build_failed(m.tree, verdict.group(3)):
                         self.stop(m, "ERROR", f"build failed: {tid} ({verdict.group(3)})")
                     else:
-                        self.stop(m, "KILLED", tid)
+                        tmo = " (time-out)" if "time-out" in verdict.group(3) else ""
+                        self.stop(m, "KILLED", tid + tmo)
                 if self.finish_if_done(m):
                     report(m)
 
@@ -382,7 +384,7 @@ def main():
                     help="coverage manifest of a run_tests.py --coverage run of this tree")
     ap.add_argument("-j", "--jobs", type=int, default=vbuild.cpus(),
                     help="tests run at a time, over all mutants")
-    ap.add_argument("--min-timeout", type=int, default=600,
+    ap.add_argument("--min-timeout", type=int, default=1800,
                     help="least time limit of a test, seconds")
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
     args = ap.parse_args()
