@@ -13,7 +13,7 @@ sat strategy, then, for a partition that strategy leaves open, its sby
 strategy (smtbmc, yices). Run for both configurations; the verdict is eqy's
 PASS or FAIL per configuration.
 
-    equiv.py <id> [--build DIR] [--config fc,dm] [--depth N]
+    equiv.py <id> [--build DIR] [--config fc,dm] [--depth N] [-j N]
 """
 import argparse
 import os
@@ -60,6 +60,7 @@ def main():
     ap.add_argument("--build", default=os.path.join(run.ROOT, "build", "mutants"))
     ap.add_argument("--config", default="fc,dm")
     ap.add_argument("--depth", type=int, default=10, help="induction depth of both strategies")
+    ap.add_argument("-j", "--jobs", type=int, default=4, help="partitions proved at a time")
     args = ap.parse_args()
     rows = [r for r in run.read_tsv(args.table) if r["id"] == args.id]
     if not rows:
@@ -88,7 +89,8 @@ def main():
                      f"[strategy sby]\nuse sby\ndepth {args.depth}\nengine smtbmc yices\n")
         log = os.path.join(wdir, f"eqy_{cfg}.log")
         with open(log, "w") as lf:
-            cmd = ["eqy", "-f", "-j", "1", "-d", os.path.join(wdir, f"work_{cfg}"), cfile]
+            cmd = ["eqy", "-f", "-j", str(args.jobs), "-d", os.path.join(wdir, f"work_{cfg}"),
+                   cfile]
             rc = subprocess.run(cmd, cwd=wdir, stdout=lf, stderr=subprocess.STDOUT).returncode
         with open(log, errors="replace") as lf:
             text = lf.read()

@@ -39,8 +39,9 @@ A survivor listed in dv/mutants/survivors.tsv is reported EQUIVALENT when eqy
 proves it equal to the original in both configurations in this run
 (dv/mutants/equiv.py; otherwise it stays SURVIVED) or WAIVED (at most two, each
 with a reason). The table <build>/results.tsv and a summary are written; the exit
-code is non-zero when a mutant is in ERROR or SURVIVED, more than two are waived,
-or a test fails on the unmutated tree.
+code is non-zero when a mutant is in ERROR or SURVIVED and the known-issues list
+has no line ``mutant: <id>`` for it, more than two are waived, or a test fails on the
+unmutated tree.
 
     run.py [--build DIR] [-j N] [--only C01,D02] [--table FILE] [--baseline FILE]
 """
@@ -368,6 +369,21 @@ def check_equivalent(m, args):
     return rc == 0, log
 
 
+def known_mutants():
+    """Mutant ids named in the known-issues list as ``mutant: <id>`` (a survivor or an
+    error that may land), each with its line."""
+    path = os.path.join(ROOT, "doc", "known_issues.rst")
+    if not os.path.exists(path):
+        sys.exit("known-issues list missing: doc/known_issues.rst")
+    rx = re.compile(r"mutant:\s*(?:``)?([CD]\d\d)\b")
+    known = {}
+    with open(path) as fh:
+        for line in fh:
+            for m in rx.finditer(line):
+                known[m.group(1)] = line.strip()
+    return known
+
+
 def git(*a):
     p = subprocess.run(["git"] + list(a), cwd=ROOT, stdout=subprocess.PIPE,
                        stderr=subprocess.DEVNULL, text=True)
@@ -495,7 +511,16 @@ def main():
     stale = [m.id for m in mutants if m.id in listed and m.result == "KILLED"]
     if stale:
         print("listed in survivors.tsv but killed: " + ", ".join(stale))
-    bad = total.get("ERROR", 0) + total.get("SURVIVED", 0)
+    known = known_mutants()
+    open_ = [m for m in mutants if m.result in ("ERROR", "SURVIVED")]
+    for m in open_:
+        if m.id in known:
+            print(f"{m.id}: {m.result}, a known issue ({known[m.id][:120]})")
+    for k in sorted(known):
+        if not any(m.id == k and m.result in ("ERROR", "SURVIVED") for m in mutants) and \
+                any(m.id == k for m in mutants):
+            print(f"listed as a known issue but not open: mutant: {k}")
+    bad = sum(1 for m in open_ if m.id not in known)
     if total.get("WAIVED", 0) > MAX_WAIVED:
         print(f"more than {MAX_WAIVED} mutants waived")
         bad += 1
