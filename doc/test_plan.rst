@@ -334,21 +334,31 @@ possible bin hit, the scoreboard clean; it was not run in a full
 Coverage
 --------
 
-``make coverage`` builds and runs every registered test of ``make test``
-(unit and top level, both configurations, the same seeds) with Verilator's
-``--coverage-line`` and ``--coverage-user`` (``dv/run_tests.py
---coverage``), then merges and judges the data (``dv/coverage_report.py``).
-Each bench run writes its own coverage file into the test's folder under
-``COV_BUILD`` (default ``build/coverage``): the runner's own benches through
+One build serves the tests and the coverage. ``make test`` builds and runs
+every registered test (unit and top level, both configurations, the same
+seeds) with Verilator's ``--coverage-line`` and ``--coverage-user``
+(``dv/run_tests.py --coverage``) and keeps each test's data in
+``TEST_BUILD`` (default ``build/test``); ``make coverage`` only merges and
+judges that data (``dv/coverage_report.py``), so ``make test coverage`` (and
+``bash .ci/run``) builds each bench once. ``make test COVERAGE=0`` builds
+without instrumentation and leaves no data. Each bench run writes its own
+coverage file into the test's folder: the runner's own benches through
 ``+verilator+coverage+file+``, the Python drivers' benches through
 ``dv/lib/vbuild.py``, and the top-level bench, which ``dv/tests/run_top.py``
 builds with its own command and the same coverage arguments (in a folder of
-its own, ``top_sim_<cfg>_cov``). A passing test that wrote no coverage data
-fails the report, so a lost coverage file does not go unnoticed. Only the
-data of passing tests is merged, by ``verilator_coverage --write`` (also
-``--write-info``, lcov format, and ``--annotate``); the report checks its
-point counts against ``verilator_coverage --report summary`` type by type,
-and stops on any line of either that it cannot parse.
+its own, ``top_sim_<cfg>_cov``). The runner's manifest
+(``<TEST_BUILD>/coverage_manifest.json``) lists every test with its verdict,
+time and coverage files, and a fingerprint of the sources the tests read
+(``rtl/``, ``dv/`` but for the mutation-testing files and the coverage
+report and exclusions, ``tests/``, ``sw/``, the known-issues list); the
+report refuses data whose fingerprint differs from the tree's (data of an
+older tree) and a run of part of the tests. A passing test that wrote no
+coverage data fails the report, so a lost coverage file does not go
+unnoticed. Only the data of passing tests is merged, by
+``verilator_coverage --write`` (also ``--write-info``, lcov format, and
+``--annotate``); the report checks its point counts against
+``verilator_coverage --report summary`` type by type, and stops on any line
+of either that it cannot parse.
 
 What counts. ``--coverage-line`` inserts two kinds of point, and the report
 keeps them apart:
@@ -402,8 +412,10 @@ A figure under its target is reported as MISSED. With a line ``coverage:
 and the miss does not fail the target; without one it fails. The target also
 fails when a test fails and is not listed, or when the report cannot run.
 
-Figures of ``make coverage JOBS=6``, run on a fresh clone of commit
-351008c: all 400 test runs passed and 399 wrote coverage data (429 files;
+The latest complete figures are from the earlier form of the target, in
+which ``make coverage`` ran the tests itself with the same instrumentation
+(``make coverage JOBS=6``, a fresh clone of commit 351008c): all 400 test
+runs passed and 399 wrote coverage data (429 files;
 sw_check runs no bench). The run took 865 s wall time (853 s for the tests)
 with six tests at a time on the 8-core machine, one synthesis job running
 beside it; the build folder held 234 MB. Every figure is met.
@@ -439,8 +451,22 @@ else arms at lsn_ctrl line 243 and lsn_wdma line 426, the if arm at
 lsn_kmem_loader line 164, the else arm of the ``?:`` at lsn_perf_counters
 line 63 and the then arm of the ``?:`` at lsn_unpack_pack line 364. None is
 waived. Earlier runs of the same target (commits af938c0, 8e6f992 and
-03db258) are superseded by this one. Not run: ``make coverage`` in CI, and lcov or
-genhtml on ``merged.info``.
+03db258) are superseded by this one. Not run: lcov or genhtml on
+``merged.info``.
+
+Slow-down of the instrumentation (``dv/run_tests.py`` with and without
+``--coverage``, the same tests side by side at ``-j 1`` each on the shared
+8-core machine at a load average of 60 to 130): the bench build and run of
+pre_k1 took 132.1 and 130.5 s plain against 191.8 and 182.1 s instrumented
+(front-camera, driver-monitor), idp_3x3 108.8 and 128.5 s against 145.1 and
+176.3 s, and the run alone of pre_rand1 (bench built) 8.2 and 5.7 s against
+11.7 and 9.9 s: 513.8 s against 716.9 s in all, 40% more. The top-level
+bench was not compared. One instrumented build for both steps costs less
+than a plain build for ``make test`` and an instrumented one for
+``make coverage``.
+
+On the present tree the coverage step ran only inside ``bash .ci/run`` (see
+the CI run in the known-issues list): no complete figure of it exists yet.
 
 Mutation testing
 ----------------

@@ -34,6 +34,9 @@ only when the mutated module still compiles (verilator --lint-only -Wno-fatal,
 front-camera and driver-monitor, in a copy of the RTL under --build, with the
 module as top, or lsn_npu when the module does not elaborate alone); a
 candidate that does not compile is skipped and counted in the table header.
+The lint checks of the candidates the draw would take run -j at a time, repeated
+until the draw takes no unchecked candidate, so the table is the one that checking
+one candidate at a time gives.
 
 Each row names the unit folder, the file, the whitespace-stripped original
 line, the stripped replacement line and the tests that run it: manifest paths,
@@ -44,6 +47,7 @@ tests.
     draw.py [--seed N] [--build DIR] [--out dv/mutants/mutants.tsv]
 """
 import argparse
+import concurrent.futures as cf
 import glob
 import os
 import random
@@ -51,6 +55,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 SEED = 7411
@@ -435,6 +440,8 @@ def main():
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "mutants", "draw"))
     ap.add_argument("--out", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
     ap.add_argument("--stats", action="store_true", help="print the candidate counts only")
+    ap.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                    help="lint checks at a time (the table does not depend on it)")
     args = ap.parse_args()
 
     files = sorted(f for f in glob.glob(os.path.join(ROOT, "rtl", "*", "*.v"))
@@ -460,40 +467,75 @@ def main():
     if os.path.exists(tree):
         shutil.rmtree(tree)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(tree, "rtl"))
-    mdir = os.path.join(args.build, "obj")
     for cfg in ("fc", "dm"):
-        if not lint(tree, "lsn_npu", cfg, mdir):
+        if not lint(tree, "lsn_npu", cfg, os.path.join(args.build, "obj", "npu")):
             sys.exit(f"draw: the unmutated design does not pass verilator --lint-only ({cfg})")
 
     rng = random.Random(args.seed)
     order = list(range(len(pool)))
     rng.shuffle(order)
-    taken, used, skipped, tops = [], set(), [], {}
-    need = {"control": N_PER_CLASS, "datapath": N_PER_CLASS}
-    for k in order:
+    lock = threading.Lock()
+    tops, ok_cache = {}, {}
+
+    def top_of(rel):
+        """The module alone when its defaults elaborate, else the whole design."""
+        with lock:
+            if rel in tops:
+                return tops[rel]
+        top = module_of(text[rel])
+        mdir = os.path.join(args.build, "obj", "top_" + rel.replace("/", "_"))
+        t = top if all(lint(tree, top, c, mdir) for c in ("fc", "dm")) else "lsn_npu"
+        with lock:
+            tops[rel] = t
+        return t
+
+    def compiles(k):
+        """verilator --lint-only of candidate k, both configurations, in a copy of its own."""
         rel, no, op, new, cls = pool[k]
-        if need[cls] == 0 or rel in used:
-            continue
+        top = top_of(rel)
+        d = os.path.join(args.build, f"cand{k}")
+        shutil.rmtree(d, ignore_errors=True)
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(d, "rtl"))
         mutated = list(text[rel])
         mutated[no - 1] = new
-        dst = os.path.join(tree, rel)
-        if rel not in tops:
-            # the module alone when its defaults elaborate, else the whole design
-            top = module_of(text[rel])
-            tops[rel] = top if all(lint(tree, top, c, mdir) for c in ("fc", "dm")) else "lsn_npu"
-        with open(dst, "w") as fh:
+        with open(os.path.join(d, rel), "w") as fh:
             fh.write("\n".join(mutated))
-        ok = all(lint(tree, tops[rel], cfg, mdir) for cfg in ("fc", "dm"))
-        with open(dst, "w") as fh:
-            fh.write("\n".join(text[rel]))
-        if not ok:
-            skipped.append(f"{rel}:{no} ({op})")
-            continue
-        need[cls] -= 1
-        used.add(rel)
-        taken.append((cls, rel, no, op, text[rel][no - 1].strip(), new.strip()))
-        if not any(need.values()):
-            break
+        ok = all(lint(d, top, cfg, os.path.join(d, "obj")) for cfg in ("fc", "dm"))
+        shutil.rmtree(d, ignore_errors=True)
+        return k, ok
+
+    def simulate():
+        """The sequential draw with the lint results known so far, a candidate not yet
+        linted taken as compiling; returns the draw and the candidates it assumed."""
+        taken, used, skipped, assumed = [], set(), [], []
+        need = {"control": N_PER_CLASS, "datapath": N_PER_CLASS}
+        for k in order:
+            rel, no, op, new, cls = pool[k]
+            if need[cls] == 0 or rel in used:
+                continue
+            if k not in ok_cache:
+                assumed.append(k)
+            elif not ok_cache[k]:
+                skipped.append(f"{rel}:{no} ({op})")
+                continue
+            need[cls] -= 1
+            used.add(rel)
+            taken.append((cls, rel, no, op, text[rel][no - 1].strip(), new.strip()))
+            if not any(need.values()):
+                break
+        return taken, skipped, need, assumed
+
+    # Lint the candidates that the sequential draw would take, in parallel, until the draw
+    # takes no candidate that has not been linted: the same table as one lint at a time.
+    with cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
+        while True:
+            taken, skipped, need, assumed = simulate()
+            if not assumed:
+                break
+            for k, ok in ex.map(compiles, assumed):
+                ok_cache[k] = ok
+            print(f"linted {len(assumed)} candidates ({sum(ok_cache.values())} of "
+                  f"{len(ok_cache)} compile so far)", flush=True)
     if any(need.values()):
         sys.exit(f"draw: not enough candidates ({need} missing)")
 

@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
 """Run the mutation-testing table (dv/mutants/mutants.tsv, drawn by draw.py).
 
-The unmutated tree. Every test the table names must pass there, and no failure of a
-test that fails there counts as a kill. The verdicts, times and coverage data come
-from the coverage manifest of a dv/run_tests.py --coverage run (--baseline, by
-default build/test/coverage_manifest.json, which make test writes) when its
-fingerprint of the sources matches this tree and it holds every test the table
-names; otherwise an unmutated copy in <build>/base/tree runs those tests first
-(dv/run_tests.py --coverage). A test that fails there and is not a known issue
-fails the run; a known failing test is not run on the mutants.
+The unmutated tree. No failure of a test that fails there counts as a kill. The
+verdicts, times and coverage data come from the coverage manifest of a
+dv/run_tests.py --coverage run (--baseline, by default build/test/coverage_manifest.json,
+which make test writes) when its fingerprint of the sources matches this tree and it
+holds every test the table names; a test that fails there and is not a known issue
+fails the run, and a failing test is not run on the mutants. Without such a manifest
+(or with --lazy-baseline) an unmutated copy in <build>/base/tree runs a test only when
+it fails on a mutant, once per test: the failure is a kill only when the test passes
+there; a test that also fails there is dropped from every mutant, and fails the run
+unless it is a known issue. (A survivor passed every test, so it needs no unmutated
+verdict.)
 
 Each mutant: the repository is copied with rsync (without build/ and .git/) to
 <build>/<id>/tree; the mutant's original line is looked up by its exact
@@ -174,23 +177,6 @@ def load_baseline(path, need):
     return tests, None
 
 
-def run_baseline(args, names):
-    """The named tests on an unmutated copy, with coverage; its manifest's entries."""
-    base = os.path.join(args.build, "base")
-    tree = os.path.join(base, "tree")
-    copy_tree(tree)
-    cmd = [sys.executable, "dv/run_tests.py", "--coverage", "-k", regex_of(names), "-j",
-           str(args.jobs), "--build", os.path.join(base, "build")]
-    with open(os.path.join(base, "run.log"), "w") as fh:
-        subprocess.run(cmd, cwd=tree, stdout=fh, stderr=subprocess.STDOUT,
-                       stdin=subprocess.DEVNULL)
-    mpath = os.path.join(base, "build", "coverage_manifest.json")
-    if not os.path.exists(mpath):
-        sys.exit(f"unmutated tree: the run wrote no manifest (see {base}/run.log)")
-    with open(mpath) as fh:
-        return {t["id"]: t for t in json.load(fh)["tests"]}
-
-
 def hit_lines(entry, files):
     """{file: (lines of a hit point, lines of any point)} of one test's coverage data, for
     the given RTL files. A point's lines are its S field (ranges), else its line."""
@@ -237,6 +223,7 @@ class Mutant:
         self.t0 = None
         self.t1 = None
         self.order_note = ""
+        self.verifying = 0     # failures being checked on the unmutated copy
 
 
 def prepare(m, args, base, ids_of, files_hits):
@@ -254,11 +241,16 @@ def prepare(m, args, base, ids_of, files_hits):
     if why:
         m.result, m.detail = "ERROR", why
         return
-    ids = [i for i in ids_of[m.id] if base[i]["verdict"] == "PASS"]
+    ids = [i for i in ids_of[m.id] if i not in base or base[i]["verdict"] == "PASS"]
     if not ids:
         m.result, m.detail = "ERROR", "no test selected"
         return
     f = m.row["file"]
+
+    if not base:
+        m.pending = list(ids)  # manifest order: no unmutated run to order by
+        m.order_note = "manifest order"
+        return
 
     def rank(i):
         hit, anyp = files_hits[i][f]
@@ -271,16 +263,40 @@ def prepare(m, args, base, ids_of, files_hits):
 
 
 class Scheduler:
-    def __init__(self, mutants, args, base):
+    def __init__(self, mutants, args, base, lazy):
         self.mutants = mutants
         self.args = args
         self.base = base
+        self.lazy = lazy          # the unmutated copy's folder, or None
         self.cv = threading.Condition()
         self.done = []
+        self.base_locks = {}
+        self.verified = {}        # test id -> tag on the unmutated copy (lazy mode)
+
+    def unmutated(self, tid):
+        """Tag (PASS, FAIL, KNOWN) of a test on the unmutated copy, run once (lazy mode);
+        called without the lock held."""
+        with self.cv:
+            lk = self.base_locks.setdefault(tid, threading.Lock())
+        with lk:
+            if tid in self.verified:
+                return self.verified[tid]
+            log = os.path.join(self.lazy, "logs", tid.replace("@", "_") + ".log")
+            cmd = [sys.executable, "dv/run_tests.py", "-k", f"^{re.escape(tid)}$", "-j", "1",
+                   "--build", os.path.join(self.lazy, "build")]
+            with open(log, "w") as fh:
+                subprocess.run(cmd, cwd=os.path.join(self.lazy, "tree"), stdout=fh,
+                               stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+            with open(log, errors="replace") as fh:
+                got = [LINE.match(ln.strip()) for ln in fh]
+            v = next((x.group(1) for x in got if x and x.group(2) == tid), "FAIL")
+            self.verified[tid] = v
+            print(f"unmutated tree: {tid} {v}", flush=True)
+            return v
 
     def pick(self):
         """Next (mutant, test) or None when no work is left; called with the lock held."""
-        open_ = [m for m in self.mutants if m.result is None and m.pending]
+        open_ = [m for m in self.mutants if m.result is None and m.pending and not m.verifying]
         if not open_:
             return None
         fresh = [m for m in open_ if not m.inflight]
@@ -288,7 +304,7 @@ class Scheduler:
         return m, m.pending.pop(0)
 
     def finish_if_done(self, m):
-        if m.result is None and not m.pending and not m.inflight:
+        if m.result is None and not m.pending and not m.inflight and not m.verifying:
             m.result = "SURVIVED"
             m.detail = f"{m.passed} tests passed"
             m.t1 = time.time()
@@ -319,7 +335,7 @@ class Scheduler:
                     self.cv.wait(5)
                 m, tid = task
                 m.t0 = m.t0 or time.time()
-                b = self.base[tid].get("seconds", 0.0)
+                b = self.base.get(tid, {}).get("seconds", 0.0)
                 limit = int(max(self.args.min_timeout, 4 * b))
                 log = os.path.join(m.wdir, "logs", tid.replace("@", "_") + ".log")
                 cmd = [sys.executable, "dv/run_tests.py", "-k", f"^{re.escape(tid)}$",
@@ -345,11 +361,34 @@ class Scheduler:
                         m.passed += 1
                     elif build_failed(m.tree, verdict.group(3)):
                         self.stop(m, "ERROR", f"build failed: {tid} ({verdict.group(3)})")
+                    elif self.lazy and tid not in self.verified:
+                        m.verifying += 1
+                        self.cv.release()
+                        try:
+                            self.unmutated(tid)
+                        finally:
+                            self.cv.acquire()
+                            m.verifying -= 1
+                        self.judge(m, tid, verdict)
                     else:
-                        tmo = " (time-out)" if "time-out" in verdict.group(3) else ""
-                        self.stop(m, "KILLED", tid + tmo)
+                        self.judge(m, tid, verdict)
                 if self.finish_if_done(m):
                     report(m)
+
+
+    def judge(self, m, tid, verdict):
+        """A failure of tid on mutant m: a kill when tid passes unmutated; called with the
+        lock held."""
+        if m.result is not None:
+            return
+        if self.lazy and self.verified.get(tid) != "PASS":
+            # fails unmutated: no kill, and no other mutant runs it
+            for x in self.mutants:
+                if tid in x.pending:
+                    x.pending.remove(tid)
+            return
+        tmo = " (time-out)" if "time-out" in verdict.group(3) else ""
+        self.stop(m, "KILLED", tid + tmo)
 
 
 def report(m):
@@ -403,6 +442,8 @@ def main():
     ap.add_argument("--min-timeout", type=int, default=1800,
                     help="least time limit of a test, seconds")
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
+    ap.add_argument("--lazy-baseline", action="store_true",
+                    help="no manifest: run a test unmutated only when it fails on a mutant")
     args = ap.parse_args()
     args.build = os.path.abspath(args.build)
 
@@ -442,27 +483,30 @@ def main():
         ids_of[r["id"]] = manifest_ids(ROOT, n)
         names += [x for x in n if x not in names]
     need = sorted({i for v in ids_of.values() for i in v})
-    base, why = load_baseline(args.baseline, need)
+    base, why = (None, "--lazy-baseline") if args.lazy_baseline else \
+        load_baseline(args.baseline, need)
+    lazy = None
     if base is None:
-        print(f"unmutated tree: {why}; running the {len(need)} tests on a copy", flush=True)
-        base = run_baseline(args, names)
-        missing = [i for i in need if i not in base]
-        if missing:
-            sys.exit(f"unmutated tree: {len(missing)} tests did not run (first: {missing[0]})")
-        src = os.path.join(args.build, "base")
+        lazy = os.path.join(args.build, "base")
+        shutil.rmtree(os.path.join(lazy, "logs"), ignore_errors=True)
+        os.makedirs(os.path.join(lazy, "logs"))
+        copy_tree(os.path.join(lazy, "tree"))
+        base = {}
+        print(f"unmutated tree: {why}; a test failing on a mutant runs once on the copy "
+              f"{lazy}/tree", flush=True)
+        base_fail, base_bad = [], []
     else:
-        src = os.path.relpath(args.baseline, ROOT)
-    base_fail = sorted(i for i in need if base[i]["verdict"] != "PASS")
-    base_bad = sorted(i for i in need if base[i]["verdict"] == "FAIL")
-    print(f"unmutated tree ({src}): {len(need)} tests, {len(base_fail)} failing"
-          f"{': ' + ', '.join(base_fail) if base_fail else ''}", flush=True)
+        base_fail = sorted(i for i in need if base[i]["verdict"] != "PASS")
+        base_bad = sorted(i for i in need if base[i]["verdict"] == "FAIL")
+        print(f"unmutated tree ({args.baseline}): {len(need)} tests, {len(base_fail)} failing"
+              f"{': ' + ', '.join(base_fail) if base_fail else ''}", flush=True)
 
     files = sorted({r["file"] for r in rows})
-    files_hits = {i: hit_lines(base[i], files) for i in need}
+    files_hits = {i: hit_lines(base[i], files) for i in need} if base else {}
     mutants = [Mutant(r) for r in rows]
     for m in mutants:
         prepare(m, args, base, ids_of, files_hits)
-    sched = Scheduler(mutants, args, base)
+    sched = Scheduler(mutants, args, base, lazy)
     with sched.cv:
         for m in mutants:
             if sched.finish_if_done(m):
@@ -511,6 +555,13 @@ def main():
     stale = [m.id for m in mutants if m.id in listed and m.result == "KILLED"]
     if stale:
         print("listed in survivors.tsv but killed: " + ", ".join(stale))
+    if lazy:
+        import run_tests as rt  # noqa: E402  (known_issues)
+        kn = rt.known_issues()
+        base_fail = sorted(t for t, v in sched.verified.items() if v != "PASS")
+        base_bad = [t for t in base_fail if t not in kn and t.split("@")[0] not in kn]
+        print(f"unmutated tree: {len(sched.verified)} tests run there, "
+              f"{len(base_fail)} failing{': ' + ', '.join(base_fail) if base_fail else ''}")
     known = known_mutants()
     open_ = [m for m in mutants if m.result in ("ERROR", "SURVIVED")]
     for m in open_:
