@@ -516,10 +516,14 @@ How it runs
   ``make test`` of the same tree: its coverage manifest
   (``build/test/coverage_manifest.json``) holds every test's verdict, time
   and coverage files and a fingerprint of the sources, and is used only when
-  that fingerprint matches the tree and it holds every test the table names;
-  otherwise an unmutated copy runs those tests first. A test failing there
-  and not listed as a known issue fails the target; a known failing test is
-  not run on the mutants. Each mutant: an rsync copy of the repository
+  that fingerprint matches the tree and it holds every test the table names.
+  A test failing there and not listed as a known issue fails the target; a
+  failing test is not run on the mutants. Without such a manifest (``make
+  mutants`` alone, or ``--lazy-baseline``) an unmutated copy runs a test
+  only when it fails on a mutant, once per test: the failure is a kill only
+  when the test passes there, and a test that also fails there is dropped
+  from every mutant (and fails the target unless it is a known issue). A
+  survivor passed every test, so it needs no unmutated verdict. Each mutant: an rsync copy of the repository
   without ``build/`` in ``<MUT_BUILD>/<id>/tree``, the original line found
   by its exact text (an error unless found exactly once, so a line that
   changed since the draw is reported as ERROR instead of testing another
@@ -528,7 +532,7 @@ How it runs
   unmutated run's coverage data: first the tests that executed the mutated
   line (a line or branch point of it hit), then those that executed some
   other point of the file, then the rest, each group by its unmutated run
-  time. One pool of ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
+  time (without a manifest: in manifest order). One pool of ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
   ``dv/run_tests.py -k '^<test>$' -j 1`` in the mutant's copy; the tests of
   one mutant share its bench builds (the runner's file lock and stamp), and
   a worker starts a second test of a mutant only when no other mutant is
@@ -546,10 +550,11 @@ How it runs
   sat, then sby strategy); one listed as waived (at most two) counts as
   WAIVED with its reason. The results table is ``<MUT_BUILD>/results.tsv``
   (with the line number found, the test order and the seconds per mutant);
-  the target fails on an ERROR, a survivor not proved or waived, a third
-  waiver or a test failing unmutated. The mutants run the benches without
-  coverage instrumentation, the unmutated verdicts are those of the
-  instrumented ``make test``; instrumentation adds counters only.
+  the target fails on an ERROR or a survivor not proved, waived or named in
+  the known-issues list (a line ``mutant: <id>``), a third waiver or a test
+  failing unmutated. The mutants run the benches without
+  coverage instrumentation; the unmutated verdicts from ``make test`` are
+  those of instrumented benches.
 
 Result
   Run on 2026-12-19 (``make mutants``, 61 minutes at ``-j 3`` on the shared
