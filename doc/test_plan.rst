@@ -490,22 +490,31 @@ How the table was drawn
   datapath by the names and widths of its signals (state, handshake,
   counters, pointers, credits, enables and one-bit flags against data,
   values, addresses and codes; the rule is in the script's header). The draw
-  (seed 7411, RTL of commit af938c0, 3,675 candidates) shuffles the
-  candidates, takes them while their class has fewer than 15, at most one per
-  file, and keeps only a mutant whose module passes ``verilator --lint-only``
-  in both configurations (every drawn one did). A second draw with the same
-  seed gave the same table. An earlier draw, with a classifier that took
-  every signal not named as control for datapath (most of its datapath rows
-  were handshakes and counters), was discarded before any mutant of it ran.
-  By review of the table, C03 (the reset value of the last-descriptor address
-  register) is datapath by function and D11 (the safety unit's register-access
-  strobe) control; the split stays 15 and 15.
+  (seed 7411) shuffles the candidates, takes them while their class has
+  fewer than 15, at most one per file, and keeps only a mutant whose module
+  passes ``verilator --lint-only`` in both configurations; the lint checks
+  of the candidates the draw would take run in parallel, repeated until it
+  takes no unchecked one, which gives the table of checking one at a time.
+  The present table was drawn once, on 2026-12-19 at 14:01 (``draw.py -j
+  8``, 7 min 11 s), from commit 6332394, the branch with main merged (main
+  then held no RTL change beyond it): 3,758 candidates in 67 files, every
+  drawn mutant compiled. It replaces the table drawn from commit af938c0,
+  which no longer matched the RTL (the line of its D05 was gone after the
+  IDP row FSM's restructuring). By review of the table, C01 (a step of the
+  CRC-32 cell's constant function, which builds the parallel CRC matrices at
+  elaboration) is datapath by function, so the split by function is 14
+  control and 16 datapath; D07 and D08 are counts (a cursor's row length,
+  the PRE aligner's held plus incoming words) that feed control decisions.
+  Other engineers change rtl/pre, rtl/rdma, rtl/idp, rtl/seq, rtl/wdma,
+  rtl/host and rtl/top on their branches: a drawn line that changes there
+  makes its mutant ERROR in ``make mutants`` (the line is looked up by its
+  text), which names it.
 
 Table
   ``dv/mutants/mutants.tsv``, written by ``draw.py`` and not edited by hand:
   per mutant its id (C01-C15 control, D01-D15 datapath), the file, the
-  original line (whitespace stripped), the replacement line and the tests
-  that run it (the unit's manifest; for a common cell the common-cell tests
+  line number at the draw (for reading only), the original line (whitespace
+  stripped), the replacement line and the tests that run it (the unit's manifest; for a common cell the common-cell tests
   of that cell and their formal_* forms; for the AXI time-out cell the read
   and write DMA tests).
 
@@ -557,43 +566,38 @@ How it runs
   those of instrumented benches.
 
 Result
-  Run on 2026-12-19 (``make mutants``, 61 minutes at ``-j 3`` on the shared
-  machine) on commit 8e6f992, whose RTL is that of the draw, with the
-  working tree's uncommitted changes (test runner and coverage scripts, the
-  mutation-testing files; none in the RTL). The unmutated tree passed all
-  246 test runs. 26 mutants were killed (12 control, 14 datapath), most by
-  the first test of their unit; C08 is equivalent (eqy, both
-  configurations); C05 and C06 are waived; D09 survives, and the target
-  fails on it (listed under missed targets in the known-issues list).
+  Run on 2026-12-19 from 14:11 (``dv/mutants/run.py --lazy-baseline -j 8``,
+  the code of ``make mutants`` without a manifest of the tree, on commit
+  78c2403, the commit of the draw; 877 s of wall time on the shared 8-core
+  machine at a load average of 30 to 60): 28 mutants killed (14 control, 14
+  datapath), 2 survived, none in ERROR. 19 tests ran on the unmutated copy
+  (each a test that failed on a mutant) and all passed there, so every
+  failure is a kill. Most mutants fell to the first test of their unit; C06
+  (ctrl_ecc_ce, after 30 passing runs), C07 (idp_slow_writer, after 36),
+  C13 (unpack_fmt_pad, after 16), D05 and D07 (idp_g2, after 20) needed a
+  later one. The survivors ran every test of their unit, both
+  configurations (C15: the 20 write DMA runs; D11: the 10 safety runs).
 
   ====  =================================================  ====================
   id    survivor                                           verdict
   ====  =================================================  ====================
-  C08   PRE aligner: held-pixel loop bound ``k1 < NH`` to  equivalent: eqy
-        ``k1 <= NH``                                       proves it, fc and dm
-  C05   IDP row FSM: reset value of the per-group          waived
-        row-start valid flags set to ones
-  C06   kernel loader: reset value of the tap-count pass   waived
-        constant set to ones
-  D09   read DMA slot table: drop flags of the client      survives (known
-        indices above the last client padded with ones     issue)
+  C15   write DMA packer: reset value of the hold flag     waived
+        (``hold_q``) set to one
+  D11   performance counters: read value of a select       waived
+        above the counter words set to 1
   ====  =================================================  ====================
 
-  C08 differs from the original only at ``k1`` = NH = 15, where the other
-  term, ``k1 < hl_q``, is false for any value of the 4-bit held count. C05:
-  the launch (or the clear) that takes a row FSM out of IDLE clears the
-  flags, and the fetch uses them only while the FSM runs. C06: the
-  ``pass_start`` that takes the loader out of IDLE loads the constant, and
-  only the weight state reads it. D09: a slot's owner is always the AR
-  arbiter's grant, a real client, so nothing reads the padded flags. Each of
-  these three is equal to the original in every state reachable from reset,
-  but not in every state: eqy, which proves register by register with the
-  matched registers as free inputs, proves every partition but the mutated
-  register's own (C05, C06: its reset value is the change) or, for D09, the
-  drop-flag partitions of the 16 slots, where it takes the owner index as
-  free. These eqy runs were made on front-camera only. As a check of the
-  eqy flow, the killed mutant D08 fails eqy (front-camera).
-
-  New tests: none. No survivor can be told from the original by any input
-  sequence from reset, so no test written from a unit page can kill one; no
-  manifest line was added.
+  C15: the flag holds ``wd_ready`` low from the ``wd_last`` bundle to the
+  next ``pass_start``; with a reset value of one it also holds it from reset
+  to the first ``pass_start``, which the sequencer issues before PRE sends a
+  word, and the write DMA page defines no ``wd_ready`` before it. D11:
+  lsn_safety takes the counters' read data only for the 18 counter
+  addresses (``perf_hit``) and reads zero elsewhere, so the default is never
+  read. Both are equal to the original in every state reachable through the
+  block's ports but not at their own module's ports, so no test written
+  from a unit page can tell them apart. No eqy run was made on either (at
+  the module's own ports they differ: C15 in the register's reset value,
+  D11 for a free select input; a proof of D11 in the context of lsn_safety
+  was not set up).
+  Both waivers the requirements allow are used, each with its reason in
+  ``dv/mutants/survivors.tsv``. New tests: none.
