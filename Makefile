@@ -6,11 +6,14 @@
 #   make elab   Yosys (read_slang) reads the design of each configuration and checks it,
 #               and that every partition-wrapper output leaves a flop
 #   make run    the directed 3x3 layer through the top level, printing cycles and figures
-#   make perf   the requirements' performance measurements (top_perf, front-camera)
+#   make perf   the requirements' performance measurements (top_perf*, front-camera) and the
+#               workload table (top_wl_*)
 #   make synth  front-camera through the stock OpenROAD flow (ASAP7): synthesis, then
 #               timing before placement (syn/config.mk, syn/sta_synth.tcl)
 #   make synth-dm  the same for driver-monitor
 #   make synth-unit UNIT=<module>  one core-domain unit alone (driver-monitor), the same flow
+#   make pnr [PART=<partition>]  layout of one partition of driver-monitor (syn/pnr.mk)
+#   make pnr-smoke [PART=..]  the directed 3x3 layer with that partition's routed netlist
 #   make formal SymbiYosys proofs of dv/formal/*/*.sby (doc/formal.rst), all files at once,
 #               work in build/formal/
 #   make coverage  merges and judges the coverage data of the last make test of this tree
@@ -90,9 +93,16 @@ elab:
 run:
 	python3 dv/tests/run_top.py --config fc --build $(BUILD)/run --test directed --case dir3x3
 
-# The performance targets of the requirements, measured in cycles at front-camera.
+# The performance targets of the requirements, measured in cycles at front-camera: the
+# top_perf tests (three measurement sets side by side) and the workloads (top_wl_*), then
+# the workload table and every measured figure (dv/tests/perf_table.py). PERF_JOBS tests at
+# a time; any failing test or a missing figure fails the target.
+PERF_JOBS ?= 3
+
 perf:
-	python3 dv/tests/run_top.py --config fc --build $(BUILD)/perf --test perf
+	@rc=0; python3 dv/run_tests.py -k '^top_(perf|wl_)[a-z0-9_]*@fc$$' -j $(PERF_JOBS) \
+	  --timeout 3600 --build $(BUILD)/perf || rc=1; \
+	python3 dv/tests/perf_table.py $(BUILD)/perf || rc=1; exit $$rc
 
 # Synthesis and timing in the stock OpenROAD flow, one configuration per target.
 # Results, reports and logs: build/synth/<cfg>/{results,reports,logs}/asap7/lsn_npu_<cfg>/base.
@@ -125,6 +135,38 @@ synth-unit:
 	cd $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_3_synth_sta
 	@head -4 $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt
+
+# Layout of one partition in the stock flow (synthesis page, Layout), settings syn/pnr.mk,
+# constraints syn/lsn_part.sdc: synthesis, floorplan with the macros placed, placement,
+# clock tree, global and detailed route, the flow's final report, then syn/pnr_sta.tcl
+# (setup and hold at both corners, unrouted nets) and one line of figures from
+# syn/pnr_report.py, which fails the target on a missing report or a missed figure.
+#   make pnr [PART=lsn_part_macgrp] [PNR_CFG=dm] [PNR_CORES=3]   work in build/pnr/<part>-<cfg>/
+PART      ?= lsn_part_macgrp
+PNR_CFG   ?= dm
+PNR_CORES ?= 3
+PNR_WORK   = $(CURDIR)/$(BUILD)/pnr/$(PART)-$(PNR_CFG)
+PNR_ORFS   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(PNR_CORES) LSN_CFG=$(PNR_CFG) \
+  LSN_PART=$(PART) LSN_PNR_WORK=$(PNR_WORK)
+
+.PHONY: pnr
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	cd $(PNR_WORK) && $(PNR_ORFS) finish
+	cd $(PNR_WORK) && $(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta
+	python3 syn/pnr_report.py --work $(PNR_WORK) --part $(PART) --cfg $(PNR_CFG)
+
+# Netlist smoke test: the directed 3x3 layer through lsn_npu with the routed netlist of
+# PART (make pnr's 6_final.v, ASAP7 cell models) in place of its RTL, checked by the
+# scoreboard and tests/cases/check_case.py.
+.PHONY: pnr-smoke
+
+pnr-smoke:
+	python3 dv/tests/run_top.py --config $(PNR_CFG) --build $(BUILD)/pnr-smoke/$(PART) \
+	  --test directed --case dir3x3 --timeout 6000 \
+	  --netlist $(PART)=$(PNR_WORK)/results/asap7/$(PART)_$(PNR_CFG)/base/6_final.v
 
 # Formal proofs: every task of every dv/formal/<block>/<block>.sby, work folders in
 # build/formal/<block>/. A missing tool, an error, a failed, undecided (UNKNOWN) or

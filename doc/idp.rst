@@ -7,12 +7,15 @@ stripe column by column on the pixel bus. Reference: NullHop paper, section
 III-B (row FSMs per vertical stripe, row-start pointers, find of the next
 non-zero position, zero padding at the borders). Files: ``lsn_idp.v`` (top:
 setup, stripes, row-start lookups, writer position), ``lsn_idp_rowfsm.v``
-(one row FSM: state, row starts, writer relation, credits),
-``lsn_idp_fetch.v`` (line fetch and line FIFO of a row FSM),
-``lsn_idp_fstage.v`` (stage F of a row FSM: cursors, window, find state, one
-action per cycle), ``lsn_idp_find2.v`` (the two lowest set bits of an
-eligible mask), ``lsn_idp_coord.v`` (channel pipeline), ``lsn_idp_merge.v``
-(column merge).
+(one row FSM: state, row starts, lane roles, writer relations, credits),
+``lsn_idp_fetch.v`` (one fetch lane of a row FSM: request rules, look-ahead,
+line FIFO; two per row FSM), ``lsn_idp_rdport.v`` (the pixel-memory read
+port of a row FSM, shared by its two lanes), ``lsn_idp_fstage.v`` (stage F
+of a row FSM: cursors, window, find state, one action per cycle),
+``lsn_idp_nxwin.v`` (the next window: the first two lines of the next
+group's cursor), ``lsn_idp_find2.v`` (the two lowest set bits of an eligible
+mask), ``lsn_idp_coord.v`` (channel pipeline), ``lsn_idp_merge.v`` (column
+merge).
 
 Interfaces
 ----------
@@ -146,15 +149,57 @@ below them) and the action selects one:
 So the loop does not gain a cycle: a segment loaded in cycle n emits in
 cycle n+1, as when the search ran at the start of the cycle.
 
-A group switch saves the cursor, loads the next one and empties the window
-in its cycle; the fetch restarts at ``lw`` in the next cycle (FIFO emptied,
-answers in flight dropped), from flops. In that restart cycle the new
-cursor's first line may already be requested when the writer allows it
-without a compare (resident input); otherwise the writer relation of the
-new (row, group) is one cycle old then, and the first request goes out in
-the cycle after, as when the restart was in the switch cycle. A line
-requested for the old cursor in the switch cycle is dropped. With one group
-nothing is saved and nothing refetched.
+Fetch lanes and group switches. A row FSM has two fetch lanes (A and B,
+``lsn_idp_fetch``), each with its own line FIFO, look-ahead, credits and
+writer relation, sharing the FSM's pixel-memory read port. One lane is
+*active*: it fetches for the active group g and fills the window. The other
+is the *next* lane: with more than one group it fetches, at the same time,
+the lines of the group that follows g in the column (g+1, or 0 after the
+last group) from that group's saved cursor (line ``lw`` of the cursor, its
+bound LB), under the same rules as the active lane: credits of its own
+FIFO, never past the row (its saved LB or its own look-ahead LA), never a
+line the writer has not completed. The *next window* (``lsn_idp_nxwin``,
+two lines WN0 and WN1) takes the next lane's FIFO head whenever one of its
+slots is free at the start of the cycle, as the window does from the active
+lane, so it holds the lines ``lw`` and ``lw + 1`` of the next group. So when
+the active group ends its column, the lines the next group resumes on are
+already there.
+
+A group switch (in its cycle, from the decision of stage F):
+
+* saves the cursor of g and loads the cursor of the next group, as before;
+* copies the next window into the window (W0, W1, with what the next
+  window takes in that cycle) and empties the next window. The switch only
+  selects register inputs: no FIFO is popped by it, the pops of both
+  heads are decided from flops. Lines the next window did not hold yet
+  fill the window from the lane's FIFO when they arrive, as usual;
+* swaps the roles: the next lane becomes active;
+* the lane that was active takes the group after the new active one and
+  restarts in the next cycle (``restart``, from flops): its FIFO is
+  emptied, its answers in flight are dropped (a request not yet granted
+  stays until its grant, its answer dropped) and it fetches from the saved
+  cursor of its new group (line ``lw`` of that cursor). With two groups
+  this is the group just left, whose cursor was saved by the switch.
+
+In that restart cycle the lane's first line may already be requested when
+the writer allows it without a compare (resident input); otherwise the
+writer relation of the lane's new (row, group) is one cycle old then, and
+its first request goes out in the cycle after. The lines a switch discards
+(the window, and the FIFO of the lane that was active) are fetched again by
+that lane while the other groups decode; the refetch is off the decode
+path. With one group lane B is never used: nothing is saved and nothing
+refetched. At a stripe launch lane A restarts for group 0 and lane B (with
+more than one group) for group 1, both from line 0.
+
+Read port (``lsn_idp_rdport``). One request register (``pm_rd_req``,
+``pm_rd_addr``, the lane it belongs to and whether its answer is kept) is
+held until granted. A lane may issue in a cycle when the register is empty
+or granted in that cycle; when both lanes may issue, they alternate (the
+lane not served last goes first), so a lane that consumes a line per cycle
+cannot keep the other from filling its FIFO. A grant enters a 3-cycle pipe
+tagged with the lane; the answer goes to that lane's FIFO, or is dropped
+when the lane restarted or a flush came after the grant. A kept answer of
+either lane with ``pm_rd_ue`` puts the FSM in ``POISON``.
 
 Pipeline (one add or compare per stage at 2.0 ns)
 -------------------------------------------------
@@ -162,13 +207,17 @@ Pipeline (one add or compare per stage at 2.0 ns)
 =====  ==================================================================
 stage  work
 =====  ==================================================================
-R      fetch: request register (``pm_rd_req``, address S + i, one add);
-       fetch allowed from registered compares (credits, LB or LA, writer)
-M1-M3  pixel memory (fixed 3 cycles); a 3-bit valid pipe marks the grants
-       whose answer is kept, so a switch or flush drops the rest
-Q      line FIFO (``lsn_sync_fifo``, 4 lines); zero flag per word computed
-       at the FIFO head; the window (two lines, W0 and W1) takes the head
-       when one of its slots is free at the start of the cycle
+R      fetch: request register of the read port (``pm_rd_req``, address
+       S + i of the lane served, one add in the lane); each lane's fetch
+       allowed from registered compares (credits, LB or LA, writer)
+M1-M3  pixel memory (fixed 3 cycles); a 3-bit valid pipe per lane marks the
+       grants whose answer is kept, so a lane restart or flush drops the
+       rest
+Q      line FIFO per lane (``lsn_sync_fifo``, ``LBD`` = 3 lines); zero flag
+       per word computed at the FIFO head; the window (two lines, W0 and
+       W1) takes the active lane's head when one of its slots is free at
+       the start of the cycle, the next window (WN0, WN1) the next lane's
+       head likewise; a switch copies the next window into the window
 F      action from flops (find state, cursor, window valid, credits); value
        mux by p and p+1; first non-zero segment word of W0; updates of p,
        E, L, segs; find state of the next cursor, selected by the action
@@ -183,8 +232,8 @@ MG     merge: heads of all FSM FIFOs, up to two FSMs with pixels (fixed
        is taken in the cycle it is formed
 =====  ==================================================================
 
-Credits make every stage non-stalling: a fetch is issued only while lines
-requested plus lines in the FIFO < 4; F makes an entry only while FIFO count
+Credits make every stage non-stalling: a lane issues a fetch only while its
+lines requested plus lines in its FIFO < 3; F makes an entry only while FIFO count
 plus entries in S2/S3 < 4. The window keeps two lines so a pixel pair may
 straddle lines. The fetch never passes the row: line i is requested only
 when 8i < LB or 8i < LA. LB starts at the segment count and grows by the
@@ -195,8 +244,8 @@ it watches the kept answers, which arrive in line order, and reads the
 segments of the row from them, one every 2 cycles (stage 1: the answer that
 holds word ``pos`` gives that segment's population count k; stage 2:
 ``pos += 1 + k`` and ``LA += k``, one add each). It starts at ``pos = 0``,
-``LA`` = segment count, with every cursor that fetches from line 0 (launch,
-or a group switch to a cursor still on line 0), and stops after the last
+``LA`` = segment count, with every lane restart from line 0 (launch, or a
+restart for a cursor still on line 0), and stops after the last
 segment (LA is then the row length) or when the line of ``pos`` passed in a
 stage-2 cycle (LA keeps its last value). It only reads words below LA, so LA
 stays a lower bound and keeps every rule above; on a dense row it lets the
@@ -205,11 +254,15 @@ FSM. Writer rules and credits are unchanged.
 
 Timing of stage F: the flow synthesizes each module on its own (the
 synthesis page keeps the hierarchy), so a signal that enters a module late is
-not known there to be late. The signals stage F sends to the fetch are flops
-(``restart``, ``restart_issue``, ``nf_init``, ``lb``, the window pop) or, for
-the one flop per module that records a change of the active (row, group),
-a shallow decode; the window, whose shift is decided late in the cycle,
-sits in ``lsn_idp_fstage`` with the decision.
+not known there to be late. The signals stage F sends to the fetch lanes are flops
+(``nx_restart`` and the copies ``nx_lw``, ``nx_lb`` of the next cursor,
+``lb``, the pops of both FIFO heads) or, for the one flop per lane that
+records a change of its (row, group), a shallow decode of the switch; the
+window, whose shift and switch copy are decided late in the cycle, sits in
+``lsn_idp_fstage`` with the decision, and the switch reaches the next
+window only as the clear of its two valid flops. The decision logic of
+stage F (find state, action, column end, switch) is unchanged by the
+lanes; the switch selects one more input of the window registers.
 
 Unit-level synthesis (driver-monitor, ``lsn_idp`` alone in the stock flow
 with the settings of syn/config.mk, kept hierarchy, 2.0 ns with 30% of the
@@ -237,6 +290,14 @@ set-up runs gave:
 
 The flush input carries the SDC's 600 ps input delay here; in the block it
 comes straight from a copy flop of the host partition (partitions page).
+These figures are of the row FSM with one fetch lane. The two fetch lanes,
+the read port and the next window have not been synthesized: ``make
+synth-unit UNIT=lsn_idp`` was not run on them, so no timing or size figure
+of the present tree exists. By construction the new paths start at flops
+(the pops, the lane restarts and the cursor copies) or end one multiplexer
+after the switch decision (the window registers); the request path of a
+lane gains the lane arbitration of the read port (two gates) and its
+bound's multiplexer (next cursor copy or active cursor).
 
 Column order: the FSMs run ahead into their FIFOs; the barrier is in the
 merge, which takes entries only of its column X and of FSMs that have not
@@ -250,8 +311,9 @@ Throughput
   pixels/cycle at 50% density, 1.78 at full density. A column end costs no
   cycle when it falls in the last EMIT of the column, else one cycle.
 * Zero data: a whole window line of zero segments per cycle; the fetch
-  loop (request, 3 cycles, FIFO, window) gives 4 lines per 5 cycles per FSM
-  with the 4-line FIFO; the bus needs one cycle per column.
+  loop (request, 3 cycles, FIFO, window) gives 3 lines per 5 cycles per FSM
+  with the 3-line FIFO of a lane, after the two lines of the window; the
+  bus needs one cycle per column.
 * Total: up to 4 pixels per cycle on the bus, one column per cycle at most.
   The front-camera 3x3, 128-channel, 50% layer with K = 1 needs 1/3 pixel
   per cycle; 3 FSMs give up to 4 per cycle. At a column change the bus loses
@@ -260,8 +322,31 @@ Throughput
 * Stripe change: lookups (rows x groups cycles) + trk latency + 5 cycles of
   fetch + 1 LOAD, about 12 cycles for 3 rows and 1 group, overlapped with
   the merge draining the previous stripe.
-* Groups > 1: a group switch refetches the window: about 6 cycles per group
-  per column and FSM.
+* Groups > 1: a group switch costs no refetch cycle once the next lane has
+  the next group's line ``lw`` in its FIFO: the next group acts in the cycle
+  after the switch, as after a column end with one group. The next lane has
+  the whole decode time of the active group to fetch it (restart, about 5
+  cycles to its FIFO); only a group whose column takes fewer cycles than
+  that (zero or nearly empty columns, a group that has ended its row)
+  leaves the following group waiting on its lines. The lines dropped by a
+  switch are read again by the other lane: at most two extra line reads
+  per group, column and FSM.
+
+Storage
+-------
+
+The storage rule of the architecture (section Timing and layout: an array
+of 1,024 bits or more read or written one entry at a time sits behind the
+RAM wrappers) is met without a RAM: no array of the IDP reaches 1,024 bits.
+Per row FSM the arrays read or written one entry at a time are the two line
+FIFOs (one per lane, each ``LBD`` x 128 = 384 bits, 768 bits per row FSM),
+the saved cursors (8 x 82 bits), the pixel FIFO (4 x 56 bits) and the row
+starts (8 x 15 bits); in the top the trk tag FIFO (4 x 6 bits). The window
+(two lines, read at any word pair) and the next window (two lines, copied
+whole at a switch) are read in parallel (flops). The lines
+come from the pixel memory already corrected (its SEC-DED); the IDP has no
+RAM of its own, and the safety unit has no IDP error source, injection kind
+or MBIST ID.
 
 Errors
 ------
@@ -308,13 +393,53 @@ layer, in both structures; that set is not part of the unit's list. The perf
 test measured MAC-active 99.97%, 25% against 100% density 31.27%, read
 utilization 90.50% and write-beat utilization 99.63%.
 
+The two fetch lanes with the next window were run in the idp unit tests
+(``python3 dv/run_tests.py -k '^idp_'``: 70 of 70 passed, both
+configurations, with the checkers below). Against the single-lane structure
+every one-group layer of the list took the same number of cycles, run for
+run (idp_rate included: 11,295 and 11,619 cycles); every multi-group run
+took fewer cycles, except one run of idp_rand_abort2 (a flush) with 0.4%
+more (idp_g2 20.3% fewer, idp_g3 8.1%, idp_g8 19.0%; over the list
+413,649 cycles against 443,410); pixel-memory reads grew by at most 7%
+(idp_g2: 545 against 511). Extra layers outside the list, run with the
+unit bench, one row FSM (1x1 kernel, 4x32 map, 50% density unless stated),
+every port ready, in pixels per cycle (single-lane structure in brackets):
+128 channels in one group 1.473 (1.473); 256 in two groups of 128 1.484
+(1.305); 512 in four groups 1.489 (1.307); 256 in two groups at 25% 1.197
+(0.980) and at full density 1.729 (1.601); 64 in four groups of 16 1.208
+(0.669). With line FIFOs of 4 lines per lane the same layers took the same
+cycles except the last (1.217); a second set (one and two groups of 128
+channels at 50% and 25%, four groups of 16, one and two groups with 60% of
+the segments all-zero) also differed by at most 0.7% between 3 and 4
+lines. With three row FSMs (3x3, 6x32 map, two groups of 128, resident
+input) the merge's bus limit governs: 2.913 pixels per cycle (2.804); the
+same with the writer running 2.816 (2.697), at 25% density 2.732 (2.486).
+
+At the top level (front-camera, a scratch copy of the tree whose perf test
+takes the map size and channels from plusargs, the RTL unchanged), the
+3x3 layer with 256 input maps in two groups (CPG 128), 128 output maps,
+K = 1, 16x16 map, measured as the perf test measures: MAC-active 99.95%
+after the initial load at 50% density, 25% against 100% density 31.36%
+(188,412 against 600,860 core cycles); on a 32x32 map 26.48% (624,894
+against 2,360,123). The main tree before the lanes gave the same cycles in
+the same scratch run on the 16x16 map (99.95%, 31.36%; its 32x32 run was
+not made): at three cycles of MAC work per pixel the MAC array, not the
+decoder, sets the pace of this layer. Read utilization of that 50% layer
+at 150-cycle latency was 89.44% in both trees (41,538 R beats in 46,442 bus
+cycles; the read target names the 128-channel layer). top_perf@fc
+(``python3 dv/run_tests.py -k top_perf@fc``) passed with MAC-active
+99.97%, 25% against 100% density 31.27%, read utilization 90.50% and
+write-beat utilization 99.63%, the figures of the tree before. The top-level directed 3x3, random seed 1 and 2, cover
+and resident tests passed on driver-monitor.
+
 ``dv/sva/lsn_idp_chk.sv`` asserts bus stability, one ``px_eoc`` per column
 in increasing order, ``px_eos`` only with ``px_eoc`` and only on the last
 column, held pixel-memory and trk requests, lookups in (row, group) order
 and no answer without a lookup; ``dv/sva/lsn_idp_rowfsm_chk.sv`` asserts the
 FIFO credits, one action per cycle, the registered find state against the
 two lowest eligible bits recomputed from the cursor (two's-complement
-isolation, not ``lsn_idp_find2``) in every cycle of ``RUN``, the fetch
-restart in the cycle after each group switch, no window line taken in a
-restart, and the row-length bounds of the fetch (answers counted for the
-group of the last fetch restart).
+isolation, not ``lsn_idp_find2``) in every cycle of ``RUN``, the restart
+of the lane that was active in the cycle after each group switch, no FIFO
+head of a lane taken in its restart, at most one answer per cycle, and per
+lane the row-length bounds of the fetch (a lane's answers counted for the
+group of its last restart).

@@ -128,7 +128,119 @@ parity: descriptor, controller, bias file         top_err_desc_par, _ctrl_par,  
 format errors: padding bit, short stride          top_err_fmt_pad, _fmt_stride,        runs
                                                   _fmt_early
 pixel-memory overflow at the top                  top_err_pm_ovf                       runs
+five-layer 64x64 two-channel event-histogram      top_wl_evhist (fc, dm)               runs
+classifier, sparse input, 5x5 first layer
+36x36 face detector, four layers                  top_wl_face36 (fc, dm)               runs
+mixed kernels 1x1 to 7x7, square and not, 16 to   top_wl_mixed (fc, dm)                runs
+128 output maps, floor and ceil pooling
+256 input maps in two groups, 256 output maps in  top_wl_vgg256 (fc)                   runs
+two passes
+512 input maps, 4,608-weight clusters (K = 2)     top_wl_vgg512 (fc)                   runs
+3x3, 128 in, 128 out, 32x32 map                   top_wl_l3x3_128 (fc, dm)             runs
+7x7 padding at all four borders, ceil pooling on  top_pool7x7 (fc, dm)                 runs
+odd sizes, at the top
+cluster reduction with Nout < M at the top        top_cluster (fc, dm)                 runs
+decoder catching the unpacker on the last rows    top_slow_input (fc, dm)              runs
+of a stripe, at the top (slow input region)
+performance counters against the layer: MAC       every top_wl_*, top_pool7x7,         runs
+products, zero-skip bounds, R and W beats, busy   top_cluster, top_slow_input,
+cycles, kernel stall                              top_cnt_* (check_case.py)
+output stall and column-barrier stall counters    top_cnt_write (fc, dm)               runs
+zero-skip counter on zero rows and column runs,   top_cnt_zero (fc, dm)                runs
+kernel stall at 150-cycle latency
+watchdog fire mid-layer with reads outstanding,   top_watchdog (fc, dm)                runs
+immediate restart
+Q-channel: idle accept (both register choices),   top_qch (fc, dm)                     runs
+qactive on APB, no AXI while accepted, exit,
+deny while running, accept after the chain
 ================================================  ===================================  =======
+
+Workloads and top-level corner cases
+  The directed cases of ``tests/cases/gen_case.py`` run through the top level
+  (``lsn_test_directed``) and are checked twice: by the scoreboard against the
+  SystemVerilog model and by ``tests/cases/check_case.py`` (NumPy,
+  ``scipy.signal.correlate``, ``zlib.crc32``) on the dump. Each prints its busy
+  core cycles and MAC-active fraction (MAC-block products over M x busy
+  cycles, loads included). K and NP come from ``lsn_case.redistribute``, the
+  workload redistribution of the NullHop paper, section III-C and V-A: with
+  fewer output maps than MAC blocks, K = M/NOUT (a power of two, at most C);
+  with more, K = 1 and passes of M maps; a kernel larger than a bank raises K
+  until it fits. SHIFT is chosen from the case's own sums so that the maps
+  keep their information from layer to layer. The shapes:
+
+  * top_wl_evhist, after RoshamboNet (NullHop, section V-C; the DVS
+    integration paper, section IV): a 64x64 two-channel histogram of 2,000
+    events around three centres (ON and OFF counts; 17% of the pixels
+    non-zero), 5x5 to 16 maps, 3x3 to 32, 64 and 128 maps, each of the four
+    with 2x2 pooling, and a 1x1 layer to 4 classes. Front-camera K = 8, 4, 2,
+    1, 8; driver-monitor K = 2, 1, 1, 1, 2 with 1, 1, 2, 4, 1 passes. Full
+    size of the reference input.
+  * top_wl_face36, after the face detector (NullHop, section V-D): a 36x36
+    one-channel event frame, 5x5 without padding to 16 maps, 3x3 to 16 and
+    32 maps, three pooled layers, 1x1 to 2 outputs (2.6 MOp against the
+    reference's 1.98). Full size.
+  * top_wl_mixed: a chain of eight layers on a 16x16x8 input, kernels 1x1,
+    3x5, 7x7 (pooled), 5x5, 1x7, 7x1, 4x6 and 2x2 (ceil pooling on an
+    8x8 map with padding bottom and right), 16, 24, 32, 64, 128, 16, 32 and
+    16 output maps.
+  * top_wl_vgg256 (front-camera only: 2,304 weights per bank exceed the
+    driver-monitor bank and K = 4 exceeds its two slices): 256 input maps in
+    two groups of 128, 3x3, 256 output maps in two passes of 128, 50%
+    density, on an 8x8 map instead of VGG19's 56x56 (simulation time: each
+    pass is 74,000 broadcast cycles on 8x8).
+  * top_wl_vgg512 (front-camera only): 512 input maps in four groups, 3x3,
+    so 4,608 weights per output map, K = 2 (2,304 per bank), 64 maps per
+    pass, 128 maps in two passes, 50% density, 8x8 map instead of VGG19's
+    28x28 and 14x14 (simulation time, as above).
+  * top_wl_l3x3_128: 3x3, 128 in, 128 out, 32x32 map at 25% density
+    (front-camera K = 1, one pass; driver-monitor K = 2, 16 maps per pass,
+    eight passes, the input re-streamed each pass). 25% rather than 50%
+    density keeps the driver-monitor run (1.1 million broadcast cycles)
+    within the time budget.
+  * top_pool7x7 and top_cluster: the cases of the SystemVerilog/Python
+    cross-check (ref_xcheck), also run through the top level.
+  * top_slow_input: 3x3, 64 in, 16 out, 16x16, 50%; the AXI memory model
+    answers reads of the input region only 4,000 bus cycles after their AR
+    (8,000 on driver-monitor), at full rate once due, the kernel blob at the
+    normal latency, so the input arrives at no more than 256 beats per
+    latency and the row FSMs wait on the writer for the last row of each
+    stripe; STALL_INPUT must be at least 30% of that arrival time (measured:
+    21,793 of 31,181 busy cycles on front-camera). A run with the region
+    holding RVALID low in 95% of its cycles instead showed why the case
+    delays only the first beat: the memory model never interleaves bursts,
+    so every kernel burst waited behind a slow input burst and the kernel
+    load, not the input, held the layer (STALL_KERNEL 29,496 of 40,210,
+    STALL_INPUT 5,051, below its bound).
+  * top_cnt_write: 1x1, 3 in, 16 out, K = 8, dense positive input, WREADY in
+    50% of the cycles: STALL_OUTPUT and STALL_BARRIER at least half of what
+    the write time implies (the case's comment gives the formula), ZERO_SKIP
+    zero.
+  * top_cnt_zero: 3x3, 16 in, two passes, zero rows and a zero column band,
+    150-cycle read latency: ZERO_SKIP within the bounds the stream implies.
+
+  Counters (``lsn_case.chain_counters``; every directed case): the bench
+  reads the nine PERF counters after the chain and writes them, with the AXI
+  memory model's R and W handshake counts and the chain's bus cycles, into
+  the dump. Checked, from the layers and the specification: MAC_ACTIVE
+  exactly (16 per assigned slice, ceil(Np'/16) slices per lane, per non-zero
+  pixel and valid tap, rows of the row pairs only); ZERO_SKIP between the
+  largest number of (zero-segment run, line) pieces of a stripe's rows and
+  the number of zero segments read (IDP page, Row FSM); WR_BEATS equal to the
+  output beats plus one 16-byte write-back per layer and to the W handshakes
+  seen; RD_BEATS equal to the R handshakes seen and at least the descriptors,
+  blob and input once; STALL_KERNEL at least the read latency per pass; BUSY
+  within 3% + 200 cycles of 1.25 x the bus cycles from the doorbell to the
+  interrupt; every stall at most BUSY.
+
+  top_watchdog (lsn_test_watchdog) and top_qch (lsn_test_qch) are described
+  in their headers: the watchdog fires (WATCHDOG_LIMIT 2,000) on the held
+  layer of the drain tests with one read response withheld, the drain ends
+  when the read is answered, and the directed layer and a random chain run
+  at once after it; the Q-channel test drives ``qreq_n`` from the bench
+  (``lsn_tb_if``) through idle accept with both register choices, qactive on
+  an APB read, a doorbell while accepted with no AXI request, the exit, a
+  deny while a chain runs and an accept after the chain with a second head
+  queued, every chain checked by the scoreboard.
 
 ctrl_idle_slices feeds each slice of the slice-array bench through its own
 lane link (the partitions page's lane cells, no partition wrapper), on
@@ -292,6 +404,81 @@ layer's cycles at 25% against 100% density (target at most 35%); write-beat
 utilization on the 1x1, 3-in, 16-out layer (target at least 90%); read-channel
 utilization at 150-cycle memory latency (target at least 90%); fault latency
 per source (target at most 16 cycles, measured by the safety unit tests).
+``make perf`` runs three measurement sets side by side (``+perf_part``):
+top_perf (the figures above, and the MAC-active fraction after the initial
+load of the 3x3 layer with 256 input maps in two groups of 128, 128 out,
+50% density, 16x16, target at least 95%), top_perf_groups (read utilization
+at 150-cycle latency of the 3x3, 128-in, 128-out, 50% layer with its input
+in 1, 2, 4 and 8 groups, target at least 90% each) and top_perf_dens32 (the
+25% against 100% density comparison on a 32x32 map, target at most 35%),
+then the workload tests top_wl_* (front-camera), and prints the workload
+table (busy cycles and MAC-active fraction of each) and every measured
+figure (``dv/tests/perf_table.py``). The 32x32 comparison alone takes 1.5
+million core cycles (the dense layer is 131,072 pixels of nine taps each),
+so top_perf_dens32 exceeds the three-minute aim of a test; its map is the
+one asked for and is not reduced.
+
+Figures measured on the branch (front-camera, fixed seed 1, the tests
+named; the machine was shared, so the CPU seconds of each simulation are
+given):
+
+====================================================  ===============  ========  ============
+figure                                                result           target    test (CPU s)
+====================================================  ===============  ========  ============
+MAC-active after the initial load, 3x3, 128 in,       99.97%           >= 95%    top_perf
+128 out, 50%                                                                     (399)
+same, 256 input maps in two groups of 128             99.96%           >= 95%    top_perf
+25% against 100% density, 16x16 (93,974 / 300,531)    31.27%           <= 35%    top_perf
+read utilization, 150-cycle latency, one group        90.50%           >= 90%    top_perf
+(20,782 R beats in 22,964 bus cycles)
+write-beat utilization, 1x1, 3 in, 16 out, K = 8      99.91%           >= 90%    top_perf
+(2,176 W beats in 2,178 bus cycles)
+read utilization, 150-cycle latency, 1 group          90.50%           >= 90%    top_perf_groups
+(20,782 R beats in 22,964 bus cycles)
+same, 2 groups (20,810 in 23,562)                     88.32% (missed)  >= 90%    top_perf_groups
+same, 4 groups (20,812 in 23,129)                     89.98% (missed)  >= 90%    top_perf_groups
+same, 8 groups (20,868 in 24,692)                     84.51% (missed)  >= 90%    top_perf_groups
+                                                                                 (136)
+25% against 100% density, 32x32 (310,406 /            26.37%           <= 35%    top_perf_dens32
+1,176,901)                                                                       (284)
+====================================================  ===============  ========  ============
+
+Workloads (front-camera; busy core cycles from the doorbell to the end of
+the chain, MAC-active = MAC-block products / (128 x busy cycles), kernel and
+input loads included):
+
+==================  ===========  ==========  ==========  =====================
+test                busy cycles  products    MAC-active  CPU s of the run
+==================  ===========  ==========  ==========  =====================
+top_wl_evhist       119,078      9,250,048   60.69%      25
+top_wl_face36       19,958       672,112     26.31%      4
+top_wl_mixed        114,663      7,594,736   51.75%      26
+top_wl_vgg256       240,616      15,998,208  51.94%      51
+top_wl_vgg512       241,336      15,814,016  51.19%      156
+top_wl_l3x3_128     317,683      36,076,928  88.72%      118
+top_pool7x7         9,087        132,672     11.41%      1
+top_cluster         3,362        75,552      17.56%      1
+top_slow_input      31,181       1,095,696   27.45%      2
+==================  ===========  ==========  ==========  =====================
+
+Driver-monitor (MAC-active over 32 x busy cycles), the same cases and seed:
+top_wl_evhist 340,881 cycles, 84.80%; top_wl_face36 33,231, 63.20%;
+top_wl_mixed 330,558, 71.80%; top_wl_l3x3_128 1,256,471, 89.73% (129 CPU s);
+top_pool7x7 9,545, 43.44%; top_cluster 3,751, 62.94%; top_slow_input
+113,411, 30.19%. Every directed case of both configurations matched both
+checks and every counter rule (MAC_ACTIVE exactly). The directed and
+test-class runs took about 420 CPU seconds on front-camera and 220 on
+driver-monitor; the perf sets 820 (top_perf 399 with its two-group layer,
+top_perf_groups 136, top_perf_dens32 284).
+
+The small layers are dominated by the kernel and first-row loads (the
+NullHop paper reports the same for its small networks, section V-C). The
+8x8 VGG-style layers load 1.2 MB of kernels each, 37,000 beats per pass
+at one beat per bus cycle (about 46,000 core cycles) before the pass can
+compute its 62,000 broadcast cycles, so about 40% of their cycles are
+kernel loads (STALL_KERNEL, the cycles the loader waits for a beat, is
+41,500 of 240,616 on vgg256); the same two-group input on a 16x16 map
+keeps the array 99.96% busy after the initial load (top_perf).
 
 Cover points
 ------------

@@ -51,7 +51,19 @@ localparam integer LSN_BND_DONE_LAT   = 4;   // seq samples pass-done levels fro
 localparam integer LSN_BND_CLR_LEN    = 3;   // clear window of a boundary cell, cycles
 localparam integer LSN_BND_GRP_DEPTH  = 4;   // group-stream receiver FIFO per group (credits)
 localparam integer LSN_BND_LANE_DEPTH = 4;   // lane receiver FIFO per slice (credits)
+// Copies of seq's flush, pass_start and layer_start flops, one per load group
+// on the host side (partitions page, Control from the host side)
+localparam integer LSN_CP_RDMA = 0;  // read DMA
+localparam integer LSN_CP_WDMA = 1;  // write DMA
+localparam integer LSN_CP_BND  = 2;  // host-side boundary cells (clear windows)
+localparam integer LSN_CP_INP  = 3;  // copy flop of the input partition
+localparam integer LSN_CP_PRE  = 4;  // copy flop of the PRE partition
+localparam integer LSN_CP_SLC  = 5;  // copy flops of the slice partitions
+localparam integer LSN_CP_NUM  = 6;
 localparam integer LSN_MBIST_RD_LAT   = 4;   // MBIST port: read in cycle T, mbist_rdata in T+4
+localparam integer LSN_MG_BLKS        = 4;   // MAC blocks (with kernel banks) per MAC-group partition
+localparam integer LSN_MG_NUM         = LSN_MPS / LSN_MG_BLKS;  // MAC groups per slice
+localparam integer LSN_MG_W           = $clog2(LSN_MG_NUM);     // MAC-group index width
 
 // ---------------------------------------------------------------- limits
 localparam integer LSN_MAX_HW        = 512;   // rows and columns of a map
@@ -172,24 +184,21 @@ localparam integer LSN_ES_DESC_ERR   = 17;   // layer errors: end the layer, no 
 localparam integer LSN_ES_FORMAT     = 18;
 localparam integer LSN_ES_PM_OVF     = 19;
 localparam integer LSN_ES_OUT_BOUND  = 20;
-localparam integer LSN_ES_PRE_CE     = 21;   // PRE column buffers and word FIFO SEC-DED corrected
+localparam integer LSN_ES_PRE_CE     = 21;   // PRE column buffers and chunk FIFO SEC-DED corrected
 localparam integer LSN_ES_PRE_UE     = 22;
-localparam integer LSN_ES_IDP_CE     = 23;   // IDP row-FSM line buffers SEC-DED corrected
-localparam integer LSN_ES_IDP_UE     = 24;
-localparam integer LSN_ES_NUM        = 25;
+localparam integer LSN_ES_NUM        = 23;
 // class masks (bit set = member)
-localparam [LSN_ES_NUM-1:0] LSN_ES_CE_MASK    = 25'h0A0_0155;  // 0,2,4,6,8,21,23
-localparam [LSN_ES_NUM-1:0] LSN_ES_UE_MASK    = 25'h141_FEAA;  // 1,3,5,7,9,10..16,22,24
-localparam [LSN_ES_NUM-1:0] LSN_ES_LAYER_MASK = 25'h01E_0000;  // 17..20
+localparam [LSN_ES_NUM-1:0] LSN_ES_CE_MASK    = 23'h20_0155;  // 0,2,4,6,8,21
+localparam [LSN_ES_NUM-1:0] LSN_ES_UE_MASK    = 23'h41_FEAA;  // 1,3,5,7,9,10..16,22
+localparam [LSN_ES_NUM-1:0] LSN_ES_LAYER_MASK = 23'h1E_0000;  // 17..20
 // ECC injection targets: one single/double request pair per protected RAM kind
 localparam integer LSN_INJ_PM        = 0;
 localparam integer LSN_INJ_KM        = 1;
 localparam integer LSN_INJ_TRK       = 2;
 localparam integer LSN_INJ_ROB       = 3;
 localparam integer LSN_INJ_WBUF      = 4;
-localparam integer LSN_INJ_PRE       = 5;    // PRE column buffers and word FIFO
-localparam integer LSN_INJ_IDP       = 6;    // IDP row-FSM line buffers
-localparam integer LSN_INJ_NUM       = 7;
+localparam integer LSN_INJ_PRE       = 5;    // PRE column buffers and chunk FIFO
+localparam integer LSN_INJ_NUM       = 6;
 // parity injection targets
 localparam integer LSN_PINJ_DESC     = 0;
 localparam integer LSN_PINJ_CTRL     = 1;
@@ -260,7 +269,6 @@ localparam integer LSN_MB_ID_WBUF    = 'h0A;
 localparam integer LSN_MB_ID_DESC    = 'h0B; // descriptor slots of the sequencer
 localparam integer LSN_MB_ID_RHB     = 'h0C; // + read DMA head-buffer index (up to 4)
 localparam integer LSN_MB_ID_PRE     = 'h10; // + PRE RAM index (up to 16)
-localparam integer LSN_MB_ID_IDP     = 'h20; // + IDP line-buffer index (up to 32)
 localparam integer LSN_MB_ID_KB      = 'h80; // + MAC block index (up to 128)
 
 // ---------------------------------------------------------------- fixed latencies

@@ -12,11 +12,12 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_engines #(
-    parameter integer LCW  = 374,                         // LC_W of lsn_defs.vh
-    parameter integer PCW  = 137,                         // PC_W of lsn_defs.vh
+    parameter integer LCW  = 374,                          // LC_W of lsn_defs.vh
+    parameter integer PCW  = 137,                          // PC_W of lsn_defs.vh
     parameter integer DW   = `LSN_AXI_DW,
     parameter integer IDW  = `LSN_AXI_IDW,
-    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1)
+    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1),
+    parameter integer NCP  = 6                             // LSN_CP_NUM of lsn_defs.vh
 ) (
     input  wire            clk,
     input  wire            rst_n,
@@ -85,9 +86,9 @@ module lsn_host_engines #(
     // datapath: layer control and completion
     output wire [ LCW-1:0] layer_cfg,
     output wire [ PCW-1:0] pass_cfg,
-    output wire            layer_start,
-    output wire            pass_start,
-    output wire            flush,
+    output wire [ NCP-1:0] layer_start_cp,     // seq's copies, LSN_CP_* (one per load group)
+    output wire [ NCP-1:0] pass_start_cp,
+    output wire [ NCP-1:0] flush_cp,
     input  wire            kl_pass_done,
     input  wire            idp_pass_done,
     input  wire            pre_pass_done,
@@ -142,6 +143,13 @@ module lsn_host_engines #(
     input  wire            inj_par_done_ctrl,
     output wire            inj_par_bias,
     input  wire            inj_par_done_bias,
+    // datapath: PRE RAMs (column buffers, chunk FIFO) SEC-DED events and injection
+    input  wire            pre_ce_ev,
+    input  wire [    39:0] pre_ce_addr,
+    input  wire            pre_ue_ev,
+    input  wire [    39:0] pre_ue_addr,
+    output wire [     1:0] inj_ecc_pre,
+    input  wire            inj_done_pre,
     output wire            inj_once,
     output wire            par_once,
     // datapath: performance and progress
@@ -164,7 +172,8 @@ module lsn_host_engines #(
   `include "lsn_defs.vh"
 
   generate
-    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW) begin : g_bad_param
+    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW
+        || NCP != LSN_CP_NUM) begin : g_bad_param
       $error("lsn_host_engines: parameters differ from lsn_defs.vh");
     end
   endgenerate
@@ -198,11 +207,17 @@ module lsn_host_engines #(
   wire          inj_par_desc;
   wire          inj_par_done_desc;
   wire          layer_active;
+  wire [ 143:0] sq_mbist_rdata;  // descriptor slots
+  // seq's own pulse ports stay inside seq's checker; every load takes a copy
+  wire          layer_start;
+  wire          pass_start;
+  wire          flush;
 
   lsn_seq #(
       .AXI_DW(DW),
       .LCW   (LCW),
-      .PCW   (PCW)
+      .PCW   (PCW),
+      .NCP   (NCP)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -240,6 +255,9 @@ module lsn_host_engines #(
       .pass_start      (pass_start),
       .layer_active    (layer_active),
       .flush           (flush),
+      .layer_start_cp  (layer_start_cp),
+      .pass_start_cp   (pass_start_cp),
+      .flush_cp        (flush_cp),
       .kl_pass_done    (kl_pass_done),
       .idp_pass_done   (idp_pass_done),
       .pre_pass_done   (pre_pass_done),
@@ -263,7 +281,14 @@ module lsn_host_engines #(
       .desc_par_ev     (desc_par_ev),
       .desc_par_addr   (desc_par_addr),
       .inj_par         (inj_par_desc),
-      .inj_par_done    (inj_par_done_desc)
+      .inj_par_done    (inj_par_done_desc),
+      .scan_en         (scan_en),
+      .mbist_en        (mbist_en),
+      .mbist_id        (mbist_id),
+      .mbist_addr      (mbist_addr),
+      .mbist_we        (mbist_we),
+      .mbist_wdata     (mbist_wdata),
+      .mbist_rdata     (sq_mbist_rdata)
   );
 
   // ------------------------------------------------------------------ read DMA
@@ -287,10 +312,10 @@ module lsn_host_engines #(
   ) u_rdma (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (flush_cp[LSN_CP_RDMA]),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
-      .pass_start   (pass_start),
+      .pass_start   (pass_start_cp[LSN_CP_RDMA]),
       .axi_timeout  (axi_timeout),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),
@@ -366,11 +391,11 @@ module lsn_host_engines #(
   ) u_wdma (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
+      .flush        (flush_cp[LSN_CP_WDMA]),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
-      .layer_start  (layer_start),
-      .pass_start   (pass_start),
+      .layer_start  (layer_start_cp[LSN_CP_WDMA]),
+      .pass_start   (pass_start_cp[LSN_CP_WDMA]),
       .axi_timeout  (axi_timeout),
       .wd_valid     (wd_valid),
       .wd_ready     (wd_ready),
@@ -421,7 +446,10 @@ module lsn_host_engines #(
       .mbist_rdata  (wr_mbist_rdata)
   );
 
-  assign mbist_rdata  = rd_mbist_rdata | wr_mbist_rdata;
+  assign mbist_rdata = rd_mbist_rdata | wr_mbist_rdata | sq_mbist_rdata;
+  // seq's own ports and the copies without a load here (the host side takes
+  // the others): bound checkers only
+  wire unused_ctl = ^{layer_start, pass_start, flush};
 
   // ------------------------------------------------------------------ layer errors
   // A layer error ends the layer whatever ERR_ENABLE says (the layer cannot go
@@ -464,11 +492,9 @@ module lsn_host_engines #(
   assign err_ev[LSN_ES_FORMAT]             = fmt_ev;
   assign err_ev[LSN_ES_PM_OVF]             = ovf_ev;
   assign err_ev[LSN_ES_OUT_BOUND]          = bound_ev;
-  // PRE and IDP buffer RAM sources: no RAM reports them yet.
-  assign err_ev[LSN_ES_PRE_CE]             = 1'b0;
-  assign err_ev[LSN_ES_PRE_UE]             = 1'b0;
-  assign err_ev[LSN_ES_IDP_CE]             = 1'b0;
-  assign err_ev[LSN_ES_IDP_UE]             = 1'b0;
+  // PRE column buffers and chunk FIFO (SEC-DED)
+  assign err_ev[LSN_ES_PRE_CE]             = pre_ce_ev;
+  assign err_ev[LSN_ES_PRE_UE]             = pre_ue_ev;
 
   assign err_addr[LSN_ES_PM_CE*40+:40]     = pm_err_addr;
   assign err_addr[LSN_ES_PM_UE*40+:40]     = pm_err_addr;
@@ -491,10 +517,8 @@ module lsn_host_engines #(
   assign err_addr[LSN_ES_FORMAT*40+:40]    = fmt_addr;
   assign err_addr[LSN_ES_PM_OVF*40+:40]    = ovf_addr;
   assign err_addr[LSN_ES_OUT_BOUND*40+:40] = bound_addr;
-  assign err_addr[LSN_ES_PRE_CE*40+:40]    = 40'd0;
-  assign err_addr[LSN_ES_PRE_UE*40+:40]    = 40'd0;
-  assign err_addr[LSN_ES_IDP_CE*40+:40]    = 40'd0;
-  assign err_addr[LSN_ES_IDP_UE*40+:40]    = 40'd0;
+  assign err_addr[LSN_ES_PRE_CE*40+:40]    = pre_ce_addr;
+  assign err_addr[LSN_ES_PRE_UE*40+:40]    = pre_ue_addr;
 
   // Injection routing: one single/double request pair per RAM kind, one
   // parity request per parity target.
@@ -503,22 +527,21 @@ module lsn_host_engines #(
   assign inj_ecc_trk                       = inj_ecc[LSN_INJ_TRK*2+:2];
   assign inj_ecc_rob                       = inj_ecc[LSN_INJ_ROB*2+:2];
   assign inj_ecc_wbuf                      = inj_ecc[LSN_INJ_WBUF*2+:2];
-  wire unused_inj_pre_idp = ^{inj_ecc[LSN_INJ_PRE*2+:2], inj_ecc[LSN_INJ_IDP*2+:2]};
-  assign inj_done[LSN_INJ_PM]        = inj_done_pm;
-  assign inj_done[LSN_INJ_KM]        = inj_done_km;
-  assign inj_done[LSN_INJ_TRK]       = inj_done_trk;
-  assign inj_done[LSN_INJ_ROB]       = inj_done_rob;
-  assign inj_done[LSN_INJ_WBUF]      = inj_done_wbuf;
-  assign inj_done[LSN_INJ_PRE]       = 1'b0;
-  assign inj_done[LSN_INJ_IDP]       = 1'b0;
-  assign inj_par_desc                = inj_par[LSN_PINJ_DESC];
-  assign inj_par_ctrl                = inj_par[LSN_PINJ_CTRL];
-  assign inj_par_bias                = inj_par[LSN_PINJ_BIAS];
-  assign inj_par_done[LSN_PINJ_DESC] = inj_par_done_desc;
-  assign inj_par_done[LSN_PINJ_CTRL] = inj_par_done_ctrl;
-  assign inj_par_done[LSN_PINJ_BIAS] = inj_par_done_bias;
+  assign inj_ecc_pre                       = inj_ecc[LSN_INJ_PRE*2+:2];
+  assign inj_done[LSN_INJ_PM]              = inj_done_pm;
+  assign inj_done[LSN_INJ_KM]              = inj_done_km;
+  assign inj_done[LSN_INJ_TRK]             = inj_done_trk;
+  assign inj_done[LSN_INJ_ROB]             = inj_done_rob;
+  assign inj_done[LSN_INJ_WBUF]            = inj_done_wbuf;
+  assign inj_done[LSN_INJ_PRE]             = inj_done_pre;
+  assign inj_par_desc                      = inj_par[LSN_PINJ_DESC];
+  assign inj_par_ctrl                      = inj_par[LSN_PINJ_CTRL];
+  assign inj_par_bias                      = inj_par[LSN_PINJ_BIAS];
+  assign inj_par_done[LSN_PINJ_DESC]       = inj_par_done_desc;
+  assign inj_par_done[LSN_PINJ_CTRL]       = inj_par_done_ctrl;
+  assign inj_par_done[LSN_PINJ_BIAS]       = inj_par_done_bias;
 
-  assign units_idle                  = dp_idle && rd_idle && wd_idle;
+  assign units_idle                        = dp_idle && rd_idle && wd_idle;
 
   lsn_safety #(
       .ES_NUM  (LSN_ES_NUM),

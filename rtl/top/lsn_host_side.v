@@ -13,11 +13,12 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_side #(
-    parameter integer LCW  = 374,                         // LC_W of lsn_defs.vh
-    parameter integer PCW  = 137,                         // PC_W of lsn_defs.vh
+    parameter integer LCW  = 374,                          // LC_W of lsn_defs.vh
+    parameter integer PCW  = 137,                          // PC_W of lsn_defs.vh
     parameter integer DW   = `LSN_AXI_DW,
     parameter integer IDW  = `LSN_AXI_IDW,
-    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1)
+    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1),
+    parameter integer NCP  = 6                             // LSN_CP_NUM of lsn_defs.vh
 ) (
     // clocks and synchronized resets
     input  wire            clk_bus,
@@ -90,9 +91,9 @@ module lsn_host_side #(
     // datapath: layer control and completion
     output wire [ LCW-1:0] layer_cfg,
     output wire [ PCW-1:0] pass_cfg,
-    output wire            layer_start,
-    output wire            pass_start,
-    output wire            flush,
+    output wire [ NCP-1:0] layer_start_cp,     // seq's copies, LSN_CP_*
+    output wire [ NCP-1:0] pass_start_cp,
+    output wire [ NCP-1:0] flush_cp,
     input  wire            kl_pass_done,
     input  wire            idp_pass_done,
     input  wire            pre_pass_done,
@@ -147,6 +148,13 @@ module lsn_host_side #(
     input  wire            inj_par_done_ctrl,
     output wire            inj_par_bias,
     input  wire            inj_par_done_bias,
+    // datapath: PRE RAMs (column buffers, chunk FIFO) SEC-DED events and injection
+    input  wire            pre_ce_ev,
+    input  wire [    39:0] pre_ce_addr,
+    input  wire            pre_ue_ev,
+    input  wire [    39:0] pre_ue_addr,
+    output wire [     1:0] inj_ecc_pre,
+    input  wire            inj_done_pre,
     output wire            inj_once,
     output wire            par_once,
     // datapath: performance and progress
@@ -169,7 +177,8 @@ module lsn_host_side #(
   `include "lsn_defs.vh"
 
   generate
-    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW) begin : g_bad_param
+    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW
+        || NCP != LSN_CP_NUM) begin : g_bad_param
       $error("lsn_host_side: parameters differ from lsn_defs.vh");
     end
   endgenerate
@@ -358,7 +367,8 @@ module lsn_host_side #(
       .PCW (PCW),
       .DW  (DW),
       .IDW (IDW),
-      .C1_W(C1_W)
+      .C1_W(C1_W),
+      .NCP (NCP)
   ) u_eng (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -422,9 +432,9 @@ module lsn_host_side #(
       .fault_ue         (fault_ue),
       .layer_cfg        (layer_cfg),
       .pass_cfg         (pass_cfg),
-      .layer_start      (layer_start),
-      .pass_start       (pass_start),
-      .flush            (flush),
+      .layer_start_cp   (layer_start_cp),
+      .pass_start_cp    (pass_start_cp),
+      .flush_cp         (flush_cp),
       .kl_pass_done     (kl_pass_done),
       .idp_pass_done    (idp_pass_done),
       .pre_pass_done    (pre_pass_done),
@@ -475,6 +485,13 @@ module lsn_host_side #(
       .inj_par_done_ctrl(inj_par_done_ctrl),
       .inj_par_bias     (inj_par_bias),
       .inj_par_done_bias(inj_par_done_bias),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev),
+      .pre_ce_addr      (pre_ce_addr),
+      .pre_ue_ev        (pre_ue_ev),
+      .pre_ue_addr      (pre_ue_addr),
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
       .inj_once         (inj_once),
       .par_once         (par_once),
       .mac_slices       (mac_slices),

@@ -28,7 +28,8 @@ module lsn_part_host #(
     parameter integer PM_EA_W   = $clog2(`LSN_PM_LINES),
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
     // clocks and synchronized resets
     input  wire                 clk_bus,
@@ -193,11 +194,24 @@ module lsn_part_host #(
     output wire [     C*16-1:0] slc_mbist_addr,
     output wire [        C-1:0] slc_mbist_we,
     output wire [    C*144-1:0] slc_mbist_wdata,
-    input  wire [    C*144-1:0] slc_mbist_rdata
+    input  wire [    C*144-1:0] slc_mbist_rdata,
+    // PRE RAMs: SEC-DED events, injection and MBIST bus copy
+    input  wire                 pre_ce_ev,
+    input  wire [ PRE_EA_W-1:0] pre_ce_addr,
+    input  wire                 pre_ue_ev,
+    input  wire [ PRE_EA_W-1:0] pre_ue_addr,
+    output wire [          1:0] inj_ecc_pre,
+    input  wire                 inj_done_pre,
+    output wire                 pre_mbist_en,
+    output wire [          7:0] pre_mbist_id,
+    output wire [         15:0] pre_mbist_addr,
+    output wire                 pre_mbist_we,
+    output wire [        143:0] pre_mbist_wdata,
+    input  wire [        143:0] pre_mbist_rdata
 );
   `include "lsn_defs.vh"
 
-  localparam integer NCOPY = C + 2;  // MBIST copies: host side, input side, slices
+  localparam integer NCOPY = C + 3;  // MBIST copies: host side, input side, slices, PRE
   localparam integer KD_W = DW + 1;  // {kd_last, kd_data}
   localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
 
@@ -213,9 +227,10 @@ module lsn_part_host #(
   endgenerate
 
   // ------------------------------------------------------------------ host side
-  wire                 seq_layer_start;
-  wire                 seq_pass_start;
-  wire                 seq_flush;
+  localparam integer NCP = LSN_CP_NUM;  // seq's copies of its pulses (LSN_CP_*)
+  wire [      NCP-1:0] seq_layer_start;
+  wire [      NCP-1:0] seq_pass_start;
+  wire [      NCP-1:0] seq_flush;
   wire [          2:0] hs_in_sel;
   wire [          7:0] hs_in_avail;
   wire                 hs_in_valid;
@@ -262,13 +277,19 @@ module lsn_part_host #(
   wire [         39:0] ctrl_par_addr_s1;
   wire [     C1_W-1:0] mac_slices_s1;
   wire                 stall_barrier_s1;
+  // PRE SEC-DED events, one cycle after the partition ports
+  wire                 pre_ce_ev_s1;
+  wire                 pre_ue_ev_s1;
+  wire [         39:0] pre_ce_addr_s1;
+  wire [         39:0] pre_ue_addr_s1;
 
   lsn_host_side #(
       .LCW (LCW),
       .PCW (PCW),
       .DW  (DW),
       .IDW (IDW),
-      .C1_W(C1_W)
+      .C1_W(C1_W),
+      .NCP (NCP)
   ) u_host_side (
       .clk_bus          (clk_bus),
       .rst_bus_n        (rst_bus_n),
@@ -333,9 +354,9 @@ module lsn_part_host #(
       .fault_ue         (fault_ue),
       .layer_cfg        (layer_cfg),
       .pass_cfg         (pass_cfg),
-      .layer_start      (seq_layer_start),
-      .pass_start       (seq_pass_start),
-      .flush            (seq_flush),
+      .layer_start_cp   (seq_layer_start),
+      .pass_start_cp    (seq_pass_start),
+      .flush_cp         (seq_flush),
       .kl_pass_done     (kl_pass_done),
       .idp_pass_done    (idp_pass_done),
       .pre_pass_done    (pre_pass_done),
@@ -386,6 +407,13 @@ module lsn_part_host #(
       .inj_par_done_ctrl(|slc_inj_par_done),
       .inj_par_bias     (inj_par_bias),
       .inj_par_done_bias(inj_par_done_bias),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev_s1),
+      .pre_ce_addr      (pre_ce_addr_s1),
+      .pre_ue_ev        (pre_ue_ev_s1),
+      .pre_ue_addr      (pre_ue_addr_s1),
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
       .inj_once         (inj_once),
       .par_once         (par_once),
       .mac_slices       (mac_slices_s1),
@@ -407,6 +435,8 @@ module lsn_part_host #(
   // ------------------------------------------------------------------ control copies
   // One flop per receiving partition: every datapath unit sees layer_start,
   // pass_start and flush LSN_BND_CTL_LAT cycle after rdma, wdma and safety.
+  // Each group of copy flops takes its own copy of seq's flop (LSN_CP_INP,
+  // _PRE, _SLC), so no seq flop drives more than one load group.
   reg         inp_pass_start_q;
   reg         inp_flush_q;
   reg         pre_layer_start_q;
@@ -430,14 +460,14 @@ module lsn_part_host #(
       slc_pass_start_q  <= {C{1'b0}};
       slc_flush_q       <= {C{1'b0}};
     end else begin
-      inp_pass_start_q  <= seq_pass_start;
-      inp_flush_q       <= seq_flush;
-      pre_layer_start_q <= seq_layer_start;
-      pre_pass_start_q  <= seq_pass_start;
-      pre_flush_q       <= seq_flush;
-      slc_layer_start_q <= {C{seq_layer_start}};
-      slc_pass_start_q  <= {C{seq_pass_start}};
-      slc_flush_q       <= {C{seq_flush}};
+      inp_pass_start_q  <= seq_pass_start[LSN_CP_INP];
+      inp_flush_q       <= seq_flush[LSN_CP_INP];
+      pre_layer_start_q <= seq_layer_start[LSN_CP_PRE];
+      pre_pass_start_q  <= seq_pass_start[LSN_CP_PRE];
+      pre_flush_q       <= seq_flush[LSN_CP_PRE];
+      slc_layer_start_q <= {C{seq_layer_start[LSN_CP_SLC]}};
+      slc_pass_start_q  <= {C{seq_pass_start[LSN_CP_SLC]}};
+      slc_flush_q       <= {C{seq_flush[LSN_CP_SLC]}};
     end
   end
 
@@ -450,6 +480,14 @@ module lsn_part_host #(
   assign slc_pass_start  = slc_pass_start_q;
   assign slc_flush       = slc_flush_q;
 
+  // copies without a load here: those of the read and write DMA (used inside
+  // the host side) and layer_start / pass_start copies of groups that take
+  // only flush (synthesis removes their flops)
+  wire unused_cp = ^{seq_layer_start[LSN_CP_RDMA], seq_layer_start[LSN_CP_WDMA],
+                     seq_layer_start[LSN_CP_BND], seq_layer_start[LSN_CP_INP],
+                     seq_pass_start[LSN_CP_RDMA], seq_pass_start[LSN_CP_WDMA],
+                     seq_pass_start[LSN_CP_BND], seq_flush[LSN_CP_RDMA], seq_flush[LSN_CP_WDMA]};
+
   // ------------------------------------------------------------------ group-stream sender
   wire grp_tx_idle;
 
@@ -460,7 +498,7 @@ module lsn_part_host #(
   ) u_grp_tx (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clr        (seq_flush),
+      .clr        (seq_flush[LSN_CP_BND]),
       .in_sel     (hs_in_sel),
       .in_avail   (hs_in_avail),
       .in_valid   (hs_in_valid),
@@ -488,7 +526,7 @@ module lsn_part_host #(
   ) u_clr (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clr_pulse(seq_flush),
+      .clr_pulse(seq_flush[LSN_CP_BND]),
       .clr_win  (clr_win)
   );
 
@@ -539,10 +577,10 @@ module lsn_part_host #(
       .cp_we            (mb_we),
       .cp_wdata         (mb_wdata),
       .host_rdata       (hs_mbist_rdata),
-      .part_rdata       ({slc_mbist_rdata, inp_mbist_rdata})
+      .part_rdata       ({pre_mbist_rdata, slc_mbist_rdata, inp_mbist_rdata})
   );
 
-  // copy 0: the host side's own RAMs; 1: input side; 2..C+1: slices
+  // copy 0: the host side's own RAMs; 1: input side; 2..C+1: slices; C+2: PRE
   assign inp_mbist_en    = mb_en[1];
   assign inp_mbist_id    = mb_id[8+:8];
   assign inp_mbist_addr  = mb_addr[16+:16];
@@ -553,6 +591,12 @@ module lsn_part_host #(
   assign slc_mbist_addr  = mb_addr[32+:C*16];
   assign slc_mbist_we    = mb_we[2+:C];
   assign slc_mbist_wdata = mb_wdata[288+:C*144];
+  assign pre_mbist_en    = mb_en[C+2];
+  assign pre_mbist_id    = mb_id[(C+2)*8+:8];
+  assign pre_mbist_addr  = mb_addr[(C+2)*16+:16];
+  assign pre_mbist_we    = mb_we[C+2];
+  assign pre_mbist_wdata = mb_wdata[(C+2)*144+:144];
+
 
   // ------------------------------------------------------------------ datapath collection
   lsn_host_collect #(
@@ -561,7 +605,8 @@ module lsn_part_host #(
       .PM_EA_W  (PM_EA_W),
       .TRK_EA_W (TRK_EA_W),
       .KM_EA_W  (KM_EA_W),
-      .BIAS_EA_W(BIAS_EA_W)
+      .BIAS_EA_W(BIAS_EA_W),
+      .PRE_EA_W (PRE_EA_W)
   ) u_collect (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -601,7 +646,16 @@ module lsn_part_host #(
       .ctrl_par_ev_s1   (ctrl_par_ev_s1),
       .ctrl_par_addr_s1 (ctrl_par_addr_s1),
       .mac_slices_s1    (mac_slices_s1),
-      .stall_barrier_s1 (stall_barrier_s1)
+      .stall_barrier_s1 (stall_barrier_s1),
+      // PRE RAMs
+      .pre_ce_ev        (pre_ce_ev),
+      .pre_ce_addr      (pre_ce_addr),
+      .pre_ue_ev        (pre_ue_ev),
+      .pre_ue_addr      (pre_ue_addr),
+      .pre_ce_ev_s1     (pre_ce_ev_s1),
+      .pre_ce_addr_s1   (pre_ce_addr_s1),
+      .pre_ue_ev_s1     (pre_ue_ev_s1),
+      .pre_ue_addr_s1   (pre_ue_addr_s1)
   );
 
   // Idle: every partition idle (each from its flop), and nothing on the
