@@ -788,3 +788,12 @@ Result
   was not set up).
   Both waivers the requirements allow are used, each with its reason in
   ``dv/mutants/survivors.tsv``. New tests: none.
+
+  Main received the host, read DMA, IDP, PRE and partition branches from
+  14:08 on, during and after the draw. In the tree with them (commit
+  8684113) the line of C09 (the read DMA's AR request, ``lsn_rdma.v``) no
+  longer exists, since the read DMA's slot policy was rewritten, so
+  ``make mutants`` reports C09 as ERROR there; the other 29 original lines
+  are each found once. The run above is of the tree of the draw; on the
+  merged tree it was started at 14:26 and had not ended when this page was
+  written.
