@@ -787,13 +787,17 @@ Result
   D11 for a free select input; a proof of D11 in the context of lsn_safety
   was not set up).
   Both waivers the requirements allow are used, each with its reason in
-  ``dv/mutants/survivors.tsv``. New tests: none.
+  ``dv/mutants/survivors.tsv``. New tests: none. The same run with the two
+  waivers (commit d1d0956, from 14:25, 871 s at ``-j 8``, beside a CI run):
+  28 killed by the same tests, C15 and D11 WAIVED, 18 tests run unmutated,
+  all passing; the target passed.
 
   Main received the host, read DMA, IDP, PRE and partition branches from
   14:08 on, during and after the draw. In the tree with them (commit
   8684113) the line of C09 (the read DMA's AR request, ``lsn_rdma.v``) no
   longer exists, since the read DMA's slot policy was rewritten, so
   ``make mutants`` reports C09 as ERROR there; the other 29 original lines
-  are each found once. The run above is of the tree of the draw; on the
-  merged tree it was started at 14:26 and had not ended when this page was
-  written.
+  are each found once. The run above is of the tree of the draw; a run on
+  the merged tree was started at 14:26 and stopped at 14:29, unfinished, to
+  leave the machine to the rerun with the waivers: no result on the merged
+  tree exists.
