@@ -652,8 +652,13 @@ bench was not compared. One instrumented build for both steps costs less
 than a plain build for ``make test`` and an instrumented one for
 ``make coverage``.
 
-On the present tree the coverage step ran only inside ``bash .ci/run`` (see
-the CI run in the known-issues list): no complete figure of it exists yet.
+``bash .ci/run`` on a fresh clone of commit 78c2403 (the tree before main's
+host, read DMA, IDP, PRE and partition merges), ``make test`` then
+``make coverage`` at JOBS=8 on the shared machine (load average 30 to 60):
+404 test runs passed (403 with data, 433 files; 1,843.5 s), the report took
+9 s; line points 834/837 (99.64%), branch points 1,293/1,298 (99.61%), the
+lowest folders wdma (line, 96.92%) and kmem (branch, 97.62%), cover points
+107 of 107: every figure met. The merged tree has no coverage figure.
 
 Mutation testing
 ----------------
