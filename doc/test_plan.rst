@@ -608,9 +608,9 @@ keeps the array 99.96% busy after the initial load (top_perf).
 Cover points
 ------------
 
-The top-level covergroups (dv/env; ``make test`` compiles them without
-``--coverage-user``, so only the environment's own hit counts are printed,
-``make coverage`` with it) cover kernel height and width (1 to 7, square and
+The top-level covergroups (dv/env; ``make test`` compiles them with
+``--coverage-user`` and keeps the data for ``make coverage``; a run of
+``make test COVERAGE=0`` prints only the environment's own hit counts) cover kernel height and width (1 to 7, square and
 non-square), padding (none, partial, full), pass mode (one pass, several
 passes, resident input), cluster mode (K = 1, 2, 4, 8 where
 the configuration allows), pooling (off, floor, ceil) and density (0, 25%,
@@ -646,21 +646,31 @@ possible bin hit, the scoreboard clean; it was not run in a full
 Coverage
 --------
 
-``make coverage`` builds and runs every registered test of ``make test``
-(unit and top level, both configurations, the same seeds) with Verilator's
-``--coverage-line`` and ``--coverage-user`` (``dv/run_tests.py
---coverage``), then merges and judges the data (``dv/coverage_report.py``).
-Each bench run writes its own coverage file into the test's folder under
-``COV_BUILD`` (default ``build/coverage``): the runner's own benches through
+One build serves the tests and the coverage. ``make test`` builds and runs
+every registered test (unit and top level, both configurations, the same
+seeds) with Verilator's ``--coverage-line`` and ``--coverage-user``
+(``dv/run_tests.py --coverage``) and keeps each test's data in
+``TEST_BUILD`` (default ``build/test``); ``make coverage`` only merges and
+judges that data (``dv/coverage_report.py``), so ``make test coverage`` (and
+``bash .ci/run``) builds each bench once. ``make test COVERAGE=0`` builds
+without instrumentation and leaves no data. Each bench run writes its own
+coverage file into the test's folder: the runner's own benches through
 ``+verilator+coverage+file+``, the Python drivers' benches through
 ``dv/lib/vbuild.py``, and the top-level bench, which ``dv/tests/run_top.py``
 builds with its own command and the same coverage arguments (in a folder of
-its own, ``top_sim_<cfg>_cov``). A passing test that wrote no coverage data
-fails the report, so a lost coverage file does not go unnoticed. Only the
-data of passing tests is merged, by ``verilator_coverage --write`` (also
-``--write-info``, lcov format, and ``--annotate``); the report checks its
-point counts against ``verilator_coverage --report summary`` type by type,
-and stops on any line of either that it cannot parse.
+its own, ``top_sim_<cfg>_cov``). The runner's manifest
+(``<TEST_BUILD>/coverage_manifest.json``) lists every test with its verdict,
+time and coverage files, and a fingerprint of the sources the tests read
+(``rtl/``, ``dv/`` but for the mutation-testing files and the coverage
+report and exclusions, ``tests/``, ``sw/``, the known-issues list); the
+report refuses data whose fingerprint differs from the tree's (data of an
+older tree) and a run of part of the tests. A passing test that wrote no
+coverage data fails the report, so a lost coverage file does not go
+unnoticed. Only the data of passing tests is merged, by
+``verilator_coverage --write`` (also ``--write-info``, lcov format, and
+``--annotate``); the report checks its point counts against
+``verilator_coverage --report summary`` type by type, and stops on any line
+of either that it cannot parse.
 
 What counts. ``--coverage-line`` inserts two kinds of point, and the report
 keeps them apart:
@@ -688,8 +698,7 @@ per unit folder (``rtl/<folder>``), and every cover point hit.
 Cover points are the bins of the top-level covergroup cg_layer (coverpoints
 and crosses; Verilator names an array bin by its index, so ``cp_kh.k[0]``
 is kh = 1) and the cover properties of the bound checkers (the sequencer
-checker's five). ``make test`` compiles the covergroup without
-``--coverage-user``, ``make coverage`` with it. The bins are merged over
+checker's five). The bins are merged over
 both configurations, so K = 4 and K = 8 count as hit when front-camera hits
 them. One item of the list above has no bin of its own: padding per
 border (cp_pad takes the four borders in turn without telling them apart;
@@ -715,8 +724,10 @@ A figure under its target is reported as MISSED. With a line ``coverage:
 and the miss does not fail the target; without one it fails. The target also
 fails when a test fails and is not listed, or when the report cannot run.
 
-Figures of ``make coverage JOBS=6``, run on a fresh clone of commit
-351008c: all 400 test runs passed and 399 wrote coverage data (429 files;
+The latest complete figures are from the earlier form of the target, in
+which ``make coverage`` ran the tests itself with the same instrumentation
+(``make coverage JOBS=6``, a fresh clone of commit 351008c): all 400 test
+runs passed and 399 wrote coverage data (429 files;
 sw_check runs no bench). The run took 865 s wall time (853 s for the tests)
 with six tests at a time on the 8-core machine, one synthesis job running
 beside it; the build folder held 234 MB. Every figure is met.
@@ -752,8 +763,27 @@ else arms at lsn_ctrl line 243 and lsn_wdma line 426, the if arm at
 lsn_kmem_loader line 164, the else arm of the ``?:`` at lsn_perf_counters
 line 63 and the then arm of the ``?:`` at lsn_unpack_pack line 364. None is
 waived. Earlier runs of the same target (commits af938c0, 8e6f992 and
-03db258) are superseded by this one. Not run: ``make coverage`` in CI, and lcov or
-genhtml on ``merged.info``.
+03db258) are superseded by this one. Not run: lcov or genhtml on
+``merged.info``.
+
+Slow-down of the instrumentation (``dv/run_tests.py`` with and without
+``--coverage``, the same tests side by side at ``-j 1`` each on the shared
+8-core machine at a load average of 60 to 130): the bench build and run of
+pre_k1 took 132.1 and 130.5 s plain against 191.8 and 182.1 s instrumented
+(front-camera, driver-monitor), idp_3x3 108.8 and 128.5 s against 145.1 and
+176.3 s, and the run alone of pre_rand1 (bench built) 8.2 and 5.7 s against
+11.7 and 9.9 s: 513.8 s against 716.9 s in all, 40% more. The top-level
+bench was not compared. One instrumented build for both steps costs less
+than a plain build for ``make test`` and an instrumented one for
+``make coverage``.
+
+``bash .ci/run`` on a fresh clone of commit 78c2403 (the tree before main's
+host, read DMA, IDP, PRE and partition merges), ``make test`` then
+``make coverage`` at JOBS=8 on the shared machine (load average 30 to 60):
+404 test runs passed (403 with data, 433 files; 1,843.5 s), the report took
+9 s; line points 834/837 (99.64%), branch points 1,293/1,298 (99.61%), the
+lowest folders wdma (line, 96.92%) and kmem (branch, 97.62%), cover points
+107 of 107: every figure met. The merged tree has no coverage figure.
 
 Mutation testing
 ----------------
@@ -777,84 +807,127 @@ How the table was drawn
   datapath by the names and widths of its signals (state, handshake,
   counters, pointers, credits, enables and one-bit flags against data,
   values, addresses and codes; the rule is in the script's header). The draw
-  (seed 7411, RTL of commit af938c0, 3,675 candidates) shuffles the
-  candidates, takes them while their class has fewer than 15, at most one per
-  file, and keeps only a mutant whose module passes ``verilator --lint-only``
-  in both configurations (every drawn one did). A second draw with the same
-  seed gave the same table. An earlier draw, with a classifier that took
-  every signal not named as control for datapath (most of its datapath rows
-  were handshakes and counters), was discarded before any mutant of it ran.
-  By review of the table, C03 (the reset value of the last-descriptor address
-  register) is datapath by function and D11 (the safety unit's register-access
-  strobe) control; the split stays 15 and 15.
+  (seed 7411) shuffles the candidates, takes them while their class has
+  fewer than 15, at most one per file, and keeps only a mutant whose module
+  passes ``verilator --lint-only`` in both configurations; the lint checks
+  of the candidates the draw would take run in parallel, repeated until it
+  takes no unchecked one, which gives the table of checking one at a time.
+  The present table was drawn once, on 2026-12-19 at 14:01 (``draw.py -j
+  8``, 7 min 11 s), from commit 6332394, the branch with main merged (main
+  then held no RTL change beyond it): 3,758 candidates in 67 files, every
+  drawn mutant compiled. It replaces the table drawn from commit af938c0,
+  which no longer matched the RTL (the line of its D05 was gone after the
+  IDP row FSM's restructuring). By review of the table, C01 (a step of the
+  CRC-32 cell's constant function, which builds the parallel CRC matrices at
+  elaboration) is datapath by function, so the split by function is 14
+  control and 16 datapath; D07 and D08 are counts (a cursor's row length,
+  the PRE aligner's held plus incoming words) that feed control decisions.
+  Other engineers change rtl/pre, rtl/rdma, rtl/idp, rtl/seq, rtl/wdma,
+  rtl/host and rtl/top on their branches: a drawn line that changes there
+  makes its mutant ERROR in ``make mutants`` (the line is looked up by its
+  text), which names it.
 
 Table
   ``dv/mutants/mutants.tsv``, written by ``draw.py`` and not edited by hand:
   per mutant its id (C01-C15 control, D01-D15 datapath), the file, the
-  original line (whitespace stripped), the replacement line and the tests
-  that run it (the unit's manifest; for a common cell the common-cell tests
+  line number at the draw (for reading only), the original line (whitespace
+  stripped), the replacement line and the tests that run it (the unit's manifest; for a common cell the common-cell tests
   of that cell and their formal_* forms; for the AXI time-out cell the read
   and write DMA tests).
 
 How it runs
-  ``make mutants`` (``dv/mutants/run.py -j 3``, work in ``build/mutants``,
-  ``MUT_BUILD``): first an unmutated copy of the tree runs every test the
-  table names, which must all pass. Then each mutant, three at a time: an
-  rsync copy of the repository without ``build/`` in
-  ``<MUT_BUILD>/<id>/tree``, the original line found by its exact text (an
-  error unless found exactly once, so a table that no longer matches the RTL
-  fails loudly instead of testing nothing), the replacement applied, and the
-  unit's tests run there through ``dv/run_tests.py -k`` in both
-  configurations as the manifests say, until the first failure. A mutant is
-  KILLED (a test that passed unmutated failed; its name is recorded),
-  SURVIVED, or ERROR (line not found, no test selected, or a bench that does
-  not build: a build error never counts as a kill). A survivor listed in
-  ``dv/mutants/survivors.tsv`` as equivalent counts as EQUIVALENT only when
-  ``dv/mutants/equiv.py`` proves it with eqy in that run, in both
-  configurations (the mutated module against an unmutated copy, read with
-  read_slang from the configuration's file list; sat, then sby strategy);
-  one listed as waived (at most two) counts as WAIVED with its reason. The
-  results table is ``<MUT_BUILD>/results.tsv``; the target fails on an
-  ERROR, an unlisted survivor, a third waiver or a test failing unmutated.
+  ``make mutants`` (``dv/mutants/run.py``, work in ``build/mutants``,
+  ``MUT_BUILD``; ``MUT_JOBS`` tests at a time, by default ``JOBS``, the
+  machine's core count). The unmutated verdicts come from the last
+  ``make test`` of the same tree: its coverage manifest
+  (``build/test/coverage_manifest.json``) holds every test's verdict, time
+  and coverage files and a fingerprint of the sources, and is used only when
+  that fingerprint matches the tree and it holds every test the table names.
+  A test failing there and not listed as a known issue fails the target; a
+  failing test is not run on the mutants. Without such a manifest (``make
+  mutants`` alone, or ``--lazy-baseline``) an unmutated copy runs a test
+  only when it fails on a mutant, once per test: the failure is a kill only
+  when the test passes there, and a test that also fails there is dropped
+  from every mutant (and fails the target unless it is a known issue). A
+  survivor passed every test, so it needs no unmutated verdict. Each mutant: an rsync copy of the repository
+  without ``build/`` in ``<MUT_BUILD>/<id>/tree``, the original line found
+  by its exact text (an error unless found exactly once, so a line that
+  changed since the draw is reported as ERROR instead of testing another
+  line), the replacement applied with the line's indentation. Its tests are
+  the row's (both configurations as the manifests say), ordered by the
+  unmutated run's coverage data: first the tests that executed the mutated
+  line (a line or branch point of it hit), then those that executed some
+  other point of the file, then the rest, each group by its unmutated run
+  time (without a manifest: in manifest order). One pool of ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
+  ``dv/run_tests.py -k '^<test>$' -j 1`` in the mutant's copy; the tests of
+  one mutant share its bench builds (the runner's file lock and stamp), and
+  a worker starts a second test of a mutant only when no other mutant is
+  waiting for its first. The first failing test ends the mutant: its running
+  tests are stopped and the others not started. A test's time limit is the
+  larger of 1,800 seconds (a bench build on a loaded machine must fit) and
+  four times its unmutated time; a hang fails the test (the kill is marked
+  "time-out"). A mutant is KILLED (a test that passed unmutated failed; its name is
+  recorded), SURVIVED (every test passed), or ERROR (line not found, no test
+  selected, or a bench that does not build: a build error never counts as a
+  kill). A survivor listed in ``dv/mutants/survivors.tsv`` as equivalent
+  counts as EQUIVALENT only when ``dv/mutants/equiv.py`` proves it with eqy
+  in that run, in both configurations (the mutated module against an
+  unmutated copy, read with read_slang from the configuration's file list;
+  sat, then sby strategy); one listed as waived (at most two) counts as
+  WAIVED with its reason. The results table is ``<MUT_BUILD>/results.tsv``
+  (with the line number found, the test order and the seconds per mutant);
+  the target fails on an ERROR or a survivor not proved, waived or named in
+  the known-issues list (a line ``mutant: <id>``), a third waiver or a test
+  failing unmutated. The mutants run the benches without
+  coverage instrumentation; the unmutated verdicts from ``make test`` are
+  those of instrumented benches.
 
 Result
-  Run on 2026-12-19 (``make mutants``, 61 minutes at ``-j 3`` on the shared
-  machine) on commit 8e6f992, whose RTL is that of the draw, with the
-  working tree's uncommitted changes (test runner and coverage scripts, the
-  mutation-testing files; none in the RTL). The unmutated tree passed all
-  246 test runs. 26 mutants were killed (12 control, 14 datapath), most by
-  the first test of their unit; C08 is equivalent (eqy, both
-  configurations); C05 and C06 are waived; D09 survives, and the target
-  fails on it (listed under missed targets in the known-issues list).
+  Run on 2026-12-19 from 14:11 (``dv/mutants/run.py --lazy-baseline -j 8``,
+  the code of ``make mutants`` without a manifest of the tree, on commit
+  78c2403, the commit of the draw; 877 s of wall time on the shared 8-core
+  machine at a load average of 30 to 60): 28 mutants killed (14 control, 14
+  datapath), 2 survived, none in ERROR. 19 tests ran on the unmutated copy
+  (each a test that failed on a mutant) and all passed there, so every
+  failure is a kill. Most mutants fell to the first test of their unit; C06
+  (ctrl_ecc_ce, after 30 passing runs), C07 (idp_slow_writer, after 36),
+  C13 (unpack_fmt_pad, after 16), D05 and D07 (idp_g2, after 20) needed a
+  later one. The survivors ran every test of their unit, both
+  configurations (C15: the 20 write DMA runs; D11: the 10 safety runs).
 
   ====  =================================================  ====================
   id    survivor                                           verdict
   ====  =================================================  ====================
-  C08   PRE aligner: held-pixel loop bound ``k1 < NH`` to  equivalent: eqy
-        ``k1 <= NH``                                       proves it, fc and dm
-  C05   IDP row FSM: reset value of the per-group          waived
-        row-start valid flags set to ones
-  C06   kernel loader: reset value of the tap-count pass   waived
-        constant set to ones
-  D09   read DMA slot table: drop flags of the client      survives (known
-        indices above the last client padded with ones     issue)
+  C15   write DMA packer: reset value of the hold flag     waived
+        (``hold_q``) set to one
+  D11   performance counters: read value of a select       waived
+        above the counter words set to 1
   ====  =================================================  ====================
 
-  C08 differs from the original only at ``k1`` = NH = 15, where the other
-  term, ``k1 < hl_q``, is false for any value of the 4-bit held count. C05:
-  the launch (or the clear) that takes a row FSM out of IDLE clears the
-  flags, and the fetch uses them only while the FSM runs. C06: the
-  ``pass_start`` that takes the loader out of IDLE loads the constant, and
-  only the weight state reads it. D09: a slot's owner is always the AR
-  arbiter's grant, a real client, so nothing reads the padded flags. Each of
-  these three is equal to the original in every state reachable from reset,
-  but not in every state: eqy, which proves register by register with the
-  matched registers as free inputs, proves every partition but the mutated
-  register's own (C05, C06: its reset value is the change) or, for D09, the
-  drop-flag partitions of the 16 slots, where it takes the owner index as
-  free. These eqy runs were made on front-camera only. As a check of the
-  eqy flow, the killed mutant D08 fails eqy (front-camera).
+  C15: the flag holds ``wd_ready`` low from the ``wd_last`` bundle to the
+  next ``pass_start``; with a reset value of one it also holds it from reset
+  to the first ``pass_start``, which the sequencer issues before PRE sends a
+  word, and the write DMA page defines no ``wd_ready`` before it. D11:
+  lsn_safety takes the counters' read data only for the 18 counter
+  addresses (``perf_hit``) and reads zero elsewhere, so the default is never
+  read. Both are equal to the original in every state reachable through the
+  block's ports but not at their own module's ports, so no test written
+  from a unit page can tell them apart. No eqy run was made on either (at
+  the module's own ports they differ: C15 in the register's reset value,
+  D11 for a free select input; a proof of D11 in the context of lsn_safety
+  was not set up).
+  Both waivers the requirements allow are used, each with its reason in
+  ``dv/mutants/survivors.tsv``. New tests: none. The same run with the two
+  waivers (commit d1d0956, from 14:25, 871 s at ``-j 8``, beside a CI run):
+  28 killed by the same tests, C15 and D11 WAIVED, 18 tests run unmutated,
+  all passing; the target passed.
 
-  New tests: none. No survivor can be told from the original by any input
-  sequence from reset, so no test written from a unit page can kill one; no
-  manifest line was added.
+  Main received the host, read DMA, IDP, PRE and partition branches from
+  14:08 on, during and after the draw. In the tree with them (commit
+  8684113) the line of C09 (the read DMA's AR request, ``lsn_rdma.v``) no
+  longer exists, since the read DMA's slot policy was rewritten, so
+  ``make mutants`` reports C09 as ERROR there; the other 29 original lines
+  are each found once. The run above is of the tree of the draw; a run on
+  the merged tree was started at 14:26 and stopped at 14:29, unfinished, to
+  leave the machine to the rerun with the waivers: no result on the merged
+  tree exists.
