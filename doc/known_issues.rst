@@ -13,70 +13,69 @@ None listed: every registered test passed at the last full run.
 Missed targets
 --------------
 
-* No simulation target is missed now. Write-beat utilization was first
-  measured at 53.15% (PRE's two column buffers per slice, a credit loop of
-  about ten cycles), then 80.98% with four buffers, then 99.68% once the IDP
-  row FSM's fetch window also followed a look-ahead row-length bound. With
-  the partition boundaries it is 99.63% (top_perf@fc); with one more flop
-  on PRE's credit return it measured 96.16%.
-* Read utilization at 150-cycle latency is 90.50% with the partition
-  boundaries (90.40% before), just above the 90% target, measured over the
-  whole layer.
-* Timing after placement is not shown: see below.
-* Mutation testing (``make mutants``; test plan, Mutation testing): mutant
-  D09 survives and the target fails on it. It pads the read DMA slot
-  table's drop flags for the client indices above the last client with ones;
-  a slot's owner is always a real client, so nothing reads those flags, but
-  eqy cannot prove it (it takes the slot's owner register as a free input),
-  and both waivers the requirements allow are used (C05, C06: reset values
-  that are rewritten before they are read).
-* Mutation testing: the line of mutant D05 (lsn_idp_find2.v, the
-  lowest-bit isolate of the second search) no longer exists since the IDP
-  row FSM's search was restructured (stage F); dv/mutants/run.py reports it
-  as ERROR. The table was drawn from commit af938c0 and needs a redraw.
+* No simulation target is missed at the last full run (test plan,
+  Performance; ``make perf``): the multi-group read figures (1, 2, 4 and 8
+  input groups at 150-cycle latency) are met since the read DMA's lease
+  policy (read DMA page, Slots, IDs and the slot policy); the figures of the
+  tree before it were 88.32%, 89.98% and 84.51% for 2, 4 and 8 groups.
+  Write-beat utilization was first measured at 53.15% (two PRE column
+  buffers per slice), then 80.98% with four, then above 99% once the IDP
+  row FSM's fetch window followed a look-ahead row-length bound.
+* Layout: the MAC-group partition missed setup after the clock tree in its
+  first layout (-58.7 ps, 122 output ports, port budgets counted from the
+  clock port; synthesis page, Layout); the budgets are now counted from the
+  flops' clock (partitions page, Layout budgets) and a second layout runs:
+  its figure is on the synthesis page only when it has ended.
+* Mutation testing: ``mutant: C09`` -- the line of C09 (the read DMA's AR
+  request in lsn_rdma.v) was removed by the read DMA's lease-based slot
+  policy after the table was drawn (the table names its commit);
+  ``make mutants`` reports it as ERROR. The other 29 mutants: 28 killed, C15
+  and D11 waived (test plan, Mutation testing). The table is to be redrawn
+  on a tree that holds the read DMA change.
 
-Timing and size (make synth-dm, driver-monitor, before placement)
------------------------------------------------------------------
+Timing and size (before placement)
+----------------------------------
 
-* Both clocks meet their periods before placement at the slow corner, the
-  reset net included: core +11.8 ps, bus +1,376.4 ps, no failing endpoint
-  (synthesis page; make synth-dm on commit e1fe03a). The core clock's
-  margin there was thin: the worst paths ran from a row FSM's column
-  register through its find-next-two stage and the fetch-window update
-  (about 40 gates) into the fetch window's line array (+11.8 ps, +41.3 ps,
-  then about +96 ps). The IDP row FSM has since been restructured (stage F,
-  the IDP page: the search result kept in a register, the fetch restarted
-  from flops); the IDP alone now has a worst register-to-register path of
-  22 cells (IDP page, Pipeline), but make synth-dm has not been run on the
-  present tree, so no whole-chip figure of it exists. No layout was run,
-  so no post-placement figure exists.
+* The present tree has not been synthesized whole in either configuration.
+  The last whole-chip figures are of earlier trees: driver-monitor (make
+  synth-dm on commit e1fe03a) core +11.8 ps, bus +1,376.4 ps, 644,944
+  cells, 246 macros; front-camera (make synth on commit b2e873d) core
+  +1.2 ps, bus +1,373.5 ps, 1,573,654 cells, 361 macros (synthesis page).
+  A make synth-dm of commit 29e690f was started and stopped unfinished
+  after two hours in synthesis on the loaded machine. Since those runs the
+  sequencer drives its pulses as six kept flop copies, the read DMA
+  registers its grant, slot-free and lease events, the IDP row FSM has two
+  fetch lanes and PRE, the descriptor slots and the read staging buffer use
+  RAMs: none of these is timed, so the +300 ps aim before placement is
+  unmeasured on every partition but the MAC group.
 * The tracker RAM's address is a register, but one net still drives the
-  address pins of its 32 macro tiles through the wrapper's MBIST mux (left
-  to layout buffering).
-* Driver-monitor synthesizes to 644,944 cells and 246 macros. The layout
-  partitions of the partitions page are each far above 40,000 cells (an
-  estimate from the earlier run: slice about 99,000, input side about
-  174,000, PRE with the kernel loader about 109,000, host side about
-  132,000). Finer partitions or smaller units are needed before make pnr.
-* Front-camera (make synth on commit b2e873d, the partitioned tree before
-  the IDP row FSM's stage F): 1,573,654 cells and 361 macros; both clocks
-  meet before placement, the reset net included: core +1.2 ps, bus
-  +1,373.5 ps, no failing endpoint (synthesis page). The worst core paths
-  are the same IDP row FSM paths as on driver-monitor (+1.2 ps, +27.2 ps),
-  then the read DMA's per-client slot counts (+21.2 ps): no margin for
-  placement wires. The present tree (with stage F) has not been synthesized
-  in either configuration (a front-camera run takes about 3.5 hours here).
+  address pins of its 32 macro tiles through the wrapper's MBIST mux, and
+  every RAM wrapper decodes its MBIST select from the partition's MBIST bus
+  register (one net to every wrapper of the partition): neither is
+  replicated near its loads yet.
+* Partition sizes on driver-monitor: the MAC-group partition synthesizes
+  to 22,799 cells (16 macros; make pnr). The slice-controller partition was
+  not synthesized alone. The input side (about 174,000 cells on the earlier
+  run), PRE with the kernel loader (about 87,000 estimated after its RAMs)
+  and the host side (about 132,000) are still far above 40,000 cells and
+  are not cut finer yet.
 
 Features not yet built
 ----------------------
 
-* ``make pnr`` (driver-monitor layout) does not exist yet. The partition
-  wrappers it needs are built (partitions page) and were synthesized as
-  part of lsn_npu only (make synth-dm keeps the unit hierarchy, not the
-  wrappers): no per-partition synthesis, layout, routing or post-layout
-  timing figure is claimed.
-* ``make coverage`` is not part of the CI run; its figures (test plan,
-  Coverage) come from one run on commit 351008c.
+* ``make pnr`` exists and takes one partition at a time; of the
+  driver-monitor partitions only the MAC group has been laid out (see
+  Missed targets). The slice controller, the input side, PRE with the
+  loader and the host side have no layout, and the last three first need a
+  finer cut (partitions page). The netlist smoke test (``make pnr-smoke``)
+  has not run: no partition has a routed netlist that met its figures.
+* The next release (INT8 with two products per multiplier, compressed
+  sparse weights, next-pass kernel prefetch, depthwise and strided
+  convolution, a fused residual add, on-chip layer chaining): not built.
+  The INT8 stream format, the INT8 MAC mode and the descriptor's next-release
+  fields are specified (stream format page, MAC page, descriptor page);
+  every such descriptor bit is still a reserved bit today.
+* Release 1.0 is not declared: make pnr has not passed.
 
 Weaknesses found by tests, probes and review
 --------------------------------------------
@@ -99,9 +98,6 @@ Weaknesses found by tests, probes and review
   outstanding. The per-ID time-out catches only missing responses. A
   response for an ID whose AR or AW still waits in the DMA's skid buffer
   (not yet on the bus) is also taken as live and not reported.
-* The descriptor validation checks each region's base address, not its end:
-  a region that runs past 2^40 wraps to address 0 in the DMAs' 40-bit
-  adders (bursts still never cross 4 KB).
 * The two resets must be asserted together (integration page, Clocks and
   resets); a reset of one domain alone leaves the crossings inconsistent
   (shown by a bench run). There is no per-domain reset.
@@ -117,12 +113,37 @@ Weaknesses found by tests, probes and review
   cycles (edges accurate to about 100 cycles), and its read utilization is
   measured from the first AR to the last R of the whole layer, not only the
   kernel and initial input load.
-* Read DMA: a group's reorder-slot cap falls with the group count (14 slots
-  for one group, 7 for two, 1 for eight); with two groups the unit test
-  measured about 79% R utilization (one group: 95.9%).
-* IDP manager: each switch between groups drops the line window and refetches
-  it (about 6 cycles per group per column per row FSM); multi-group layers
-  decode slower.
+* Read DMA: each client keeps a 4-beat output FIFO in flops (10 clients);
+  the same-cycle selection of the group the unpacker parses at one beat per
+  cycle needs them (read DMA page, Head-buffer RAM). The read staging
+  buffer (8 groups x 256 beats) adds 48 register-file macros on
+  front-camera and 32 on driver-monitor; its area was not synthesized.
+* IDP manager: after a group switch the lane that was active refetches its
+  group's lines for the next column while the other groups decode; a group
+  whose column takes fewer cycles than that refetch (about 5: zero or
+  nearly empty columns, a row already ended) leaves the next group waiting
+  for its lines. The two-lane row FSM has not been synthesized
+  (``make synth-unit UNIT=lsn_idp`` not run); lsn_idp_fstage.v is 627
+  lines, past the coding standard's guide of about 600.
+* PRE column buffers: their SEC-DED logic (8 encoders per slice for the
+  1,024 bits written per hand-off, 4 decoders per lane) costs about as many
+  cells as the flops it replaced on driver-monitor (estimate, not
+  synthesized); the cell saving of PRE's RAMs is in the chunk FIFO and the
+  bias file. The RAM depths follow the wrapper's 4,096-bit limit for macros:
+  the column-buffer RAMs use 4 of their 32 words, the bias banks 2
+  (driver-monitor) or 8 (front-camera) of 128.
+* MAC-group partition: its ``mbist_rdata`` is raw macro read data through
+  the read-select gates, registered in the slice controller, and exempt
+  from the registered-boundary rule so that the MBIST read latency stays 4
+  (partitions page). Kernel-bank ``inj_done`` reaches safety one cycle later
+  than before the slice cut. lsn_part_sctl keeps SLICE_IDX as a parameter
+  (lsn_ctrl takes it so), so each slice controller is its own layout (2 on
+  driver-monitor). rtl/ctrl/lsn_slice.v is no longer instantiated by the
+  block; only the controller array bench uses it.
+* Write DMA: a B that the subordinate sends after the burst's last W beat
+  (or its AW) has entered the crossing FIFO but before that beat's bus
+  handshake is outside the protocol and is not detected (the write DMA sees
+  the core-side handshakes only).
 * Write DMA flush: up to six W beats already presented when the
   flush arrives keep their real strobes (AXI forbids changing a presented
   beat); only beats not yet presented go out with WSTRB zero.
@@ -133,8 +154,6 @@ Weaknesses found by tests, probes and review
 * The slice controller's formal proof assumes that ``pass_start`` comes only
   with the controller idle and all credits returned, as the interfaces page
   orders; that assumption is not itself proved.
-* Nothing has been placed or routed; timing figures are from synthesis
-  before placement (the synthesis page).
 * The IDP fetch look-ahead (its row-length bound read from the returning
   lines) counts its lines one off after an uncorrectable line, harmless
   because the row FSM stops on that line; the row FSM checker's bound
@@ -142,15 +161,11 @@ Weaknesses found by tests, probes and review
   unknown). Multi-group rows gain little from the look-ahead (cursors
   restart mid-row after a group switch), and about 15 idle cycles between
   stripes remain.
-* ``bash .ci/run`` (lint, test, elab) took 686 s (11.4 minutes) on a
-  fresh clone of commit fcc8ab9, on the 8-core machine with one synthesis
-  job running beside it: installs and lint under a minute, 400 tests in
-  about 8.5 minutes, elab with the boundary check about 2 minutes; the aim
-  is ten minutes. The front-camera top-level bench build (about 5 minutes)
-  and the front-camera performance run after it are the longest path of
-  the test step. On a machine loaded by other jobs the top-level bench
-  build has taken over 15 minutes (a Python test's time limit is 45
-  minutes, dv/run_tests.py --driver-timeout). Later runs, with 404 tests:
-  952 s on commit 5aade38 with a two-core synthesis beside it, and 909 s
-  on commit 02176c9 with nothing else running; the cause of the spread
-  against the 686 s run was not looked into.
+* ``bash .ci/run`` (lint, test, elab, coverage, formal, mutants) took
+  2,509 s (41.8 minutes) on a fresh clone of commit 78c2403 with 8 jobs
+  while other jobs loaded the machine (load average 20 to 60); the aim is
+  half an hour. It used 97 CPU-minutes; the two-core time was not measured
+  (its floor is about 49 minutes, under CI's 120). The test step builds
+  every bench with coverage instrumentation, measured 40% slower than a
+  plain build and run on unit benches; the top-level bench was not
+  compared.
