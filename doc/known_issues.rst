@@ -13,14 +13,22 @@ None listed: every registered test passed at the last full run.
 Missed targets
 --------------
 
-* No simulation target is missed at the last full run (test plan,
-  Performance; ``make perf``): the multi-group read figures (1, 2, 4 and 8
-  input groups at 150-cycle latency) are met since the read DMA's lease
-  policy (read DMA page, Slots, IDs and the slot policy); the figures of the
-  tree before it were 88.32%, 89.98% and 84.51% for 2, 4 and 8 groups.
-  Write-beat utilization was first measured at 53.15% (two PRE column
-  buffers per slice), then 80.98% with four, then above 99% once the IDP
-  row FSM's fetch window followed a look-ahead row-length bound.
+* ``test: top_perf_groups@fc`` -- read utilization at 150-cycle memory
+  latency (``make perf``, front-camera, 3x3 layer with 128 input maps in 1,
+  2, 4 or 8 groups): 91.72%, 91.02%, 89.59% and 91.56%; the 4-group figure
+  misses the 90% target. Before the read DMA's lease policy (read DMA page,
+  Slots, IDs and the slot policy) the 2, 4 and 8-group figures were 88.32%,
+  89.98% and 84.51%; the read DMA's unit bench (tb_rdma_util_groups)
+  measures 92.7% to 96.4% with the same group counts, so the rest of the
+  loss is in the top-level path (group-stream link and unpacker group
+  switches), not yet analysed. One design attempt so far.
+* The other simulation targets are met at the last full run (``make perf``):
+  MAC-active 99.91% (128 input maps) and 99.98% (256 in two groups), the
+  density ratio 31.33% (16x16) and 26.37% (32x32, top_perf_dens32 on the
+  workload branch's run), write-beat utilization 99.91%. Write-beat
+  utilization was first measured at 53.15% (two PRE column buffers per
+  slice), then 80.98% with four, then above 99% once the IDP row FSM's
+  fetch window followed a look-ahead row-length bound.
 * Layout: the MAC-group partition missed setup after the clock tree in its
   first layout (-58.7 ps, 122 output ports, port budgets counted from the
   clock port; synthesis page, Layout); the budgets are now counted from the

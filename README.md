@@ -21,8 +21,9 @@ diagnostics. Target: 128 MAC blocks at 500 MHz in ASAP7 (front-camera).
           alloc                                 |            ^
  - - - - - -|- - - - - - - - - - - - - - - - - -|- - - - - - | - - - - - - - - - - - -
             | lane links (credits)              | kernel     | column hand-off
-            v                                   v writes     | (credits) lsn_part_slice x C
-   controller -> 16 x (kernel bank + MAC block)  ------------+
+            v                                   v writes     | (credits)  slice x C:
+   controller (lsn_part_sctl) -> 4 x MAC group (lsn_part_macgrp:
+                                 4 x (kernel bank + MAC block)) -+
 ```
 
 ## Configurations
@@ -43,25 +44,40 @@ All twelve units are built, wired into `lsn_npu` and tested. The top level runs
 layers end to end through AXI, unpacker, pixel memory, decoder, controllers,
 MACs, PRE and write DMA in both configurations, and its output agrees bit for
 bit with the SystemVerilog reference model and with the independent Python path
-(`scipy.signal.correlate`, `zlib.crc32`): a 3x3 layer, a two-layer chain,
-random chains with back-pressure and error responses, an abort with an
-immediate restart, and reset under traffic. The top level is built from the layout partitions of the
-architecture (the partitions page): the host side, the input side, one
-partition per slice and PRE with the kernel loader, every signal between two
-of them leaving a flip-flop; `lsn_npu` holds only the reset synchronizers and
-these partitions. What is missing or missed is listed
-plainly in the known-issues page: `make pnr`,
-layout partitions of at most 40,000 cells, timing after placement
-(both configurations met both clocks before placement, the core clock by
-11.8 ps on driver-monitor and 1.2 ps on front-camera, on trees before the IDP
-row FSM, the worst path of both, was restructured for more margin; the
-present tree has not been synthesized whole), and one surviving mutant of
-`make mutants` (26 of 30 killed, one equivalent by eqy, two waived; the
-target fails on the survivor, and one mutant's line no longer exists).
+(`scipy.signal.correlate`, `zlib.crc32`): directed layers, the named workloads
+(a five-layer event-histogram classifier, a 36x36 face detector, mixed 1x1 to
+7x7 layers, VGG-style layers with 256 and 512 input maps, 7x7 padding with
+pooling on odd sizes, cluster reduction with Nout < M), chains, random chains
+with back-pressure and error responses, an abort or a watchdog fire with reads
+outstanding followed by an immediate restart, reset under traffic, a slow input
+stream, the Q-channel handshakes and the performance counters checked against
+what each layer implies.
+
+The top level is built from layout partitions (the partitions page), every
+signal between two of them leaving a flip-flop: the host side, the input side,
+PRE with the kernel loader, and per slice a slice-controller partition and four
+MAC-group partitions of four MAC blocks with their kernel banks. Flop arrays
+that are read one entry at a time are in RAMs behind the wrappers, with
+SEC-DED or parity, scan and MBIST: PRE's column buffers, chunk FIFO and bias
+file, the sequencer's descriptor slots and the read DMA's staging buffer. The
+read DMA shares its reorder slots by a lease per input group, so multi-group
+layers read at the single-group rate; the IDP row FSMs prefetch the next
+group's lines. Descriptor validation checks where each region ends, and the
+write DMA reports a B that comes before its burst's last W.
+
+`make pnr` lays out one partition in the stock OpenROAD flow; only the MAC
+group has been laid out, and its first layout missed setup after the clock
+tree (see Measured results and the known-issues page). The input side, PRE and
+the host side are still above the 40,000-cell partition limit, the present
+tree has not been synthesized whole, and release 1.0 is not declared. The next
+release's INT8 stream format, INT8 MAC mode and descriptor fields are
+specified; none of the next release is built. Everything missing or missed is
+listed plainly in the known-issues page.
 
 Every error class (ECC of each RAM kind, parity, stream format, pixel-memory
-overflow) is raised through the top level by its own test, which checks the
-captured source and address, the fault outputs and how the chain ends.
+overflow, watchdog) is raised through the top level by its own test, which
+checks the captured source and address, the fault outputs and how the chain
+ends.
 
 ## Measured results
 
