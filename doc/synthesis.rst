@@ -490,10 +490,27 @@ an input may arrive 0.10 ns after the edge while its capture flop's clock
 comes 0.3 to 0.44 ns later, so hold needs buffers on nearly every input. The
 budgets need the partitions' clock insertion delay (the same tree depth in
 sender and receiver, cancelling across the boundary), for instance by
-referring the port delays to a virtual clock with that latency; that change
-was not made or run. The run went on into global routing with these
-constraints; its final figures were not available when this page was last
-written.
+referring the port delays to a virtual clock with that latency. The run
+was stopped in global routing once the budgets had been changed that way
+(partitions page, Layout budgets), so it has no routed, DRC or sign-off
+figure.
+
+Second layout: ``make pnr PART=lsn_part_macgrp PNR_CFG=dm`` on a clone of
+commit 1e40163 (source hash ``ed600af87fa9``: the new budgets and the shared
+definitions of the merged tree), started at 14:33 UTC, one layout on the
+machine. Flow metrics of the steps that had ended when this page was last
+written (``logs/.../*.json``): after floorplan setup worst slack +388.2 ps
+at WC, after global placement and its repair +130.9 ps, hold not yet
+repaired (worst -46.6 ps before the clock tree). The run was still in
+detailed placement then: no clock-tree, routed, DRC or sign-off figure of it
+is claimed here, and no ``syn/pnr_report.py`` line exists yet.
+
+A check of the new budgets on the first run's clock-tree database
+(OpenROAD, ``read_sdc syn/lsn_part.sdc`` on ``4_cts.odb``, propagated
+clock, WC libraries only; outside the make target): the output ports met
+(worst ``km_err_addr`` +523 ps), and the worst core endpoint was a kernel
+bank macro's write-data pin at -52.5 ps, an internal path that the flow's
+repair after the clock tree had not yet worked on in that database.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether

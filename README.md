@@ -86,39 +86,48 @@ simulation unless stated otherwise.
 
 | figure (front-camera unless stated) | result | target | make target |
 |---|---|---|---|
-| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density | 99.97% | >= 95% | `make perf` |
-| same layer at 25% against 100% density (16x16 map) | 31.27% | <= 35% | `make perf` |
-| read-channel utilization, 150-cycle memory latency | 90.50% | >= 90% | `make perf` |
-| write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.63% | >= 90% | `make perf` |
+| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density | 99.91% | >= 95% | `make perf` (top_perf) |
+| same with 256 input maps in two groups | 99.98% | >= 95% | `make perf` (top_perf) |
+| same layer at 25% against 100% density, 16x16 map | 31.33% | <= 35% | `make perf` (top_perf) |
+| same, 32x32 map | DENS32 | <= 35% | `make perf` (top_perf_dens32) |
+| read-channel utilization, 150-cycle memory latency, 1 input group | 91.72% | >= 90% | `make perf` (top_perf_groups) |
+| same with 2 / 4 / 8 input groups | 91.02% / 89.59% (missed) / 91.56% | >= 90% | `make perf` (top_perf_groups) |
+| write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.91% | >= 90% | `make perf` (top_perf) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
-| driver-monitor, core clock, slow corner, before placement (tree before the IDP restructuring) | +11.8 ps (met) | >= 0 | `make synth-dm` |
-| driver-monitor, bus clock, slow corner, before placement (same tree) | +1,376.4 ps | >= 0 | `make synth-dm` |
-| driver-monitor size (same tree) | 644,944 cells, 246 macros | -- | `make synth-dm` |
-| IDP manager alone, driver-monitor, core clock, slow corner, before placement (present tree) | +384.6 ps (met) | >= 0 | `make synth-unit UNIT=lsn_idp` |
-| front-camera, core clock, slow corner, before placement (commit b2e873d, before the IDP restructuring) | +1.2 ps (met) | >= 0 | `make synth` |
-| front-camera, bus clock, slow corner, before placement (same tree) | +1,373.5 ps | >= 0 | `make synth` |
-| front-camera size (same tree) | 1,573,654 cells, 361 macros | -- | `make synth` |
-| RTL line points / branch points hit, both configurations | 99.64% / 99.61% | >= 90% each | `make coverage` |
-| lowest folder figures: line points (wdma) / branch points (kmem); top folder 100% / 100% | 96.92% / 97.62% | >= 90% each | `make coverage` |
-| cover points (covergroup bins and cover properties) | 107 of 107 | all | `make coverage` |
+| MAC-group partition (driver-monitor), cells after synthesis | 22,799 (16 macros) | <= 40,000 | `make pnr` (commit 87a9933) |
+| MAC-group partition, setup at WC after the clock tree, first layout | -58.7 ps (missed) | >= 0 | `make pnr` (commit 87a9933) |
+| driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
+| driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
+| front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
+| front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
+| RTL line points / branch points hit, both configurations (commit 78c2403) | 99.64% / 99.61% | >= 90% each | `make test coverage` |
+| cover points, covergroup bins and cover properties (commit 78c2403) | 107 of 107 | all | `make test coverage` |
+| mutants (table drawn from commit 6332394): killed / waived / line gone | 28 / 2 / 1 (C09) | survivors fixed or proved, at most 2 waived | `make mutants` |
 
-`make perf` is the test top_perf@fc, also run by `make test`. The density
-figure depends on the map size (see the known-issues list). No layout has been
-run.
+The workload table (busy cycles and MAC-active fraction of each named
+workload) is printed by `make perf`; its figures are in the test plan. The
+density figure depends on the map size (see the known-issues list). The
+synthesis rows are of earlier trees: the present tree has not been synthesized
+whole. Only the MAC-group partition has been laid out (synthesis page,
+Layout).
 
 ## Commands
 
-- Tests (what CI runs, through `bash .ci/run`): `make lint test elab`
+- Tests (what CI runs, through `bash .ci/run`): `make lint test elab coverage formal
+  mutants` (`make ci`); `make test` builds every bench with coverage and keeps the data
+  for `make coverage` and the unmutated verdicts for `make mutants`
 - The main job, a 3x3 layer through the top level: `make run` (prints cycles,
   MAC-active fraction, bytes, CRCs and the comparison)
-- Performance targets: `make perf`; formal proofs: `make formal`; coverage:
-  `make coverage` (about 15 minutes); mutation testing: `make mutants` (about
-  an hour); synthesis: `make synth`
-  (front-camera), `make synth-dm`, one unit alone: `make synth-unit UNIT=<module>`
+- Performance targets and the workload table: `make perf`; formal proofs: `make formal`;
+  synthesis: `make synth` (front-camera), `make synth-dm`, one unit alone:
+  `make synth-unit UNIT=<module>`; layout of one driver-monitor partition:
+  `make pnr PART=<partition>`, then `make pnr-smoke PART=<partition>` (the 3x3 layer
+  with the routed netlist in place of the partition's RTL)
 - One test: `python3 dv/run_tests.py -k <regex>`; list them: `python3 dv/run_tests.py --list`
 
-Requirements: Verilator 5, slang, Verible, Yosys with read_slang, Python 3 with
+Requirements: Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys with
+yosys-smtbmc and Yices, eqy, the OpenROAD flow scripts with ASAP7 (layout), Python 3 with
 NumPy and SciPy (`.ci/run` installs the Python packages).
 
 ## Layout
