@@ -147,7 +147,10 @@ Weaknesses found by tests, probes and review
   than before the slice cut. lsn_part_sctl keeps SLICE_IDX as a parameter
   (lsn_ctrl takes it so), so each slice controller is its own layout (2 on
   driver-monitor). rtl/ctrl/lsn_slice.v is no longer instantiated by the
-  block; only the controller array bench uses it.
+  block; only the controller array bench uses it, and its broadcast-copy,
+  kernel-write and hand-off logic is repeated in lsn_part_sctl and
+  lsn_part_macgrp (the duplicates tool's top rows): the bench is to move to
+  the partition wrappers and lsn_slice.v to go.
 * Write DMA: a B that the subordinate sends after the burst's last W beat
   (or its AW) has entered the crossing FIFO but before that beat's bus
   handshake is outside the protocol and is not detected (the write DMA sees
