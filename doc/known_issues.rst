@@ -24,8 +24,8 @@ Missed targets
   switches), not yet analysed. One design attempt so far.
 * The other simulation targets are met at the last full run (``make perf``):
   MAC-active 99.91% (128 input maps) and 99.98% (256 in two groups), the
-  density ratio 31.33% (16x16) and 26.37% (32x32, top_perf_dens32 on the
-  workload branch's run), write-beat utilization 99.91%. Write-beat
+  density ratio 31.33% (16x16) and 26.38% (32x32, top_perf_dens32),
+  write-beat utilization 99.91%. Write-beat
   utilization was first measured at 53.15% (two PRE column buffers per
   slice), then 80.98% with four, then above 99% once the IDP row FSM's
   fetch window followed a look-ahead row-length bound.

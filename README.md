@@ -89,7 +89,7 @@ simulation unless stated otherwise.
 | MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density | 99.91% | >= 95% | `make perf` (top_perf) |
 | same with 256 input maps in two groups | 99.98% | >= 95% | `make perf` (top_perf) |
 | same layer at 25% against 100% density, 16x16 map | 31.33% | <= 35% | `make perf` (top_perf) |
-| same, 32x32 map | DENS32 | <= 35% | `make perf` (top_perf_dens32) |
+| same, 32x32 map | 26.38% | <= 35% | `make perf` (top_perf_dens32) |
 | read-channel utilization, 150-cycle memory latency, 1 input group | 91.72% | >= 90% | `make perf` (top_perf_groups) |
 | same with 2 / 4 / 8 input groups | 91.02% / 89.59% (missed) / 91.56% | >= 90% | `make perf` (top_perf_groups) |
 | write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.91% | >= 90% | `make perf` (top_perf) |
