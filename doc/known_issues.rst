@@ -29,11 +29,15 @@ Missed targets
   utilization was first measured at 53.15% (two PRE column buffers per
   slice), then 80.98% with four, then above 99% once the IDP row FSM's
   fetch window followed a look-ahead row-length bound.
-* Layout: the MAC-group partition missed setup after the clock tree in its
-  first layout (-58.7 ps, 122 output ports, port budgets counted from the
-  clock port; synthesis page, Layout); the budgets are now counted from the
-  flops' clock (partitions page, Layout budgets) and a second layout runs:
-  its figure is on the synthesis page only when it has ended.
+* Layout, MAC-group partition (driver-monitor), two attempts, both missed
+  by their port budgets, not by logic (synthesis page, Layout): the first
+  (budgets counted from the clock port) missed setup at WC after the clock
+  tree by 58.7 ps on 122 outputs; the second (budgets counted from a
+  virtual clock with the WC insertion delay, 450 ps, at both corners) met
+  setup (+10.4 ps) and missed hold at BC after the clock tree (worst
+  -102.7 ps, output ports, the BC tree being shorter than 450 ps). Best
+  figures: setup +10.4 ps at WC, hold -102.7 ps at BC, both after the clock
+  tree; no routed figure met. Next: the port clocks' latency per corner.
 * Mutation testing: ``mutant: C09`` -- the line of C09 (the read DMA's AR
   request in lsn_rdma.v) was removed by the read DMA's lease-based slot
   policy after the table was drawn (the table names its commit);

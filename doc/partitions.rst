@@ -352,7 +352,10 @@ block has alike (the top-level clock tree balances the partition roots). The
 real clocks carry the same latency while they are ideal, so the budgets do
 not change across the clock tree; once propagated they take their tree's
 latency. A partition whose tree differs from 450 ps by more than its port
-slack fails its layout, so the figure is checked on every run. The first
+slack fails its layout, so the figure is checked on every run. The 450 ps
+are the WC insertion delay; applied at BC too they fail the output hold
+budget (the second MAC-group layout: -102.7 ps at BC), so the latency has
+to follow the corner, which is not yet done. The first
 MAC-group layout, timed with the budgets counted from the clock port, missed
 setup on its outputs by 58.7 ps after the clock tree (synthesis page,
 Layout).

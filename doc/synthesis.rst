@@ -501,9 +501,20 @@ definitions of the merged tree), started at 14:33 UTC, one layout on the
 machine. Flow metrics of the steps that had ended when this page was last
 written (``logs/.../*.json``): after floorplan setup worst slack +388.2 ps
 at WC, after global placement and its repair +130.9 ps, hold not yet
-repaired (worst -46.6 ps before the clock tree). The run was still in
-detailed placement then: no clock-tree, routed, DRC or sign-off figure of it
-is claimed here, and no ``syn/pnr_report.py`` line exists yet.
+repaired (worst -46.6 ps before the clock tree). After the clock tree
+(``4_1_cts.json``, ``4_cts_final.rpt``): setup met at WC (worst +10.4 ps,
+no failing endpoint), hold not met (worst -102.7 ps, total -14,519.7 ps,
+``RSZ-0066``: unable to repair all hold violations). The failing hold paths
+are output ports at BC: an output must hold until 550 ps (the virtual
+clock's 450 ps plus the 0.05-period hold budget), while the partition's own
+tree at BC launches it earlier (``km_err_addr[1]``: arrival 447.3 ps with
+hold buffers). The 450 ps latency is the WC insertion delay and is applied
+at both corners; the BC tree is shorter. So the second layout misses hold
+at BC by its budgets, as the first missed setup at WC by its budgets: the
+latency of the port clocks has to follow the corner (the WC figure for
+setup, the BC figure for hold). The run went on into routing; its routed,
+DRC and sign-off figures were not available when this page was last
+written, and no ``syn/pnr_report.py`` line of it exists.
 
 A check of the new budgets on the first run's clock-tree database
 (OpenROAD, ``read_sdc syn/lsn_part.sdc`` on ``4_cts.odb``, propagated

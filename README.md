@@ -66,8 +66,9 @@ group's lines. Descriptor validation checks where each region ends, and the
 write DMA reports a B that comes before its burst's last W.
 
 `make pnr` lays out one partition in the stock OpenROAD flow; only the MAC
-group has been laid out, and its first layout missed setup after the clock
-tree (see Measured results and the known-issues page). The input side, PRE and
+group has been laid out: its first layout missed setup after the clock tree
+and its second hold at the fast corner, both by the port budgets (see
+Measured results and the known-issues page). The input side, PRE and
 the host side are still above the 40,000-cell partition limit, the present
 tree has not been synthesized whole, and release 1.0 is not declared. The next
 release's INT8 stream format, INT8 MAC mode and descriptor fields are
@@ -97,6 +98,7 @@ simulation unless stated otherwise.
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
 | MAC-group partition (driver-monitor), cells after synthesis | 22,799 (16 macros) | <= 40,000 | `make pnr` (commit 87a9933) |
 | MAC-group partition, setup at WC after the clock tree, first layout | -58.7 ps (missed) | >= 0 | `make pnr` (commit 87a9933) |
+| MAC-group partition, second layout (budgets from a 450 ps virtual clock): setup at WC / hold at BC after the clock tree | +10.4 ps / -102.7 ps (missed) | >= 0 | `make pnr` (commit 1e40163) |
 | driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
