@@ -41,8 +41,9 @@ Missed targets
 * Mutation testing: ``mutant: C09`` -- the line of C09 (the read DMA's AR
   request in lsn_rdma.v) was removed by the read DMA's lease-based slot
   policy after the table was drawn (the table names its commit);
-  ``make mutants`` reports it as ERROR. The other 29 mutants: 28 killed, C15
-  and D11 waived (test plan, Mutation testing). The table is to be redrawn
+  ``make mutants`` reports it as ERROR. The other 29 mutants: 27 killed, C15
+  and D11 waived (make mutants on commit e555d20; test plan, Mutation
+  testing). The table is to be redrawn
   on a tree that holds the read DMA change.
 
 Timing and size (before placement)
@@ -177,10 +178,14 @@ Weaknesses found by tests, probes and review
   restart mid-row after a group switch), and about 15 idle cycles between
   stripes remain.
 * ``bash .ci/run`` (lint, test, elab, coverage, formal, mutants) took
-  2,509 s (41.8 minutes) on a fresh clone of commit 78c2403 with 8 jobs
-  while other jobs loaded the machine (load average 20 to 60); the aim is
-  half an hour. It used 97 CPU-minutes; the two-core time was not measured
-  (its floor is about 49 minutes, under CI's 120). The test step builds
-  every bench with coverage instrumentation, measured 40% slower than a
-  plain build and run on unit benches; the top-level bench was not
-  compared.
+  1,732 s (28.9 minutes) on a fresh clone of commit e555d20 with 8 jobs,
+  one layout (3 threads) running beside it: lint 50 s, test 1,292 s (462
+  tests), elab 154 s, coverage 8 s, formal 2 s, mutants 224 s; the aim is
+  half an hour. That run failed in its coverage step on three files without
+  a waiver (the smoke test's cell models and the slice wrapper, now waived
+  with their reasons; the report on the same data then met all 33 figures).
+  The two-core time was not measured: an earlier run used 97 CPU-minutes,
+  so two cores need at least about 49 minutes (CI's limit is 120). The
+  test step builds every bench with coverage instrumentation, measured 40%
+  slower than a plain build and run on unit benches; the top-level bench
+  was not compared.
