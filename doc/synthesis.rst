@@ -512,9 +512,11 @@ hold buffers). The 450 ps latency is the WC insertion delay and is applied
 at both corners; the BC tree is shorter. So the second layout misses hold
 at BC by its budgets, as the first missed setup at WC by its budgets: the
 latency of the port clocks has to follow the corner (the WC figure for
-setup, the BC figure for hold). The run went on into routing; its routed,
-DRC and sign-off figures were not available when this page was last
-written, and no ``syn/pnr_report.py`` line of it exists.
+setup, the BC figure for hold). After global routing and its repair
+(``5_1_grt.json``): setup worst -5.2 ps at WC (total -5.2 ps), hold worst
+-69.1 ps (total -12,480.8 ps). Detailed routing was running when this page
+was last written: no routed, DRC or sign-off figure of it and no
+``syn/pnr_report.py`` line exist.
 
 A check of the new budgets on the first run's clock-tree database
 (OpenROAD, ``read_sdc syn/lsn_part.sdc`` on ``4_cts.odb``, propagated
