@@ -35,9 +35,11 @@ Missed targets
   tree by 58.7 ps on 122 outputs; the second (budgets counted from a
   virtual clock with the WC insertion delay, 450 ps, at both corners) met
   setup (+10.4 ps) and missed hold at BC after the clock tree (worst
-  -102.7 ps, output ports, the BC tree being shorter than 450 ps). Best
-  figures: setup +10.4 ps at WC, hold -102.7 ps at BC, both after the clock
-  tree; no routed figure met. Next: the port clocks' latency per corner.
+  -102.7 ps, output ports, the BC tree being shorter than 450 ps); after
+  global routing it stood at setup -5.2 ps and hold -69.1 ps. Best figures:
+  setup +10.4 ps at WC and hold -102.7 ps at BC after the clock tree,
+  setup -5.2 ps and hold -69.1 ps after global routing; no routed figure
+  met. Next: the port clocks' latency per corner.
 * Mutation testing: ``mutant: C09`` -- the line of C09 (the read DMA's AR
   request in lsn_rdma.v) was removed by the read DMA's lease-based slot
   policy after the table was drawn (the table names its commit);

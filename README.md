@@ -99,6 +99,7 @@ simulation unless stated otherwise.
 | MAC-group partition (driver-monitor), cells after synthesis | 22,799 (16 macros) | <= 40,000 | `make pnr` (commit 87a9933) |
 | MAC-group partition, setup at WC after the clock tree, first layout | -58.7 ps (missed) | >= 0 | `make pnr` (commit 87a9933) |
 | MAC-group partition, second layout (budgets from a 450 ps virtual clock): setup at WC / hold at BC after the clock tree | +10.4 ps / -102.7 ps (missed) | >= 0 | `make pnr` (commit 1e40163) |
+| same layout after global routing: setup / hold | -5.2 ps / -69.1 ps (missed) | >= 0 | `make pnr` (commit 1e40163) |
 | driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
