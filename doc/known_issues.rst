@@ -180,14 +180,15 @@ Weaknesses found by tests, probes and review
   restart mid-row after a group switch), and about 15 idle cycles between
   stripes remain.
 * ``bash .ci/run`` (lint, test, elab, coverage, formal, mutants) took
-  1,732 s (28.9 minutes) on a fresh clone of commit e555d20 with 8 jobs,
-  one layout (3 threads) running beside it: lint 50 s, test 1,292 s (462
-  tests), elab 154 s, coverage 8 s, formal 2 s, mutants 224 s; the aim is
-  half an hour. That run failed in its coverage step on three files without
-  a waiver (the smoke test's cell models and the slice wrapper, now waived
-  with their reasons; the report on the same data then met all 33 figures).
-  The two-core time was not measured: an earlier run used 97 CPU-minutes,
-  so two cores need at least about 49 minutes (CI's limit is 120). The
-  test step builds every bench with coverage instrumentation, measured 40%
-  slower than a plain build and run on unit benches; the top-level bench
-  was not compared.
+  1,670 s of steps, 27 min 50 s wall, on a fresh clone of commit 94c179b
+  with 8 jobs and one layout (3 threads) running beside it, and passed:
+  lint 52 s, test 1,298 s (462 tests: 461 passed, top_perf_groups@fc
+  failed as listed above), elab 134 s, coverage 8 s (33 figures met),
+  formal 1 s, mutants 174 s; the aim is half an hour. The run before it
+  (commit e555d20) failed its coverage step on three files without a waiver
+  (the smoke test's cell models and the slice wrapper), waived since with
+  their reasons. The two-core time was not measured: the run used 7,542 s
+  of user time, so two cores need at least about 63 minutes (CI's limit
+  is 120). The test step builds every bench with coverage instrumentation,
+  measured 40% slower than a plain build and run on unit benches; the
+  top-level bench was not compared.
