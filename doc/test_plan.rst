@@ -822,10 +822,10 @@ How the table was drawn
   elaboration) is datapath by function, so the split by function is 14
   control and 16 datapath; D07 and D08 are counts (a cursor's row length,
   the PRE aligner's held plus incoming words) that feed control decisions.
-  Other engineers change rtl/pre, rtl/rdma, rtl/idp, rtl/seq, rtl/wdma,
-  rtl/host and rtl/top on their branches: a drawn line that changes there
-  makes its mutant ERROR in ``make mutants`` (the line is looked up by its
-  text), which names it.
+  A drawn line that a later change removes makes its mutant ERROR in
+  ``make mutants`` (the line is looked up by its text), which names it: the
+  line of C09 was removed by the read DMA's lease policy after the draw
+  (known-issues page).
 
 Table
   ``dv/mutants/mutants.tsv``, written by ``draw.py`` and not edited by hand:
