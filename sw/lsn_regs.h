@@ -232,10 +232,12 @@
 #define LSN_ERR_STATUS_PRE_CE_MASK 0x00200000u
 #define LSN_ERR_STATUS_PRE_UE_SHIFT 22u
 #define LSN_ERR_STATUS_PRE_UE_MASK 0x00400000u
+#define LSN_ERR_STATUS_KFORMAT_SHIFT 23u
+#define LSN_ERR_STATUS_KFORMAT_MASK 0x00800000u
 
 /* ERR_ENABLE (RW): Error enables (1: the source is recorded and reported) */
 #define LSN_ERR_ENABLE 0x084u
-#define LSN_ERR_ENABLE_RESET 0x007FFFFFu
+#define LSN_ERR_ENABLE_RESET 0x00FFFFFFu
 #define LSN_ERR_ENABLE_PM_CE_SHIFT 0u
 #define LSN_ERR_ENABLE_PM_CE_MASK 0x00000001u
 #define LSN_ERR_ENABLE_PM_UE_SHIFT 1u
@@ -282,6 +284,8 @@
 #define LSN_ERR_ENABLE_PRE_CE_MASK 0x00200000u
 #define LSN_ERR_ENABLE_PRE_UE_SHIFT 22u
 #define LSN_ERR_ENABLE_PRE_UE_MASK 0x00400000u
+#define LSN_ERR_ENABLE_KFORMAT_SHIFT 23u
+#define LSN_ERR_ENABLE_KFORMAT_MASK 0x00800000u
 
 /* ERR_FIRST (RO): First error since ERR_STATUS was last all zero */
 #define LSN_ERR_FIRST 0x088u
@@ -492,10 +496,11 @@
 #define LSN_ES_OUT_BOUND 20u
 #define LSN_ES_PRE_CE 21u
 #define LSN_ES_PRE_UE 22u
-#define LSN_ES_NUM 23u
+#define LSN_ES_KFORMAT 23u
+#define LSN_ES_NUM 24u
 #define LSN_ES_CE_MASK 0x200155u
 #define LSN_ES_UE_MASK 0x41FEAAu
-#define LSN_ES_LAYER_MASK 0x1E0000u
+#define LSN_ES_LAYER_MASK 0x9E0000u
 
 /* ECC injection kinds (ECC_INJECT bit) and parity targets (PAR_INJECT bit). */
 #define LSN_INJ_PM 0u
@@ -518,5 +523,6 @@
 #define LSN_ST_ABORTED 0x06u
 #define LSN_ST_FAULT 0x07u
 #define LSN_ST_DRAIN_TMO 0x08u
+#define LSN_ST_KFORMAT_ERR 0x09u
 
 #endif /* LSN_REGS_H */

@@ -103,6 +103,7 @@ ES_DESC = {
     "OUT_BOUND": "output stream would pass its group stride",
     "PRE_CE": "PRE column buffers and chunk FIFO: SEC-DED corrected error",
     "PRE_UE": "PRE column buffers and chunk FIFO: SEC-DED uncorrectable error",
+    "KFORMAT": "compressed kernel blob format error (layer error)",
 }
 
 

@@ -14,7 +14,7 @@ interface lsn_tb_if (
   logic irq;
   logic fault_ce;
   logic fault_ue;
-  logic [22:0] err_ev;  // the safety unit's err_ev input (tb_top, LSN_ES_NUM bits), error tests
+  logic [23:0] err_ev;  // the safety unit's err_ev input (tb_top, LSN_ES_NUM bits), error tests
   logic qreq_n = 1'b1;
   logic qaccept_n;
   logic qdeny;

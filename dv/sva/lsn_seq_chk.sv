@@ -12,7 +12,7 @@
 // to lsn_seq's ports and its job_cnt.
 // ----------------------------------------------------------------------------
 module lsn_seq_chk #(
-    parameter integer LCW = 374,
+    parameter integer LCW = 408,
     parameter integer PCW = 137
 ) (
     input wire           clk,

@@ -135,8 +135,9 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
         flist, extra = netlist_flist(cfg, sim_dir, *netlist)
     sva = unit_checkers() if unit_sva else []
     cov = vbuild.COVERAGE_ARGS if vbuild.coverage_dir() else []
-    # the model's C++ grouped into one file per core (--output-groups), compiled in parallel
-    jobs = str(max(4, vbuild.cpus()))
+    # the model's C++ grouped into one file per core (--output-groups), compiled in parallel;
+    # LSN_TOP_JOBS caps the compile jobs on a machine shared with other builds
+    jobs = os.environ.get("LSN_TOP_JOBS") or str(max(4, vbuild.cpus()))
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O1", "-j", jobs,
            "--output-groups", jobs, "--Mdir", os.path.join(sim_dir, "obj")] + [
            f"-I{d}" for d in INC] + ["-f", flist] + sva + DV + cov + ["--top-module", "tb_top", "-o", "sim"]

@@ -16,7 +16,7 @@
 //       the lowest reporting block.
 // ----------------------------------------------------------------------------
 module lsn_slice #(
-    parameter integer LCW       = 374,                      // LC_W of lsn_defs.vh
+    parameter integer LCW       = 408,                      // LC_W of lsn_defs.vh
     parameter integer PCW       = 137,                      // PC_W of lsn_defs.vh
     parameter integer EW        = 42,                       // PXE_W of lsn_defs.vh
     parameter integer C         = `LSN_NUM_SLICES,

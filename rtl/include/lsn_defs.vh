@@ -95,6 +95,7 @@ localparam integer LSN_ECC_W128      = 9;     // 128 data bits -> 137-bit codewo
 localparam integer LSN_DESC_BYTES    = 128;
 localparam integer LSN_DESC_MAGIC    = 'h4C53;     // "LS"
 localparam integer LSN_DESC_VERSION  = 'h01;
+localparam integer LSN_DESC_VERSION2 = 'h02;       // a descriptor that uses INT8, WCOMP or KERNEL_BYTES
 // byte offsets
 localparam integer LSN_DO_NEXT       = 'h00;        // 64 bit
 localparam integer LSN_DO_CTRL       = 'h08;
@@ -108,7 +109,8 @@ localparam integer LSN_DO_KBASE      = 'h28;        // 64 bit
 localparam integer LSN_DO_OUT_BASE   = 'h30;        // 64 bit
 localparam integer LSN_DO_OUT_STRIDE = 'h38;
 localparam integer LSN_DO_OUT_CFG    = 'h3C;
-localparam integer LSN_DO_RSVD_FIRST = 'h40;        // 0x40..0x6B reserved, zero
+localparam integer LSN_DO_KBYTES     = 'h40;        // KERNEL_BYTES (VERSION 0x02)
+localparam integer LSN_DO_RSVD_FIRST = 'h44;        // 0x44..0x6B reserved, zero
 localparam integer LSN_DO_DESC_CRC   = 'h6C;
 localparam integer LSN_DO_WB_STATUS  = 'h70;        // written back by the block
 localparam integer LSN_DO_WB_BYTES   = 'h74;
@@ -123,7 +125,9 @@ localparam integer LSN_DC_POOL       = 3;
 localparam integer LSN_DC_POOL_CEIL  = 4;
 localparam integer LSN_DC_CRC_CHECK  = 5;
 localparam integer LSN_DC_NO_FENCE   = 6;
-localparam integer LSN_DC_RSVD_LSB   = 7;            // bits 15:7 reserved, zero
+localparam integer LSN_DC_INT8       = 7;            // VERSION 0x02: 8-bit pixels and weights
+localparam integer LSN_DC_WCOMP      = 8;            // VERSION 0x02: compressed kernel weights
+localparam integer LSN_DC_RSVD_LSB   = 9;            // bits 15:9 reserved, zero
 localparam integer LSN_DC_TAG_LSB    = 16;           // LAYER_TAG in 31:16
 // MAGIC word: MAGIC 15:0, VERSION 23:16, 31:24 zero
 localparam integer LSN_DM_VER_LSB    = 16;
@@ -160,6 +164,7 @@ localparam [7:0] LSN_ST_OUT_BOUND    = 8'h05;   // output stream would pass its 
 localparam [7:0] LSN_ST_ABORTED      = 8'h06;   // software abort
 localparam [7:0] LSN_ST_FAULT        = 8'h07;   // uncorrectable fault (ECC, parity, AXI, watchdog)
 localparam [7:0] LSN_ST_DRAIN_TMO    = 8'h08;   // a response never came after an abort
+localparam [7:0] LSN_ST_KFORMAT_ERR  = 8'h09;   // compressed kernel blob format error
 
 // ---------------------------------------------------------------- error sources
 // Bit index in ERR_STATUS, ERR_ENABLE and the error-event vector.
@@ -186,11 +191,12 @@ localparam integer LSN_ES_PM_OVF     = 19;
 localparam integer LSN_ES_OUT_BOUND  = 20;
 localparam integer LSN_ES_PRE_CE     = 21;   // PRE column buffers and chunk FIFO SEC-DED corrected
 localparam integer LSN_ES_PRE_UE     = 22;
-localparam integer LSN_ES_NUM        = 23;
+localparam integer LSN_ES_KFORMAT    = 23;   // layer error: compressed kernel blob format
+localparam integer LSN_ES_NUM        = 24;
 // class masks (bit set = member)
-localparam [LSN_ES_NUM-1:0] LSN_ES_CE_MASK    = 23'h20_0155;  // 0,2,4,6,8,21
-localparam [LSN_ES_NUM-1:0] LSN_ES_UE_MASK    = 23'h41_FEAA;  // 1,3,5,7,9,10..16,22
-localparam [LSN_ES_NUM-1:0] LSN_ES_LAYER_MASK = 23'h1E_0000;  // 17..20
+localparam [LSN_ES_NUM-1:0] LSN_ES_CE_MASK    = 24'h20_0155;  // 0,2,4,6,8,21
+localparam [LSN_ES_NUM-1:0] LSN_ES_UE_MASK    = 24'h41_FEAA;  // 1,3,5,7,9,10..16,22
+localparam [LSN_ES_NUM-1:0] LSN_ES_LAYER_MASK = 24'h9E_0000;  // 17..20,23
 // ECC injection targets: one single/double request pair per protected RAM kind
 localparam integer LSN_INJ_PM        = 0;
 localparam integer LSN_INJ_KM        = 1;
@@ -227,8 +233,10 @@ localparam integer LC_SHIFT_W    = 5;   localparam integer LC_SHIFT    = LC_CLOG
 localparam integer LC_RELU_W     = 1;   localparam integer LC_RELU     = LC_SHIFT    + LC_SHIFT_W;
 localparam integer LC_POOL_W     = 1;   localparam integer LC_POOL     = LC_RELU     + LC_RELU_W;
 localparam integer LC_POOLC_W    = 1;   localparam integer LC_POOLC    = LC_POOL     + LC_POOL_W;
+localparam integer LC_INT8_W     = 1;   localparam integer LC_INT8     = LC_POOLC    + LC_POOLC_W;   // INT8 mode
+localparam integer LC_WCOMP_W    = 1;   localparam integer LC_WCOMP    = LC_INT8     + LC_INT8_W;    // compressed weights
 // derived at layer start by seq
-localparam integer LC_HCV_M1_W   = 10;  localparam integer LC_HCV_M1   = LC_POOLC    + LC_POOLC_W;   // conv output rows - 1
+localparam integer LC_HCV_M1_W   = 10;  localparam integer LC_HCV_M1   = LC_WCOMP    + LC_WCOMP_W;   // conv output rows - 1
 localparam integer LC_WCV_M1_W   = 10;  localparam integer LC_WCV_M1   = LC_HCV_M1   + LC_HCV_M1_W;  // conv output columns - 1
 localparam integer LC_HO_M1_W    = 10;  localparam integer LC_HO_M1    = LC_WCV_M1   + LC_WCV_M1_W;  // stored output rows - 1
 localparam integer LC_WO_M1_W    = 10;  localparam integer LC_WO_M1    = LC_HO_M1    + LC_HO_M1_W;   // stored output columns - 1
@@ -242,7 +250,8 @@ localparam integer LC_KBASE_W    = 40;  localparam integer LC_KBASE    = LC_IN_S
 localparam integer LC_OUT_BASE_W = 40;  localparam integer LC_OUT_BASE = LC_KBASE    + LC_KBASE_W;
 localparam integer LC_OUT_STR_W  = 32;  localparam integer LC_OUT_STR  = LC_OUT_BASE + LC_OUT_BASE_W;
 localparam integer LC_TAG_W      = 16;  localparam integer LC_TAG      = LC_OUT_STR  + LC_OUT_STR_W;
-localparam integer LC_W          = LC_TAG + LC_TAG_W;
+localparam integer LC_KBYTES_W   = 32;  localparam integer LC_KBYTES   = LC_TAG      + LC_TAG_W;     // KERNEL_BYTES
+localparam integer LC_W          = LC_KBYTES + LC_KBYTES_W;
 
 // ---------------------------------------------------------------- pass configuration bus
 // Broadcast by seq, stable from seq_pass_start to the end of the pass.

@@ -212,7 +212,7 @@ localparam integer LSN_F_MBIST_CTRL_ACTIVE_W = 1;
 // ERR_STATUS (W1C): Error status, sticky
 localparam [11:0] LSN_R_ERR_STATUS = 12'h080;
 localparam [31:0] LSN_R_ERR_STATUS_RST = 32'h00000000;
-localparam [31:0] LSN_R_ERR_STATUS_MASK = 32'h007FFFFF;
+localparam [31:0] LSN_R_ERR_STATUS_MASK = 32'h00FFFFFF;
 localparam integer LSN_F_ERR_STATUS_PM_CE = 0;
 localparam integer LSN_F_ERR_STATUS_PM_CE_W = 1;
 localparam integer LSN_F_ERR_STATUS_PM_UE = 1;
@@ -259,11 +259,13 @@ localparam integer LSN_F_ERR_STATUS_PRE_CE = 21;
 localparam integer LSN_F_ERR_STATUS_PRE_CE_W = 1;
 localparam integer LSN_F_ERR_STATUS_PRE_UE = 22;
 localparam integer LSN_F_ERR_STATUS_PRE_UE_W = 1;
+localparam integer LSN_F_ERR_STATUS_KFORMAT = 23;
+localparam integer LSN_F_ERR_STATUS_KFORMAT_W = 1;
 
 // ERR_ENABLE (RW): Error enables (1: the source is recorded and reported)
 localparam [11:0] LSN_R_ERR_ENABLE = 12'h084;
-localparam [31:0] LSN_R_ERR_ENABLE_RST = 32'h007FFFFF;
-localparam [31:0] LSN_R_ERR_ENABLE_MASK = 32'h007FFFFF;
+localparam [31:0] LSN_R_ERR_ENABLE_RST = 32'h00FFFFFF;
+localparam [31:0] LSN_R_ERR_ENABLE_MASK = 32'h00FFFFFF;
 localparam integer LSN_F_ERR_ENABLE_PM_CE = 0;
 localparam integer LSN_F_ERR_ENABLE_PM_CE_W = 1;
 localparam integer LSN_F_ERR_ENABLE_PM_UE = 1;
@@ -310,6 +312,8 @@ localparam integer LSN_F_ERR_ENABLE_PRE_CE = 21;
 localparam integer LSN_F_ERR_ENABLE_PRE_CE_W = 1;
 localparam integer LSN_F_ERR_ENABLE_PRE_UE = 22;
 localparam integer LSN_F_ERR_ENABLE_PRE_UE_W = 1;
+localparam integer LSN_F_ERR_ENABLE_KFORMAT = 23;
+localparam integer LSN_F_ERR_ENABLE_KFORMAT_W = 1;
 
 // ERR_FIRST (RO): First error since ERR_STATUS was last all zero
 localparam [11:0] LSN_R_ERR_FIRST = 12'h088;

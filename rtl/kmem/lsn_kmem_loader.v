@@ -14,7 +14,7 @@
 // CRC:  kl_kernel_crc = zlib CRC-32 of every blob byte since layer_start.
 // ----------------------------------------------------------------------------
 module lsn_kmem_loader #(
-    parameter integer LCW    = 374,                     // LC_W of lsn_defs.vh
+    parameter integer LCW    = 408,                     // LC_W of lsn_defs.vh
     parameter integer PCW    = 137,                     // PC_W of lsn_defs.vh
     parameter integer AXI_DW = `LSN_AXI_DW,
     parameter integer C      = `LSN_NUM_SLICES,

@@ -19,7 +19,7 @@
 //           next pass_start; flush clears all. Events from flops.
 // ----------------------------------------------------------------------------
 module lsn_pre #(
-    parameter integer LCW         = 374,              // LC_W of lsn_defs.vh
+    parameter integer LCW         = 408,              // LC_W of lsn_defs.vh
     parameter integer PCW         = 137,              // PC_W of lsn_defs.vh
     parameter integer C           = `LSN_NUM_SLICES,
     parameter integer CHUNK_DEPTH = 32,               // chunk FIFO entries

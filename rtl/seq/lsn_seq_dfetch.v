@@ -159,7 +159,7 @@ module lsn_seq_dfetch #(
   // ------------------------------------------------------------ per-byte checks
   // Byte k of the beat is descriptor byte bidx*BB + k.
   localparam [7:0] CRC_END = LSN_DESC_CRC_LEN[7:0];
-  localparam [7:0] RSVD_FIRST = LSN_DO_RSVD_FIRST[7:0];
+  localparam [7:0] RSVD_FIRST = LSN_DO_KBYTES[7:0];  // VERSION 0x01: KERNEL_BYTES is reserved too
   wire [7:0] beat_base = {4'd0, bidx_q} << BB_LOG2;
   wire [BB-1:0] crc_be;
   wire [BB-1:0] rsvd_byte;

@@ -12,7 +12,7 @@
 // its own flop); the registers change only at init, advance and in setup.
 // ----------------------------------------------------------------------------
 module lsn_seq_pass #(
-    parameter integer LCW = 374,  // LC_W of lsn_defs.vh
+    parameter integer LCW = 408,  // LC_W of lsn_defs.vh
     parameter integer PCW = 137   // PC_W of lsn_defs.vh
 ) (
     input  wire           clk,

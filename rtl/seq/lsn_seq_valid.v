@@ -20,7 +20,7 @@ module lsn_seq_valid #(
     parameter integer M        = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
     parameter integer KB_WORDS = `LSN_KB_WORDS,
     parameter integer WPB      = `LSN_AXI_DW / 32,                       // words per slot entry
-    parameter integer LCW      = 374                                     // LC_W of lsn_defs.vh
+    parameter integer LCW      = 408                                     // LC_W of lsn_defs.vh
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -204,7 +204,7 @@ module lsn_seq_valid #(
     else if (w_magic[15:0] != LSN_DESC_MAGIC[15:0]) fmt_rule = R_MAGIC;
     else if (w_magic[LSN_DM_VER_LSB+:8] != LSN_DESC_VERSION[7:0]) fmt_rule = R_VERSION;
     else if (w_magic[31:24] != 8'd0) fmt_rule = R_RSVD_MAGIC;
-    else if (w_ctrl[15:LSN_DC_RSVD_LSB] != 9'd0) fmt_rule = R_RSVD_CTRL;
+    else if (w_ctrl[15:LSN_DC_INT8] != 9'd0) fmt_rule = R_RSVD_CTRL;
     else if (w_shape[31:30] != 2'd0) fmt_rule = R_RSVD_SHAPE;
     else if (w_group[31:7] != 25'd0) fmt_rule = R_RSVD_GROUP;
     else if ((w_kern & LSN_DK_RSVD_MASK) != 32'd0) fmt_rule = R_RSVD_KERNEL;
@@ -479,6 +479,9 @@ module lsn_seq_valid #(
   assign layer_cfg[LC_RELU+:LC_RELU_W]         = w_ctrl[LSN_DC_RELU];
   assign layer_cfg[LC_POOL+:LC_POOL_W]         = c_pool;
   assign layer_cfg[LC_POOLC+:LC_POOLC_W]       = poolc_q;
+  // VERSION 0x02 fields: a VERSION 0x01 descriptor has neither mode bit set
+  assign layer_cfg[LC_INT8+:LC_INT8_W]         = 1'b0;
+  assign layer_cfg[LC_WCOMP+:LC_WCOMP_W]       = 1'b0;
   assign layer_cfg[LC_HCV_M1+:LC_HCV_M1_W]     = hcv_m1_q[9:0];
   assign layer_cfg[LC_WCV_M1+:LC_WCV_M1_W]     = wcv_m1_q[9:0];
   assign layer_cfg[LC_HO_M1+:LC_HO_M1_W]       = ho_m1_q;
@@ -493,5 +496,6 @@ module lsn_seq_valid #(
   assign layer_cfg[LC_OUT_BASE+:LC_OUT_BASE_W] = {cw[13][7:0], cw[12]};
   assign layer_cfg[LC_OUT_STR+:LC_OUT_STR_W]   = cw[14];
   assign layer_cfg[LC_TAG+:LC_TAG_W]           = d_tag;
+  assign layer_cfg[LC_KBYTES+:LC_KBYTES_W]     = 32'd0;
 
 endmodule

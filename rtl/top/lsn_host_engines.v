@@ -12,7 +12,7 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_engines #(
-    parameter integer LCW  = 374,                          // LC_W of lsn_defs.vh
+    parameter integer LCW  = 408,                          // LC_W of lsn_defs.vh
     parameter integer PCW  = 137,                          // PC_W of lsn_defs.vh
     parameter integer DW   = `LSN_AXI_DW,
     parameter integer IDW  = `LSN_AXI_IDW,
@@ -495,6 +495,8 @@ module lsn_host_engines #(
   // PRE column buffers and chunk FIFO (SEC-DED)
   assign err_ev[LSN_ES_PRE_CE]             = pre_ce_ev;
   assign err_ev[LSN_ES_PRE_UE]             = pre_ue_ev;
+  // compressed kernel blob format (kernel loader): not driven until the loader checks it
+  assign err_ev[LSN_ES_KFORMAT]            = 1'b0;
 
   assign err_addr[LSN_ES_PM_CE*40+:40]     = pm_err_addr;
   assign err_addr[LSN_ES_PM_UE*40+:40]     = pm_err_addr;
@@ -519,6 +521,7 @@ module lsn_host_engines #(
   assign err_addr[LSN_ES_OUT_BOUND*40+:40] = bound_addr;
   assign err_addr[LSN_ES_PRE_CE*40+:40]    = pre_ce_addr;
   assign err_addr[LSN_ES_PRE_UE*40+:40]    = pre_ue_addr;
+  assign err_addr[LSN_ES_KFORMAT*40+:40]   = 40'd0;
 
   // Injection routing: one single/double request pair per RAM kind, one
   // parity request per parity target.

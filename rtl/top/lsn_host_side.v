@@ -13,7 +13,7 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_side #(
-    parameter integer LCW  = 374,                          // LC_W of lsn_defs.vh
+    parameter integer LCW  = 408,                          // LC_W of lsn_defs.vh
     parameter integer PCW  = 137,                          // PC_W of lsn_defs.vh
     parameter integer DW   = `LSN_AXI_DW,
     parameter integer IDW  = `LSN_AXI_IDW,

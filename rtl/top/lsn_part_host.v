@@ -18,7 +18,7 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_host #(
-    parameter integer LCW       = 374,                                      // LC_W of lsn_defs.vh
+    parameter integer LCW       = 408,                                      // LC_W of lsn_defs.vh
     parameter integer PCW       = 137,                                      // PC_W of lsn_defs.vh
     parameter integer DW        = `LSN_AXI_DW,
     parameter integer IDW       = `LSN_AXI_IDW,

@@ -16,7 +16,7 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_input #(
-    parameter integer LCW      = 374,                                     // LC_W of lsn_defs.vh
+    parameter integer LCW      = 408,                                     // LC_W of lsn_defs.vh
     parameter integer PCW      = 137,                                     // PC_W of lsn_defs.vh
     parameter integer AXI_DW   = `LSN_AXI_DW,
     parameter integer C        = `LSN_NUM_SLICES,

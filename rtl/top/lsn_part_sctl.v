@@ -20,7 +20,7 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_sctl #(
-    parameter integer LCW       = 374,                        // LC_W of lsn_defs.vh
+    parameter integer LCW       = 408,                        // LC_W of lsn_defs.vh
     parameter integer PCW       = 137,                        // PC_W of lsn_defs.vh
     parameter integer EW        = 42,                         // PXE_W of lsn_defs.vh
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),

@@ -20,7 +20,7 @@
 module lsn_trk #(
     parameter integer LINES = `LSN_PM_LINES,
     parameter integer ROWS  = `LSN_TRK_ROWS,
-    parameter integer LCW   = 374,            // LC_W of lsn_defs.vh
+    parameter integer LCW   = 408,            // LC_W of lsn_defs.vh
     parameter integer PCW   = 137             // PC_W of lsn_defs.vh
 ) (
     input  wire                     clk,

@@ -16,7 +16,7 @@
 // ----------------------------------------------------------------------------
 module lsn_unpack_parse #(
     parameter integer BW  = 8,    // words per beat
-    parameter integer LCW = 374,  // LC_W of lsn_defs.vh
+    parameter integer LCW = 408,  // LC_W of lsn_defs.vh
     parameter integer PCW = 137   // PC_W of lsn_defs.vh
 ) (
     input  wire                    clk,

@@ -14,7 +14,7 @@
 // Handshakes: valid/ready on wd, wb, AW, W, B; wd_ready from registers.
 // ----------------------------------------------------------------------------
 module lsn_wdma #(
-    parameter integer LCW = 374,          // LC_W of lsn_defs.vh
+    parameter integer LCW = 408,          // LC_W of lsn_defs.vh
     parameter integer PCW = 137,          // PC_W of lsn_defs.vh
     parameter integer DW  = `LSN_AXI_DW,  // AXI data width
     parameter integer IDW = `LSN_AXI_IDW  // AXI ID width

@@ -22,7 +22,7 @@
 // ----------------------------------------------------------------------------
 module lsn_ctrl_props #(
     parameter int SLICE_IDX = 0,
-    parameter int LCW       = 374,  // LC_W of lsn_defs.vh (lsn_ctrl checks it)
+    parameter int LCW       = 408,  // LC_W of lsn_defs.vh (lsn_ctrl checks it)
     parameter int PCW       = 137,  // PC_W
     parameter int EW        = 42    // PXE_W
 ) (
