@@ -12,8 +12,8 @@
 // to lsn_seq's ports and its job_cnt.
 // ----------------------------------------------------------------------------
 module lsn_seq_chk #(
-    parameter integer LCW = 408,
-    parameter integer PCW = 137
+    parameter integer LCW = 409,
+    parameter integer PCW = 138
 ) (
     input wire           clk,
     input wire           rst_n,

@@ -15,7 +15,7 @@
 // flush: empties the skid buffer and every lane.
 // ----------------------------------------------------------------------------
 module lsn_alloc #(
-    parameter integer LCW        = 408,                     // LC_W of lsn_defs.vh
+    parameter integer LCW        = 409,                     // LC_W of lsn_defs.vh
     parameter integer C          = `LSN_NUM_SLICES,
     parameter integer FIFO_DEPTH = 32,                      // entries per lane
     parameter integer EW         = 42,                      // PXE_W of lsn_defs.vh

@@ -16,8 +16,8 @@
 //       the lowest reporting block.
 // ----------------------------------------------------------------------------
 module lsn_slice #(
-    parameter integer LCW       = 408,                      // LC_W of lsn_defs.vh
-    parameter integer PCW       = 137,                      // PC_W of lsn_defs.vh
+    parameter integer LCW       = 409,                      // LC_W of lsn_defs.vh
+    parameter integer PCW       = 138,                      // PC_W of lsn_defs.vh
     parameter integer EW        = 42,                       // PXE_W of lsn_defs.vh
     parameter integer C         = `LSN_NUM_SLICES,
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
@@ -143,7 +143,7 @@ module lsn_slice #(
 
   // ------------------------------------------------------------ used blocks
   // verilator lint_off UNUSEDSIGNAL
-  wire    [     6:0] np_m1 = pass_cfg[PC_NP_M1+:PC_NP_M1_W];
+  wire    [     7:0] np_m1 = pass_cfg[PC_NP_M1+:PC_NP_M1_W];
   wire    [     1:0] clog2 = layer_cfg[LC_CLOG2+:LC_CLOG2_W];
   // verilator lint_on UNUSEDSIGNAL
   wire    [     2:0] q_idx = SIDX >> clog2;

@@ -227,7 +227,7 @@ localparam integer LC_PADB_W     = 3;   localparam integer LC_PADB     = LC_PADT
 localparam integer LC_PADL_W     = 3;   localparam integer LC_PADL     = LC_PADB     + LC_PADB_W;
 localparam integer LC_PADR_W     = 3;   localparam integer LC_PADR     = LC_PADL     + LC_PADL_W;
 localparam integer LC_NOUT_M1_W  = 10;  localparam integer LC_NOUT_M1  = LC_PADR     + LC_PADR_W;
-localparam integer LC_NP_M1_W    = 7;   localparam integer LC_NP_M1    = LC_NOUT_M1  + LC_NOUT_M1_W;
+localparam integer LC_NP_M1_W    = 8;   localparam integer LC_NP_M1    = LC_NOUT_M1  + LC_NOUT_M1_W;
 localparam integer LC_CLOG2_W    = 2;   localparam integer LC_CLOG2    = LC_NP_M1    + LC_NP_M1_W;
 localparam integer LC_SHIFT_W    = 5;   localparam integer LC_SHIFT    = LC_CLOG2    + LC_CLOG2_W;
 localparam integer LC_RELU_W     = 1;   localparam integer LC_RELU     = LC_SHIFT    + LC_SHIFT_W;
@@ -256,7 +256,7 @@ localparam integer LC_W          = LC_KBYTES + LC_KBYTES_W;
 // ---------------------------------------------------------------- pass configuration bus
 // Broadcast by seq, stable from seq_pass_start to the end of the pass.
 localparam integer PC_IDX_W      = 10;  localparam integer PC_IDX      = 0;                        // pass index p
-localparam integer PC_NP_M1_W    = 7;   localparam integer PC_NP_M1    = PC_IDX      + PC_IDX_W;   // Np' - 1 of this pass
+localparam integer PC_NP_M1_W    = 8;   localparam integer PC_NP_M1    = PC_IDX      + PC_IDX_W;   // Np' - 1 of this pass
 localparam integer PC_OSEG_W     = 13;  localparam integer PC_OSEG     = PC_NP_M1    + PC_NP_M1_W; // output segments per row
 localparam integer PC_KOFF_W     = 32;  localparam integer PC_KOFF     = PC_OSEG     + PC_OSEG_W;  // blob offset of the pass
 localparam integer PC_KBYTES_W   = 32;  localparam integer PC_KBYTES   = PC_KOFF     + PC_KOFF_W;  // blob bytes of the pass

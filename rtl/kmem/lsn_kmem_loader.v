@@ -14,8 +14,8 @@
 // CRC:  kl_kernel_crc = zlib CRC-32 of every blob byte since layer_start.
 // ----------------------------------------------------------------------------
 module lsn_kmem_loader #(
-    parameter integer LCW    = 408,                     // LC_W of lsn_defs.vh
-    parameter integer PCW    = 137,                     // PC_W of lsn_defs.vh
+    parameter integer LCW    = 409,                     // LC_W of lsn_defs.vh
+    parameter integer PCW    = 138,                     // PC_W of lsn_defs.vh
     parameter integer AXI_DW = `LSN_AXI_DW,
     parameter integer C      = `LSN_NUM_SLICES,
     parameter integer KB_AW  = $clog2(`LSN_KB_WORDS),
@@ -90,7 +90,8 @@ module lsn_kmem_loader #(
   wire [ LC_CLOG2_W-1:0] cfg_clog2 = layer_cfg[LC_CLOG2+:LC_CLOG2_W];
   wire [  LC_KHKW_W-1:0] cfg_khkw = layer_cfg[LC_KHKW+:LC_KHKW_W];
   wire [LC_NIN_M1_W-1:0] cfg_nin_m1 = layer_cfg[LC_NIN_M1+:LC_NIN_M1_W];
-  wire [ PC_NP_M1_W-1:0] cfg_np_m1 = pass_cfg[PC_NP_M1+:PC_NP_M1_W];
+  // bit 7 of Np' - 1: INT8 passes only (up to 2*M/K maps)
+  wire [            6:0] cfg_np_m1 = pass_cfg[PC_NP_M1+:7];
   wire [ BEAT_CNT_W-1:0] cfg_beats = pass_cfg[PC_KBYTES+BEAT_LSB+:BEAT_CNT_W];
   reg  [            2:0] lane_mask;  // K - 1
 
@@ -200,8 +201,8 @@ module lsn_kmem_loader #(
       wmask_last_q <= 8'd0;
     end else if (pass_start) begin
       beats_q      <= cfg_beats;
-      bch_last_q   <= cfg_np_m1[PC_NP_M1_W-1:2];
-      wch_last_q   <= cfg_np_m1[PC_NP_M1_W-1:3];
+      bch_last_q   <= cfg_np_m1[2+:BCH_W];  // INT16 passes: Np' <= 128
+      wch_last_q   <= cfg_np_m1[3+:WCH_W];
       tap_last_q   <= cfg_khkw - 1'b1;
       bmask_last_q <= ~(4'b1110 << cfg_np_m1[1:0]);
       wmask_last_q <= ~(8'b1111_1110 << cfg_np_m1[2:0]);

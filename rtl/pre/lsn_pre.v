@@ -19,8 +19,8 @@
 //           next pass_start; flush clears all. Events from flops.
 // ----------------------------------------------------------------------------
 module lsn_pre #(
-    parameter integer LCW         = 408,              // LC_W of lsn_defs.vh
-    parameter integer PCW         = 137,              // PC_W of lsn_defs.vh
+    parameter integer LCW         = 409,              // LC_W of lsn_defs.vh
+    parameter integer PCW         = 138,              // PC_W of lsn_defs.vh
     parameter integer C           = `LSN_NUM_SLICES,
     parameter integer CHUNK_DEPTH = 32,               // chunk FIFO entries
     parameter integer CREDITS     = 4,                // column buffers per slice

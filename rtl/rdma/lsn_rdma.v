@@ -19,8 +19,8 @@
 //   (bursts are up to 16 beats).
 // ----------------------------------------------------------------------------
 module lsn_rdma #(
-    parameter integer LCW = 408,          // LC_W of lsn_defs.vh
-    parameter integer PCW = 137,          // PC_W of lsn_defs.vh
+    parameter integer LCW = 409,          // LC_W of lsn_defs.vh
+    parameter integer PCW = 138,          // PC_W of lsn_defs.vh
     parameter integer DW  = `LSN_AXI_DW,  // AXI data width
     parameter integer IDW = `LSN_AXI_IDW  // AXI ID width
 ) (

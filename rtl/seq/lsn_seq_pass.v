@@ -12,8 +12,8 @@
 // its own flop); the registers change only at init, advance and in setup.
 // ----------------------------------------------------------------------------
 module lsn_seq_pass #(
-    parameter integer LCW = 408,  // LC_W of lsn_defs.vh
-    parameter integer PCW = 137   // PC_W of lsn_defs.vh
+    parameter integer LCW = 409,  // LC_W of lsn_defs.vh
+    parameter integer PCW = 138   // PC_W of lsn_defs.vh
 ) (
     input  wire           clk,
     input  wire           rst_n,
@@ -48,7 +48,7 @@ module lsn_seq_pass #(
 
   wire [ 9:0] nin_m1 = layer_cfg[LC_NIN_M1+:LC_NIN_M1_W];
   wire [ 9:0] nout_m1 = layer_cfg[LC_NOUT_M1+:LC_NOUT_M1_W];
-  wire [ 6:0] np_m1 = layer_cfg[LC_NP_M1+:LC_NP_M1_W];
+  wire [ 6:0] np_m1 = layer_cfg[LC_NP_M1+:7];  // INT16 passes: at most 128 maps
   wire [ 9:0] wo_m1 = layer_cfg[LC_WO_M1+:LC_WO_M1_W];
   wire [ 5:0] khkw = layer_cfg[LC_KHKW+:LC_KHKW_W];
   wire [39:0] out_base = layer_cfg[LC_OUT_BASE+:LC_OUT_BASE_W];
@@ -145,7 +145,7 @@ module lsn_seq_pass #(
 
   // ------------------------------------------------------------ pass_cfg
   assign pass_cfg[PC_IDX+:PC_IDX_W]           = idx_q;
-  assign pass_cfg[PC_NP_M1+:PC_NP_M1_W]       = npp_m1_q;
+  assign pass_cfg[PC_NP_M1+:PC_NP_M1_W]       = {1'b0, npp_m1_q};
   assign pass_cfg[PC_OSEG+:PC_OSEG_W]         = oseg_q;
   assign pass_cfg[PC_KOFF+:PC_KOFF_W]         = koff_q;
   assign pass_cfg[PC_KBYTES+:PC_KBYTES_W]     = kbytes_q;

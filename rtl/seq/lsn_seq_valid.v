@@ -20,7 +20,7 @@ module lsn_seq_valid #(
     parameter integer M        = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
     parameter integer KB_WORDS = `LSN_KB_WORDS,
     parameter integer WPB      = `LSN_AXI_DW / 32,                       // words per slot entry
-    parameter integer LCW      = 408                                     // LC_W of lsn_defs.vh
+    parameter integer LCW      = 409                                     // LC_W of lsn_defs.vh
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -473,7 +473,7 @@ module lsn_seq_valid #(
   assign layer_cfg[LC_PADL+:LC_PADL_W]         = pad_l;
   assign layer_cfg[LC_PADR+:LC_PADR_W]         = pad_r;
   assign layer_cfg[LC_NOUT_M1+:LC_NOUT_M1_W]   = nout_m1;
-  assign layer_cfg[LC_NP_M1+:LC_NP_M1_W]       = np_m1;
+  assign layer_cfg[LC_NP_M1+:LC_NP_M1_W]       = {1'b0, np_m1};  // 8 bits with INT8
   assign layer_cfg[LC_CLOG2+:LC_CLOG2_W]       = clog2;
   assign layer_cfg[LC_SHIFT+:LC_SHIFT_W]       = shift;
   assign layer_cfg[LC_RELU+:LC_RELU_W]         = w_ctrl[LSN_DC_RELU];

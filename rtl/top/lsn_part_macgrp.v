@@ -25,7 +25,7 @@ module lsn_part_macgrp #(
     parameter integer KB_AW   = $clog2(`LSN_KB_WORDS),
     parameter integer C_W     = (C > 1) ? $clog2(C) : 1,
     parameter integer G_W     = 2,                         // group index width
-    parameter integer NPM_W   = 7,                         // PC_NP_M1_W of lsn_defs.vh
+    parameter integer NPM_W   = 8,                         // PC_NP_M1_W of lsn_defs.vh
     parameter integer MG_EA_W = 2 + $clog2(`LSN_KB_WORDS)  // {block in group, word}
 ) (
     input  wire               clk,
@@ -105,7 +105,10 @@ module lsn_part_macgrp #(
   // q = slice_idx >> CLUSTER_LOG2 (the slice's number within its lane)
   wire    [   2:0] sidx3 = {{(3 - C_W) {1'b0}}, slice_idx};
   wire    [   2:0] q_idx = sidx3 >> cluster_log2;
-  wire    [   6:0] np_cmp = np_m1[6:0];
+  // verilator lint_off UNUSEDSIGNAL
+  wire    [   7:0] np_all = np_m1;  // bit 7: INT8 passes (up to 2*M/K maps)
+  // verilator lint_on UNUSEDSIGNAL
+  wire    [   6:0] np_cmp = np_all[6:0];
   reg     [NB-1:0] blk_en_q;
   reg     [NB-1:0] blk_en_d;
   integer          bi;

@@ -19,8 +19,8 @@ module lsn_unpack #(
     parameter integer PM_LINES = `LSN_PM_LINES,
     parameter integer OVF_FILT = 4,
     parameter integer WQ_DEPTH = 4,
-    parameter integer LCW      = 408,            // LC_W of lsn_defs.vh
-    parameter integer PCW      = 137             // PC_W of lsn_defs.vh
+    parameter integer LCW      = 409,            // LC_W of lsn_defs.vh
+    parameter integer PCW      = 138             // PC_W of lsn_defs.vh
 ) (
     input  wire                        clk,
     input  wire                        rst_n,

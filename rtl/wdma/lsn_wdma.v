@@ -14,8 +14,8 @@
 // Handshakes: valid/ready on wd, wb, AW, W, B; wd_ready from registers.
 // ----------------------------------------------------------------------------
 module lsn_wdma #(
-    parameter integer LCW = 408,          // LC_W of lsn_defs.vh
-    parameter integer PCW = 137,          // PC_W of lsn_defs.vh
+    parameter integer LCW = 409,          // LC_W of lsn_defs.vh
+    parameter integer PCW = 138,          // PC_W of lsn_defs.vh
     parameter integer DW  = `LSN_AXI_DW,  // AXI data width
     parameter integer IDW = `LSN_AXI_IDW  // AXI ID width
 ) (

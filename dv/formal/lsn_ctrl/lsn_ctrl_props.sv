@@ -22,8 +22,8 @@
 // ----------------------------------------------------------------------------
 module lsn_ctrl_props #(
     parameter int SLICE_IDX = 0,
-    parameter int LCW       = 408,  // LC_W of lsn_defs.vh (lsn_ctrl checks it)
-    parameter int PCW       = 137,  // PC_W
+    parameter int LCW       = 409,  // LC_W of lsn_defs.vh (lsn_ctrl checks it)
+    parameter int PCW       = 138,  // PC_W
     parameter int EW        = 42    // PXE_W
 ) (
     input logic           clk,
