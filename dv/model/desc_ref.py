@@ -335,6 +335,8 @@ def layer_fields(d):
         "IN_BASE": d.in_base & (ADDR_LIMIT - 1), "IN_STR": d.in_stride,
         "KBASE": d.kbase & (ADDR_LIMIT - 1), "OUT_BASE": d.out_base & (ADDR_LIMIT - 1),
         "OUT_STR": d.out_stride, "TAG": d.tag,
+        # VERSION 0x02 fields: zero in a VERSION 0x01 descriptor
+        "INT8": 0, "WCOMP": 0, "KBYTES": 0,
     }
 
 
@@ -352,6 +354,7 @@ def pass_fields(d, resident=False):
             "OUT_BASE": (d.out_base + p * d.out_stride) & (ADDR_LIMIT - 1),
             "FIRST": int(p == 0), "LAST": int(p == n_passes(d) - 1),
             "RESID": int(p > 0 and bool(resident)),
+            "KHALF": 0,  # kernel-bank half: 0 without next-pass prefetch
         })
         koff += kb
     return out
@@ -362,15 +365,16 @@ def pass_fields(d, resident=False):
 LC_LAYOUT = [
     ("H_M1", 10), ("W_M1", 10), ("NIN_M1", 10), ("CPG_M1", 7), ("NGRP_M1", 3),
     ("CPGL_M1", 7), ("KH_M1", 3), ("KW_M1", 3), ("PADT", 3), ("PADB", 3),
-    ("PADL", 3), ("PADR", 3), ("NOUT_M1", 10), ("NP_M1", 7), ("CLOG2", 2),
-    ("SHIFT", 5), ("RELU", 1), ("POOL", 1), ("POOLC", 1), ("HCV_M1", 10),
+    ("PADL", 3), ("PADR", 3), ("NOUT_M1", 10), ("NP_M1", 8), ("CLOG2", 2),
+    ("SHIFT", 5), ("RELU", 1), ("POOL", 1), ("POOLC", 1), ("INT8", 1), ("WCOMP", 1),
+    ("HCV_M1", 10),
     ("WCV_M1", 10), ("HO_M1", 10), ("WO_M1", 10), ("NSTR_M1", 10), ("KHKW", 6),
     ("SEGF", 13), ("SEGL", 13), ("IN_BASE", 40), ("IN_STR", 32), ("KBASE", 40),
-    ("OUT_BASE", 40), ("OUT_STR", 32), ("TAG", 16),
+    ("OUT_BASE", 40), ("OUT_STR", 32), ("TAG", 16), ("KBYTES", 32),
 ]
 PC_LAYOUT = [
-    ("IDX", 10), ("NP_M1", 7), ("OSEG", 13), ("KOFF", 32), ("KBYTES", 32),
-    ("OUT_BASE", 40), ("FIRST", 1), ("LAST", 1), ("RESID", 1),
+    ("IDX", 10), ("NP_M1", 8), ("OSEG", 13), ("KOFF", 32), ("KBYTES", 32),
+    ("OUT_BASE", 40), ("FIRST", 1), ("LAST", 1), ("RESID", 1), ("KHALF", 1),
 ]
 
 

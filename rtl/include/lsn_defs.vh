@@ -64,6 +64,9 @@ localparam integer LSN_MBIST_RD_LAT   = 4;   // MBIST port: read in cycle T, mbi
 localparam integer LSN_MG_BLKS        = 4;   // MAC blocks (with kernel banks) per MAC-group partition
 localparam integer LSN_MG_NUM         = LSN_MPS / LSN_MG_BLKS;  // MAC groups per slice
 localparam integer LSN_MG_W           = $clog2(LSN_MG_NUM);     // MAC-group index width
+// MAC-block hand-off: two accumulator sets (set 1 used in INT8 mode) x two output rows x int32
+localparam integer LSN_HAND_SETS      = 2;
+localparam integer LSN_HAND_W         = LSN_HAND_SETS * 2 * 32;
 
 // ---------------------------------------------------------------- limits
 localparam integer LSN_MAX_HW        = 512;   // rows and columns of a map
@@ -264,7 +267,8 @@ localparam integer PC_OUT_BASE_W = 40;  localparam integer PC_OUT_BASE = PC_KBYT
 localparam integer PC_FIRST_W    = 1;   localparam integer PC_FIRST    = PC_OUT_BASE + PC_OUT_BASE_W;
 localparam integer PC_LAST_W     = 1;   localparam integer PC_LAST     = PC_FIRST    + PC_FIRST_W;
 localparam integer PC_RESID_W    = 1;   localparam integer PC_RESID    = PC_LAST     + PC_LAST_W;  // input resident: no re-stream
-localparam integer PC_W          = PC_RESID + PC_RESID_W;
+localparam integer PC_KHALF_W    = 1;   localparam integer PC_KHALF    = PC_RESID    + PC_RESID_W; // kernel-bank half the pass reads
+localparam integer PC_W          = PC_KHALF + PC_KHALF_W;
 
 // ---------------------------------------------------------------- MBIST bus
 // One RAM is selected by ID; the others ignore the bus and return zero.
