@@ -16,7 +16,12 @@ Terms and mapping
 K = 2^L lanes, L = ``LC_CLOG2``, K <= C. Slice s is in lane j = s & (K-1) and
 is the q-th slice of that lane, q = s >> L. MAC block i of slice s computes
 pass-local output map m = 16q + i from the channels c with c & (K-1) = j.
-Slice s is *assigned* in a pass when 16q <= ``PC_NP_M1``. The rule is
+In INT8 mode (layer bus ``LC_INT8``) MAC block i holds the two maps 2m and
+2m+1 (m = 16q + i; mac page), so a slice of a lane holds 32 maps and the
+blocks of a lane count ceil(Np'/2). Slice s is *assigned* in a pass when
+16q <= ``PC_NP_M1`` (INT16) or 16q <= ``PC_NP_M1`` >> 1, i.e. 32q <=
+``PC_NP_M1`` (INT8); Np' is at most 2*M/K in INT8 mode (8-bit
+``PC_NP_M1``). The rule is
 lsn_ctrl's alone; nothing outside the controller repeats it. An assigned
 slice computes every entry of its lane. An unassigned slice *discards* them:
 its ``sl_pop`` is high in every cycle its head is valid (one entry per cycle;
@@ -77,7 +82,8 @@ bc_hand, bc_hand_slot[3]`` (all from flops); ``credit_ret, kl_pass_done``;
 inj_par, inj_par_done``.
 
 Layer fields used: ``KH_M1, KW_M1, PADL, WCV_M1, HCV_M1, POOL, CLOG2, KHKW``;
-pass field ``NP_M1``. ``pass_start`` registers *assigned* (16q <= NP_M1),
+pass field ``NP_M1``; ``INT8`` for the assignment. ``pass_start`` registers
+*assigned* (16q <= NP_M1, INT8: 16q <= NP_M1 >> 1),
 sets the ring pointer to PAD_LEFT and the stripe counter to 0;
 ``layer_start`` and ``flush`` clear *assigned*. So from ``layer_start`` or
 ``flush`` until the next ``pass_start`` every controller discards what its
@@ -205,6 +211,12 @@ it at the MAC input in t3; the product accumulates at the end of t5;
 16q + i <= NP_M1 (registered at ``pass_start``); an unused block neither
 reads its bank (never written in the pass: its ECC would fault) nor
 accumulates, and hands off zeros.
+
+lsn_slice runs INT16 layers only: its MAC blocks have ``in_int8`` low, its
+``hand_data`` carries set 0 of each block (64 bits), and its banks are used
+whole (``rd_half`` = ``wr_half`` = 0). The block's slice is lsn_part_slice
+(partitions page), which carries the INT8 mode, the 128-bit hand-off per
+block and the bank halves.
 
 Kernel writes: the beat is registered in the slice (t+1) and written into
 the banks with ``kw_be`` in t+1; the banks never read and write in one

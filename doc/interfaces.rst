@@ -413,19 +413,23 @@ pointer, never computed with a modulo operator.
 lsn_kbank (kmem) and lsn_mac (mac)
 ----------------------------------
 
-lsn_kbank: one bank per MAC block, lsn_ram_1p_ecc of KB_WORDS x 16::
+lsn_kbank: one bank per MAC block, two halves of KB_WORDS/2 x 16, each an
+lsn_ram_1p_ecc (kmem page)::
 
-  input  rd_en / [KB_AW-1:0] rd_addr     // data 2 cycles later
+  input  rd_en / rd_half / [KB_AW-1:0] rd_addr     // data 2 cycles later
   output [15:0] rd_data
-  input  wr_en / [KB_AW-1:0] wr_addr / [15:0] wr_data
+  input  wr_en / wr_half / [KB_AW-1:0] wr_addr / [15:0] wr_data
   output ce_ev, ue_ev
 
-lsn_mac: one 16x16 multiplier (two stages), 2*kw 32-bit accumulators::
+lsn_mac: one 16x16 multiplier (two stages), two sets of 2*kw 32-bit
+accumulators (set 1 in INT8 mode)::
 
-  input         in_mac / [15:0] in_value / [15:0] in_weight
-  input         in_orow / [2:0] in_slot / in_hand / [2:0] in_hand_slot
-  output        hand_valid
-  output [63:0] hand_data          // {row 1, row 0} of the handed-off column, int32 each
+  input          in_int8
+  input          in_mac / [15:0] in_value / [15:0] in_weight
+  input          in_orow / [2:0] in_slot / in_hand / [2:0] in_hand_slot
+  output         hand_valid
+  output [127:0] hand_data         // LSN_HAND_W: {set 1 row 1, set 1 row 0, set 0 row 1,
+                                   //  set 0 row 0} of the handed-off column, int32 each
 
 The slice delays the broadcast so that weight and value meet at the
 multiplier; a hand-off travels with the product stream, so it clears a slot

@@ -13,23 +13,59 @@ lsn_kbank
 ::
 
   input         clk, rst_n
-  input         rd_en / [KB_AW-1:0] rd_addr     // read, data 2 cycles later
+  input         rd_en / rd_half / [KB_AW-1:0] rd_addr   // read, data 2 cycles later
   output        rd_valid
-  output [15:0] rd_data                         // corrected weight
-  input         wr_en / [KB_AW-1:0] wr_addr / [15:0] wr_data
-  output        ce_ev, ue_ev                    // with rd_valid
-  output [KB_AW-1:0] err_addr                   // address of the read
+  output [15:0] rd_data                                 // corrected word
+  input         wr_en / wr_half / [KB_AW-1:0] wr_addr / [15:0] wr_data
+  output        ce_ev, ue_ev                            // with rd_valid
+  output [KB_AW-1:0] err_addr                           // bank address of the read
   input  [1:0]  inj_ecc / output inj_done
   input         scan_en, MBIST bus (MB_ID parameter)
 
-One ``lsn_ram_1p_ecc #(KB_WORDS, 16, MB_ID)``. ``en = rd_en | wr_en``, ``we =
-wr_en``, the address is ``wr_addr`` when writing, else ``rd_addr`` (a 2:1 mux
-before the SRAM access). Read in cycle n: ``rd_valid``, ``rd_data``,
-``ce_ev``, ``ue_ev`` and ``err_addr`` in cycle n+2 (SRAM access stage, ECC
-decode stage). A read and a write in one cycle are illegal (checker); the
-write wins. ``inj_ecc`` corrupts every write while it is non-zero and
-``inj_done`` is high in that write cycle (common-cell rule). The slice sets
-``MB_ID = LSN_MB_ID_KB + 16*SLICE_IDX + i``.
+The bank is two *halves*, each one ``lsn_ram_1p_ecc #(KB_WORDS/2, 16,
+MB_ID)`` (its own macros, SEC-DED encoder and decoder): half 0 holds bank
+addresses 0 .. KB_WORDS/2-1, half 1 the addresses from KB_WORDS/2 up.
+Next-pass kernel prefetch (architecture decisions for the next release)
+reads one half for the running pass while the loader writes the other.
+
+* Half of an access: ``h = half | addr[KB_AW-1]``, word ``addr[KB_AW-2:0]``
+  within the half, for the read port (``rd_half``, ``rd_addr``) and the
+  write port (``wr_half``, ``wr_addr``) alike. A bank used whole (no
+  prefetch: ``rd_half`` = ``wr_half`` = 0) is addressed as one RAM of
+  KB_WORDS words, the address MSB selecting the half. With prefetch the
+  pass's kernel fits half a bank: ``half`` names the half and the address
+  is within it (``half`` = 1 with ``addr[KB_AW-1]`` = 1 is illegal; the
+  checker flags it).
+* Half h: ``en = (rd_en & rh == h) | (wr_en & wh == h)``, ``we = wr_en & wh
+  == h``, the address is the write word when writing h, else the read word
+  (a 2:1 mux per half before the SRAM access). A read of one half and a
+  write of the other in the same cycle both happen. A read and a write of
+  the same half in one cycle are illegal (checker); the write wins and the
+  read is dropped.
+* Read in cycle n: ``rd_valid``, ``rd_data``, ``ce_ev``, ``ue_ev`` and
+  ``err_addr`` in cycle n+2 (SRAM access stage, ECC decode stage), from the
+  half that was read: ``rd_data`` is that half's corrected word (a 2:1 mux
+  selected by the halves' read-valid flops), ``ce_ev`` / ``ue_ev`` its
+  events, ``err_addr = {h, word}`` the bank address of the read.
+* ``inj_ecc`` goes to both halves and corrupts every write while it is
+  non-zero; ``inj_done`` (the OR of the halves') is high in that write
+  cycle (common-cell rule).
+* MBIST: both halves carry the bank's ``MB_ID``; the MBIST address is the
+  bank address (half ``mbist_addr[KB_AW-1]``, word ``mbist_addr[KB_AW-2:0]``):
+  the bank passes ``mbist_en`` to half h only when ``mbist_addr[KB_AW-1]`` =
+  h, and ``mbist_rdata`` is the OR of the halves' (each zero unless it was
+  read). The raw word is the 22-bit codeword as before, so the MBIST
+  address map and data of a bank are unchanged (registers page).
+* The slice sets ``MB_ID = LSN_MB_ID_KB + 16*SLICE_IDX + i``.
+* Macros (``LSN_ASAP7``): a half is 512 x 22 bits on driver-monitor (two
+  ``fakeram7_256x32``, four per bank as before) and 2,048 x 22 on
+  front-camera (one ``fakeram7_2048x39``, two per bank as before).
+
+Without prefetch the bank behaves as the single RAM it replaces: same
+latency, data, events, error address and MBIST map. Used by the MAC group
+(partitions page): ``rd_half`` is ``PC_KHALF`` of the pass (registered at
+``pass_start``), ``rd_addr`` the broadcast kernel address; ``wr_half`` is the
+kernel-write bus bit ``kwr_half`` of the beat, ``wr_addr`` its ``kw_addr``.
 
 Blob format (one pass)
 ----------------------
@@ -52,6 +88,14 @@ Placement of weight chunk t of (c, ky, kx), L = ``CLUSTER_LOG2``:
 * address ``kw_addr = (c >> L)*kh*kw + ky*kw + kx``, kept by counters: tap
   counter p = ky*kw + kx (0..kh*kw-1) and a base that grows by kh*kw when c
   passes a multiple of K; ``kw_addr = base + p`` (one add).
+
+Kernel-write half: the kernel-write bus carries ``kwr_half`` with each
+beat (contract of the next release: the loader drives it; 0 without
+prefetch). With ``kwr_half`` = 0, ``kw_addr`` is a bank address as above
+(its MSB selects the half); with ``kwr_half`` = 1, ``kw_addr`` is below
+KB_WORDS/2 and addresses half 1. A loader that prefetches the next pass
+writes the half that the running pass does not read (``PC_KHALF``), with the
+address within that half.
 
 Bias chunk t: ``bias_valid``, ``bias_base = 4t``, ``bias_be`` bit k when
 4t + k < Np', ``bias_data`` = the chunk.
@@ -117,10 +161,17 @@ How it is tested
 
 Unit tests (``dv/unit/kmem``, from this page, independently of the RTL): lsn_kbank
 write/read with random addresses, ECC injection (single: corrected data and
-``ce_ev``; double: ``ue_ev``), MBIST raw access; lsn_kmem_loader with blobs
+``ce_ev``; double: ``ue_ev``), MBIST raw access of both halves; halves: reads
+of one half with writes of the other in the same cycles (both take effect),
+``rd_half`` / ``wr_half`` against the address MSB, error addresses of both
+halves; lsn_kmem_loader with blobs
 from a Python generator of this page's format (random Np' 1..128, K, kernel
 size, Nin, both AXI widths, random ``kd_valid`` gaps), expected bank writes
 and biases from the generator, CRC from ``zlib.crc32``. The checker
 ``lsn_kmem_loader_chk`` checks the kd handshake, ``kw_be`` within one half,
 ``kw_slice`` < C, ``kd_last`` on the counted last beat, and
 ``kl_pass_done`` only after the last write.
+The bank's checker ``lsn_kbank_chk`` checks that a read and a write never
+meet in one half in one cycle, that ``rd_half`` / ``wr_half`` come only with
+an address within the half, and that ``rd_valid`` follows each functional
+read by two cycles.

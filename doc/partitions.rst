@@ -282,14 +282,29 @@ about 45,000. ``lsn_part_slice`` only connects them.
   its latency: the copy register was already the first stage after the
   controller, now on the other side of the boundary.
 * Hand-off: the MAC blocks' hand-off flops drive the group's
-  ``hand_data``; group 0's block 0 drives the slice's ``hand_valid`` (every
-  block hands off in the same cycle). ``credit_ret`` goes to the slice
+  ``hand_data``, ``LSN_HAND_W`` = 128 bits per block (mac page: {set 1 row
+  1, set 1 row 0, set 0 row 1, set 0 row 0}); block j of group g is block
+  4g + j of the slice, in bits ``LSN_HAND_W*(4g+j)`` up of the slice's
+  ``hand_data`` (16 x 128 bits), and slice s is in bits
+  ``16*LSN_HAND_W*s`` up of the bus to PRE. Group 0's block 0 drives the
+  slice's ``hand_valid`` (every block hands off in the same cycle). ``credit_ret`` goes to the slice
   controller's port and the controller unchanged, so the credit loop is the
   one measured above.
+* Layer mode and kernel half: a group keeps registered copies of the
+  layer bus bit ``LC_INT8`` (loaded at ``layer_start`` and ``pass_start``)
+  and of the pass bus bit ``PC_KHALF`` (loaded at ``pass_start``), like the
+  broadcast copy; the INT8 copy drives ``in_int8`` of its four MAC blocks,
+  the KHALF copy ``rd_half`` of its four banks. The kernel-write bus copy
+  carries ``kwr_half`` (kmem page) into the group's kernel-write register,
+  which drives the banks' ``wr_half``. In lsn_npu ``kwr_half`` of every
+  slice is tied to 0 until the PRE partition's kernel-write outputs carry
+  it.
 * Per-instance ties: a group takes ``slice_idx`` and ``grp_idx`` as inputs
   (lsn_part_slice ties them), for the kernel-write select (``kw_slice``),
   the used-block enables (block 4g + j of the slice is used when
-  ``16q + 4g + j <= NP_M1``), its MBIST IDs (bank j answers to
+  ``16q + 4g + j <= NP_M1``, in INT8 mode when ``16q + 4g + j <= NP_M1 >>
+  1``: a block holds maps 2b and 2b+1 of its lane, b = 16q + 4g + j, so a
+  lane uses ceil(Np'/2) blocks), its MBIST IDs (bank j answers to
   ``LSN_MB_ID_KB + 16 * slice + 4g + j``: the group passes the bus to its
   banks, which carry the IDs ``LSN_MB_ID_KB + j``, only when the upper ID
   bits name the group) and the ONCE select (slice 0). All groups of all slices are
