@@ -1,22 +1,65 @@
 // ----------------------------------------------------------------------------
-// lsn_kbank_chk: bound checker of lsn_kbank: a read and a write never share a
-// cycle (kernel load and compute are separated by kl_pass_done).
+// lsn_kbank_chk: bound checker of lsn_kbank (kernel memory page).
+//
+// Checks: a read and a write never meet in one half in one cycle (kernel
+// load and compute of one half are separated by kl_pass_done; prefetch
+// writes the other half); rd_half / wr_half come only with an address
+// within the half; rd_valid follows each functional read by two cycles and
+// nothing else.
 // ----------------------------------------------------------------------------
-module lsn_kbank_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic rd_en,
-    input logic wr_en
+module lsn_kbank_chk #(
+    parameter int AW = 10
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          rd_en,
+    input logic          rd_half,
+    input logic [AW-1:0] rd_addr,
+    input logic          wr_en,
+    input logic          wr_half,
+    input logic [AW-1:0] wr_addr,
+    input logic          rd_valid,
+    input logic          scan_en,
+    input logic          mbist_en
 );
 
-  a_rd_wr_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_en && wr_en));
+  logic rd_h;
+  logic wr_h;
+  logic rd_ok;  // a functional read takes place this cycle
+
+  assign rd_h  = rd_half | rd_addr[AW-1];
+  assign wr_h  = wr_half | wr_addr[AW-1];
+  assign rd_ok = rd_en && !(wr_en && wr_h == rd_h) && !scan_en && !mbist_en;
+
+  a_rd_wr_same_half :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_en && wr_en && rd_h == wr_h));
+
+  a_rd_half_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_en && rd_half |-> !rd_addr[AW-1]);
+
+  a_wr_half_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en && wr_half |-> !wr_addr[AW-1]);
+
+  a_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ok |-> ##2 rd_valid);
+
+  a_rd_valid_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(rd_en, 2));
 
 endmodule
 
-bind lsn_kbank lsn_kbank_chk u_lsn_kbank_chk (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .rd_en(rd_en),
-    .wr_en(wr_en)
+bind lsn_kbank lsn_kbank_chk #(
+    .AW(AW)
+) u_lsn_kbank_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .rd_en   (rd_en),
+    .rd_half (rd_half),
+    .rd_addr (rd_addr),
+    .wr_en   (wr_en),
+    .wr_half (wr_half),
+    .wr_addr (wr_addr),
+    .rd_valid(rd_valid),
+    .scan_en (scan_en),
+    .mbist_en(mbist_en)
 );

@@ -1,15 +1,20 @@
 // ----------------------------------------------------------------------------
-// lsn_kbank: kernel bank of one MAC block, KB_WORDS x 16-bit weights with
-// SEC-DED (lsn_ram_1p_ecc).
+// lsn_kbank: kernel bank of one MAC block, DEPTH x 16-bit words with SEC-DED
+// in two halves of DEPTH/2 words (two lsn_ram_1p_ecc), so that a pass reads
+// one half while the loader writes the other (next-pass kernel prefetch).
 //
-// Function: reads during compute, writes during kernel load; a read and a
-//           write in one cycle are illegal (the write wins, the checker
-//           flags it). The address mux sits before the SRAM access.
+// Function: an access goes to half (half | addr MSB), word addr[AW-2:0]; a
+//           bank used whole (rd_half = wr_half = 0) is one RAM of DEPTH
+//           words. A read of one half and a write of the other in one cycle
+//           both happen; a read and a write of the same half in one cycle
+//           are illegal (the write wins, the checker flags it).
 // Latency:  read in cycle n: rd_valid, rd_data (corrected), ce_ev, ue_ev and
-//           err_addr in cycle n+2 (SRAM access, then registered decode).
+//           err_addr ({half, word}) in cycle n+2 (SRAM access, then
+//           registered decode), from the half that was read.
 // Injection: inj_ecc corrupts every write while non-zero; inj_done is high
 //           in that write cycle (common-cell rule).
-// MBIST:    MB_ID = LSN_MB_ID_KB + global block index (set by the slice).
+// MBIST:    MB_ID = LSN_MB_ID_KB + global block index (set by the slice);
+//           both halves answer to it, the MBIST address MSB selects the half.
 // ----------------------------------------------------------------------------
 module lsn_kbank #(
     parameter integer DEPTH = `LSN_KB_WORDS,
@@ -19,11 +24,13 @@ module lsn_kbank #(
     input  wire                     rst_n,
     // read port (compute)
     input  wire                     rd_en,
+    input  wire                     rd_half,      // half read by the pass; 0: address MSB
     input  wire [$clog2(DEPTH)-1:0] rd_addr,
     output wire                     rd_valid,
     output wire [             15:0] rd_data,
     // write port (kernel load)
     input  wire                     wr_en,
+    input  wire                     wr_half,      // half written; 0: address MSB
     input  wire [$clog2(DEPTH)-1:0] wr_addr,
     input  wire [             15:0] wr_data,
     // ECC events, valid with rd_valid
@@ -46,46 +53,93 @@ module lsn_kbank #(
   `include "lsn_defs.vh"
 
   localparam integer AW = $clog2(DEPTH);
+  localparam integer HAW = AW - 1;  // word address within a half
+  localparam integer HDEPTH = DEPTH / 2;
   localparam integer WORD_W = 16;
 
   generate
-    if (DEPTH < 2 || DEPTH > (1 << LSN_MB_AW)) begin : g_bad_depth
-      $error("lsn_kbank: DEPTH out of range");
+    if (DEPTH < 4 || DEPTH > (1 << LSN_MB_AW) || DEPTH != (1 << AW)) begin : g_bad_depth
+      $error("lsn_kbank: DEPTH must be a power of two from 4 to 2^LSN_MB_AW");
     end
     if (MB_ID < 0 || MB_ID >= (1 << LSN_MB_ID_W)) begin : g_bad_id
       $error("lsn_kbank: MB_ID out of range");
     end
   endgenerate
 
-  wire [AW-1:0] ram_addr;
+  // ---------------------------------------------------------------- half select
+  wire           rd_h;  // half of the read
+  wire           wr_h;  // half of the write
+  wire [HAW-1:0] rd_word;
+  wire [HAW-1:0] wr_word;
 
-  assign ram_addr = wr_en ? wr_addr : rd_addr;
+  assign rd_h    = rd_half | rd_addr[AW-1];
+  assign wr_h    = wr_half | wr_addr[AW-1];
+  assign rd_word = rd_addr[HAW-1:0];
+  assign wr_word = wr_addr[HAW-1:0];
 
-  lsn_ram_1p_ecc #(
-      .DEPTH (DEPTH),
-      .DATA_W(WORD_W),
-      .MB_ID (MB_ID)
-  ) u_ram (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .en         (rd_en | wr_en),
-      .we         (wr_en),
-      .addr       (ram_addr),
-      .wdata      (wr_data),
-      .rvalid     (rd_valid),
-      .rdata      (rd_data),
-      .ce         (ce_ev),
-      .ue         (ue_ev),
-      .raddr      (err_addr),
-      .inj_ecc    (inj_ecc),
-      .inj_done   (inj_done),
-      .scan_en    (scan_en),
-      .mbist_en   (mbist_en),
-      .mbist_id   (mbist_id),
-      .mbist_addr (mbist_addr),
-      .mbist_we   (mbist_we),
-      .mbist_wdata(mbist_wdata),
-      .mbist_rdata(mbist_rdata)
-  );
+  // ---------------------------------------------------------------- MBIST select
+  // While MBIST selects the bank, both halves ignore the functional port, as
+  // the single RAM did; only the addressed half makes the raw access.
+  localparam [LSN_MB_ID_W-1:0] MY_ID = MB_ID[LSN_MB_ID_W-1:0];
+  wire                mb_bank = mbist_en & (mbist_id == MY_ID);
+
+  // ---------------------------------------------------------------- halves
+  wire [         1:0] h_rvalid;
+  wire [2*WORD_W-1:0] h_rdata;
+  wire [         1:0] h_ce;
+  wire [         1:0] h_ue;
+  wire [   2*HAW-1:0] h_raddr;
+  wire [         1:0] h_inj_done;
+  wire [   2*144-1:0] h_mb_rdata;
+
+  genvar h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : g_half
+      localparam [0:0] HIDX = h;
+      wire           rd_sel = rd_en & (rd_h == HIDX);
+      wire           wr_sel = wr_en & (wr_h == HIDX);
+      wire [HAW-1:0] addr = wr_sel ? wr_word : rd_word;
+      wire           mb_en = mbist_en & (mbist_addr[AW-1] == HIDX);
+
+      lsn_ram_1p_ecc #(
+          .DEPTH (HDEPTH),
+          .DATA_W(WORD_W),
+          .MB_ID (MB_ID)
+      ) u_ram (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .en         ((rd_sel | wr_sel) & ~mb_bank),
+          .we         (wr_sel),
+          .addr       (addr),
+          .wdata      (wr_data),
+          .rvalid     (h_rvalid[h]),
+          .rdata      (h_rdata[WORD_W*h+:WORD_W]),
+          .ce         (h_ce[h]),
+          .ue         (h_ue[h]),
+          .raddr      (h_raddr[HAW*h+:HAW]),
+          .inj_ecc    (inj_ecc),
+          .inj_done   (h_inj_done[h]),
+          .scan_en    (scan_en),
+          .mbist_en   (mb_en),
+          .mbist_id   (mbist_id),
+          .mbist_addr (mbist_addr),
+          .mbist_we   (mbist_we),
+          .mbist_wdata(mbist_wdata),
+          .mbist_rdata(h_mb_rdata[144*h+:144])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- read result
+  // One half holds the read in its decode stage; its read-valid flop selects
+  // the word, so the select settles before the decoder's output.
+  assign rd_valid = |h_rvalid;
+  assign rd_data  = h_rvalid[1] ? h_rdata[WORD_W+:WORD_W] : h_rdata[0+:WORD_W];
+  assign ce_ev    = |h_ce;
+  assign ue_ev    = |h_ue;
+  assign err_addr = h_rvalid[1] ? {1'b1, h_raddr[HAW+:HAW]} : {1'b0, h_raddr[0+:HAW]};
+  assign inj_done = |h_inj_done;
+  // a half's MBIST read data is zero unless that half was read
+  assign mbist_rdata = h_mb_rdata[0+:144] | h_mb_rdata[144+:144];
 
 endmodule
