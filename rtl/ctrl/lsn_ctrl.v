@@ -95,6 +95,13 @@ module lsn_ctrl #(
   wire [            1:0] clog2 = layer_cfg[LC_CLOG2+:LC_CLOG2_W];
   wire [  LC_KHKW_W-1:0] khkw = layer_cfg[LC_KHKW+:LC_KHKW_W];
   wire [            3:0] kw = {1'b0, kw_m1} + 4'd1;
+  wire                   int8 = layer_cfg[LC_INT8];
+  // (Np' - 1) >> 4 in MAC blocks of 16 per slice: a block holds one map in
+  // INT16 mode and two in INT8 mode (maps 2b, 2b+1 in block b of the lane);
+  // slice 0 does not need it (it holds map 0 of every pass)
+  // verilator lint_off UNUSEDSIGNAL
+  wire [            2:0] np_grp = int8 ? pass_cfg[PC_NP_M1+5+:3] : pass_cfg[PC_NP_M1+4+:3];
+  // verilator lint_on UNUSEDSIGNAL
   wire                   q_over;  // no map of the pass in this slice
 
   generate
@@ -103,7 +110,6 @@ module lsn_ctrl #(
       assign q_over = 1'b0;
     end else begin : g_other
       wire [2:0] q_idx = SIDX >> clog2;  // slice number within its lane
-      wire [2:0] np_grp = pass_cfg[PC_NP_M1+4+:3];  // (Np' - 1) >> 4
 
       assign q_over = (q_idx > np_grp);
     end

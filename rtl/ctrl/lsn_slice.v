@@ -14,6 +14,8 @@
 //       cg_disable; scan_mode forces the clock on.
 // Errors: bank ce/ue ORed, registered, with {block index, word address} of
 //       the lowest reporting block.
+// Mode: INT16 only (MAC blocks with in_int8 low, banks used whole); the
+//       block's slice with INT8 and bank halves is lsn_part_slice.
 // ----------------------------------------------------------------------------
 module lsn_slice #(
     parameter integer LCW       = 409,                      // LC_W of lsn_defs.vh
@@ -280,8 +282,9 @@ module lsn_slice #(
 
       for (i = g * BPC; i < (g + 1) * BPC; i = i + 1) begin : g_blk
         localparam integer GIDX = SLICE_IDX * NBLK + i;
-        wire        rd_valid;
-        wire [15:0] weight;
+        wire         rd_valid;
+        wire [ 15:0] weight;
+        wire [127:0] mac_hand;  // LSN_HAND_W
 
         lsn_kbank #(
             .DEPTH(1 << KB_AW),
@@ -290,10 +293,12 @@ module lsn_slice #(
             .clk        (gclk),
             .rst_n      (rst_n),
             .rd_en      (mac_s1 & blk_en_q[i]),
+            .rd_half    (1'b0),
             .rd_addr    (kaddr_s1),
             .rd_valid   (rd_valid),
             .rd_data    (weight),
             .wr_en      (kwr_v_q & kwr_be_q[i]),
+            .wr_half    (1'b0),
             .wr_addr    (kwr_addr_q),
             .wr_data    (kwr_data_q[16*i+:16]),
             .ce_ev      (blk_ce[i]),
@@ -314,6 +319,7 @@ module lsn_slice #(
             .clk         (gclk),
             .rst_n       (rst_n),
             .flush       (flush),
+            .in_int8     (1'b0),
             .in_mac      (mac_s3 & rd_valid),
             .in_value    (value_s3),
             .in_weight   (weight),
@@ -322,8 +328,14 @@ module lsn_slice #(
             .in_hand     (hand_s3),
             .in_hand_slot(hslot_s3),
             .hand_valid  (blk_hand_valid[i]),
-            .hand_data   (hand_data[64*i+:64])
+            .hand_data   (mac_hand)
         );
+
+        // INT16 only: set 0 of the block; set 1 is zero with in_int8 low
+        assign hand_data[64*i+:64] = mac_hand[63:0];
+        // verilator lint_off UNUSEDSIGNAL
+        wire unused_set1 = ^mac_hand[127:64];
+        // verilator lint_on UNUSEDSIGNAL
       end
     end
   endgenerate

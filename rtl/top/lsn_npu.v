@@ -98,6 +98,7 @@ module lsn_npu (
   localparam integer KM_EA_W = 4 + LSN_KB_AW;  // {MAC block, kernel-bank word}
   localparam integer BIAS_EA_W = $clog2(LSN_C) + 4;  // bias-file entry
   localparam integer PRE_EA_W = $clog2(LSN_C) + 9;  // PRE SEC-DED {slice, unit, RAM, word}
+  localparam integer SLC_HW = 16 * LSN_HAND_W;  // column hand-off of one slice
 
   // ------------------------------------------------------------------ resets
   wire rst_bus_sync_n;
@@ -209,9 +210,11 @@ module lsn_npu (
   wire [       LSN_C*16-1:0] slc_kw_be;
   wire [LSN_C*LSN_KB_AW-1:0] slc_kw_addr;
   wire [      LSN_C*256-1:0] slc_kw_data;
+  wire [          LSN_C-1:0] slc_kwr_half;
   wire [          LSN_C-1:0] slc_kl_pass_done;
   wire [          LSN_C-1:0] slc_hand_valid;
-  wire [    LSN_C*16*64-1:0] slc_hand_data;
+  wire [   LSN_C*SLC_HW-1:0] slc_hand_data;
+  wire [    LSN_C*16*64-1:0] slc_hand_set0;
   wire [          LSN_C-1:0] slc_credit_ret;
   // PRE RAMs: SEC-DED events, injection and MBIST bus copy
   wire                       pre_ce_ev;
@@ -471,7 +474,8 @@ module lsn_npu (
           .C        (LSN_C),
           .KB_AW    (LSN_KB_AW),
           .SLICE_IDX(s),
-          .KM_EA_W  (KM_EA_W)
+          .KM_EA_W  (KM_EA_W),
+          .HW       (LSN_HAND_W)
       ) u_part_slice (
           .clk          (clk_core),
           .rst_n        (rst_core_sync_n),
@@ -488,10 +492,11 @@ module lsn_npu (
           .kw_be        (slc_kw_be[s*16+:16]),
           .kw_addr      (slc_kw_addr[s*LSN_KB_AW+:LSN_KB_AW]),
           .kw_data      (slc_kw_data[s*256+:256]),
+          .kwr_half     (slc_kwr_half[s]),
           .kl_pass_done (slc_kl_pass_done[s]),
           .credit_ret   (slc_credit_ret[s]),
           .hand_valid   (slc_hand_valid[s]),
-          .hand_data    (slc_hand_data[s*1024+:1024]),
+          .hand_data    (slc_hand_data[s*SLC_HW+:SLC_HW]),
           .cg_disable   (cg_disable),
           .scan_mode    (scan_mode),
           .km_ce_ev     (slc_km_ce_ev[s]),
@@ -515,6 +520,23 @@ module lsn_npu (
           .stall_barrier(slc_stall_barrier[s]),
           .slice_idle   (slc_idle[s])
       );
+    end
+  endgenerate
+
+  // The kernel loader does not drive the bank half of its writes yet: every
+  // beat goes to the bank used whole (kwr_half 0, the kernel memory page).
+  assign slc_kwr_half = {LSN_C{1'b0}};
+
+  // The PRE partition takes 64 bits per MAC block (set 0, the INT16 hand-off)
+  // until its port carries LSN_HAND_W per block: wires only; set 1 of each
+  // block is not read until then.
+  genvar hb;
+  generate
+    for (hb = 0; hb < LSN_C * 16; hb = hb + 1) begin : g_hand_set0
+      assign slc_hand_set0[64*hb+:64] = slc_hand_data[LSN_HAND_W*hb+:64];
+      // verilator lint_off UNUSEDSIGNAL
+      wire [LSN_HAND_W-65:0] unused_set1 = slc_hand_data[LSN_HAND_W*hb+64+:LSN_HAND_W-64];
+      // verilator lint_on UNUSEDSIGNAL
     end
   endgenerate
 
@@ -551,7 +573,7 @@ module lsn_npu (
       .slc_kw_data      (slc_kw_data),
       .slc_kl_pass_done (slc_kl_pass_done),
       .slc_hand_valid   (slc_hand_valid),
-      .slc_hand_data    (slc_hand_data),
+      .slc_hand_data    (slc_hand_set0),
       .slc_credit_ret   (slc_credit_ret),
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),

@@ -1,15 +1,15 @@
 // ----------------------------------------------------------------------------
 // lsn_part_macgrp: one MAC-group partition (partitions page): NB MAC blocks
 // with their kernel banks behind this group's copy registers of the slice
-// broadcast and of the kernel-write bus, and the group's clock gate. One
-// module for every group: slice_idx and grp_idx are inputs tied at the
-// instance (block j of the group is block NB*grp_idx + j of its slice).
+// broadcast, of the kernel-write bus, of the INT8 mode and the pass's bank
+// half, and the group's clock gate. slice_idx and grp_idx are inputs tied at
+// the instance (block j of the group is block NB*grp_idx + j of its slice).
 // Broadcast: bc_* (controller flops, t0) -> copy register (t1), which reads
 //       the banks -> weight in t3; value, row, slot and hand-off meet it
 //       through two more registers -> MAC product -> hand_valid / hand_data
-//       in t6 (block j in 64j+63:64j, {row 1, row 0}), from the MAC flops.
+//       in t6 (block j in HW bits from HW*j), from the MAC flops.
 // Kernel writes: every beat for this slice is registered (t+1); the banks
-//       whose byte enable is set are written in t+1.
+//       whose byte enable is set are written in t+1, in half kwr_half.
 // Gate: broadcast, drain, kernel write, control pulses, MBIST, bank event,
 //       reset or cg_disable; scan_mode forces it on.
 // Outputs: events ({block, word} of the lowest reporting block), inj_done
@@ -20,13 +20,14 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_macgrp #(
-    parameter integer NB      = 4,                         // LSN_MG_BLKS of lsn_defs.vh
+    parameter integer NB      = 4,                          // LSN_MG_BLKS of lsn_defs.vh
     parameter integer C       = `LSN_NUM_SLICES,
     parameter integer KB_AW   = $clog2(`LSN_KB_WORDS),
     parameter integer C_W     = (C > 1) ? $clog2(C) : 1,
-    parameter integer G_W     = 2,                         // group index width
-    parameter integer NPM_W   = 8,                         // PC_NP_M1_W of lsn_defs.vh
-    parameter integer MG_EA_W = 2 + $clog2(`LSN_KB_WORDS)  // {block in group, word}
+    parameter integer G_W     = 2,                          // group index width
+    parameter integer NPM_W   = 8,                          // PC_NP_M1_W of lsn_defs.vh
+    parameter integer MG_EA_W = 2 + $clog2(`LSN_KB_WORDS),  // {block in group, word}
+    parameter integer HW      = 128                         // LSN_HAND_W of lsn_defs.vh
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -36,6 +37,8 @@ module lsn_part_macgrp #(
     // control (this slice's copies) and the fields of the configuration used here
     input  wire [        1:0] cluster_log2,  // layer_cfg CLUSTER_LOG2
     input  wire [  NPM_W-1:0] np_m1,         // pass_cfg NP_M1 (Np' - 1)
+    input  wire               int8,          // layer_cfg INT8
+    input  wire               khalf,         // pass_cfg KHALF: bank half the pass reads
     input  wire               layer_start,
     input  wire               pass_start,
     input  wire               flush,
@@ -53,9 +56,10 @@ module lsn_part_macgrp #(
     input  wire [     NB-1:0] kw_be,
     input  wire [  KB_AW-1:0] kw_addr,
     input  wire [  NB*16-1:0] kw_data,
+    input  wire               kwr_half,      // bank half written
     // column hand-off to PRE (MAC flops)
     output wire               hand_valid,
-    output wire [  NB*64-1:0] hand_data,
+    output wire [  NB*HW-1:0] hand_data,
     // clock gating
     input  wire               cg_disable,
     input  wire               scan_mode,
@@ -95,20 +99,39 @@ module lsn_part_macgrp #(
     if (MG_EA_W != BI_W + LSN_KB_AW || (LSN_MB_ID_KB % 4) != 0) begin : g_bad_ea
       $error("lsn_part_macgrp: event address or MBIST ID base does not fit the group");
     end
+    if (HW != LSN_HAND_W || NPM_W != 8) begin : g_bad_hw
+      $error("lsn_part_macgrp: HW differs from LSN_HAND_W or NP_M1 is not 8 bits");
+    end
   endgenerate
 
-  wire             gclk;
-  wire             gate_en;
+  wire gclk;
+  wire gate_en;
+
+  // ------------------------------------------------------------ mode and half copies
+  // Registered copies of the layer's INT8 bit (every MAC block of the group)
+  // and of the pass's bank half (every bank's read port); both buses are
+  // stable from before layer_start / pass_start, when the pipeline is empty.
+  reg  int8_q;
+  reg  khalf_q;
+
+  always @(posedge gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      int8_q  <= 1'b0;
+      khalf_q <= 1'b0;
+    end else begin
+      if (layer_start || pass_start) int8_q <= int8;
+      if (pass_start) khalf_q <= khalf;
+    end
+  end
 
   // ------------------------------------------------------------ used blocks
-  // block NB*grp + j of the slice is used when 16q + NB*grp + j <= NP_M1,
-  // q = slice_idx >> CLUSTER_LOG2 (the slice's number within its lane)
+  // block b = 16q + NB*grp + j of its lane (q = slice_idx >> CLUSTER_LOG2,
+  // the slice's number within its lane) is used when b <= NP_M1; in INT8
+  // mode it holds maps 2b and 2b+1, so when b <= NP_M1 >> 1 (ceil(Np'/2)
+  // blocks per lane)
   wire    [   2:0] sidx3 = {{(3 - C_W) {1'b0}}, slice_idx};
   wire    [   2:0] q_idx = sidx3 >> cluster_log2;
-  // verilator lint_off UNUSEDSIGNAL
-  wire    [   7:0] np_all = np_m1;  // bit 7: INT8 passes (up to 2*M/K maps)
-  // verilator lint_on UNUSEDSIGNAL
-  wire    [   6:0] np_cmp = np_all[6:0];
+  wire    [   6:0] np_cmp = int8 ? np_m1[7:1] : np_m1[6:0];
   reg     [NB-1:0] blk_en_q;
   reg     [NB-1:0] blk_en_d;
   integer          bi;
@@ -132,6 +155,7 @@ module lsn_part_macgrp #(
   // ------------------------------------------------------------ kernel writes
   wire             kw_hit = kw_valid & (kw_slice == slice_idx);
   reg              kwr_v_q;
+  reg              kwr_half_q;
   reg  [   NB-1:0] kwr_be_q;
   reg  [KB_AW-1:0] kwr_addr_q;
   reg  [NB*16-1:0] kwr_data_q;
@@ -146,6 +170,7 @@ module lsn_part_macgrp #(
 
   always @(posedge gclk) begin
     if (kw_hit) begin
+      kwr_half_q <= kwr_half;
       kwr_be_q   <= kw_be;
       kwr_addr_q <= kw_addr;
       kwr_data_q <= kw_data;
@@ -283,10 +308,12 @@ module lsn_part_macgrp #(
           .clk        (gclk),
           .rst_n      (rst_n),
           .rd_en      (mac_s1 & blk_en_q[bj]),
+          .rd_half    (khalf_q),
           .rd_addr    (kaddr_s1),
           .rd_valid   (rd_valid),
           .rd_data    (weight),
           .wr_en      (kwr_v_q & kwr_be_q[bj]),
+          .wr_half    (kwr_half_q),
           .wr_addr    (kwr_addr_q),
           .wr_data    (kwr_data_q[16*bj+:16]),
           .ce_ev      (blk_ce[bj]),
@@ -307,6 +334,7 @@ module lsn_part_macgrp #(
           .clk         (gclk),
           .rst_n       (rst_n),
           .flush       (flush),
+          .in_int8     (int8_q),
           .in_mac      (mac_s3 & rd_valid),
           .in_value    (value_s3),
           .in_weight   (weight),
@@ -315,7 +343,7 @@ module lsn_part_macgrp #(
           .in_hand     (hand_s3),
           .in_hand_slot(hslot_s3),
           .hand_valid  (blk_hand_valid[bj]),
-          .hand_data   (hand_data[64*bj+:64])
+          .hand_data   (hand_data[HW*bj+:HW])
       );
     end
   endgenerate

@@ -7,9 +7,10 @@
 // module: slice and group index are inputs tied here.
 // Latency: the broadcast reaches each group's copy register from the
 // controller's flops (as the slice's copy registers before); the kernel-write
-// bus copy of the slice reaches every group; the column hand-off leaves the
-// MAC blocks' flops; events, status, performance and MBIST read data leave
-// the slice-controller partition's output flops.
+// bus copy of the slice (with kwr_half) reaches every group; the column
+// hand-off (HW bits per block, block i from HW*i) leaves the MAC blocks'
+// flops; events, status, performance and MBIST read data leave the
+// slice-controller partition's output flops.
 // Handshakes: the lane link runs on credits; the column hand-off on PRE's
 // credits (credit_ret); events are one-cycle pulses with their address.
 // Control: layer_cfg / pass_cfg stable through the layer / pass;
@@ -17,15 +18,16 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_slice #(
-    parameter integer LCW       = 409,                       // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                       // PC_W of lsn_defs.vh
-    parameter integer EW        = 42,                        // PXE_W of lsn_defs.vh
+    parameter integer LCW       = 409,                        // LC_W of lsn_defs.vh
+    parameter integer PCW       = 139,                        // PC_W of lsn_defs.vh
+    parameter integer EW        = 42,                         // PXE_W of lsn_defs.vh
     parameter integer C         = `LSN_NUM_SLICES,
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
     parameter integer C_W       = (C > 1) ? $clog2(C) : 1,
     parameter integer SLICE_IDX = 0,
     // kernel-bank event address bits that cross: {block, word}
-    parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS)
+    parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
+    parameter integer HW        = 128                         // LSN_HAND_W of lsn_defs.vh
 ) (
     input  wire               clk,
     input  wire               rst_n,
@@ -45,11 +47,12 @@ module lsn_part_slice #(
     input  wire [       15:0] kw_be,
     input  wire [  KB_AW-1:0] kw_addr,
     input  wire [      255:0] kw_data,
+    input  wire               kwr_half,       // bank half of the beat
     input  wire               kl_pass_done,
     // column hand-off to PRE
     input  wire               credit_ret,
     output wire               hand_valid,
-    output wire [  16*64-1:0] hand_data,
+    output wire [  16*HW-1:0] hand_data,
     // clock gating
     input  wire               cg_disable,
     input  wire               scan_mode,
@@ -94,6 +97,9 @@ module lsn_part_slice #(
     end
     if (SLICE_IDX < 0 || SLICE_IDX >= C) begin : g_bad_idx
       $error("lsn_part_slice: SLICE_IDX out of range");
+    end
+    if (HW != LSN_HAND_W) begin : g_bad_hw
+      $error("lsn_part_slice: HW differs from LSN_HAND_W");
     end
   endgenerate
 
@@ -184,7 +190,8 @@ module lsn_part_slice #(
           .C_W    (C_W),
           .G_W    (LSN_MG_W),
           .NPM_W  (PC_NP_M1_W),
-          .MG_EA_W(MG_EA_W)
+          .MG_EA_W(MG_EA_W),
+          .HW     (HW)
       ) u_grp (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -192,6 +199,8 @@ module lsn_part_slice #(
           .grp_idx     (GIDX),
           .cluster_log2(layer_cfg[LC_CLOG2+:LC_CLOG2_W]),
           .np_m1       (pass_cfg[PC_NP_M1+:PC_NP_M1_W]),
+          .int8        (layer_cfg[LC_INT8]),
+          .khalf       (pass_cfg[PC_KHALF]),
           .layer_start (layer_start),
           .pass_start  (pass_start),
           .flush       (flush),
@@ -207,8 +216,9 @@ module lsn_part_slice #(
           .kw_be       (kw_be[NB*g+:NB]),
           .kw_addr     (kw_addr),
           .kw_data     (kw_data[NB*16*g+:NB*16]),
+          .kwr_half    (kwr_half),
           .hand_valid  (grp_hand_valid[g]),
-          .hand_data   (hand_data[NB*64*g+:NB*64]),
+          .hand_data   (hand_data[NB*HW*g+:NB*HW]),
           .cg_disable  (cg_disable),
           .scan_mode   (scan_mode),
           .km_ce_ev    (grp_km_ce_ev[g]),
