@@ -67,6 +67,13 @@ latency, data, events, error address and MBIST map. Used by the MAC group
 ``pass_start``), ``rd_addr`` the broadcast kernel address; ``wr_half`` is the
 kernel-write bus bit ``kwr_half`` of the beat, ``wr_addr`` its ``kw_addr``.
 
+Kernel-write half: the kernel-write bus carries ``kwr_half`` with each beat
+(the loader drives it; 0 without prefetch). With ``kwr_half`` = 0,
+``kw_addr`` is a bank address (its MSB selects the half); with ``kwr_half``
+= 1, ``kw_addr`` is below KB_WORDS/2 and addresses half 1. A loader that
+prefetches the next pass writes the half that the running pass does not
+read (``PC_KHALF``), with the address within that half.
+
 Blob format (one pass)
 ----------------------
 
@@ -88,14 +95,6 @@ Placement of weight chunk t of (c, ky, kx), L = ``CLUSTER_LOG2``:
 * address ``kw_addr = (c >> L)*kh*kw + ky*kw + kx``, kept by counters: tap
   counter p = ky*kw + kx (0..kh*kw-1) and a base that grows by kh*kw when c
   passes a multiple of K; ``kw_addr = base + p`` (one add).
-
-Kernel-write half: the kernel-write bus carries ``kwr_half`` with each
-beat (contract of the next release: the loader drives it; 0 without
-prefetch). With ``kwr_half`` = 0, ``kw_addr`` is a bank address as above
-(its MSB selects the half); with ``kwr_half`` = 1, ``kw_addr`` is below
-KB_WORDS/2 and addresses half 1. A loader that prefetches the next pass
-writes the half that the running pass does not read (``PC_KHALF``), with the
-address within that half.
 
 Bias chunk t: ``bias_valid``, ``bias_base = 4t``, ``bias_be`` bit k when
 4t + k < Np', ``bias_data`` = the chunk.

@@ -118,6 +118,14 @@ each hand-off, so set 1 of ``hand_data`` is zero whenever ``hand_valid`` is
 high in INT16 mode (they change at most once, on the first hand-off after
 an INT8 layer).
 
+Register names (for probes): accumulators ``acc0_q``, ``acc1_q`` (set 0,
+rows 0 and 1), ``acc2_q``, ``acc3_q`` (set 1, rows 0 and 1), arrays of 7 x
+32 bits indexed by slot; zero flags ``zf0_q`` .. ``zf3_q`` (7 bits each, the
+same order); product registers ``prod0_s2``, ``prod1_s2``; hand-off
+registers ``hand_s0r0_q``, ``hand_s0r1_q``, ``hand_s1r0_q``, ``hand_s1r1_q``;
+operand hold registers ``op_a_q``, ``op_b_q`` and the multiplier operands
+``op_a``, ``op_b`` (wires); ``mul_go`` (wire).
+
 Arithmetic: int16 x int16 and int8 x int8 are exact; each sum is int32
 modulo 2^32 (the model and PRE use the same modular sum, so the order of
 products does not matter).
