@@ -373,7 +373,7 @@ LC_LAYOUT = [
     ("OUT_BASE", 40), ("OUT_STR", 32), ("TAG", 16), ("KBYTES", 32),
 ]
 PC_LAYOUT = [
-    ("IDX", 10), ("NP_M1", 8), ("OSEG", 13), ("KOFF", 32), ("KBYTES", 32),
+    ("IDX", 10), ("NP_M1", 8), ("OSEG", 14), ("KOFF", 32), ("KBYTES", 32),
     ("OUT_BASE", 40), ("FIRST", 1), ("LAST", 1), ("RESID", 1), ("KHALF", 1),
 ]
 

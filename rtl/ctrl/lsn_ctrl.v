@@ -19,7 +19,7 @@
 // ----------------------------------------------------------------------------
 module lsn_ctrl #(
     parameter integer LCW       = 409,                    // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                    // PC_W of lsn_defs.vh
+    parameter integer PCW       = 140,                    // PC_W of lsn_defs.vh
     parameter integer EW        = 42,                     // PXE_W of lsn_defs.vh
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
     parameter integer SLICE_IDX = 0

@@ -17,7 +17,7 @@
 // ----------------------------------------------------------------------------
 module lsn_slice #(
     parameter integer LCW       = 409,                      // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                      // PC_W of lsn_defs.vh
+    parameter integer PCW       = 140,                      // PC_W of lsn_defs.vh
     parameter integer EW        = 42,                       // PXE_W of lsn_defs.vh
     parameter integer C         = `LSN_NUM_SLICES,
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),

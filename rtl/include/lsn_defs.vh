@@ -260,7 +260,7 @@ localparam integer LC_W          = LC_KBYTES + LC_KBYTES_W;
 // Broadcast by seq, stable from seq_pass_start to the end of the pass.
 localparam integer PC_IDX_W      = 10;  localparam integer PC_IDX      = 0;                        // pass index p
 localparam integer PC_NP_M1_W    = 8;   localparam integer PC_NP_M1    = PC_IDX      + PC_IDX_W;   // Np' - 1 of this pass
-localparam integer PC_OSEG_W     = 13;  localparam integer PC_OSEG     = PC_NP_M1    + PC_NP_M1_W; // output segments per row
+localparam integer PC_OSEG_W     = 14;  localparam integer PC_OSEG     = PC_NP_M1    + PC_NP_M1_W; // output segments per row
 localparam integer PC_KOFF_W     = 32;  localparam integer PC_KOFF     = PC_OSEG     + PC_OSEG_W;  // blob offset of the pass
 localparam integer PC_KBYTES_W   = 32;  localparam integer PC_KBYTES   = PC_KOFF     + PC_KOFF_W;  // blob bytes of the pass
 localparam integer PC_OUT_BASE_W = 40;  localparam integer PC_OUT_BASE = PC_KBYTES   + PC_KBYTES_W;// OUT_BASE + p*OUT_GROUP_STRIDE

@@ -20,7 +20,7 @@
 // ----------------------------------------------------------------------------
 module lsn_pre #(
     parameter integer LCW         = 409,              // LC_W of lsn_defs.vh
-    parameter integer PCW         = 139,              // PC_W of lsn_defs.vh
+    parameter integer PCW         = 140,              // PC_W of lsn_defs.vh
     parameter integer C           = `LSN_NUM_SLICES,
     parameter integer CHUNK_DEPTH = 32,               // chunk FIFO entries
     parameter integer CREDITS     = 4,                // column buffers per slice

@@ -20,7 +20,7 @@
 // ----------------------------------------------------------------------------
 module lsn_rdma #(
     parameter integer LCW = 409,          // LC_W of lsn_defs.vh
-    parameter integer PCW = 139,          // PC_W of lsn_defs.vh
+    parameter integer PCW = 140,          // PC_W of lsn_defs.vh
     parameter integer DW  = `LSN_AXI_DW,  // AXI data width
     parameter integer IDW = `LSN_AXI_IDW  // AXI ID width
 ) (

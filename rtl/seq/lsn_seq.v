@@ -22,7 +22,7 @@ module lsn_seq #(
     parameter integer M        = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
     parameter integer KB_WORDS = `LSN_KB_WORDS,
     parameter integer LCW      = 409,                                    // LC_W
-    parameter integer PCW      = 139,                                    // PC_W
+    parameter integer PCW      = 140,                                    // PC_W
     parameter integer NCP      = 1                                       // control copies
 ) (
     input  wire              clk,

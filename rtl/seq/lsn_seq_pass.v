@@ -13,7 +13,7 @@
 // ----------------------------------------------------------------------------
 module lsn_seq_pass #(
     parameter integer LCW = 409,  // LC_W of lsn_defs.vh
-    parameter integer PCW = 139   // PC_W of lsn_defs.vh
+    parameter integer PCW = 140   // PC_W of lsn_defs.vh
 ) (
     input  wire           clk,
     input  wire           rst_n,
@@ -147,7 +147,7 @@ module lsn_seq_pass #(
   assign pass_cfg[PC_IDX+:PC_IDX_W]           = idx_q;
   assign pass_cfg[PC_NP_M1+:PC_NP_M1_W]       = {1'b0, npp_m1_q};
   assign pass_cfg[PC_KHALF+:PC_KHALF_W]       = 1'b0;  // no next-pass prefetch yet
-  assign pass_cfg[PC_OSEG+:PC_OSEG_W]         = oseg_q;
+  assign pass_cfg[PC_OSEG+:PC_OSEG_W]         = {1'b0, oseg_q};  // 14 bits with INT8
   assign pass_cfg[PC_KOFF+:PC_KOFF_W]         = koff_q;
   assign pass_cfg[PC_KBYTES+:PC_KBYTES_W]     = kbytes_q;
   assign pass_cfg[PC_OUT_BASE+:PC_OUT_BASE_W] = obase_q;

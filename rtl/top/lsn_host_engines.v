@@ -13,7 +13,7 @@
 `include "lsn_config.vh"
 module lsn_host_engines #(
     parameter integer LCW  = 409,                          // LC_W of lsn_defs.vh
-    parameter integer PCW  = 139,                          // PC_W of lsn_defs.vh
+    parameter integer PCW  = 140,                          // PC_W of lsn_defs.vh
     parameter integer DW   = `LSN_AXI_DW,
     parameter integer IDW  = `LSN_AXI_IDW,
     parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1),

@@ -19,7 +19,7 @@
 `include "lsn_config.vh"
 module lsn_part_host #(
     parameter integer LCW       = 409,                                      // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                                      // PC_W of lsn_defs.vh
+    parameter integer PCW       = 140,                                      // PC_W of lsn_defs.vh
     parameter integer DW        = `LSN_AXI_DW,
     parameter integer IDW       = `LSN_AXI_IDW,
     parameter integer C         = `LSN_NUM_SLICES,

@@ -20,7 +20,7 @@
 `include "lsn_config.vh"
 module lsn_part_pre #(
     parameter integer LCW       = 409,                          // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                          // PC_W of lsn_defs.vh
+    parameter integer PCW       = 140,                          // PC_W of lsn_defs.vh
     parameter integer AXI_DW    = `LSN_AXI_DW,
     parameter integer C         = `LSN_NUM_SLICES,
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),

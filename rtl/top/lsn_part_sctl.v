@@ -21,7 +21,7 @@
 `include "lsn_config.vh"
 module lsn_part_sctl #(
     parameter integer LCW       = 409,                        // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                        // PC_W of lsn_defs.vh
+    parameter integer PCW       = 140,                        // PC_W of lsn_defs.vh
     parameter integer EW        = 42,                         // PXE_W of lsn_defs.vh
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
     parameter integer NG        = 4,                          // LSN_MG_NUM of lsn_defs.vh

@@ -21,7 +21,7 @@ module lsn_trk #(
     parameter integer LINES = `LSN_PM_LINES,
     parameter integer ROWS  = `LSN_TRK_ROWS,
     parameter integer LCW   = 409,            // LC_W of lsn_defs.vh
-    parameter integer PCW   = 139             // PC_W of lsn_defs.vh
+    parameter integer PCW   = 140             // PC_W of lsn_defs.vh
 ) (
     input  wire                     clk,
     input  wire                     rst_n,

@@ -20,7 +20,7 @@ module lsn_unpack #(
     parameter integer OVF_FILT = 4,
     parameter integer WQ_DEPTH = 4,
     parameter integer LCW      = 409,            // LC_W of lsn_defs.vh
-    parameter integer PCW      = 139             // PC_W of lsn_defs.vh
+    parameter integer PCW      = 140             // PC_W of lsn_defs.vh
 ) (
     input  wire                        clk,
     input  wire                        rst_n,

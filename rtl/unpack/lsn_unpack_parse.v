@@ -17,7 +17,7 @@
 module lsn_unpack_parse #(
     parameter integer BW  = 8,    // words per beat
     parameter integer LCW = 409,  // LC_W of lsn_defs.vh
-    parameter integer PCW = 139   // PC_W of lsn_defs.vh
+    parameter integer PCW = 140   // PC_W of lsn_defs.vh
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
