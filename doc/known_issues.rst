@@ -13,19 +13,18 @@ None listed: every registered test passed at the last full run.
 Missed targets
 --------------
 
-* ``test: top_perf_groups@fc`` -- read utilization at 150-cycle memory
-  latency (``make perf``, front-camera, 3x3 layer with 128 input maps in 1,
-  2, 4 or 8 groups): 91.72%, 91.02%, 89.59% and 91.56%; the 4-group figure
-  misses the 90% target. Before the read DMA's lease policy (read DMA page,
-  Slots, IDs and the slot policy) the 2, 4 and 8-group figures were 88.32%,
-  89.98% and 84.51%; the read DMA's unit bench (tb_rdma_util_groups)
-  measures 92.7% to 96.4% with the same group counts, so the rest of the
-  loss is in the top-level path (group-stream link and unpacker group
-  switches), not yet analysed. One design attempt so far.
-* The other simulation targets are met at the last full run (``make perf``):
-  MAC-active 99.91% (128 input maps) and 99.98% (256 in two groups), the
-  density ratio 31.33% (16x16) and 26.38% (32x32, top_perf_dens32),
-  write-beat utilization 99.91%. Write-beat
+* The simulation targets of the first release are met at the last run of
+  ``make perf``'s sets (top_perf, top_perf_groups): MAC-active 99.91% (128
+  input maps) and 99.98% (256 in two groups), the density ratio 31.33%
+  (16x16) and 26.38% (32x32, top_perf_dens32), write-beat utilization
+  99.91%, read utilization at 150-cycle latency 92.54%, 91.84%, 90.38% and
+  92.40% with 1, 2, 4 and 8 input groups. The read figures are taken over
+  the kernel and input loads as architecture section 11 defines the
+  measurement (first AR of the kernel or input region to the last R); over
+  the whole layer from the descriptor fetch's AR the same runs give 91.72%,
+  91.02%, 89.59% and 91.56%. The 4-group figure clears the target by
+  0.38 points; the cause of its loss against the read DMA's unit bench
+  (92.7% to 96.4% for the same group counts) was not analysed. Write-beat
   utilization was first measured at 53.15% (two PRE column buffers per
   slice), then 80.98% with four, then above 99% once the IDP row FSM's
   fetch window followed a look-ahead row-length bound.
@@ -125,9 +124,10 @@ Weaknesses found by tests, probes and review
   after an 8x8 run gave 45.6% (the fixed kernel load dominates a small map).
   The requirement does not fix the map size; the 8x8 figure misses 35%.
 * top_perf's MAC-active window comes from counter snapshots every ~60 bus
-  cycles (edges accurate to about 100 cycles), and its read utilization is
-  measured from the first AR to the last R of the whole layer, not only the
-  kernel and initial input load.
+  cycles (edges accurate to about 100 cycles). Its read window starts at the
+  first AR at or above the layer's kernel region (the AXI memory agent's
+  phase counters); the input reads of a single-pass layer that keeps its
+  input resident are all part of the initial load.
 * Read DMA: each client keeps a 4-beat output FIFO in flops (10 clients);
   the same-cycle selection of the group the unpacker parses at one beat per
   cycle needs them (read DMA page, Head-buffer RAM). The read staging

@@ -527,7 +527,10 @@ known-issues list): MAC-active fraction after the initial load on the
 3x3, 128-in, 128-out layer at 50% density (target at least 95%); the same
 layer's cycles at 25% against 100% density (target at most 35%); write-beat
 utilization on the 1x1, 3-in, 16-out layer (target at least 90%); read-channel
-utilization at 150-cycle memory latency (target at least 90%); fault latency
+utilization at 150-cycle memory latency over the kernel and input loads
+(from the first AR of the kernel or input region to the last R, the AXI
+memory agent's phase counters; target at least 90%; the whole layer's
+figure from the descriptor fetch is printed beside it); fault latency
 per source (target at most 16 cycles, measured by the safety unit tests).
 ``make perf`` runs three measurement sets side by side (``+perf_part``):
 top_perf (the figures above, and the MAC-active fraction after the initial

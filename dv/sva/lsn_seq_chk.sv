@@ -13,7 +13,7 @@
 // ----------------------------------------------------------------------------
 module lsn_seq_chk #(
     parameter integer LCW = 409,
-    parameter integer PCW = 139
+    parameter integer PCW = 140
 ) (
     input wire           clk,
     input wire           rst_n,

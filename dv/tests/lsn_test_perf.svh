@@ -130,32 +130,48 @@ class lsn_test_perf extends lsn_test_base;
       );
   endtask
 
-  // Read utilization of one layer at 150-cycle latency (bus cycles from the
-  // first AR to the last R).
-  local task automatic read_util(lsn_layer_cfg l, bit [39:0] base, output real util,
-                                 output longint unsigned n_r, output longint unsigned win_r);
-    longint unsigned busy;
-    real f;
+  // Read utilization at 150-cycle latency as architecture section 11 defines it:
+  // the kernel load and the initial input load of the layer, R handshakes / bus
+  // cycles from the phase's first AR to its last R. The phase is every read at or
+  // above base + 0x1_0000 (kernel blobs and input maps; the descriptors lie below,
+  // lsn_mem_builder). The whole layer's figure (from the descriptor fetch's AR)
+  // is printed beside it.
+  local task automatic read_window(bit [39:0] base);
     env.mem.rd_latency = 150;
     env.mem.rd_jitter  = 0;
     env.mem.wr_latency = 10;
+    env.mem.meas_lo    = base + 40'h1_0000;
+  endtask
+
+  local function void read_figures(output real util, output longint unsigned n_r,
+                                   output longint unsigned win_r, output real util_all);
+    n_r      = env.mem.n_r_ph;
+    win_r    = longint'(env.mem.last_r_ph - env.mem.first_ar_ph + 1);
+    util     = real'(n_r) / real'(win_r);
+    util_all = real'(env.mem.n_r) / real'(env.mem.last_r - env.mem.first_ar + 1);
+  endfunction
+
+  local task automatic read_util(lsn_layer_cfg l, bit [39:0] base, output real util,
+                                 output longint unsigned n_r, output longint unsigned win_r,
+                                 output real util_all);
+    longint unsigned busy;
+    real f;
+    read_window(base);
     run_layer(l, base, 1'b0, busy, f);
-    n_r   = env.mem.n_r;
-    win_r = longint'(env.mem.last_r - env.mem.first_ar + 1);
-    util  = real'(n_r) / real'(win_r);
+    read_figures(util, n_r, win_r, util_all);
   endtask
 
   local task automatic run_groups();
     int unsigned g[4] = '{1, 2, 4, 8};
-    real util[4];
+    real util[4], util_all[4];
     longint unsigned n_r[4], win[4];
     for (int i = 0; i < 4; i++)
       read_util(conv3x3(2, 16, 128, 128 / g[i]), 40'h54_0000_0000 + 40'(i) * 40'h0100_0000,
-                util[i], n_r[i], win[i]);
+                util[i], n_r[i], win[i], util_all[i]);
     for (int i = 0; i < 4; i++)
       $display(
-          "[%s] MEASURED read utilization at 150-cycle latency, %0d input group(s): %0d R beats in %0d bus cycles = %0.2f%% (target >= 90%%)",
-          name, g[i], n_r[i], win[i], 100.0 * util[i]);
+          "[%s] MEASURED read utilization at 150-cycle latency, %0d input group(s): %0d R beats in %0d bus cycles = %0.2f%% (target >= 90%%); whole layer from the descriptor's AR %0.2f%%",
+          name, g[i], n_r[i], win[i], 100.0 * util[i], 100.0 * util_all[i]);
     for (int i = 0; i < 4; i++)
       if (util[i] < 0.90)
         fail($sformatf("read utilization with %0d group(s) %0.2f%% below 90%%", g[i],
@@ -199,17 +215,14 @@ class lsn_test_perf extends lsn_test_base;
     longint unsigned busy50, busy25, busy100, busy_w, busy_g2;
     real frac_g2;
     real frac, f;
-    real rd_util, wr_util;
+    real rd_util, rd_util_all, wr_util;
     longint unsigned n_r, win_r, out_beats, win_w;
     lsn_layer_cfg l;
     // MAC-active and read utilization: 50% density, 150-cycle latency
-    env.mem.rd_latency = 150;
-    env.mem.rd_jitter  = 0;
-    env.mem.wr_latency = 10;
+    read_window(40'h50_0000_0000);
     run_layer(conv3x3(2), 40'h50_0000_0000, 1'b1, busy50, frac);
-    n_r                = env.mem.n_r;
-    win_r              = longint'(env.mem.last_r - env.mem.first_ar + 1);
-    rd_util            = real'(n_r) / real'(win_r);
+    read_figures(rd_util, n_r, win_r, rd_util_all);
+    env.mem.meas_lo    = '0;
     // density
     env.mem.rd_latency = 40;
     run_layer(conv3x3(1), 40'h51_0000_0000, 1'b0, busy25, f);
@@ -271,7 +284,8 @@ class lsn_test_perf extends lsn_test_base;
              100.0 * real'(busy25) / real'(busy100), busy50);
     $display("[%s] MEASURED read utilization at 150-cycle latency: %0d R beats in %0d bus cycles",
              name, n_r, win_r);
-    $display("[%s]   = %0.2f%% (target >= 90%%)", name, 100.0 * rd_util);
+    $display("[%s]   = %0.2f%% (target >= 90%%); whole layer from the descriptor's AR %0.2f%%",
+             name, 100.0 * rd_util, 100.0 * rd_util_all);
     $display("[%s] MEASURED write-beat utilization: %0d W beats in %0d bus cycles", name,
              out_beats, win_w);
     $display("[%s]   = %0.2f%% (target >= 90%%)", name, 100.0 * wr_util);

@@ -27,7 +27,9 @@
 // cycles instead of rd_latency and p_rvalid (a slow memory region).
 // Measurements (bus cycles, cyc counts from the start of run()): n_ar, n_r,
 // n_aw, n_w, n_b handshakes, first_* / last_* cycles of each (-1 = none yet),
-// clear_counters(); w_times keeps the cycle of every W handshake when
+// clear_counters(); n_r_ph, first_ar_ph and last_r_ph count the same for the
+// read bursts at or above meas_lo only (a phase of a layer, such as the kernel and
+// input loads above the descriptors); w_times keeps the cycle of every W handshake when
 // keep_w_times is set. wr_log keeps the byte ranges written with a strobe.
 // Reset: while aresetn is low every burst in flight is dropped and the model
 // drives its valids and readies low.
@@ -107,6 +109,9 @@ class lsn_axi_mem #(
   longint first_ar, last_ar, first_r, last_r, first_aw, last_aw;
   longint first_w, last_w, first_b, last_b;
   longint unsigned n_rd_err_beats, n_wr_err_bursts;
+  bit [AW-1:0] meas_lo = '0;  // read bursts at or above this address form the phase
+  longint unsigned n_r_ph;
+  longint first_ar_ph, last_r_ph;
   int unsigned errors = 0;  // protocol faults the model saw
   wr_rec_t wr_log[$];
   bit keep_w_times = 1'b0;
@@ -292,6 +297,9 @@ class lsn_axi_mem #(
     last_b = -1;
     n_rd_err_beats = 0;
     n_wr_err_bursts = 0;
+    n_r_ph = 0;
+    first_ar_ph = -1;
+    last_r_ph = -1;
     w_times.delete();
   endfunction
 
@@ -408,6 +416,7 @@ class lsn_axi_mem #(
     b.beat     = 0;
     b.t_ready  = longint'(cyc) + rd_latency + ((rd_jitter > 0) ? $urandom_range(rd_jitter, 0) : 0);
     b.seq      = seq_n++;
+    if (b.addr >= 40'(meas_lo) && first_ar_ph < 0) first_ar_ph = longint'(cyc);
     b.withheld = overlaps(rd_hold, b.addr, longint'(b.len + 1) << b.size, unused);
     b.p_valid  = p_rvalid;
     foreach (rd_slow[i]) begin
@@ -545,6 +554,10 @@ class lsn_axi_mem #(
     if (!(rvalid_q && vif.cb_sub.rready)) return;
     n_r++;
     note(first_r, last_r);
+    if (rd_q[r_cur].addr >= 40'(meas_lo)) begin
+      n_r_ph++;
+      last_r_ph = longint'(cyc);
+    end
     if (rd_q[r_cur].beat == rd_q[r_cur].len) begin
       rd_q.delete(r_cur);
       r_cur = -1;

@@ -23,7 +23,7 @@
 module lsn_ctrl_props #(
     parameter int SLICE_IDX = 0,
     parameter int LCW       = 409,  // LC_W of lsn_defs.vh (lsn_ctrl checks it)
-    parameter int PCW       = 139,  // PC_W
+    parameter int PCW       = 140,  // PC_W
     parameter int EW        = 42    // PXE_W
 ) (
     input logic           clk,

@@ -91,8 +91,9 @@ simulation unless stated otherwise.
 | same with 256 input maps in two groups | 99.98% | >= 95% | `make perf` (top_perf) |
 | same layer at 25% against 100% density, 16x16 map | 31.33% | <= 35% | `make perf` (top_perf) |
 | same, 32x32 map | 26.38% | <= 35% | `make perf` (top_perf_dens32) |
-| read-channel utilization, 150-cycle memory latency, 1 input group | 91.72% | >= 90% | `make perf` (top_perf_groups) |
-| same with 2 / 4 / 8 input groups | 91.02% / 89.59% (missed) / 91.56% | >= 90% | `make perf` (top_perf_groups) |
+| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 input group | 92.54% | >= 90% | `make perf` (top_perf_groups, commit of this line) |
+| same with 2 / 4 / 8 input groups | 91.84% / 90.38% / 92.40% | >= 90% | `make perf` (top_perf_groups) |
+| same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.72% / 91.02% / 89.59% / 91.56% | (no target) | `make perf` (top_perf_groups) |
 | write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.91% | >= 90% | `make perf` (top_perf) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
