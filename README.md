@@ -91,7 +91,7 @@ simulation unless stated otherwise.
 | same with 256 input maps in two groups | 99.98% | >= 95% | `make perf` (top_perf) |
 | same layer at 25% against 100% density, 16x16 map | 31.33% | <= 35% | `make perf` (top_perf) |
 | same, 32x32 map | 26.38% | <= 35% | `make perf` (top_perf_dens32) |
-| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 input group | 92.54% | >= 90% | `make perf` (top_perf_groups, commit of this line) |
+| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 input group | 92.54% | >= 90% | `make perf` (top_perf_groups, RTL of commit ea74815) |
 | same with 2 / 4 / 8 input groups | 91.84% / 90.38% / 92.40% | >= 90% | `make perf` (top_perf_groups) |
 | same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.72% / 91.02% / 89.59% / 91.56% | (no target) | `make perf` (top_perf_groups) |
 | write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.91% | >= 90% | `make perf` (top_perf) |
