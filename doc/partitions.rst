@@ -274,7 +274,10 @@ partitions (lsn_part_macgrp) of ``LSN_MG_BLKS`` = 4 MAC blocks each, one per
 broadcast copy register of the slice: about 4 x 5,330 + 3,000 = 24,000 cells
 and 16 kernel-bank macros (driver-monitor: four 256 x 32 macros per bank) per
 group, well under the 40,000-cell limit; eight blocks per group would be
-about 45,000. ``lsn_part_slice`` only connects them.
+about 45,000. ``lsn_part_slice`` only connects them. The MAC block with
+INT8 mode and operand isolation synthesizes to 9,769 cells alone (synthesis
+page, MAC block alone), so a group of four is estimated at about 40,600
+cells, above the limit; the group has not been synthesized with it.
 
 * Broadcast: the controller's broadcast registers (``bc_*``) drive the
   partition outputs; each group's copy register (stage t1 of the slice's

@@ -378,6 +378,38 @@ peak of 9.6 GB, the whole target 3 h 24 min.
   tree's stage F removes the first group (IDP page, Pipeline); front-camera
   has not been synthesized with it.
 
+MAC block alone (make synth-unit)
+---------------------------------
+
+``make synth-unit UNIT=lsn_mac`` (driver-monitor, ``SYNTH_CORES=2``, timed
+with ``syn/lsn_unit.sdc``: 600 ps of input delay on every input, 600 ps of
+output delay), each run on a clean copy of its commit, one after the other,
+on 2026-12-19 with other jobs loading the machine:
+
+============================================  ======  =====  =====================
+lsn_mac of commit                             cells   flops  WC setup, worst slack
+============================================  ======  =====  =====================
+7da8033 (INT16 only, one accumulator set)     5,326   625    +461.4 ps
+d0f1873 (INT8, two sets, operand isolation)   9,769   1,207  +249.9 ps
+============================================  ======  =====  =====================
+
+Both: ``synth_check.txt`` 0 problems, no failing endpoint, the same figure
+in ``synth_sta_norst.rpt``. The worst paths of both runs start at the
+``in_weight`` input and end at the M1 partial-product registers
+(``pp_hi_s1``, ``pp_lo_s1``). In the second run the 16-bit zero detect of
+operand isolation and the buffered select of the 32 operand multiplexers
+take 364 ps of that path before the multiplier (the input delay is
+reached at 600 ps, the operand multiplexers settle at 964 ps), which is why
+the slack falls by 211.5 ps; it stays below the +300 ps that architecture
+section 12 asks of a partition before placement. The second accumulator set
+(448 flops with their enables, four more 7:1 read multiplexers of 32 bits,
+one more 32-bit adder) and the hand-off and product registers of set 1 make
+most of the 4,443 added cells. The MAC group of four such blocks has not
+been synthesized; from these counts it would be about 4 x 9,769 plus the
+group's other cells (1,495 in the MAC-group synthesis of 22,799 cells, before
+the kernel banks' second ECC encoder and decoder per bank), about 40,600
+cells, above the 40,000-cell partition limit.
+
 Layout (make pnr)
 -----------------
 
