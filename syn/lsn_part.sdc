@@ -78,46 +78,99 @@ foreach p [all_outputs] {
   }
 }
 
-# Port clocks. The budgets count from the clock edge at the flops of the
-# partitions on either side of a port, not at the partition's clock port: the
-# ports are timed against virtual clocks that carry the clock tree's
-# insertion delay (partitions page, Layout budgets), the same in every
-# partition of the assembled block. The real clocks carry the same latency
-# while they are ideal (before the clock tree), so the budgets are the same
-# before and after it; once propagated they take the latency of their tree.
-set lsn_clk_lat 450
-create_clock -name vclk_core -period $core_period
-set_clock_latency -source $lsn_clk_lat [get_clocks vclk_core]
-set_clock_latency $lsn_clk_lat [get_clocks clk_core]
+# Reference flops. The budgets count from the clock edge at the flops on
+# either side of a port, not at the partition's clock port (partitions page,
+# Layout budgets): every port delay is referred with -reference_pin to the
+# clock pin of one flop of the partition on the port's clock, so a port's
+# arrival and required times move with that pin's clock arrival. While the
+# clocks are ideal that arrival is the ideal edge, as at every flop; once
+# they are propagated it is the flop's clock-tree delay at the corner being
+# timed (WC for the WC checks, BC for the BC checks), which in the assembled
+# block the flop on the other side of the boundary has too, so sender's and
+# receiver's trees cancel at each corner. The flop is one that launches an
+# output port of the clock's class, on the clock net (the free clock or a
+# gated clock) that launches the most of those ports, so that it has the
+# clock-tree delay of most port flops: the launching flop of the first such
+# port by name. Without an output port of the class: the first flop of the
+# clock by name.
+proc lsn_ref_pin {clk outs} {
+  set regs {}
+  foreach pin [all_registers -clock_pins -clock [get_clocks $clk]] {
+    lappend regs [get_full_name $pin]
+  }
+  if {![llength $regs]} {
+    error "lsn_part.sdc: no flop on clock $clk"
+  }
+  # first launching flop (by name) of each output port, and its clock net
+  set byname {}
+  foreach p $outs {
+    lappend byname [list [get_name $p] $p]
+  }
+  set first {}
+  array set count {}
+  foreach np [lsort -index 0 $byname] {
+    set starts {}
+    foreach pin [get_fanin -to [lindex $np 1] -flat -startpoints_only] {
+      set n [get_full_name $pin]
+      if {[lsearch -exact $regs $n] >= 0} {
+        lappend starts $n
+      }
+    }
+    if {![llength $starts]} {
+      continue
+    }
+    set n [lindex [lsort $starts] 0]
+    set net [get_full_name [get_nets -of_objects [get_pins $n]]]
+    if {![info exists count($net)]} {
+      set count($net) 0
+      lappend first [list $net $n]
+    }
+    incr count($net)
+  }
+  if {![llength $first]} {
+    return [get_pins [lindex [lsort $regs] 0]]
+  }
+  set best [lindex $first 0]
+  foreach nf $first {
+    if {$count([lindex $nf 0]) > $count([lindex $best 0])} {
+      set best $nf
+    }
+  }
+  return [get_pins [lindex $best 1]]
+}
+set lsn_ref_core [lsn_ref_pin clk_core $lsn_core_out]
+puts "lsn_part.sdc: core ports referred to [get_full_name $lsn_ref_core]"
 if {$lsn_bus_clk} {
-  create_clock -name vclk_bus -period $bus_period
-  set_clock_latency -source $lsn_clk_lat [get_clocks vclk_bus]
-  set_clock_latency $lsn_clk_lat [get_clocks clk_bus]
-  set_clock_groups -asynchronous -group [get_clocks {clk_core vclk_core}] \
-    -group [get_clocks {clk_bus vclk_bus}]
+  set lsn_ref_bus [lsn_ref_pin clk_bus $lsn_bus_out]
+  puts "lsn_part.sdc: bus ports referred to [get_full_name $lsn_ref_bus]"
+  set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_bus]
 }
 
-proc lsn_io {clk period in out} {
+proc lsn_io {clk ref period in out} {
   if {[llength $in]} {
-    set_input_delay -max [expr 0.40 * $period] -clock $clk $in
-    set_input_delay -min [expr 0.05 * $period] -clock $clk $in
+    set_input_delay -max [expr 0.40 * $period] -clock $clk -reference_pin $ref $in
+    set_input_delay -min [expr 0.05 * $period] -clock $clk -reference_pin $ref $in
   }
   if {[llength $out]} {
-    set_output_delay -max [expr 0.70 * $period] -clock $clk $out
-    set_output_delay -min [expr -0.05 * $period] -clock $clk $out
+    set_output_delay -max [expr 0.70 * $period] -clock $clk -reference_pin $ref $out
+    set_output_delay -min [expr -0.05 * $period] -clock $clk -reference_pin $ref $out
   }
 }
-lsn_io vclk_core $core_period $lsn_core_in $lsn_core_out
+lsn_io clk_core $lsn_ref_core $core_period $lsn_core_in $lsn_core_out
 if {$lsn_bus_clk} {
-  lsn_io vclk_bus $bus_period $lsn_bus_in $lsn_bus_out
+  lsn_io clk_bus $lsn_ref_bus $bus_period $lsn_bus_in $lsn_bus_out
 }
 if {[llength $lsn_mb_out]} {
-  set_output_delay -max [expr 0.40 * $core_period] -clock vclk_core $lsn_mb_out
-  set_output_delay -min [expr -0.05 * $core_period] -clock vclk_core $lsn_mb_out
+  set_output_delay -max [expr 0.40 * $core_period] -clock clk_core -reference_pin $lsn_ref_core \
+    $lsn_mb_out
+  set_output_delay -min [expr -0.05 * $core_period] -clock clk_core -reference_pin $lsn_ref_core \
+    $lsn_mb_out
 }
 if {[llength $lsn_mb_in]} {
-  set_input_delay -max [expr 0.70 * $core_period] -clock vclk_core $lsn_mb_in
-  set_input_delay -min [expr 0.05 * $core_period] -clock vclk_core $lsn_mb_in
+  set_input_delay -max [expr 0.70 * $core_period] -clock clk_core -reference_pin $lsn_ref_core \
+    $lsn_mb_in
+  set_input_delay -min [expr 0.05 * $core_period] -clock clk_core -reference_pin $lsn_ref_core \
+    $lsn_mb_in
 }
 
 # Every input is driven as by a partition's port driver.
