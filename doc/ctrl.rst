@@ -69,15 +69,19 @@ lsn_idp); ``sl_valid[C], sl_pop[C], sl_entry[C*PXE_W]``; ``alloc_idle``.
 lsn_ctrl
 --------
 
-Ports (``#(SLICE_IDX)``): ``clk, rst_n, flush, layer_cfg, pass_cfg,
-layer_start, pass_start``; lane head ``sl_valid, sl_pop, sl_entry[PXE_W]``;
+Ports: ``clk, rst_n``; ``slice_idx[LSN_C_W]`` (the slice index, an input
+tied to a constant at the instance, so that every slice controller is one
+module); ``flush, layer_cfg, pass_cfg, layer_start, pass_start``; lane head
+``sl_valid, sl_pop, sl_entry[PXE_W]``;
 broadcast ``bc_mac, bc_kaddr[KB_AW], bc_value[16], bc_orow, bc_slot[3],
 bc_hand, bc_hand_slot[3]`` (all from flops); ``credit_ret, kl_pass_done``;
 ``ctrl_idle, slice_active, stall_barrier``; ``par_ev, par_addr[40],
 inj_par, inj_par_done``.
 
 Layer fields used: ``KH_M1, KW_M1, PADL, WCV_M1, HCV_M1, POOL, CLOG2, KHKW``;
-pass field ``NP_M1``. ``pass_start`` registers *assigned* (16q <= NP_M1),
+pass field ``NP_M1``. q = ``slice_idx`` >> CLOG2 is the slice's number
+within its lane; slice 0 (q = 0) is assigned in every pass, as it holds map
+0. ``pass_start`` registers *assigned* (16q <= NP_M1),
 sets the ring pointer to PAD_LEFT and the stripe counter to 0;
 ``layer_start`` and ``flush`` clear *assigned*. So from ``layer_start`` or
 ``flush`` until the next ``pass_start`` every controller discards what its
@@ -167,7 +171,7 @@ Parity. One parity bit is stored over the controller's control registers
 counter, hp and its slot, credits, *assigned*, broadcast control outputs;
 not the value and address datapath). Every clocked cycle the XOR of the
 registers is compared with the stored bit; a mismatch gives ``par_ev`` (one
-cycle, registered) with ``par_addr`` = SLICE_IDX. ``inj_par`` high flips the
+cycle, registered) with ``par_addr`` = ``slice_idx``. ``inj_par`` high flips the
 stored bit once (``inj_par_done`` one cycle); the next injection needs
 ``inj_par`` low for one clocked cycle first. The controller does not stop on
 a parity error: safety answers with ``flush``.
@@ -186,7 +190,8 @@ runs on the free clock.
 lsn_slice
 ---------
 
-Ports (``#(SLICE_IDX)``): ``clk, rst_n, flush, layer_cfg, pass_cfg,
+Ports (``#(SLICE_IDX)``, which lsn_slice ties to its controller's
+``slice_idx``): ``clk, rst_n, flush, layer_cfg, pass_cfg,
 layer_start, pass_start``; ``sl_valid, sl_pop, sl_entry``; ``kw_valid,
 kw_slice, kw_be[16], kw_addr, kw_data[256]`` (the slice takes the beat when
 ``kw_slice`` = SLICE_IDX); ``credit_ret, kl_pass_done``; ``hand_valid,

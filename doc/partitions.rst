@@ -44,8 +44,9 @@ lsn_part_slice    no layout and no logic of its own: one lsn_part_sctl and
                   one instance per slice, parameter SLICE_IDX
 lsn_part_sctl     lsn_ctrl on its clock gate, the lane receiver, the
                   controller-parity injection filter, the hand-off credit
-                  input, the combining of the slice's MAC groups; parameter
-                  SLICE_IDX (lsn_ctrl takes the slice index as a parameter)
+                  input, the combining of the slice's MAC groups; one module
+                  for every slice: ``slice_idx`` is an input tied by
+                  lsn_part_slice (and passed to lsn_ctrl)
 lsn_part_macgrp   four MAC blocks with their kernel banks, the group's copy
                   registers of the broadcast and of the kernel-write bus, its
                   clock gate and kernel-bank injection filter; one module for
@@ -227,13 +228,13 @@ Events, injection, performance and MBIST
 * The kernel banks (kind KM) are in every MAC group and the controllers
   (parity target CTRL) in every slice-controller partition, and each
   partition sees the request at the same time. With ONCE set only one copy
-  may take it. Controller parity: the filters of slices 1 to C-1
-  (``lsn_bnd_inj`` with ``ONCE_TAKE`` = 0) hold the request at zero while
-  ``once`` is high, and slice 0's filter (``ONCE_TAKE`` = 1) works as above.
+  may take it. Controller parity: every slice controller has a filter with
+  ``ONCE_TAKE`` = 1, fed with the request held at zero while ``once`` is
+  high unless its tied ``slice_idx`` is 0 (the same behaviour as
+  ``ONCE_TAKE`` = 0 in slices 1 to C-1, with one module for every slice).
   Kernel banks: every MAC group has a filter with ``ONCE_TAKE`` = 1, fed with
   the request held at zero while ``once`` is high unless the group's tied
-  slice index is 0 (the same behaviour as ``ONCE_TAKE`` = 0, with one module
-  for every group). Every group of a slice registers every kernel-write beat
+  slice index is 0 (likewise, one module for every group). Every group of a slice registers every kernel-write beat
   of its slice (and writes the banks whose byte enable is set), so the four
   groups of slice 0 see each beat in the same cycle; a group's done is a
   registered beat of its slice with a request, also when none of its own
@@ -293,8 +294,10 @@ about 45,000. ``lsn_part_slice`` only connects them.
   ``LSN_MB_ID_KB + 16 * slice + 4g + j``: the group passes the bus to its
   banks, which carry the IDs ``LSN_MB_ID_KB + j``, only when the upper ID
   bits name the group) and the ONCE select (slice 0). All groups of all slices are
-  one module, laid out once. The slice controller keeps ``SLICE_IDX`` as a
-  parameter, as lsn_ctrl does.
+  one module, laid out once. The slice controller takes ``slice_idx`` as a
+  tied input too (lsn_ctrl's lead-slice assignment and parity address, the
+  ONCE select of the parity filter): every slice controller is one module,
+  laid out once.
 * Events: a group registers its banks' ECC events once, with ``{block,
   word}`` of the lowest reporting block (the slice's former event
   register); the slice controller ORs the groups' events, adds the lowest

@@ -18,14 +18,16 @@
 // Parity: one bit over the control registers, checked every clocked cycle.
 // ----------------------------------------------------------------------------
 module lsn_ctrl #(
-    parameter integer LCW       = 409,                    // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                    // PC_W of lsn_defs.vh
-    parameter integer EW        = 42,                     // PXE_W of lsn_defs.vh
-    parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
-    parameter integer SLICE_IDX = 0
+    parameter integer LCW = 409,  // LC_W of lsn_defs.vh
+    parameter integer PCW = 139,  // PC_W of lsn_defs.vh
+    parameter integer EW = 42,  // PXE_W of lsn_defs.vh
+    parameter integer KB_AW = $clog2(`LSN_KB_WORDS),
+    parameter integer C_W = (`LSN_NUM_SLICES > 1) ? $clog2(`LSN_NUM_SLICES) : 1
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    // instance tie: this controller's slice index (constant, 0..LSN_C-1)
+    input  wire [  C_W-1:0] slice_idx,
     // sequencer
     input  wire             flush,
     // verilator lint_off UNUSEDSIGNAL
@@ -71,7 +73,6 @@ module lsn_ctrl #(
   localparam [CRED_W-1:0] CRED_MAX = LSN_PRE_CREDITS[CRED_W-1:0];
   localparam [CRED_W-1:0] CRED_ONE = 3'd1;
   localparam [R1_W-1:0] R1_FIRST = 11'd1;
-  localparam [2:0] SIDX = SLICE_IDX[2:0];
 
   generate
     if (LCW != LC_W || PCW != PC_W || EW != PXE_W) begin : g_bad_w
@@ -80,8 +81,8 @@ module lsn_ctrl #(
     if (KB_AW != LSN_KB_AW || KB_AW > AW16) begin : g_bad_aw
       $error("lsn_ctrl: KB_AW differs from the configuration");
     end
-    if (SLICE_IDX < 0 || SLICE_IDX >= LSN_C) begin : g_bad_idx
-      $error("lsn_ctrl: SLICE_IDX out of range");
+    if (C_W != LSN_C_W || C_W > 3) begin : g_bad_cw
+      $error("lsn_ctrl: C_W differs from the configuration");
     end
   endgenerate
 
@@ -97,17 +98,13 @@ module lsn_ctrl #(
   wire [            3:0] kw = {1'b0, kw_m1} + 4'd1;
   wire                   q_over;  // no map of the pass in this slice
 
-  generate
-    if (SLICE_IDX == 0) begin : g_lead0
-      // slice 0 holds map 0 of every pass
-      assign q_over = 1'b0;
-    end else begin : g_other
-      wire [2:0] q_idx = SIDX >> clog2;  // slice number within its lane
-      wire [2:0] np_grp = pass_cfg[PC_NP_M1+4+:3];  // (Np' - 1) >> 4
+  // slice q of a lane (q = slice_idx >> CLUSTER_LOG2) holds maps 16q..16q+15
+  // of the pass; slice 0 (q = 0) holds map 0 of every pass
+  wire [            2:0] sidx3 = {{(3 - C_W) {1'b0}}, slice_idx};
+  wire [            2:0] q_idx = sidx3 >> clog2;  // slice number within its lane
+  wire [            2:0] np_grp = pass_cfg[PC_NP_M1+4+:3];  // (Np' - 1) >> 4
 
-      assign q_over = (q_idx > np_grp);
-    end
-  endgenerate
+  assign q_over = (q_idx > np_grp);
 
   // ------------------------------------------------------------ registers
   reg               assigned_q;  // slice has maps in this pass
@@ -485,7 +482,7 @@ module lsn_ctrl #(
   assign ctrl_idle = ~s1_v_q & ~s2_v_q & ~it_v_q & ~hp_q & ~bc_mac_q & ~bc_hand_q;
   assign stall_barrier = hp_q & (cred_q == {CRED_W{1'b0}}) & kl_pass_done;
   assign par_ev = par_ev_q;
-  assign par_addr = {37'd0, SIDX};
+  assign par_addr = {37'd0, sidx3};
   assign inj_par_done = inj_done_q;
   assign slice_active  = flush | layer_start | pass_start | credit_ret |
       (assigned_q & sl_valid) | s1_v_q | s2_v_q | it_v_q | hp_q | bc_mac_q | bc_hand_q |

@@ -107,14 +107,15 @@ module lsn_slice #(
   wire             slice_active;
 
   lsn_ctrl #(
-      .LCW      (LCW),
-      .PCW      (PCW),
-      .EW       (EW),
-      .KB_AW    (KB_AW),
-      .SLICE_IDX(SLICE_IDX)
+      .LCW  (LCW),
+      .PCW  (PCW),
+      .EW   (EW),
+      .KB_AW(KB_AW),
+      .C_W  (C_W)
   ) u_ctrl (
       .clk          (gclk),
       .rst_n        (rst_n),
+      .slice_idx    (SIDX[C_W-1:0]),
       .flush        (flush),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),

@@ -1,9 +1,9 @@
 // ----------------------------------------------------------------------------
-// lsn_part_sctl: the slice-controller partition (partitions page), parameter
-// SLICE_IDX: lsn_ctrl on its own clock gate, the lane receiver, the
-// controller-parity injection filter, the column hand-off credit input and
-// the combining of the slice's MAC groups (events, inj_done, MBIST read
-// data, idle).
+// lsn_part_sctl: the slice-controller partition (partitions page), one module
+// for every slice (slice_idx is an input tied at the instance): lsn_ctrl on
+// its own clock gate, the lane receiver, the controller-parity injection
+// filter, the column hand-off credit input and the combining of the slice's
+// MAC groups (events, inj_done, MBIST read data, idle).
 // Latency: the broadcast (bc_*) and the lane credit leave the controller's
 //       and the receiver's flops; credit_ret reaches the controller with no
 //       stage; group events, inj_done and idle are combined and registered
@@ -20,18 +20,20 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_sctl #(
-    parameter integer LCW       = 409,                        // LC_W of lsn_defs.vh
-    parameter integer PCW       = 139,                        // PC_W of lsn_defs.vh
-    parameter integer EW        = 42,                         // PXE_W of lsn_defs.vh
-    parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
-    parameter integer NG        = 4,                          // LSN_MG_NUM of lsn_defs.vh
-    parameter integer SLICE_IDX = 0,
+    parameter integer LCW = 409,  // LC_W of lsn_defs.vh
+    parameter integer PCW = 139,  // PC_W of lsn_defs.vh
+    parameter integer EW = 42,  // PXE_W of lsn_defs.vh
+    parameter integer KB_AW = $clog2(`LSN_KB_WORDS),
+    parameter integer NG = 4,  // LSN_MG_NUM of lsn_defs.vh
+    parameter integer C_W = (`LSN_NUM_SLICES > 1) ? $clog2(`LSN_NUM_SLICES) : 1,
     // event address bits: {group, block in group, word} and {block in group, word}
-    parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer MG_EA_W   = 2 + $clog2(`LSN_KB_WORDS)
+    parameter integer KM_EA_W = 4 + $clog2(`LSN_KB_WORDS),
+    parameter integer MG_EA_W = 2 + $clog2(`LSN_KB_WORDS)
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
+    // instance tie: the slice index (constant, 0..LSN_C-1)
+    input  wire [       C_W-1:0] slice_idx,
     // control (this slice's copies)
     input  wire [       LCW-1:0] layer_cfg,
     input  wire [       PCW-1:0] pass_cfg,
@@ -92,8 +94,8 @@ module lsn_part_sctl #(
         MG_EA_W != 2 + LSN_KB_AW) begin : g_bad_ea
       $error("lsn_part_sctl: the event address is {group[1:0], block[1:0], word}");
     end
-    if (SLICE_IDX < 0 || SLICE_IDX >= LSN_C) begin : g_bad_idx
-      $error("lsn_part_sctl: SLICE_IDX out of range");
+    if (C_W != LSN_C_W) begin : g_bad_cw
+      $error("lsn_part_sctl: C_W differs from lsn_defs.vh");
     end
   endgenerate
 
@@ -127,19 +129,20 @@ module lsn_part_sctl #(
 
   // ------------------------------------------------------------------ parity injection filter
   // The controller has a copy in every slice; with ONCE set only slice 0
-  // takes a request.
-  localparam integer ONCE_TAKE = (SLICE_IDX == 0) ? 1 : 0;
-
+  // takes a request: the request of every other slice is zero while ONCE is
+  // high, so its filter never consumes one.
+  wire once_take = (slice_idx == {C_W{1'b0}});
+  wire par_in = inj_par & (once_take | ~par_once);
   wire par_inj;
   wire par_inj_done;
 
   lsn_bnd_inj #(
       .W        (1),
-      .ONCE_TAKE(ONCE_TAKE)
+      .ONCE_TAKE(1)
   ) u_inj_par (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_in   (inj_par),
+      .req_in   (par_in),
       .once     (par_once),
       .done_out (inj_par_done),
       .req_unit (par_inj),
@@ -157,14 +160,15 @@ module lsn_part_sctl #(
   // verilator lint_on UNUSEDSIGNAL
 
   lsn_ctrl #(
-      .LCW      (LCW),
-      .PCW      (PCW),
-      .EW       (EW),
-      .KB_AW    (KB_AW),
-      .SLICE_IDX(SLICE_IDX)
+      .LCW  (LCW),
+      .PCW  (PCW),
+      .EW   (EW),
+      .KB_AW(KB_AW),
+      .C_W  (C_W)
   ) u_ctrl (
       .clk          (gclk),
       .rst_n        (rst_n),
+      .slice_idx    (slice_idx),
       .flush        (flush),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),

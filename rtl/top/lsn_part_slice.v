@@ -3,8 +3,9 @@
 // of its own and no logic: one slice-controller partition (lsn_part_sctl:
 // controller, lane receiver, credit input, combining of the groups) and
 // LSN_MG_NUM MAC-group partitions (lsn_part_macgrp: LSN_MG_BLKS MAC blocks
-// with their kernel banks each), connected by wires. The MAC groups are one
-// module: slice and group index are inputs tied here.
+// with their kernel banks each), connected by wires. The slice controllers
+// and the MAC groups are one module each: slice and group index are inputs
+// tied here.
 // Latency: the broadcast reaches each group's copy register from the
 // controller's flops (as the slice's copy registers before); the kernel-write
 // bus copy of the slice reaches every group; the column hand-off leaves the
@@ -121,17 +122,18 @@ module lsn_part_slice #(
 
   // ------------------------------------------------------------------ slice controller
   lsn_part_sctl #(
-      .LCW      (LCW),
-      .PCW      (PCW),
-      .EW       (EW),
-      .KB_AW    (KB_AW),
-      .NG       (NG),
-      .SLICE_IDX(SLICE_IDX),
-      .KM_EA_W  (KM_EA_W),
-      .MG_EA_W  (MG_EA_W)
+      .LCW    (LCW),
+      .PCW    (PCW),
+      .EW     (EW),
+      .KB_AW  (KB_AW),
+      .NG     (NG),
+      .C_W    (C_W),
+      .KM_EA_W(KM_EA_W),
+      .MG_EA_W(MG_EA_W)
   ) u_sctl (
       .clk            (clk),
       .rst_n          (rst_n),
+      .slice_idx      (SIDX),
       .layer_cfg      (layer_cfg),
       .pass_cfg       (pass_cfg),
       .layer_start    (layer_start),

@@ -47,6 +47,9 @@ module lsn_ctrl_props #(
   always @(posedge clk) init_q <= 1'b0;
   assign rst_n = ~init_q;
 
+  // the slice index is the controller's tied input
+  localparam logic [LSN_C_W-1:0] SIDX = SLICE_IDX[LSN_C_W-1:0];
+
   logic                 sl_pop;
   logic                 bc_mac;
   logic [LSN_KB_AW-1:0] bc_kaddr;
@@ -67,10 +70,11 @@ module lsn_ctrl_props #(
       .PCW      (PCW),
       .EW       (EW),
       .KB_AW    (LSN_KB_AW),
-      .SLICE_IDX(SLICE_IDX)
+      .C_W      (LSN_C_W)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .slice_idx    (SIDX),
       .flush        (flush),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
