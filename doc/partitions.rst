@@ -345,23 +345,52 @@ lsn_part_sctl                     0.70     0.05     only an OR of four into
 
 Inputs are driven as by a ``BUFx4`` cell. ``rst_n`` (the synchronized reset,
 released from a flop) has the input budget like any input, so recovery and
-removal are timed. There is no false path or multicycle path in the
-partition constraints. The budgets count from the clock edge at the flops
-on either side of a port, not at the partition's clock port: the ports are
-timed against virtual clocks ``vclk_core`` and ``vclk_bus`` with a source
-latency of 450 ps, the clock tree's insertion delay that the first MAC-group
-layout measured (about 0.44 ns at WC), which every partition of the assembled
-block has alike (the top-level clock tree balances the partition roots). The
-real clocks carry the same latency while they are ideal, so the budgets do
-not change across the clock tree; once propagated they take their tree's
-latency. A partition whose tree differs from 450 ps by more than its port
-slack fails its layout, so the figure is checked on every run. The 450 ps
-are the WC insertion delay; applied at BC too they fail the output hold
-budget (the second MAC-group layout: -102.7 ps at BC), so the latency has
-to follow the corner, which is not yet done. The first
-MAC-group layout, timed with the budgets counted from the clock port, missed
-setup on its outputs by 58.7 ps after the clock tree (synthesis page,
-Layout).
+removal are timed. There is no false path, multicycle path or other timing
+exception in the partition constraints.
+
+The budgets count from the clock edge at the flops on either side of a
+port, not at the partition's clock port. Every port delay is given with
+``-reference_pin``: it is referred to the clock pin of one flop of the
+partition on the port's clock, the *reference flop*, so the port's arrival
+(input) or required time (output) is that pin's clock arrival plus or minus
+the budget. While the clocks are ideal (before the clock tree) that arrival
+is the ideal edge, as at every flop, so the budgets are the ones of the
+table. Once the clocks are propagated it is the reference flop's clock-tree
+delay at the corner being timed: the WC checks take the WC tree, the BC
+checks the BC tree. In the assembled block the flop on the other side of
+the boundary sits at the end of a tree of the same depth (the top-level
+clock tree balances the partition roots), so the sender's and the
+receiver's tree delays cancel at each corner, as they do here against the
+reference flop. The reference flop is one that launches an output port of
+the clock's class, on the clock net (the free clock or a gated clock) that
+launches the most of those ports, so that it has the tree delay of most
+port flops: the launching flop of the first such port by name (MAC group:
+``g_blk[0].u_mac.hand_row0_q[0]``, the hand-off flop of ``hand_data[0]``,
+on the group's gated clock); without an output port of the class, the first
+flop of the clock by name. The SDC prints the flop it chose.
+
+The semantics were checked outside the make target on the flow's ``gcd``
+design (asap7, clock 310 ps, the budgets of the table, both corners; OpenROAD
+26Q2 with its OpenSTA): before the clock tree the reference pin's arrival is
+0 (ideal) at both corners; after the flow's clock tree the input's launch
+and the output's capture move with the reference pin's propagated arrival
+at each corner (81.4 ps late and 73.2 ps early at WC, 40.0 ps and 36.8 ps at
+BC), and the flow's ``write_sdc`` keeps ``-reference_pin`` in every stage's
+SDC. OpenSTA takes the reference pin's arrival of the same kind as the data
+path (late for setup, early for hold). For an input that is the
+conservative edge; for an output it is not: the output's capture edge is
+the late arrival in a setup check and the early one in a hold check, so an
+output check is optimistic by the reference pin's early-late spread at the
+corner (8.2 ps of the gcd tree at WC). The flop-to-flop checks inside the
+partition have the usual early and late edges.
+
+Earlier budgets: the first MAC-group layout, timed with the budgets counted
+from the clock port, missed setup on its outputs by 58.7 ps after the clock
+tree; the second, with virtual port clocks carrying a fixed 450 ps latency
+(the WC insertion delay) at both corners, met setup and missed hold at BC
+by 102.7 ps (synthesis page, Layout): a single latency cannot serve both
+corners, since inputs' hold at WC wants a large one and outputs' hold at BC
+a small one.
 
 Constants (lsn_defs.vh)
 -----------------------
