@@ -22,6 +22,9 @@ of group ``q = s >> CLUSTER_LOG2``; block i of slice s holds pass-local map
 ``m = 16q + i``. A slice is active in a pass iff ``16q < Np'``. A *unit* is
 one map group q of one conv row r (0, or 1 in row-pair mode) of one column:
 16 values, the work of one cycle. ``C_W`` is log2(C).
+The sections up to Throughput describe INT16 mode; section INT8 mode gives
+what differs when the layer's ``LC_INT8`` bit is set (two maps per MAC
+block, INT8 saturation, INT8 segments).
 
 Ports
 -----
@@ -31,20 +34,23 @@ Ports
   input  clk, rst_n
   // sequencer
   input  flush                       // pulse: drop everything
-  input  [LC_W-1:0] layer_cfg        // CLOG2, SHIFT, RELU, POOL, HCV_M1, WCV_M1,
+  input  [LC_W-1:0] layer_cfg        // CLOG2, SHIFT, RELU, POOL, INT8, HCV_M1, WCV_M1,
                                      // HO_M1, WO_M1, NSTR_M1 (POOL_CEIL is in HO, WO)
-  input  [PC_W-1:0] pass_cfg         // NP_M1
+  input  [PC_W-1:0] pass_cfg         // NP_M1, KHALF
   input  pass_start                  // pulse: a pass begins
   output pre_pass_done               // level: pass finished; cleared by pass_start
   output pre_idle                    // nothing held, no pass running
   // column hand-off (one per slice)
   input  [C-1:0] hand_valid
-  input  [C*16*64-1:0] hand_data     // slice s block i: bits 1024s+64i+63 .. 1024s+64i
-                                     // = {row 1, row 0}, int32 each
+  input  [C*16*128-1:0] hand_data    // slice s block i: bits 2048s+128i+127 .. 2048s+128i
+                                     // = {set 1 row 1, set 1 row 0, set 0 row 1,
+                                     //    set 0 row 0}, int32 each (LSN_HAND_W = 128);
+                                     // set 1 is zero in INT16 mode
   output [C-1:0] credit_ret          // pulse: one column buffer of slice s freed
   // bias write (lsn_kmem_loader)
   input  bias_valid
-  input  [6:0] bias_base             // map index of bias_data word 0
+  input  [7:0] bias_base             // map index of bias_data word 0 (up to 2M-1)
+  input  bias_bank                   // bias bank written (section INT8 mode, Bias file)
   input  [3:0] bias_be               // word j written to entry bias_base + j
   input  [127:0] bias_data           // word j (int32) in bits 32j+31:32j
   // word bundles (lsn_wdma)
@@ -134,19 +140,19 @@ wrapper are not used: they decode inside every wrapper, while PRE selects
 the words it needs first and decodes only those (one decoder per lane and
 quarter instead of one per RAM).
 
-==================  ========================  =========  =======  ============
-array               RAMs (lsn_ram_1r1w)       words      raw bits protection
-==================  ========================  =========  =======  ============
-column buffers      8 per slice: row r        CB_DEPTH   137      SEC-DED
-                    (0, 1), quarter k (0..3)  (32; 4
-                                              used)
-chunk FIFO          2: half 0 (pixels 0..7),  CHUNK_     137,     SEC-DED
-                    half 1 (pixels 8..15 and  DEPTH      144
-                    the chunk tag)            (32)
-bias file           16 banks, one per entry   BIAS_DEPTH 33       parity
+==================  ========================  ===========  ========  ============
+array               RAMs (lsn_ram_1r1w)       words        raw bits  protection
+==================  ========================  ===========  ========  ============
+column buffers      16 per slice: set t       CB_DEPTH     137       SEC-DED
+                    (0, 1), row r (0, 1),     (32; 4
+                    quarter k (0..3)          used)
+chunk FIFO          2: half 0 (pixels 0..7),  CHUNK_DEPTH  137,      SEC-DED
+                    half 1 (pixels 8..15 and  (32)         144
+                    the chunk tag)
+bias file           16 banks, one per entry   BIAS_DEPTH   33        parity
                     position in a map group   (128; M/16
                                               used)
-==================  ========================  =========  =======  ============
+==================  ========================  ===========  ========  ============
 
 Word counts: the wrapper keeps a RAM of 4,096 raw bits or fewer in flops
 and tiles a larger one from the platform's macros (common cells page,
@@ -158,7 +164,7 @@ slice) and the bias banks M/16 of 128 (2 on driver-monitor, 8 on
 front-camera); the other words are never written or read functionally (MBIST
 tests all of them).
 
-What stays in flops, and why: the pool state (C x 16 x 16 bits, read,
+What stays in flops, and why: the pool state (2C x 16 x 16 bits, read,
 compared and written for a whole map group every cycle: read in parallel);
 the lane registers behind the column-buffer read and the 16 biases of a unit
 (pipeline registers, read in parallel by the adders); the chunk FIFO's read
@@ -167,12 +173,14 @@ pipeline); the aligner's 15 held pixels and the pack word buffer (32 x 16 =
 512 bits, below 1,024, and read at any word offset in parallel); counters
 and pointers.
 
-Column-buffer words. RAM (s, r, k) of slice s holds, at word e (e = 0..3,
-buffer e), the codeword of the 128 data bits {row r of blocks 4k+3, 4k+2,
-4k+1, 4k} (data bits 32t+31:32t = block 4k+t, row r; ``hand_data`` bits
-1024s+64(4k+t)+32r+31 .. +32r). A hand-off writes all 8 RAMs of the slice at
+Column-buffer words. RAM (t, r, k) of slice s (index ``8t + 4r + k``) holds,
+at word e (e = 0..3, buffer e), the codeword of the 128 data bits {set t,
+row r of blocks 4k+3, 4k+2, 4k+1, 4k} (data bits 32u+31:32u = block 4k+u;
+``hand_data`` bits 2048s+128(4k+u)+32(2t+r)+31 .. +32(2t+r)). A hand-off
+writes the 8 set-0 RAMs of the slice (and in INT8 mode the 8 set-1 RAMs) at
 word ``wp[s]`` in its cycle, each through its own ``lsn_secded_enc #(128)``.
-The codeword layout is the encoder's ``{p, c[7:0], data[127:0]}``.
+In INT16 mode the set-1 RAMs are neither written nor read. The codeword
+layout is the encoder's ``{p, c[7:0], data[127:0]}``.
 
 Chunk FIFO words. A chunk is 263 bits: pixels 0..15 (16 bits each, bits
 16i+15:16i), ``cnt`` (5 bits, 1..16) in bits 260:256, row end in 261, pass
@@ -190,8 +198,8 @@ same in both configurations):
 =========  ===========================  ====================================
 index      RAMs                         ``mbist_addr`` fields
 =========  ===========================  ====================================
-0 .. C-1   column buffers of slice s    [7] row r, [6:5] quarter k, [4:0]
-           (index s; 8 RAMs)            word
+0 .. C-1   column buffers of slice s    [8] set t, [7] row r, [6:5]
+           (index s; 16 RAMs)           quarter k, [4:0] word
 C .. 7     none (front-camera has C =   --
            8; driver-monitor leaves
            2..7 unused)
@@ -436,15 +444,16 @@ bits; ``PRE_EA_W = 9 + C_W`` bits are meaningful and cross the partition):
 ========================  ===================================================
 bits                      value
 ========================  ===================================================
-4:0                       word: the column buffer (0..3) or the chunk entry
-                          (0..31)
+4:0                       word: the column buffer (0..3, plus 16 for a set-1
+                          RAM: bit 4 = set t) or the chunk entry (0..31)
 7:5                       RAM in its group: column buffer ``4r + k`` (row,
                           quarter); chunk FIFO: the half (0 or 1)
 8                         0: column buffers, 1: chunk FIFO
 8+C_W:9                   slice (column buffers); 0 for the chunk FIFO
 ========================  ===================================================
 
-So bits 7:0 are the MBIST address of the failing word and its MBIST
+So {bit 4, bits 7:5, 3'b000, bits 1:0} (column buffers) or bits 7:0
+(chunk FIFO) are the MBIST address of the failing word and its MBIST
 identifier is ``LSN_MB_ID_PRE`` + slice (bit 8 clear) or ``LSN_MB_ID_PRE`` +
 8 (bit 8 set).
 
@@ -480,6 +489,178 @@ loop (LV+11 cycles against 32 slots) and the chunk FIFO's read pipeline
 (one chunk per cycle).
 ``stall_output`` counts cycles in which a column is partly handed (some
 active slice holds it, not all) or ``wd_valid`` waits for ``wd_ready``.
+
+INT8 mode
+---------
+
+A layer with ``LC_INT8`` set (descriptor CTRL.INT8; architecture page,
+section 15) runs PRE in INT8 mode. The sections above describe INT16 mode;
+this section gives everything that differs in INT8 mode. With ``LC_INT8``
+clear PRE behaves exactly as described above (same words, same credits, same
+events and addresses): the set-1 half of the hand-off is ignored and the
+set-1 column-buffer RAMs are neither written nor read.
+
+Terms. G = ceil(Np'/16) *unit groups* of 16 maps in the pass (INT16: G = Q;
+INT8: G up to 2C/K, so 16 on front-camera with K = 1). A unit is one unit
+group g (0..G-1) of one conv row r of one column. MAC block i of slice s
+(slice group ``q = s >> CLUSTER_LOG2``, lane ``s mod K``) carries two maps:
+pass-local map ``o' = 2(16q + i) + t`` from accumulator set t (contract: map
+``2m + t`` of the INT16 map index m = 16q + i). Up to ``2*M/K`` maps per
+pass (256 on front-camera, 64 on driver-monitor with K = 1). A slice is
+active iff ``32q < Np'`` (``(s >> CLUSTER_LOG2) <= NP_M1 >> 5``). Unit group
+g reads slice group ``q = g >> 1``, half ``h = g & 1``; value v (0..15) of the
+unit is map ``o' = 16g + v``, which is block ``8h + (v >> 1)``, set
+``v & 1``, of each slice of the cluster. The stored row is the pixel sequence
+``i = x*Np' + o'`` as in INT16 mode (stream format page, section INT8
+streams).
+
+==================  ===============================  =========================
+quantity            INT16                            INT8
+==================  ===============================  =========================
+maps per pass       Np' <= M/K                       Np' <= 2M/K
+units per column    Q*R                              G*R (G = ceil(Np'/16))
+unit order          q = 0..Q-1, r = 0 then 1         g = 0..G-1, r = 0 then 1
+active slice        16q < Np'                        32q < Np'
+saturation          [-32768, 32767]                  [-128, 127]
+value list          one word per non-zero value      two values per word
+group words         1 + nnz (1..17)                  1 + ceil(nnz/2) (1..9)
+==================  ===============================  =========================
+
+Hand-off. ``hand_data`` carries ``LSN_HAND_W`` = 128 bits per MAC block in
+both modes (contract, MAC block hand-off): bits 2048s+128i+32(2t+r)+31 ..
+2048s+128i+32(2t+r) are set t, row r of block i of slice s. Credits,
+buffers, the fill counts and the rules of section Column buffers and credits
+are the same in both modes (one hand-off carries both sets).
+
+Column buffers. Each slice has 16 RAMs ``(t, r, k)`` (set t, row r, quarter
+k; RAM index ``8t + 4r + k``), each ``lsn_ram_1r1w`` of CB_DEPTH x 137 bits
+with its own ``lsn_secded_enc #(128)``. RAM (t, r, k) holds at word e the
+codeword of {set t row r of blocks 4k+3, 4k+2, 4k+1, 4k} (data bits
+32u+31:32u = block 4k+u). A hand-off writes the 8 set-0 RAMs in both modes
+and the 8 set-1 RAMs only in INT8 mode, all at ``wp[s]`` in its cycle. A
+unit reads 4 RAMs of each slice of its cluster at buffer ``rp``, in decoder
+order d = 0..3:
+
+* INT16, unit (q, r): d = k: RAMs (0, r, 0), (0, r, 1), (0, r, 2), (0, r, 3).
+* INT8, unit (g, r), h = g & 1: d = 0: (0, r, 2h); d = 1: (0, r, 2h+1);
+  d = 2: (1, r, 2h); d = 3: (1, r, 2h+1).
+
+Stage s1 selects, per lane j < K, the 4 codewords of slice
+``(q << CLUSTER_LOG2) + j`` in decoder order (a C:1 select by q and a 4:1 by
+mode, r and h); lanes j >= K take the zero codeword as in INT16 mode. Stage s2
+decodes them with the same 4 decoders per lane and orders the 16 values of
+the lane: INT16 value v = word ``v & 3`` of decoder ``v >> 2`` (as today);
+INT8 value v = word ``(v >> 1) & 3`` of decoder ``2(v & 1) + (v >> 3)``. The
+reduction tree, the lane registers and their timing are unchanged.
+
+Bias file. Entries are pass-local maps 0..Np'-1 of a bank (up to 2M per
+bank, blob order; ``lsn_pre_biasrf`` with 2M entries per bank and two banks
+selected by ``PC_KHALF`` comes with the kernel path's prefetch change; until
+then one bank of M entries, section Bias file). A unit of group g reads
+entries ``16g .. 16g+15`` of bank ``PC_KHALF`` (registered at
+``pass_start``; 0 without prefetch, in both modes) with
+the same request timing as in INT16 mode (request with the unit in s0, the 16
+biases registered in s2+LV, bias add in s3+LV). The parity of the entries
+``16g + v < Np'`` is checked; ``par_addr`` is the lowest failing entry
+``16g + v`` (C_W+5 bits meaningful in INT8 mode). Write port: ``bias_base``
+(8 bits, entry of word 0) and ``bias_bank`` pass unchanged to the file.
+
+Rescale. As in section Rescale arithmetic up to the shift; then saturate to
+[-128, 127] in INT8 mode, then ReLU. The value travels on as a sign-extended
+16-bit pixel, so the pool stage (signed maximum), the chunk FIFO (16 pixels
+of 16 bits, same word layout and SEC-DED) and the aligner are unchanged. The
+pool state holds one register ``P[g]`` of 16 pixels per unit group g, 2C
+groups (C x 16 x 16 bits are used in INT16 mode); a unit with *first* or
+*last* is defined as in section Pool state with g in place of q.
+
+Encoder. The aligner forms 16-pixel segments as in INT16 mode (row ends,
+padding pixels zero, ``PC_OSEG`` segments per row). e1 computes the
+non-zero flags and exclusive prefixes p as today. e2 forms the group: word 0
+is the mask; INT16: word 1+p = pixel with prefix p; INT8: byte ``p & 1`` of
+word ``1 + (p >> 1)`` = bits 7:0 of the pixel with prefix p (byte 0 is
+bits 7:0). With nnz odd the high byte of the last word is the zero pad byte.
+The group has ``1 + ceil(nnz/2)`` words (``grp_n`` 1..9); an all-zero
+segment is the mask alone. e2 places the 16 values into 16 slots (slot p = the
+pixel with prefix p: one 16-input AND-OR per slot, as today) and takes word
+w >= 1 from slot w-1 (INT16) or from slots 2w-2 (low byte) and 2w-1 (high
+byte) (INT8): one 2:1 select after the slots, inside the 2.0 ns stage. The pack stage, the bundles and
+``wd_last`` are unchanged. The write DMA counts the bytes of the words it
+writes, so the output byte count and CRC follow the INT8 stream.
+
+Worked example (INT8, the map of the Encoder example: Np' = 24, WO = 3,
+v(x, o') = 10x + o' for o' in {0, 7, 16, 20}, else 0). Maps 7, 16 and 20 are
+set 1 of block 3, set 0 of block 8 and set 0 of block 10 of slice group 0
+(unit groups 0 and 1: g = 0 reads quarters 0, 1 and g = 1 quarters 2, 3).
+Masks as before; words:
+
+========  =======  ==============================
+segment   mask     value words (high byte, low byte)
+========  =======  ==============================
+0         0x0080   0x0007 (7, pad byte 0)
+1         0x8111   0x1410 (20, 16), 0x110A (17, 10)
+2         0x1100   0x1E1A (30, 26)
+3         0x0081   0x1B14 (27, 20)
+4         0x0011   0x2824 (40, 36)
+========  =======  ==============================
+
+Stream of the row: ``0080 0007 8111 1410 110A 1100 1E1A 0081 1B14 0011
+2824`` (11 words, 22 bytes). Saturation: a shifted value of 200 is stored
+as 127 (0x7F), -300 as -128 (byte 0x80).
+
+Credits and rates in INT8 mode. The column buffers stay at 4 per slice
+(``CREDITS`` = ``LSN_PRE_CREDITS``), and this keeps the write side, not PRE,
+the limit on the layers of the targets:
+
+* Credit loop: a column reaches PRE 7 cycles after its hand-off leaves the
+  controller; its last unit is issued G*R - 1 cycles after its first, and its
+  ``credit_ret`` is counted 2 cycles after that, so the loop is about
+  ``10 + G*R - 1`` cycles and 4 credits give one column per
+  ``max(G*R, (9 + G*R)/4)`` cycles.
+* 1x1 layer, 3 input and 32 output maps, K = 8 (front-camera): G = 2, R = 1,
+  one column per 2.75 cycles; a dense column is 2 segments of 9 words (36
+  bytes), 13.1 bytes per core cycle against the write side's 12.8 (16 bytes
+  per bus cycle at 400 MHz): the write channel is the limit.
+* 256 maps per pass (K = 1, front-camera), no pool: G = 16, one column per 16
+  cycles; a dense column is 16 segments of 9 words (288 bytes), 18 bytes per
+  core cycle against 12.8: the write side is the limit. With POOL (R = 2, two
+  columns per stored column) PRE needs 64 cycles per stored column: pooled
+  layers are limited by PRE's 16 values per cycle in both modes.
+* 3x3 layer, 128 input and 256 output maps at 50% density: a column costs the
+  MAC blocks hundreds of cycles (each of about 192 non-zero input pixels of
+  a column costs 3 cycles) against PRE's 16, so PRE and the credits never
+  stall the MAC blocks there.
+* PRE's own ceiling in INT8 mode: one segment per cycle (9 words at most),
+  pack 8 words (16 bytes) per cycle.
+
+Storage and test in INT8 mode. The 8 set-1 column-buffer RAMs of each
+slice (sections Storage and Column buffers above) are used; their MBIST
+address has bit 8 set; the error address of a set-1 word has bit 4 set. The
+first failing word of a unit is taken lane ascending, then in decoder order
+(INT16: quarter ascending as before). Injection: every codeword written in
+an injecting cycle is corrupted, so a hand-off of an INT8 layer corrupts 16
+words; a corrupted word is read (and reported, one PRE_CE or PRE_UE per
+read) by each unit of its row and half. The chunk FIFO and its events are
+unchanged.
+
+Partition. ``lsn_part_pre`` takes ``slc_hand_data`` with the same layout
+(``C*16*LSN_HAND_W`` bits, from the MAC blocks' flops) and passes it to
+``lsn_pre``; every output of the partition still leaves a flop
+(``slc_credit_ret`` from the column buffers' credit flops).
+
+Checker additions (``dv/sva/lsn_pre_chk.sv``): no set-1 column-buffer RAM
+is written in INT16 mode; no unit is issued with g >= G; in INT8 mode every
+pixel written into the chunk FIFO lies in [-128, 127]; every encoder group
+has 1..9 words in INT8 mode and its last word's high byte is zero when the
+mask has an odd count.
+
+How INT8 mode is to be tested (unit tests written from this section,
+independently of the RTL; not yet written): ``pre_ref.py`` in INT8 mode (map
+order ``o' = 16g + v``, the set/block placement above, saturation to
+[-128, 127], INT8 segments); K = 1..C, Np' = 1..2M/K including odd counts, 24,
+31, 33 and 2M/K; POOL with and without POOL_CEIL; all-zero and dense maps
+(odd nnz, pad bytes); random ``wd_ready``; flush under traffic; parity and
+SEC-DED injection into set-1 RAMs; MBIST of the set-1 RAMs; the rate of the
+1x1 32-map K = 8 case (two units per column) and of a 256-map K = 1 case.
 
 How it is tested
 ----------------
