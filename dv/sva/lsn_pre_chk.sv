@@ -12,10 +12,15 @@
 // its chunk register holds its chunk while the aligner stalls; a
 // column-buffer RAM is read only at a buffer that holds a column and written
 // only at a free one; the SEC-DED and parity events come with their flops
-// defined. Outputs are never X after reset.
+// defined. Outputs are never X after reset. INT8 mode (PRE page, INT8
+// mode): no set-1 column-buffer RAM is written in INT16 mode; no unit is
+// issued past the pass's last unit group; every pixel written into the chunk
+// FIFO of an INT8 layer lies in [-128, 127]; every encoder group of an INT8
+// layer has 1 + ceil(nnz/2) words (1..9) and a zero pad byte when nnz is odd.
 // ----------------------------------------------------------------------------
 module lsn_pre_chk #(
-    parameter int C = 8
+    parameter int C  = 8,
+    parameter int GW = $clog2(C) + 1  // unit-group index width
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -49,7 +54,17 @@ module lsn_pre_chk #(
     input logic           ecc_ce_ev,
     input logic           ecc_ue_ev,
     input logic [   39:0] ecc_ce_addr,
-    input logic [   39:0] ecc_ue_addr
+    input logic [   39:0] ecc_ue_addr,
+    // INT8 mode
+    input logic           int8,
+    input logic [  C-1:0] cb_wr_set1,
+    input logic           iss_valid,
+    input logic [ GW-1:0] iss_g,
+    input logic [ GW-1:0] g_last,
+    input logic [  255:0] ck_wr_pix,
+    input logic           grp_valid,
+    input logic [17*16-1:0] grp_words,
+    input logic [    4:0] grp_n
 );
 
   localparam logic [2:0] CreditMax = 3'd4;  // column buffers per slice
@@ -143,6 +158,43 @@ module lsn_pre_chk #(
   )))
   else $error("lsn_pre_chk: X on a SEC-DED event address");
 
+  // ------------------------------------------------------------ INT8 mode
+  a_set1_int16 :
+  assert property (@(posedge clk) disable iff (!rst_n) !int8 |-> cb_wr_set1 == '0)
+  else $error("lsn_pre_chk: set-1 column-buffer RAM written in INT16 mode");
+
+  a_unit_group :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> iss_g <= g_last)
+  else $error("lsn_pre_chk: unit group %0d issued past the last %0d", iss_g, g_last);
+
+  logic [15:0] pix_range_bad;
+  always_comb begin
+    for (int i = 0; i < 16; i++) begin
+      pix_range_bad[i] = ck_wr_pix[16*i+8+:8] != {8{ck_wr_pix[16*i+7]}};
+    end
+  end
+
+  a_int8_range :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   int8 && ck_wr_valid |-> pix_range_bad == '0)
+  else $error("lsn_pre_chk: INT8 chunk pixel outside [-128, 127]");
+
+  logic [4:0] grp_nnz;
+  logic [4:0] grp_n_exp;
+  logic [7:0] grp_pad;
+  always_comb begin
+    grp_nnz = 5'($countones(grp_words[15:0]));
+    grp_n_exp = 5'd1 + ((grp_nnz + 5'd1) >> 1);
+    grp_pad = grp_words[16*(grp_n_exp-1)+8+:8];
+  end
+
+  a_int8_group :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+                   int8 && grp_valid |-> grp_n == grp_n_exp && grp_n <= 5'd9 &&
+                   (!grp_nnz[0] || grp_pad == 8'd0))
+  else $error("lsn_pre_chk: INT8 group of %0d words for %0d values, or a non-zero pad byte",
+              grp_n, grp_nnz);
+
   a_wd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
                    wd_valid && !wd_ready && !flush |=>
@@ -192,7 +244,8 @@ module lsn_pre_chk #(
 endmodule
 
 bind lsn_pre lsn_pre_chk #(
-    .C(C)
+    .C (C),
+    .GW(GW)
 ) u_lsn_pre_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -223,5 +276,14 @@ bind lsn_pre lsn_pre_chk #(
     .ecc_ce_ev    (ecc_ce_ev),
     .ecc_ue_ev    (ecc_ue_ev),
     .ecc_ce_addr  (ecc_ce_addr),
-    .ecc_ue_addr  (ecc_ue_addr)
+    .ecc_ue_addr  (ecc_ue_addr),
+    .int8         (cfg_int8),
+    .cb_wr_set1   (u_colbuf.wr_set1),
+    .iss_valid    (iss_valid),
+    .iss_g        (iss_g),
+    .g_last       (g_last_q),
+    .ck_wr_pix    (ck_wr_data[255:0]),
+    .grp_valid    (u_out.grp_valid),
+    .grp_words    (u_out.grp_words),
+    .grp_n        (u_out.grp_n)
 );

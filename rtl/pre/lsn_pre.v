@@ -2,21 +2,21 @@
 // lsn_pre: PRE, partial-sum reduction, bias, rescale, ReLU, 2x2 max-pool and
 // the 16-pixel output encoder (unit 10; the PRE page).
 //
-// Function: takes one output column per active slice (hand-off with CREDITS
-//           credits per slice), sums the K partials of each map, adds the
-//           bias, rounds, shifts, saturates, applies ReLU and pooling, and
-//           encodes the stored rows as segments and non-zero values, sent to
-//           the write DMA as bundles of up to 8 words. Column buffers, chunk
-//           FIFO (SEC-DED) and bias file (parity) are lsn_ram_1r1w.
+// Function: takes one output column per active slice (CREDITS credits per
+//           slice; both accumulator sets of each MAC block), sums the K
+//           partials of each map, adds the bias, rounds, shifts, saturates
+//           (int16, or int8 in INT8 mode), applies ReLU and pooling, and
+//           encodes the stored rows (INT8: two values per word) into bundles
+//           of up to 8 words. RAMs: lsn_ram_1r1w. A unit is 16 maps of one
+//           conv row: unit group g = map group (INT16) or half g & 1 of
+//           slice group g >> 1 (INT8).
 // Pipeline: s0 schedule and column-buffer read, s1 SRAM and lane select, s2
 //           SEC-DED decode, s3..s2+LV reduction (LV = log2(C)), bias add,
-//           rounding add, shift/saturate/ReLU, pool -> chunk FIFO (RAM and a
-//           three-stage read pipeline), aligner, prefix, compaction, packer.
-//           One unit (16 values) per cycle, 8 output words per cycle.
-// Handshakes: hand-off with credits; wd_* valid/ready; bias writes are
-//           unconditional; pre_pass_done is a level from the cycle after the
-//           wd_last bundle is accepted and every column is consumed, to the
-//           next pass_start; flush clears all. Events from flops.
+//           rounding add, shift/saturate/ReLU, pool -> chunk FIFO, output
+//           path. One unit (16 values) per cycle, 8 output words per cycle.
+// Handshakes: hand-off with credits; wd_* valid/ready; pre_pass_done from
+//           the cycle after the wd_last bundle is accepted and every column
+//           is consumed, to pass_start; flush clears all. Events from flops.
 // ----------------------------------------------------------------------------
 module lsn_pre #(
     parameter integer LCW         = 409,              // LC_W of lsn_defs.vh
@@ -27,64 +27,65 @@ module lsn_pre #(
     parameter integer CB_DEPTH    = 32,               // column-buffer RAM words
     parameter integer BIAS_DEPTH  = 128               // bias bank words
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
+    input  wire                clk,
+    input  wire                rst_n,
     // sequencer
-    input  wire               flush,
-    input  wire [    LCW-1:0] layer_cfg,
-    input  wire [    PCW-1:0] pass_cfg,
-    input  wire               pass_start,
-    output wire               pre_pass_done,
-    output wire               pre_idle,
+    input  wire                flush,
+    input  wire [     LCW-1:0] layer_cfg,
+    input  wire [     PCW-1:0] pass_cfg,
+    input  wire                pass_start,
+    output wire                pre_pass_done,
+    output wire                pre_idle,
     // column hand-off from the slices
-    input  wire [      C-1:0] hand_valid,
-    input  wire [C*16*64-1:0] hand_data,
-    output wire [      C-1:0] credit_ret,
+    input  wire [       C-1:0] hand_valid,
+    input  wire [C*16*128-1:0] hand_data,      // LSN_HAND_W bits per MAC block
+    output wire [       C-1:0] credit_ret,
     // bias write from lsn_kmem_loader
-    input  wire               bias_valid,
-    input  wire [        6:0] bias_base,
-    input  wire [        3:0] bias_be,
-    input  wire [      127:0] bias_data,
+    input  wire                bias_valid,
+    input  wire [         6:0] bias_base,
+    input  wire [         3:0] bias_be,
+    input  wire [       127:0] bias_data,
     // word bundles to lsn_wdma
-    output wire               wd_valid,
-    input  wire               wd_ready,
-    output wire [      127:0] wd_words,
-    output wire [        3:0] wd_count,
-    output wire               wd_last,
+    output wire                wd_valid,
+    input  wire                wd_ready,
+    output wire [       127:0] wd_words,
+    output wire [         3:0] wd_count,
+    output wire                wd_last,
     // safety
-    output wire               par_ev,
-    output wire [       39:0] par_addr,
-    input  wire               inj_par,
-    output wire               inj_par_done,
-    output wire               ecc_ce_ev,
-    output wire [       39:0] ecc_ce_addr,
-    output wire               ecc_ue_ev,
-    output wire [       39:0] ecc_ue_addr,
-    input  wire [        1:0] inj_ecc,
-    output wire               inj_ecc_done,
-    output wire               stall_output,
+    output wire                par_ev,
+    output wire [        39:0] par_addr,
+    input  wire                inj_par,
+    output wire                inj_par_done,
+    output wire                ecc_ce_ev,
+    output wire [        39:0] ecc_ce_addr,
+    output wire                ecc_ue_ev,
+    output wire [        39:0] ecc_ue_addr,
+    input  wire [         1:0] inj_ecc,
+    output wire                inj_ecc_done,
+    output wire                stall_output,
     // test
-    input  wire               scan_en,
-    input  wire               mbist_en,
-    input  wire [        7:0] mbist_id,
-    input  wire [       15:0] mbist_addr,
-    input  wire               mbist_we,
-    input  wire [      143:0] mbist_wdata,
-    output wire [      143:0] mbist_rdata
+    input  wire                scan_en,
+    input  wire                mbist_en,
+    input  wire [         7:0] mbist_id,
+    input  wire [        15:0] mbist_addr,
+    input  wire                mbist_we,
+    input  wire [       143:0] mbist_wdata,
+    output wire [       143:0] mbist_rdata
 );
 
   `include "lsn_defs.vh"
 
-  localparam integer QW = $clog2(C);  // map-group index width
+  localparam integer QW = $clog2(C);  // slice-group index width
+  localparam integer GW = QW + 1;  // unit-group index width (2C groups in INT8 mode)
   localparam integer NV = 16;  // values per unit
-  // unit tag through reduce and rescale: {pass_end, row_end, cnt, last, first, q}
-  localparam integer TG_Q = 0;
-  localparam integer TG_FIRST = QW;
-  localparam integer TG_LAST = QW + 1;
-  localparam integer TG_CNT = QW + 2;
-  localparam integer TG_ROWEND = QW + 7;
-  localparam integer TG_PASSEND = QW + 8;
-  localparam integer TAG_W = QW + 9;
+  // unit tag through reduce and rescale: {pass_end, row_end, cnt, last, first, g}
+  localparam integer TG_G = 0;
+  localparam integer TG_FIRST = GW;
+  localparam integer TG_LAST = GW + 1;
+  localparam integer TG_CNT = GW + 2;
+  localparam integer TG_ROWEND = GW + 7;
+  localparam integer TG_PASSEND = GW + 8;
+  localparam integer TAG_W = GW + 9;
   // chunk FIFO entry: {pass_end, row_end, cnt, 16 pixels}
   localparam integer CK_VAL = 0;
   localparam integer CK_CNT = NV * 16;
@@ -105,6 +106,9 @@ module lsn_pre #(
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
       $error("lsn_pre: LCW/PCW differ from LC_W/PC_W");
     end
+    if (LSN_HAND_W != 128) begin : g_bad_hand
+      $error("lsn_pre: the hand-off must carry 128 bits per MAC block");
+    end
     if (CK_W != 263) begin : g_bad_ck
       $error("lsn_pre: the chunk FIFO word must be 263 bits");
     end
@@ -119,6 +123,7 @@ module lsn_pre #(
   wire    [           4:0] cfg_shift = layer_cfg[LC_SHIFT+:LC_SHIFT_W];
   wire                     cfg_relu = layer_cfg[LC_RELU];
   wire                     cfg_pool = layer_cfg[LC_POOL];
+  wire                     cfg_int8 = layer_cfg[LC_INT8];
   wire    [           9:0] cfg_hcv_m1 = layer_cfg[LC_HCV_M1+:LC_HCV_M1_W];
   wire    [           9:0] cfg_wcv_m1 = layer_cfg[LC_WCV_M1+:LC_WCV_M1_W];
   wire    [           9:0] cfg_ho_m1 = layer_cfg[LC_HO_M1+:LC_HO_M1_W];
@@ -127,33 +132,35 @@ module lsn_pre #(
   wire    [LC_NP_M1_W-1:0] cfg_np_m1 = pass_cfg[PC_NP_M1+:PC_NP_M1_W];
 
   // the other fields of the buses are for other units; NP_M1 bits above
-  // 4+QW are zero once the descriptor passed validation (Np' <= M/K)
+  // 4+QW (INT16) or 4+GW (INT8) are zero once the descriptor passed
+  // validation (Np' <= M/K or 2M/K) and are not used
   wire                     unused_cfg = &{1'b0, layer_cfg, pass_cfg, cfg_np_m1};
 
   // pass-derived values, registered at pass_start (pass_cfg is valid then)
-  reg     [        QW-1:0] q_last_q;
+  reg     [        GW-1:0] g_last_q;
   reg     [           4:0] cnt_last_q;
   reg     [         C-1:0] active_q;
   reg     [         C-1:0] active_d;
 
   integer                  s;
 
-  // slice s is active iff its group s >> CLUSTER_LOG2 is at most Q-1
+  // slice s is active iff its slice group q = s >> CLUSTER_LOG2 holds a map
+  // of the pass: 16q < Np' (INT16) or 32q < Np' (INT8)
   always @(*) begin
     for (s = 0; s < C; s = s + 1) begin
-      active_d[s] = ((s[QW-1:0] >> cfg_clog2) <= cfg_np_m1[4+:QW]);
+      active_d[s] = ((s[QW-1:0] >> cfg_clog2) <= (cfg_int8 ? cfg_np_m1[5+:QW] : cfg_np_m1[4+:QW]));
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_last_q   <= {QW{1'b0}};
+      g_last_q   <= {GW{1'b0}};
       cnt_last_q <= 5'd0;
       active_q   <= {C{1'b0}};
     end else if (flush) begin
       active_q <= {C{1'b0}};
     end else if (pass_start) begin
-      q_last_q   <= cfg_np_m1[4+:QW];
+      g_last_q   <= cfg_int8 ? cfg_np_m1[4+:GW] : {1'b0, cfg_np_m1[4+:QW]};
       cnt_last_q <= {1'b0, cfg_np_m1[3:0]} + 5'd1;
       active_q   <= active_d;
     end
@@ -166,7 +173,7 @@ module lsn_pre #(
   wire               consume;
   wire               chunk_pop;
   wire               iss_valid;
-  wire [     QW-1:0] iss_q;
+  wire [     GW-1:0] iss_g;
   wire               iss_row;
   wire               iss_first;
   wire               iss_last;
@@ -178,7 +185,7 @@ module lsn_pre #(
   wire [C*NV*32-1:0] lane_data_s3;
 
   lsn_pre_sched #(
-      .QW   (QW),
+      .QW   (GW),
       .SLOTS(CHUNK_DEPTH)
   ) u_sched (
       .clk         (clk),
@@ -191,13 +198,13 @@ module lsn_pre #(
       .ho_m1       (cfg_ho_m1),
       .wo_m1       (cfg_wo_m1),
       .nstr_m1     (cfg_nstr_m1),
-      .q_last      (q_last_q),
+      .q_last      (g_last_q),
       .cnt_last    (cnt_last_q),
       .col_ready   (col_ready),
       .consume     (consume),
       .chunk_pop   (chunk_pop),
       .iss_valid   (iss_valid),
-      .iss_q       (iss_q),
+      .iss_q       (iss_g),
       .iss_row     (iss_row),
       .iss_first   (iss_first),
       .iss_last    (iss_last),
@@ -208,14 +215,14 @@ module lsn_pre #(
       .ending      (sched_ending)
   );
 
-  wire [     PW-1:0] cb_ptr;
-  wire [C*8*137-1:0] cb_rdata;
-  wire               cb_inj_done;
-  wire [      143:0] cb_mbist_rdata;
+  wire [      PW-1:0] cb_ptr;
+  wire [C*16*137-1:0] cb_rdata;
+  wire                cb_inj_done;
+  wire [       143:0] cb_mbist_rdata;
 
   lsn_pre_colbuf #(
       .C  (C),
-      .QW (QW),
+      .GW (GW),
       .NCB(CREDITS),
       .CBD(CB_DEPTH)
   ) u_colbuf (
@@ -224,12 +231,13 @@ module lsn_pre #(
       .clr        (flush || pass_start),
       .flush      (flush),
       .clog2      (cfg_clog2),
+      .int8       (cfg_int8),
       .active     (active_q),
       .hand_valid (hand_valid),
       .hand_data  (hand_data),
       .credit_ret (credit_ret),
       .rd_en      (iss_valid),
-      .rd_q       (iss_q),
+      .rd_g       (iss_g),
       .rd_row     (iss_row),
       .consume    (consume),
       .rd_ptr     (cb_ptr),
@@ -259,7 +267,7 @@ module lsn_pre #(
 
   lsn_pre_coldec #(
       .C    (C),
-      .QW   (QW),
+      .GW   (GW),
       .PW   (PW),
       .TAG_W(TAG_W),
       .EA_W (EA_W)
@@ -268,11 +276,12 @@ module lsn_pre #(
       .rst_n    (rst_n),
       .flush    (flush),
       .clog2    (cfg_clog2),
+      .int8     (cfg_int8),
       .in_valid (iss_valid),
-      .in_q     (iss_q),
+      .in_g     (iss_g),
       .in_row   (iss_row),
       .in_ptr   (cb_ptr),
-      .in_tag   ({iss_pass_end, iss_row_end, iss_cnt, iss_last, iss_first, iss_q}),
+      .in_tag   ({iss_pass_end, iss_row_end, iss_cnt, iss_last, iss_first, iss_g}),
       .ram_rdata(cb_rdata),
       .out_valid(valid_s3),
       .out_data (lane_data_s3),
@@ -331,7 +340,7 @@ module lsn_pre #(
       .inj_par     (inj_par),
       .inj_par_done(inj_par_done),
       .req_valid   (iss_valid),
-      .req_grp     (iss_q),
+      .req_grp     (iss_g[QW-1:0]),
       .req_cnt     (iss_cnt),
       .rd_data     (bias_rd),
       .par_ev      (par_ev),
@@ -359,6 +368,7 @@ module lsn_pre #(
       .clr      (flush),
       .shift    (cfg_shift),
       .relu     (cfg_relu),
+      .int8     (cfg_int8),
       .in_valid (red_valid),
       .in_sum   (red_sum),
       .in_bias  (bias_rd),
@@ -378,12 +388,12 @@ module lsn_pre #(
   wire [CK_W-1:0] ck_rd_data;
 
   lsn_pre_pool #(
-      .QW(QW)
+      .QW(GW)
   ) u_pool (
       .clk           (clk),
       .in_valid      (rsc_valid && !flush),
       .in_val        (rsc_val),
-      .in_q          (rsc_tag[TG_Q+:QW]),
+      .in_q          (rsc_tag[TG_G+:GW]),
       .in_first      (rsc_tag[TG_FIRST]),
       .in_last       (rsc_tag[TG_LAST]),
       .in_cnt        (rsc_tag[TG_CNT+:5]),
@@ -436,68 +446,26 @@ module lsn_pre #(
 
   assign chunk_pop = ck_rd_valid && ck_rd_ready;
 
-  // ------------------------------------------------------------ encoder
-  wire             seg_valid;
-  wire             seg_ready;
-  wire [NV*16-1:0] seg_val;
-  wire             seg_last;
-  wire             align_idle;
-  wire             grp_valid;
-  wire             grp_ready;
-  wire [17*16-1:0] grp_words;
-  wire [      4:0] grp_n;
-  wire             grp_last;
-  wire             enc_idle;
-  wire             pack_idle;
+  // ------------------------------------------------------------ output path
+  wire out_idle;
 
-  lsn_pre_align u_align (
+  lsn_pre_out u_out (
       .clk        (clk),
       .rst_n      (rst_n),
       .clr        (flush),
+      .int8       (cfg_int8),
       .in_valid   (ck_rd_valid),
       .in_ready   (ck_rd_ready),
       .in_val     (ck_rd_data[CK_VAL+:NV*16]),
       .in_cnt     (ck_rd_data[CK_CNT+:5]),
       .in_row_end (ck_rd_data[CK_ROWEND]),
       .in_pass_end(ck_rd_data[CK_PASSEND]),
-      .seg_valid  (seg_valid),
-      .seg_ready  (seg_ready),
-      .seg_val    (seg_val),
-      .seg_last   (seg_last),
-      .idle       (align_idle)
-  );
-
-  lsn_pre_encoder u_encoder (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (flush),
-      .seg_valid(seg_valid),
-      .seg_ready(seg_ready),
-      .seg_val  (seg_val),
-      .seg_last (seg_last),
-      .grp_valid(grp_valid),
-      .grp_ready(grp_ready),
-      .grp_words(grp_words),
-      .grp_n    (grp_n),
-      .grp_last (grp_last),
-      .idle     (enc_idle)
-  );
-
-  lsn_pre_pack u_pack (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (flush),
-      .grp_valid(grp_valid),
-      .grp_ready(grp_ready),
-      .grp_words(grp_words),
-      .grp_n    (grp_n),
-      .grp_last (grp_last),
-      .wd_valid (wd_valid),
-      .wd_ready (wd_ready),
-      .wd_words (wd_words),
-      .wd_count (wd_count),
-      .wd_last  (wd_last),
-      .idle     (pack_idle)
+      .wd_valid   (wd_valid),
+      .wd_ready   (wd_ready),
+      .wd_words   (wd_words),
+      .wd_count   (wd_count),
+      .wd_last    (wd_last),
+      .idle       (out_idle)
   );
 
   // ------------------------------------------------------------ status
@@ -535,7 +503,7 @@ module lsn_pre #(
   assign pre_pass_done = pass_done_q;
   assign stall_output = stall_q;
   assign pre_idle      = !sched_running && colbuf_empty && !cb_busy && !valid_s3 && !red_busy
-                       && !rsc_busy && ck_idle && align_idle && enc_idle && pack_idle;
+                       && !rsc_busy && ck_idle && out_idle;
 
   // ------------------------------------------------------------ SEC-DED events
   // one event per class and cycle; the column buffers' address before the
@@ -571,5 +539,8 @@ module lsn_pre #(
   wire unused_fifo = &{1'b0, ck_wr_ready};
   // the bias read has its own request line from s0
   wire unused_tag = &{1'b0, red_pre_valid, red_pre_tag};
+  // the present bias file holds M entries: groups g >= C of an INT8 pass
+  // need the 2M-entry file of the kernel path
+  wire unused_grp = &{1'b0, iss_g[GW-1]};
 
 endmodule

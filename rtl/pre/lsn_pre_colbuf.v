@@ -2,24 +2,25 @@
 // lsn_pre_colbuf: PRE column buffers in RAMs, NCB per slice, and the credits.
 //
 // Function: slice s writes its hand-off into buffer wp[s] (a ring pointer) of
-//           its 8 RAMs (row r, quarter k: 4 values of 32 bits, SEC-DED
-//           encoded, 137 raw bits); every active slice holds column n in
-//           buffer n mod NCB, so one read pointer serves all slices. A read
-//           (rd_en) reads the row-rd_row RAMs of the slices of group rd_q at
-//           buffer rp; consume frees the column: fills drop, the read
-//           pointer steps and credit_ret of every active slice pulses in the
-//           next cycle. While inj_ecc is set every written codeword has bit
-//           0 (01) or bits 0 and 1 (1x) inverted; inj_done in that cycle.
+//           its 16 RAMs (set t, row r, quarter k: 4 values of 32 bits,
+//           SEC-DED, 137 raw bits; set 1 only in INT8 mode); all active
+//           slices hold column n in buffer n mod NCB (one read pointer). A
+//           read of unit group g reads, in the slices of its group, the
+//           row-rd_row RAMs of set 0 (INT16) or of quarters 2h, 2h+1 of both
+//           sets (INT8, h = g & 1) at buffer rp; consume frees the column and
+//           credit_ret of every active slice pulses in the next cycle. While
+//           inj_ecc is set every written codeword has bit 0 (01) or bits 0
+//           and 1 (1x) inverted; inj_done in that cycle.
 // Latency:  RAM output (ram_rdata) in the cycle after rd_en, held until the
 //           next read of that RAM; credit one cycle after consume.
 // Handshakes: hand-off is a valid with NCB credits; a hand-off from an
 //           inactive slice or with every buffer full is ignored.
-// Test:     MBIST ID LSN_MB_ID_PRE + s for slice s, mbist_addr[7:5] = {r, k}
-//           selects the RAM, [4:0] the word; scan_en to every RAM.
+// Test:     MBIST ID LSN_MB_ID_PRE + s for slice s, mbist_addr[8:5] =
+//           {t, r, k} selects the RAM, [4:0] the word; scan_en to every RAM.
 // ----------------------------------------------------------------------------
 module lsn_pre_colbuf #(
     parameter integer C   = `LSN_NUM_SLICES,
-    parameter integer QW  = $clog2(C),        // map-group index width
+    parameter integer GW  = $clog2(C) + 1,    // unit-group index width
     parameter integer NCB = 4,                // column buffers (credits) per slice
     parameter integer CBD = 32                // RAM words (NCB used)
 ) (
@@ -29,19 +30,20 @@ module lsn_pre_colbuf #(
     input  wire                   flush,        // also drops pending credits
     // configuration of the pass
     input  wire [            1:0] clog2,        // CLUSTER_LOG2
+    input  wire                   int8,         // INT8 mode: both accumulator sets
     input  wire [          C-1:0] active,       // slices active in this pass
     // hand-off from the slices
     input  wire [          C-1:0] hand_valid,
-    input  wire [    C*16*64-1:0] hand_data,
+    input  wire [   C*16*128-1:0] hand_data,
     output wire [          C-1:0] credit_ret,
     // read port (scheduler, stage s0)
     input  wire                   rd_en,
-    input  wire [         QW-1:0] rd_q,         // map group of the unit
+    input  wire [         GW-1:0] rd_g,         // unit group of the unit
     input  wire                   rd_row,       // conv row of the unit
     input  wire                   consume,      // last read of the column
     output wire [$clog2(NCB)-1:0] rd_ptr,       // buffer being read (rp)
-    // RAM outputs, slice s row r quarter k: bits 137*(8s+4r+k) ..
-    output wire [    C*8*137-1:0] ram_rdata,
+    // RAM outputs, slice s set t row r quarter k: bits 137*(16s+8t+4r+k) ..
+    output wire [   C*16*137-1:0] ram_rdata,
     // status
     output wire                   col_ready,    // every active slice holds the column
     output wire                   col_partial,  // some, not all, active slices hold it
@@ -62,12 +64,12 @@ module lsn_pre_colbuf #(
   `include "lsn_defs.vh"
 
   localparam integer SW = LSN_C_W;  // slice index width
-  localparam integer BLK_W = 64;  // hand-off bits per MAC block
+  localparam integer BLK_W = LSN_HAND_W;  // hand-off bits per MAC block
   localparam integer VAL_W = 32;  // one partial sum
   localparam integer COL_W = LSN_MPS * BLK_W;  // one slice column (1024 bits)
   localparam integer DW = 4 * VAL_W;  // RAM data word: 4 values (128 bits)
   localparam integer CW = 137;  // SEC-DED codeword of DW bits
-  localparam integer NRAM = 8;  // RAMs per slice: 2 rows x 4 quarters
+  localparam integer NRAM = 16;  // RAMs per slice: 2 sets x 2 rows x 4 quarters
   localparam integer PW = $clog2(NCB);  // buffer pointer width
   localparam integer FW = $clog2(NCB + 1);  // fill count width: 0..NCB
   localparam integer AW = $clog2(CBD);  // RAM word address width
@@ -79,8 +81,11 @@ module lsn_pre_colbuf #(
     if (C < 2 || C > 8 || (C & (C - 1)) != 0) begin : g_bad_c
       $error("lsn_pre_colbuf: C must be 2, 4 or 8");
     end
-    if (QW != $clog2(C)) begin : g_bad_qw
-      $error("lsn_pre_colbuf: QW must be log2(C)");
+    if (GW != $clog2(C) + 1) begin : g_bad_gw
+      $error("lsn_pre_colbuf: GW must be log2(C) + 1");
+    end
+    if (BLK_W != 128) begin : g_bad_hand
+      $error("lsn_pre_colbuf: the hand-off must carry 128 bits per MAC block");
     end
     if (C != LSN_C || LSN_MPS != 16) begin : g_bad_cfg
       $error("lsn_pre_colbuf: C must equal LSN_NUM_SLICES, 16 MAC blocks per slice");
@@ -101,9 +106,11 @@ module lsn_pre_colbuf #(
   reg     [    C-1:0] credit_q;
   wire    [    C-1:0] wr;
   reg     [    C-1:0] held;
-  reg     [    C-1:0] rd_sel;  // slice s belongs to the unit's group
+  reg     [    C-1:0] rd_sel;  // slice s belongs to the unit's slice group
+  wire    [   SW-1:0] rd_q;  // slice group of the unit: g (INT16) or g >> 1 (INT8)
   wire    [   CW-1:0] inj_mask;
   wire    [C*144-1:0] mb_rdata_sl;
+  wire    [    C-1:0] wr_set1;  // some set-1 RAM of slice s written (checker)
 
   integer             s0;
   integer             s1;
@@ -176,9 +183,11 @@ module lsn_pre_colbuf #(
   assign rd_ptr      = rp_q;
 
   // the slices of group rd_q: s >> CLUSTER_LOG2 == rd_q
+  assign rd_q        = int8 ? rd_g[SW:1] : rd_g[SW-1:0];
+
   always @(*) begin
     for (s3 = 0; s3 < C; s3 = s3 + 1) begin
-      rd_sel[s3] = rd_en && ((s3[SW-1:0] >> clog2) == rd_q[SW-1:0]);
+      rd_sel[s3] = rd_en && ((s3[SW-1:0] >> clog2) == rd_q);
     end
   end
 
@@ -186,6 +195,20 @@ module lsn_pre_colbuf #(
   assign inj_mask = inj_ecc[1] ? {{(CW - 2) {1'b0}}, 2'b11} :
       inj_ecc[0] ? {{(CW - 1) {1'b0}}, 1'b1} : {CW{1'b0}};
   assign inj_done = (|wr) && (|inj_ecc) && !scan_en;
+
+  // RAMs read by a unit: row rd_row; INT16 set 0, all quarters; INT8 both
+  // sets, quarters 2h and 2h+1 (h = rd_g[0])
+  wire [NRAM-1:0] rd_ram;
+
+  genvar gn;
+  generate
+    for (gn = 0; gn < NRAM; gn = gn + 1) begin : g_rdsel
+      // RAM gn = 8t + 4r + k: bit 3 the set, bit 2 the row, bit 1 the half
+      localparam [3:0] RIDX = gn;
+      wire set_ok = int8 ? (rd_g[0] == RIDX[1]) : !RIDX[3];
+      assign rd_ram[gn] = (rd_row == RIDX[2]) && set_ok;
+    end
+  endgenerate
 
   genvar gr;
   generate
@@ -195,17 +218,19 @@ module lsn_pre_colbuf #(
       integer                n;
 
       for (gr = 0; gr < NRAM; gr = gr + 1) begin : g_ram
-        // RAM gr = 4r + k holds row r of blocks 4k..4k+3
-        localparam integer ROW = gr / 4;
+        // RAM gr = 8t + 4r + k holds set t, row r of blocks 4k..4k+3
+        localparam integer SET = gr / 8;
+        localparam integer ROW = (gr / 4) % 2;
         localparam integer QTR = gr % 4;
-        localparam [2:0] SEL = gr;
+        localparam [3:0] SEL = gr;
         wire [DW-1:0] data;
         wire [CW-1:0] code;
         wire          mb_en;
         genvar gt;
 
         for (gt = 0; gt < 4; gt = gt + 1) begin : g_val
-          assign data[gt*VAL_W+:VAL_W] = hand_data[gs*COL_W+(4*QTR+gt)*BLK_W+ROW*VAL_W+:VAL_W];
+          assign data[gt*VAL_W+:VAL_W] =
+              hand_data[gs*COL_W+(4*QTR+gt)*BLK_W+(2*SET+ROW)*VAL_W+:VAL_W];
         end
 
         lsn_secded_enc #(
@@ -215,7 +240,9 @@ module lsn_pre_colbuf #(
             .code(code)
         );
 
-        assign mb_en = mbist_en && (mbist_addr[7:5] == SEL);
+        assign mb_en = mbist_en && (mbist_addr[8:5] == SEL);
+        // the set-1 RAMs hold still in INT16 mode
+        wire wr_ram = wr[gs] && (int8 || !SEL[3]);
 
         lsn_ram_1r1w #(
             .DEPTH(CBD),
@@ -223,10 +250,10 @@ module lsn_pre_colbuf #(
             .MB_ID(LSN_MB_ID_PRE + gs)
         ) u_ram (
             .clk        (clk),
-            .rd_en      (rd_sel[gs] && (rd_row == ROW[0])),
+            .rd_en      (rd_sel[gs] && rd_ram[gr]),
             .rd_addr    ({{(AW - PW) {1'b0}}, rp_q}),
             .rd_data    (ram_rdata[(NRAM*gs+gr)*CW+:CW]),
-            .wr_en      (wr[gs]),
+            .wr_en      (wr_ram),
             .wr_addr    ({{(AW - PW) {1'b0}}, wp_q[PW*gs+:PW]}),
             .wr_data    (code ^ inj_mask),
             .scan_en    (scan_en),
@@ -247,6 +274,9 @@ module lsn_pre_colbuf #(
       end
 
       assign mb_rdata_sl[gs*144+:144] = mb_or;
+      assign wr_set1[gs] = |{g_ram[15].wr_ram, g_ram[14].wr_ram, g_ram[13].wr_ram,
+                             g_ram[12].wr_ram, g_ram[11].wr_ram, g_ram[10].wr_ram,
+                             g_ram[9].wr_ram, g_ram[8].wr_ram};
     end
   endgenerate
 
@@ -261,5 +291,8 @@ module lsn_pre_colbuf #(
   end
 
   assign mbist_rdata = mb_or_all;
+
+  // the set-1 write flags are for the bound checker
+  wire unused_chk = &{1'b0, wr_set1};
 
 endmodule

@@ -1,14 +1,17 @@
 // ----------------------------------------------------------------------------
 // lsn_pre_coldec: PRE column-buffer read, stages s1 and s2.
 //
-// Function: s1: lane j (j < K) selects the 4 row-r codewords of slice
-//           (q << CLUSTER_LOG2) + j from the column-buffer RAM outputs;
-//           lanes j >= K take the all-zero codeword (zero data, no error);
-//           registered. s2: one lsn_secded_dec per lane and quarter; the
-//           corrected values are registered for the reduction tree. The
-//           ce/ue flags of a unit give one event per class, with the address
-//           {slice, 0, 4r + k, buffer} of the first failing word (lane, then
-//           quarter ascending), registered.
+// Function: s1: lane j (j < K) selects 4 row-r codewords of slice
+//           (q << CLUSTER_LOG2) + j from the column-buffer RAM outputs, in
+//           decoder order d: INT16 (q = g) set 0 quarter d; INT8 (q = g >> 1,
+//           h = g & 1) set d >> 1, quarter 2h + (d & 1). Lanes j >= K take
+//           the all-zero codeword (zero data, no error); registered. s2: one
+//           lsn_secded_dec per lane and decoder; value v of a lane is word
+//           v & 3 of decoder v >> 2 (INT16) or word (v >> 1) & 3 of decoder
+//           2(v & 1) + (v >> 3) (INT8, map 16g + v); registered for the
+//           reduction tree. The ce/ue flags of a unit give one event per
+//           class, with the address {slice, 0, 4r + k, t, 00, buffer} of the
+//           first failing word (lane, then decoder ascending), registered.
 // Latency:  a unit read in s0 (in_valid) leaves as out_valid three cycles
 //           later (s3); its events one cycle after its decode (s3 as well).
 // Handshakes: none; a pipelined valid. flush drops the units in flight and
@@ -16,33 +19,35 @@
 // ----------------------------------------------------------------------------
 module lsn_pre_coldec #(
     parameter integer C     = `LSN_NUM_SLICES,
-    parameter integer QW    = $clog2(C),        // map-group index width
+    parameter integer GW    = $clog2(C) + 1,    // unit-group index width
     parameter integer PW    = 2,                // column-buffer pointer width
     parameter integer TAG_W = 8,
     parameter integer EA_W  = 9 + $clog2(C)     // event address width
 ) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               flush,
-    input  wire [        1:0] clog2,      // CLUSTER_LOG2
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                flush,
+    input  wire [         1:0] clog2,      // CLUSTER_LOG2
+    input  wire                int8,       // INT8 mode (static during a layer)
     // unit read in s0
-    input  wire               in_valid,
-    input  wire [     QW-1:0] in_q,
-    input  wire               in_row,
-    input  wire [     PW-1:0] in_ptr,     // buffer read
-    input  wire [  TAG_W-1:0] in_tag,
-    // column-buffer RAM outputs (s1), slice s row r quarter k: bits 137*(8s+4r+k) ..
-    input  wire [C*8*137-1:0] ram_rdata,
+    input  wire                in_valid,
+    input  wire [      GW-1:0] in_g,       // unit group
+    input  wire                in_row,
+    input  wire [      PW-1:0] in_ptr,     // buffer read
+    input  wire [   TAG_W-1:0] in_tag,
+    // column-buffer RAM outputs (s1), slice s set t row r quarter k:
+    // bits 137*(16s+8t+4r+k) ..
+    input  wire [C*16*137-1:0] ram_rdata,
     // lane data to the reduction tree (s3)
-    output wire               out_valid,
-    output wire [C*16*32-1:0] out_data,   // lane j value i: bits 512j+32i+31..
-    output wire [  TAG_W-1:0] out_tag,
+    output wire                out_valid,
+    output wire [ C*16*32-1:0] out_data,   // lane j value i: bits 512j+32i+31..
+    output wire [   TAG_W-1:0] out_tag,
     // SEC-DED events, from flops
-    output wire               ce_ev,
-    output wire [   EA_W-1:0] ce_addr,
-    output wire               ue_ev,
-    output wire [   EA_W-1:0] ue_addr,
-    output wire               busy        // a unit in s1 or s2
+    output wire                ce_ev,
+    output wire [    EA_W-1:0] ce_addr,
+    output wire                ue_ev,
+    output wire [    EA_W-1:0] ue_addr,
+    output wire                busy        // a unit in s1 or s2
 );
 
   `include "lsn_defs.vh"
@@ -54,27 +59,32 @@ module lsn_pre_coldec #(
   localparam integer LANE_CW = NQ * CW;  // codewords of one lane
   localparam integer LANE_DW = NQ * DW;  // 16 values of one lane
   localparam integer NDEC = C * NQ;  // decoders
+  localparam integer NRAM = 16;  // RAMs per slice
 
   generate
     if (C < 2 || C > 8 || (C & (C - 1)) != 0 || C != LSN_C) begin : g_bad_c
       $error("lsn_pre_coldec: C must be LSN_NUM_SLICES (2, 4 or 8)");
     end
-    if (QW != $clog2(C) || PW < 1 || PW > 5 || EA_W != 9 + SW) begin : g_bad_w
-      $error("lsn_pre_coldec: QW, PW or EA_W out of range");
+    if (GW != $clog2(C) + 1 || PW < 1 || PW > 3 || EA_W != 9 + SW) begin : g_bad_w
+      $error("lsn_pre_coldec: GW, PW or EA_W out of range");
     end
   endgenerate
 
   // ------------------------------------------------------------ s1: lane select
   reg                     v1_q;
-  reg     [       QW-1:0] q1_q;
+  reg     [       GW-1:0] g1_q;
   reg                     r1_q;
   reg     [       PW-1:0] p1_q;
   reg     [    TAG_W-1:0] tag1_q;
   reg     [C*LANE_CW-1:0] code_d;
   reg     [       SW-1:0] base1;
   reg     [        C-1:0] lane_en;
+  reg     [C*LANE_CW-1:0] view;  // slice s: its 4 codewords of the unit, decoder order
+  reg     [      4*4-1:0] ram_of;  // decoder d reads RAM ram_of[4d+3:4d] of the slice
   integer                 j1;
   integer                 s1;
+  integer                 d1;
+  integer                 ridx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,16 +96,33 @@ module lsn_pre_coldec #(
 
   always @(posedge clk) begin
     if (in_valid) begin
-      q1_q   <= in_q;
+      g1_q   <= in_g;
       r1_q   <= in_row;
       p1_q   <= in_ptr;
       tag1_q <= in_tag;
     end
   end
 
+  // RAM of each decoder: INT16 {0, r, d}; INT8 {d >> 1, r, h, d & 1}
+  always @(*) begin
+    for (d1 = 0; d1 < NQ; d1 = d1 + 1) begin
+      ram_of[4*d1+:4] = int8 ? {d1[1], r1_q, g1_q[0], d1[0]} : {1'b0, r1_q, d1[1:0]};
+    end
+  end
+
+  // the 4 codewords of each slice in decoder order
+  always @(*) begin
+    for (s1 = 0; s1 < C; s1 = s1 + 1) begin
+      for (d1 = 0; d1 < NQ; d1 = d1 + 1) begin
+        ridx = NRAM * s1 + {28'd0, ram_of[4*d1+:4]};
+        view[(s1*NQ+d1)*CW+:CW] = ram_rdata[ridx*CW+:CW];
+      end
+    end
+  end
+
   // first slice of the group and the lanes of the cluster (j < K)
   always @(*) begin
-    base1 = q1_q[SW-1:0] << clog2;
+    base1 = (int8 ? g1_q[SW:1] : g1_q[SW-1:0]) << clog2;
     for (j1 = 0; j1 < C; j1 = j1 + 1) begin
       lane_en[j1] = ((j1 >> clog2) == 0);
     end
@@ -107,8 +134,7 @@ module lsn_pre_coldec #(
     for (j1 = 0; j1 < C; j1 = j1 + 1) begin
       for (s1 = 0; s1 < C; s1 = s1 + 1) begin
         if (lane_en[j1] && (s1[SW-1:0] == (base1 | j1[SW-1:0]))) begin
-          code_d[j1*LANE_CW+:LANE_CW] = r1_q ? ram_rdata[(8*s1+4)*CW+:LANE_CW] :
-              ram_rdata[(8*s1)*CW+:LANE_CW];
+          code_d[j1*LANE_CW+:LANE_CW] = view[s1*LANE_CW+:LANE_CW];
         end
       end
     end
@@ -116,7 +142,7 @@ module lsn_pre_coldec #(
 
   // ------------------------------------------------------------ s2: decode
   reg                  v2_q;
-  reg  [       QW-1:0] q2_q;
+  reg  [       GW-1:0] g2_q;
   reg                  r2_q;
   reg  [       PW-1:0] p2_q;
   reg  [    TAG_W-1:0] tag2_q;
@@ -135,7 +161,7 @@ module lsn_pre_coldec #(
 
   always @(posedge clk) begin
     if (v1_q) begin
-      q2_q    <= q1_q;
+      g2_q    <= g1_q;
       r2_q    <= r1_q;
       p2_q    <= p1_q;
       tag2_q  <= tag1_q;
@@ -161,9 +187,25 @@ module lsn_pre_coldec #(
   endgenerate
 
   // ------------------------------------------------------------ s3: lane data
-  reg                 v3_q;
-  reg [    TAG_W-1:0] tag3_q;
-  reg [C*LANE_DW-1:0] data3_q;
+  reg                     v3_q;
+  reg     [    TAG_W-1:0] tag3_q;
+  reg     [C*LANE_DW-1:0] data3_q;
+  reg     [C*LANE_DW-1:0] order_d;
+  integer                 j3;
+  integer                 v3;
+
+  // values of a lane in map order: INT16 decoder v >> 2 word v & 3 (the
+  // decoder outputs as they are); INT8 decoder 2(v & 1) + (v >> 3), word
+  // (v >> 1) & 3
+  always @(*) begin
+    for (j3 = 0; j3 < C; j3 = j3 + 1) begin
+      for (v3 = 0; v3 < 16; v3 = v3 + 1) begin
+        order_d[j3*LANE_DW+v3*32+:32] = int8 ?
+            data_d[j3*LANE_DW+(2*(v3%2)+v3/8)*DW+((v3/2)%4)*32+:32] :
+            data_d[j3*LANE_DW+v3*32+:32];
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,7 +218,7 @@ module lsn_pre_coldec #(
   always @(posedge clk) begin
     if (v2_q) begin
       tag3_q  <= tag2_q;
-      data3_q <= data_d;
+      data3_q <= order_d;
     end
   end
 
@@ -194,6 +236,8 @@ module lsn_pre_coldec #(
   reg     [  SW-1:0] ue_slice;
   reg     [     1:0] ce_k;
   reg     [     1:0] ue_k;
+  reg     [     1:0] ce_d;  // first failing decoder of the lane
+  reg     [     1:0] ue_d;
   reg     [EA_W-1:0] ce_sel;
   reg     [EA_W-1:0] ue_sel;
   integer            j5;
@@ -215,25 +259,28 @@ module lsn_pre_coldec #(
     end
   end
 
-  // the word address field is 5 bits: the buffer index, zero-extended
+  // the word address field is 5 bits: the buffer index, zero-extended, plus
+  // 16 for a set-1 RAM; RAM field {r, k} of the decoder's RAM
   always @(*) begin
-    base2    = q2_q[SW-1:0] << clog2;
+    base2    = (int8 ? g2_q[SW:1] : g2_q[SW-1:0]) << clog2;
     ce_slice = {SW{1'b0}};
     ue_slice = {SW{1'b0}};
-    ce_k     = 2'd0;
-    ue_k     = 2'd0;
+    ce_d     = 2'd0;
+    ue_d     = 2'd0;
     for (j5 = C - 1; j5 >= 0; j5 = j5 - 1) begin
       if (ce_lane[j5]) begin
         ce_slice = base2 | j5[SW-1:0];
-        ce_k     = ce_qtr[2*j5+:2];
+        ce_d     = ce_qtr[2*j5+:2];
       end
       if (ue_lane[j5]) begin
         ue_slice = base2 | j5[SW-1:0];
-        ue_k     = ue_qtr[2*j5+:2];
+        ue_d     = ue_qtr[2*j5+:2];
       end
     end
-    ce_sel = {ce_slice, 1'b0, r2_q, ce_k, {(5 - PW) {1'b0}}, p2_q};
-    ue_sel = {ue_slice, 1'b0, r2_q, ue_k, {(5 - PW) {1'b0}}, p2_q};
+    ce_k   = int8 ? {g2_q[0], ce_d[0]} : ce_d;
+    ue_k   = int8 ? {g2_q[0], ue_d[0]} : ue_d;
+    ce_sel = {ce_slice, 1'b0, r2_q, ce_k, int8 && ce_d[1], {(4 - PW) {1'b0}}, p2_q};
+    ue_sel = {ue_slice, 1'b0, r2_q, ue_k, int8 && ue_d[1], {(4 - PW) {1'b0}}, p2_q};
   end
 
   reg            ce_q;

@@ -3,9 +3,12 @@
 //
 // Function: e1: non-zero flags and their prefix sums (4 levels of 5-bit
 //           adds, Kogge-Stone); e2: compaction: word 0 is the sparsity mask
-//           (bit b = pixel b non-zero), word 1+p the value of the pixel whose
-//           exclusive prefix is p. The group has 1 + popcount words; an
-//           all-zero segment is the mask alone.
+//           (bit b = pixel b non-zero), then the values in prefix order:
+//           INT16 word 1+p = the pixel whose exclusive prefix is p; INT8 byte
+//           p & 1 of word 1 + (p >> 1) = bits 7:0 of that pixel (an odd
+//           count leaves a zero pad byte). The group has 1 + popcount
+//           (INT16) or 1 + ceil(popcount/2) (INT8) words; an all-zero
+//           segment is the mask alone.
 // Latency:  2 cycles (e1, e2 registers).
 // Handshakes: valid/ready through both stages; a stage loads when it is
 //           empty or its content moves on.
@@ -14,6 +17,7 @@ module lsn_pre_encoder (
     input  wire             clk,
     input  wire             rst_n,
     input  wire             clr,        // flush
+    input  wire             int8,       // INT8 segments (static during a layer)
     // segments
     input  wire             seg_valid,
     output wire             seg_ready,
@@ -23,7 +27,7 @@ module lsn_pre_encoder (
     output wire             grp_valid,
     input  wire             grp_ready,
     output wire [17*16-1:0] grp_words,  // word k in bits 16k+15:16k
-    output wire [      4:0] grp_n,      // 1..17
+    output wire [      4:0] grp_n,      // 1..17 (INT8: 1..9)
     output wire             grp_last,   // last group of the pass
     output wire             idle
 );
@@ -48,6 +52,8 @@ module lsn_pre_encoder (
   reg                          e2_valid_q;
   reg     [       NV*PS_W-1:0] pos_d;
   reg     [    NWRD*PIX_W-1:0] words_d;
+  reg     [      NV*PIX_W-1:0] slot_d;  // slot p: the pixel with prefix p
+  reg     [          PS_W-1:0] n_d;
 
   wire                         e1_load;
   wire                         e2_load;
@@ -56,6 +62,7 @@ module lsn_pre_encoder (
   integer                      i2;
   integer                      i3;
   integer                      w2;
+  integer                      w3;
 
   genvar gl;
   genvar gp;
@@ -100,16 +107,32 @@ module lsn_pre_encoder (
   end
 
   // ------------------------------------------------------------ e2: compaction
+  // one AND-OR per slot, then the word of each position: slot w-1 (INT16)
+  // or the low bytes of slots 2w-2 and 2w-1 (INT8); slots past the count
+  // are zero, so an odd INT8 count gets a zero pad byte
   always @(*) begin
-    words_d = {NWRD * PIX_W{1'b0}};
-    words_d[0+:PIX_W] = e1_nz_q;
+    slot_d = {NV * PIX_W{1'b0}};
     for (w2 = 0; w2 < NV; w2 = w2 + 1) begin
       for (i3 = 0; i3 < NV; i3 = i3 + 1) begin
         if (e1_nz_q[i3] && (e1_pos_q[i3*PS_W+:PS_W] == w2[PS_W-1:0])) begin
-          words_d[(w2+1)*PIX_W+:PIX_W] = words_d[(w2+1)*PIX_W+:PIX_W] | e1_val_q[i3*PIX_W+:PIX_W];
+          slot_d[w2*PIX_W+:PIX_W] = slot_d[w2*PIX_W+:PIX_W] | e1_val_q[i3*PIX_W+:PIX_W];
         end
       end
     end
+  end
+
+  always @(*) begin
+    words_d = {NWRD * PIX_W{1'b0}};
+    words_d[0+:PIX_W] = e1_nz_q;
+    for (w3 = 1; w3 < NWRD; w3 = w3 + 1) begin
+      if (!int8) begin
+        words_d[w3*PIX_W+:PIX_W] = slot_d[(w3-1)*PIX_W+:PIX_W];
+      end else if (w3 <= NV / 2) begin
+        words_d[w3*PIX_W+:PIX_W] = {slot_d[(2*w3-1)*PIX_W+:8], slot_d[(2*w3-2)*PIX_W+:8]};
+      end
+    end
+    // words of the group: the mask and one per value (INT16) or per two
+    n_d = int8 ? ((e1_cnt_q + 5'd1) >> 1) + 5'd1 : e1_cnt_q + 5'd1;
   end
 
   // ------------------------------------------------------------ registers
@@ -144,7 +167,7 @@ module lsn_pre_encoder (
     end
     if (e2_load) begin
       e2_words_q <= words_d;
-      e2_n_q     <= e1_cnt_q + 5'd1;
+      e2_n_q     <= n_d;
       e2_last_q  <= e1_last_q;
     end
   end

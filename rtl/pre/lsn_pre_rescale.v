@@ -4,7 +4,8 @@
 // Function: per value, in three registered stages:
 //             1. a = sum + bias                       modular int32
 //             2. t = a + 2^(SHIFT-1) if SHIFT > 0     exact, 33 bits
-//             3. t >>> SHIFT, saturate to int16, ReLU
+//             3. t >>> SHIFT, saturate to int16 (INT8 mode: to
+//                [-128, 127], sign-extended to 16 bits), ReLU
 // Latency:  3 cycles, no stall. An opaque TAG_W-bit tag travels along.
 // ----------------------------------------------------------------------------
 module lsn_pre_rescale #(
@@ -16,6 +17,7 @@ module lsn_pre_rescale #(
     // layer configuration
     input  wire [      4:0] shift,
     input  wire             relu,
+    input  wire             int8,       // saturate to the INT8 range
     // cluster sums and biases (same cycle)
     input  wire             in_valid,
     input  wire [16*32-1:0] in_sum,
@@ -34,6 +36,8 @@ module lsn_pre_rescale #(
   localparam integer PIX_W = 16;
   localparam signed [RND_W-1:0] PIX_MAX = 33'sd32767;
   localparam signed [RND_W-1:0] PIX_MIN = -33'sd32768;
+  localparam signed [RND_W-1:0] PIX8_MAX = 33'sd127;
+  localparam signed [RND_W-1:0] PIX8_MIN = -33'sd128;
 
   reg        [NV*VAL_W-1:0] acc_s1;
   reg        [NV*RND_W-1:0] rnd_s2;
@@ -49,6 +53,8 @@ module lsn_pre_rescale #(
   reg        [NV*RND_W-1:0] rnd_d;
   reg        [NV*PIX_W-1:0] act_d;
   reg signed [   RND_W-1:0] shifted;
+  reg signed [   RND_W-1:0] sat_max;
+  reg signed [   RND_W-1:0] sat_min;
 
   integer                   i1;
   integer                   i2;
@@ -74,14 +80,20 @@ module lsn_pre_rescale #(
     end
   end
 
+  // saturation bounds of the layer's pixel type (static per layer)
+  always @(*) begin
+    sat_max = int8 ? PIX8_MAX : PIX_MAX;
+    sat_min = int8 ? PIX8_MIN : PIX_MIN;
+  end
+
   // stage 3: arithmetic shift, saturation, ReLU
   always @(*) begin
     for (i3 = 0; i3 < NV; i3 = i3 + 1) begin
       shifted = $signed(rnd_s2[i3*RND_W+:RND_W]) >>> shift;
-      if (shifted > PIX_MAX) begin
-        act_d[i3*PIX_W+:PIX_W] = PIX_MAX[PIX_W-1:0];
-      end else if (shifted < PIX_MIN) begin
-        act_d[i3*PIX_W+:PIX_W] = PIX_MIN[PIX_W-1:0];
+      if (shifted > sat_max) begin
+        act_d[i3*PIX_W+:PIX_W] = sat_max[PIX_W-1:0];
+      end else if (shifted < sat_min) begin
+        act_d[i3*PIX_W+:PIX_W] = sat_min[PIX_W-1:0];
       end else begin
         act_d[i3*PIX_W+:PIX_W] = shifted[PIX_W-1:0];
       end

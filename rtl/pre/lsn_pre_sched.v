@@ -3,9 +3,11 @@
 //
 // Function: walks the columns of the pass (col 0..WCV-1 within stripe
 //           0..NSTR-1). A column starts when every active slice holds it
-//           (col_ready); it then issues one unit per cycle, q = 0..Q-1 and
-//           row r = 0 (and 1 in row-pair mode when the stripe's second row
-//           exists), with the pooling window flags of the unit. In the cycle
+//           (col_ready); it then issues one unit per cycle, unit group
+//           q = 0..q_last (16 maps each: the map group in INT16 mode, half
+//           q & 1 of slice group q >> 1 in INT8 mode) and row r = 0 (and 1 in
+//           row-pair mode when the stripe's second row exists), with the
+//           pooling window flags of the unit. In the cycle
 //           of its last unit the column is consumed. A column that feeds no
 //           stored pixel is consumed in one cycle without units. POOL_CEIL
 //           needs no term: the stored sizes HO and WO say whether a cut
@@ -16,7 +18,7 @@
 // Latency:  issue and consume in the cycle col_ready is seen.
 // ----------------------------------------------------------------------------
 module lsn_pre_sched #(
-    parameter integer QW    = 3,   // map-group index width
+    parameter integer QW    = 3,   // unit-group index width
     parameter integer SLOTS = 16   // chunk FIFO depth
 ) (
     input  wire          clk,
@@ -30,7 +32,7 @@ module lsn_pre_sched #(
     input  wire [   9:0] ho_m1,         // stored rows - 1
     input  wire [   9:0] wo_m1,         // stored columns - 1
     input  wire [   9:0] nstr_m1,       // stripes - 1
-    input  wire [QW-1:0] q_last,        // Q - 1
+    input  wire [QW-1:0] q_last,        // unit groups of the pass - 1
     input  wire [   4:0] cnt_last,      // maps in group Q-1 (1..16)
     // column buffers
     input  wire          col_ready,

@@ -9,4 +9,5 @@ rtl/pre/lsn_pre_ckfifo.v
 rtl/pre/lsn_pre_align.v
 rtl/pre/lsn_pre_encoder.v
 rtl/pre/lsn_pre_pack.v
+rtl/pre/lsn_pre_out.v
 rtl/pre/lsn_pre.v

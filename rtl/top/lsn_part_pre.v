@@ -58,7 +58,7 @@ module lsn_part_pre #(
     output wire [        C-1:0] slc_kl_pass_done,
     // column hand-off from the slices
     input  wire [        C-1:0] slc_hand_valid,
-    input  wire [  C*16*64-1:0] slc_hand_data,
+    input  wire [ C*16*128-1:0] slc_hand_data,      // LSN_HAND_W bits per MAC block
     output wire [        C-1:0] slc_credit_ret,
     // status levels to seq
     output wire                 kl_pass_done,
@@ -105,6 +105,9 @@ module lsn_part_pre #(
     end
     if (BIAS_EA_W != $clog2(LSN_C) + 4) begin : g_bad_ea
       $error("lsn_part_pre: the bias-file entry index differs from PRE's");
+    end
+    if (LSN_HAND_W != 128) begin : g_bad_hand
+      $error("lsn_part_pre: the hand-off must carry 128 bits per MAC block");
     end
     if (PRE_EA_W != $clog2(LSN_C) + 9) begin : g_bad_pre_ea
       $error("lsn_part_pre: the PRE SEC-DED event address differs from PRE's");
