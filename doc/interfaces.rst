@@ -457,9 +457,10 @@ lsn_pre
 ::
 
   input  [C-1:0] hand_valid
-  input  [C*16*64-1:0] hand_data
+  input  [C*16*128-1:0] hand_data  // LSN_HAND_W per MAC block: {set 1 row 1, set 1 row 0,
+                                   //  set 0 row 1, set 0 row 0}; set 1 used in INT8 mode
   output [C-1:0] credit_ret
-  input  bias_valid / bias_base / bias_be / bias_data (from the loader)
+  input  bias_valid / bias_base / bias_bank / bias_be / bias_data (from the loader)
   output        wd_valid
   input         wd_ready
   output [127:0] wd_words          // up to 8 words, word 0 first
@@ -474,8 +475,10 @@ lsn_pre
   output        stall_output       // performance: a column waits for its partner lanes
   input  scan_en, MBIST bus (LSN_MB_ID_PRE + index, PRE page, Storage)
 
-``bias_data`` word j goes to entry ``bias_base + j``; ``par_addr`` is the
-entry index; words of ``wd_words`` beyond ``wd_count`` are undefined.
+``bias_data`` word j goes to entry ``bias_base + j`` of bank ``bias_bank``;
+``par_addr`` is the entry index; words of ``wd_words`` beyond ``wd_count``
+are undefined. In INT8 mode (``LC_INT8``) the words are INT8 segments (PRE
+page, INT8 mode).
 ``pre_pass_done`` rises the cycle after the ``wd_last`` bundle is accepted and
 every column of the pass has been consumed; ``pass_start`` and ``flush``
 clear it. ``credit_ret`` pulses for every active slice of a column in the
