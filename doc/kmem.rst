@@ -56,6 +56,71 @@ Placement of weight chunk t of (c, ky, kx), L = ``CLUSTER_LOG2``:
 Bias chunk t: ``bias_valid``, ``bias_base = 4t``, ``bias_be`` bit k when
 4t + k < Np', ``bias_data`` = the chunk.
 
+INT8 and compressed blobs (next release)
+----------------------------------------
+
+The descriptor page (section INT8 and compressed weights) gives the blob;
+this section gives how the loader reads it. ``LC_INT8``, ``LC_WCOMP`` and
+``LC_KBYTES`` (KERNEL_BYTES; zero for a VERSION 0x01 descriptor) come from
+``layer_cfg``.
+
+Dense INT8 pass. ceil(Np'/4) bias chunks as in INT16 mode (Np' up to 2M/K,
+so up to 64 chunks, ``bias_base`` 8 bits), then per (c, ky, kx)
+ceil(Np'/16) weight chunks; chunk t holds the bytes of maps 16t..16t+15,
+byte pair (2k, 2k+1) = bank word of MAC block 8t+k of the pass ({map
+16t+2k+1 in 15:8, map 16t+2k in 7:0}). Chunk t is placed exactly like
+INT16 chunk t (slice ``((t >> 1) << L) | (c & (K-1))``, blocks ``8*(t & 1)``
+.., address ``(c >> L)*kh*kw + ky*kw + kx``); only the mask differs: block
+8t+k is enabled when ``16t + 2k < Np'`` (its map 2j exists; the byte of map
+2j+1 is then data or padding, which PRE ignores). Chunks per tap:
+``(PC_NP_M1 >> 3) + 1`` in INT16 mode, ``(NP_M1 >> 4) + 1`` in INT8 mode.
+
+Compressed pass (WCOMP). The dense biases as above, then the pass's dense
+weight sequence (the chunks above, in their order, padding included, as a
+sequence of 16-bit words: an INT16 weight or an INT8 byte pair per word)
+written as segments: a 16-bit map, then the non-zero entries of the 16
+entries it covers in increasing bit order.
+
+* INT16: a segment covers 16 dense words (two chunks); its values are
+  16-bit words. A segment is ``1 + popcount(map)`` words.
+* INT8: a segment covers 16 dense bytes (one chunk); map bit b is byte b of
+  the chunk; the values are bytes, value v in byte ``v & 1`` of word
+  ``v >> 1`` of the value list (low byte first). A segment is
+  ``1 + ceil(popcount(map)/2)`` words; with an odd count the high byte of
+  its last word is zero (pad byte).
+* The dense sequence of a pass has ``TC = NIN*KH*KW*chunks per tap`` chunks.
+  In INT16 mode with TC odd the last segment covers one chunk: its map bits
+  15:8 are padding bits and zero.
+* After the last segment the part is padded with zero words to a multiple
+  of 16 bytes from the pass's first byte; the next pass's biases follow.
+
+Format errors (``kf_ev``, source KFORMAT, a layer error; ``kf_addr`` =
+KERNEL_BASE + the byte offset given). In the order the loader meets them:
+
+=====  ===================================================  ===================
+check  fails when                                           address (offset of)
+=====  ===================================================  ===================
+PADB   INT16, TC odd: map bits 15:8 of the last segment     the map word
+       set
+PADV   INT8: odd count and the pad byte (high byte of the   that value word
+       segment's last word) not zero
+PADW   a padding word after the last segment not zero       the lowest such
+                                                            word
+PAST   the pass needs a byte at or past KERNEL_BYTES        the first byte
+       rounded down to 16 (VERSION 0x02, every format)      needed
+SHORT  the last pass's part ends before KERNEL_BYTES        that end
+       (VERSION 0x02, every format)
+=====  ===================================================  ===================
+
+PAST and SHORT apply to dense blobs too (KERNEL_BYTES is the bound in every
+format; the sequencer does not compare it with KBLOB). A pass whose part
+ends short of its weight count shifts every later part; the loader cannot
+see that at the pass itself, and it shows as PAST, SHORT or a padding
+error of a later part. For a VERSION 0x01 descriptor (``LC_KBYTES`` = 0)
+PAST and SHORT are off. On a format error the loader pulses ``kf_ev`` once,
+stops taking beats and writing, and waits in state ERR for ``flush`` (the
+sequencer ends the layer with LSN_ST_KFORMAT_ERR).
+
 lsn_kmem_loader
 ---------------
 
@@ -64,53 +129,156 @@ lsn_kmem_loader
   input         clk, rst_n, flush
   input  [LC_W-1:0] layer_cfg / [PC_W-1:0] pass_cfg
   input         layer_start, pass_start
+  // kernel-pass command (sequencer, section Kernel passes)
+  input         kp_start           // pulse: load the next kernel pass
+  input  [7:0]  kp_np_m1           // Np' - 1 of that pass
+  input         kp_half            // half (and bias bank) it is written to
+  input         kp_last            // it is the layer's last pass
+  // kernel stream (read DMA, kernel client)
   input         kd_valid / output kd_ready / [AXI_DW-1:0] kd_data / kd_last
+  input         kd_gen             // region generation of the beat
+  output        kd_stop            // pulse: drop the rest of the region
+  // kernel-write bus and biases
   output        kw_valid / [C_W-1:0] kw_slice / [15:0] kw_be /
-                [KB_AW-1:0] kw_addr / [255:0] kw_data      // from flops
-  output        bias_valid / [6:0] bias_base / [3:0] bias_be /
-                [127:0] bias_data                           // from flops
-  output        kl_pass_done       // level, cleared by pass_start
+                [KB_AW-1:0] kw_addr / kw_half / [255:0] kw_data   // from flops
+  output        bias_valid / [7:0] bias_base / [3:0] bias_be /
+                bias_bank / [127:0] bias_data                     // from flops
+  // status
+  output        kl_pass_done       // level: kernel of the running pass loaded
+  output [31:0] kl_kend            // blob offset after the last part taken
   output [31:0] kl_kernel_crc
   output        kl_idle
   output        stall_kernel       // loading and no beat offered
+  output        kf_ev / [39:0] kf_addr   // kernel blob format error
 
-State machine: IDLE --pass_start--> BIAS --last bias chunk--> WEIGHT --last
-weight chunk--> TAIL (beats past the structure, ignored) --last beat--> DONE
-(``kl_pass_done`` high) --pass_start--> BIAS. ``flush`` returns to IDLE and
-clears ``kl_pass_done``; ``layer_start`` goes to IDLE as well.
+Kernel passes. The loader loads one *kernel pass* per ``kp_start``: the
+blob part of the pass the sequencer names (``kp_np_m1``, ``kp_half``,
+``kp_last``), whose bytes the read DMA's kernel client streams from the
+part's first byte (read DMA page, Kernel client). Without prefetch each
+kernel pass starts in the cycle of its ``pass_start``; with prefetch (the
+sequencer page, Kernel passes) kernel pass p+1 starts while pass p runs.
+States::
 
-* ``kd_ready`` is high in BIAS, WEIGHT and TAIL (a register: the loader takes
-  one beat per cycle; the banks never back-pressure, because no product runs
-  before ``kl_pass_done``). A beat counter loaded with PC_KBYTES / (AXI_DW/8)
-  at ``pass_start`` finds the last beat; the structure counters (bias chunk,
-  weight chunk t, tap p, channel c, lane, base) place the chunks. TAIL is
-  reached only when PC_KBYTES exceeds the structure (a descriptor-side
-  error; the checker flags it).
-* Stage L1 (beat accepted in cycle n): 64-bit only, the low half waits in a
-  register. Output registers take the chunk with its slice, enables and
-  address computed from the counters: ``kw_valid``/``bias_valid`` in n+1.
-  The counters advance in the same cycle (compares and one 16-bit add for
-  the base).
-* ``kl_pass_done`` rises in the cycle after the last ``kw_valid`` or
-  ``bias_valid`` (n+2 for the last beat in cycle n), so the slices see the
-  last write before any read.
-* Nin = ``LC_NIN_M1`` + 1, Np' = ``PC_NP_M1`` + 1, kh*kw = ``LC_KHKW``.
+  IDLE --kp_start--> BIAS --last bias chunk--> WGT --last weight chunk-->
+  (WCOMP: PAD --padding consumed-->) DONE --kp_start--> BIAS ...
+  any state --format error--> ERR;  flush or layer_start --> IDLE
 
-CRC: ``lsn_crc32 #(AXI_DW)`` with ``init = layer_start``, ``en`` = every
-``kd`` handshake, all byte enables; ``kl_kernel_crc`` is zlib's CRC-32 of
-every blob byte taken since ``layer_start`` (all passes, padding included),
-valid one cycle after the last beat.
+* Placement as in section Blob format with the chunk counts of section INT8
+  and compressed blobs. ``kw_half`` = ``kp_half`` of the kernel pass;
+  ``bias_bank`` = ``kp_half``. Without prefetch the sequencer gives
+  ``kp_half`` = 0 and ``kw_addr`` is the whole bank address (kernel-bank
+  rule above: its MSB selects the half); with prefetch the capacity rule
+  keeps ``kw_addr`` below KB_WORDS/2.
+* Done levels. ``cur_done`` (the kernel of the running pass is in the
+  banks) drives ``kl_pass_done``; ``nxt_done`` (the kernel of the next pass
+  is). A kernel pass started in the same cycle as a ``pass_start`` is the
+  running pass's (``cur_done`` cleared); one started alone is the next
+  pass's (``nxt_done`` cleared; ``cur_done`` unchanged). A ``pass_start``
+  without ``kp_start`` moves the prefetched pass to the running one:
+  ``cur_done <= nxt_done`` (or the load in progress now counts for the
+  running pass). The end of a kernel pass sets the flag of its pass, in the
+  cycle after the last ``kw_valid``/``bias_valid`` (the slices see the last
+  write before any read, as before). ``flush`` and ``layer_start`` clear
+  both.
+* Beats taken: ``kd_ready`` only in BIAS, WGT and PAD, for a beat of the
+  current generation (``kd_gen`` equal to the generation counted by
+  ``kp_start``), and (WCOMP) only while the beat lies inside the pass's part
+  (below). A beat of another generation, or any beat while the loader is
+  not loading, is taken and dropped (no CRC): it is the rest of an earlier
+  region that the read DMA had delivered before ``kd_stop`` reached it.
+* ``kd_stop`` pulses at the end of a part whose last taken beat was not
+  ``kd_last`` (always in WCOMP mode, where the region runs to KERNEL_BYTES;
+  never for a dense pass, whose region is exact).
+* Byte offset. A counter of the beats taken since ``layer_start`` gives the
+  blob offset of the next beat; ``kl_kend`` = that offset (the next part's
+  first byte when no part is loading). A beat is needed only while its end
+  is at or below ``LC_KBYTES`` rounded down to 16 (VERSION 0x02); the first
+  beat needed past it is check PAST, raised without waiting for the beat.
+* CRC: ``lsn_crc32 #(AXI_DW)``, ``init = layer_start``, ``en`` = every beat
+  taken and used (dropped beats excluded). Because a compressed part is
+  never over-read (below), ``kl_kernel_crc`` is zlib's CRC-32 of exactly
+  the blob bytes of the kernel passes loaded since ``layer_start``, valid one
+  cycle after the last beat.
+* ``kl_idle`` = IDLE, DONE or ERR with no output valid. ``stall_kernel`` =
+  BIAS, WGT or PAD and no ``kd_valid``.
 
-``kl_idle`` = IDLE or DONE with no output valid. ``stall_kernel`` = BIAS,
-WEIGHT or TAIL and no ``kd_valid``.
+Dense path (INT16 and INT8): as before, one chunk per beat (front-camera)
+or per two beats (driver-monitor, low half first); stage L1 registers the
+chunk with slice, enables and address (``kw_valid``/``bias_valid`` in n+1).
+The pass ends on its last weight chunk (the structure, not a beat count).
+INT16 dense layers load exactly as before: same writes, same cycles.
+
+Compressed path (WCOMP): the expander. One chunk (8 dense words) per cycle
+to the same L1 output stage and the same placement counters:
+
+* Word buffer: 32 words in flops (a circular buffer, beat-aligned writes at
+  ``wp``), with pointers counted from the part's first word: ``wp`` (words
+  written), ``hp`` (next word the header stage parses), ``fp`` (words the
+  extract stage has finished, the free pointer). A beat is written when
+  ``wp - fp <= 32 - BW`` (BW = 8 or 4 words per beat).
+* No over-read: the remaining words of the part are at least ``MR`` =
+  8 x (bias chunks not yet parsed) + (segments not yet parsed), and the part
+  ends on a beat boundary, so a beat at ``wp`` lies inside the part when
+  ``wp - hp < MR``; with ``MR`` = 0 (every segment parsed) the part ends at
+  the next 8-word boundary above ``hp``. The loader takes a beat only then,
+  so it never takes a beat of the next pass: the CRC and ``kl_kend`` count
+  the part exactly. ``MR`` starts at ``8*ceil(Np'/4) + NSEG`` (NSEG = TC in
+  INT8 mode, ceil(TC/2) in INT16 mode; TC by two registered multiplies,
+  NIN x KH*KW and x chunks per tap, after ``kp_start``; no beat is taken
+  before it is set).
+* Stage H (header, one step per cycle): the step at ``hp`` is a bias chunk
+  (8 words), a segment half (INT16: step h = 0 then h = 1 of the segment at
+  ``hp``, only h = 0 for the last segment with TC odd), an INT8 segment, or
+  the padding step (words ``hp`` to the next multiple of 8). The step issues
+  when all its words are in the buffer (``wp - hp`` >= its length: 8 for a
+  bias chunk, ``1 + popcount(map)`` or ``1 + ceil(popcount(map)/2)`` for a
+  segment); the map is read from ``buf[hp]`` (a 32:1 word select), its
+  popcount and the length are formed and ``hp`` advances at the segment's
+  last step. Registered: {kind, hp, map, h, last}. A segment's words stay in
+  the buffer until its last step has left the extract stage.
+* Stage X (extract): INT16 half h: dense word i = map bit 8h+i ?
+  ``buf[hp + 1 + popcount(map[8h+i-1:0])]`` : 0; INT8: byte b = map bit b ?
+  byte ``v & 1`` of ``buf[hp + 1 + (v >> 1)]`` with ``v =
+  popcount(map[b-1:0])`` : 0; bias: ``buf[hp .. hp+7]``; padding: the zero
+  check. The chunk goes to L1 as a dense chunk would; PADB, PADV and PADW
+  are checked here. ``fp`` advances when a segment's (or bias chunk's, or
+  the padding's) last step leaves X.
+* End of the part: the padding step done (or no padding when the last
+  segment ends on an 8-word boundary) -> DONE, ``kd_stop``.
+
+Rates: the expander writes one chunk per cycle, as the dense path, so a
+compressed pass takes as many write cycles as its dense form (TC weight
+chunks plus the bias chunks) and reads fewer bytes; at one beat per cycle
+the input keeps up while a beat expands to at least one chunk (INT16: a
+beat of 8 words holds at most 8 values plus maps, about half a segment or
+more; the rare beat of all-zero segments expands to up to 16 chunks and
+back-pressures the stream). With next-pass prefetch these cycles overlap the
+previous pass.
+
+Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount, a 5-bit
+add and a compare (the parse loop, one step per cycle: the next map
+depends on this step's length only); stage X is per output word a 4-bit
+prefix popcount, a 5-bit add and a 32:1 select; no search loop. The TC
+multiplies (10x6, then 16x5) are in their own stages. The counters for
+``MR`` (21 bits), the offset (28 bits) and the pointers are single adds or
+decrements.
+
+Tests of these loads (``dv/unit/kmem``, from this page): dense INT8 passes
+(Np' 1..2M/K, all K, kernel sizes, Nin), WCOMP passes in both modes
+(densities 0% to 100%, all-zero segments, TC odd), each format error with
+its address, PAST and SHORT with dense and compressed blobs, ``kd_gen``
+stale beats and ``kd_stop``, the done levels over prefetch command orders,
+``kw_half``/``bias_bank``; expected writes, CRC and ``kl_kend`` from a
+Python model of this page.
 
 Errors
 ------
 
 Bank ECC: ``ce_ev`` (corrected, counted) and ``ue_ev`` (fault) with the
-word address go through the slice to safety (sources KM_CE, KM_UE). The
-loader has no error output; a blob of the wrong length is the sequencer's
-descriptor validation.
+word address go through the slice to safety (sources KM_CE, KM_UE). Blob
+format: ``kf_ev`` with ``kf_addr`` (section INT8 and compressed blobs), a
+layer error (source KFORMAT, status LSN_ST_KFORMAT_ERR). A VERSION 0x01
+blob of the wrong length is the sequencer's descriptor validation.
 
 How it is tested
 ----------------

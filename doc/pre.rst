@@ -325,19 +325,40 @@ after its write cycle.
 Bias file
 ---------
 
-16 banks of ``BIAS_DEPTH`` words (section Storage). A write beat writes, for
-each j with ``bias_be[j]`` and ``e = bias_base + j < M``, bank ``e mod 16``
-at word ``e >> 4`` with ``{parity, bias_data word j}``; the four entries of a
-beat are in four different banks, so a beat is at most one write per bank
-and each bank's data comes from one of the four words (a 4:1 select by
-``(b - bias_base) mod 16``). While ``inj_par`` is high the parity bit of
-every entry the beat writes is inverted, and ``inj_par_done`` pulses in that
-cycle (safety clears a ONCE injection).
+``lsn_pre_biasrf`` (owned by the kernel path): two *bias banks* (bank 0
+and bank 1; next-pass prefetch writes the bank of pass p+1 while PRE reads
+the bank of pass p) of ``MB`` = 2M entries each (INT8 passes carry up to
+2M maps; INT16 passes use entries below M), in 16 RAMs of ``BIAS_DEPTH``
+words (section Storage). Parameters: ``M`` = entries per bank (2*LSN_M),
+``GW`` = log2(M/16) (the map-group index width: 4 on front-camera, 2 on
+driver-monitor), ``DEPTH`` (128, at least 2^(GW+1)), ``LEAD`` (cycles from
+request to data, LV+3). Entry e of bank k is RAM ``e mod 16`` at word
+``{k, e >> 4}`` (bit GW the bank), as ``{parity, value}``.
 
-Read: the unit's group q is read from all 16 banks at word q in s1+LV (the
-unit's q and count come from a small delay line fed at s0); the 16 words are
-registered in s2+LV and used by the bias add in s3+LV, where the parity of
-the entries of the unit's valid maps (16q+i < Np') is checked.
+* Write (from the loader): a beat writes, for each j with ``bias_be[j]``
+  and ``e = bias_base + j < M``, RAM ``e mod 16`` at word ``{bias_bank, e
+  >> 4}`` with ``{parity, bias_data word j}`` (``bias_base`` 8 bits, entry
+  of word 0; an entry of M or more is dropped); the four entries of a beat
+  are in four different RAMs (a 4:1 select by ``(b - bias_base) mod 16``).
+  While ``inj_par`` is high the parity bit of every entry the beat writes is
+  inverted, and ``inj_par_done`` pulses in that cycle.
+* Read: ``req_valid``, ``req_grp`` (GW bits: entries ``16g .. 16g+15``),
+  ``req_cnt`` (valid entries of the unit, 1..16) and ``req_bank`` (the
+  pass's ``PC_KHALF``, registered by PRE at ``pass_start``), issued with the
+  unit in s0; the request is delayed LEAD-2 cycles and reads word
+  ``{req_bank, g}`` of all 16 RAMs in s1+LV; the 16 words are registered in
+  s2+LV (``rd_data``, LEAD cycles after the request) and used by the bias add
+  in s3+LV, where the parity of the ``req_cnt`` valid entries is checked:
+  ``par_ev`` one cycle after ``rd_data``, ``par_addr`` = the lowest failing
+  entry ``16g + i`` (GW+4 bits meaningful; the bank is not part of it).
+* Hazard: a read and a write of one word never meet in one cycle: without
+  prefetch the biases of a pass are written before its first hand-off and
+  the next pass starts after ``pre_pass_done``; with prefetch the loader
+  writes the other bank (``bias_bank`` != ``req_bank``), so the words
+  differ. The bound checker flags a read and a write of one word in a
+  cycle.
+* MBIST: identifier ``LSN_MB_ID_PRE + 9``, ``mbist_addr[10:7]`` the RAM,
+  ``[6:0]`` the word (word bit GW is the bank), as before.
 
 Pool state
 ----------

@@ -28,7 +28,8 @@ Client regions and bursts
 client        region (start, bytes)                         started by
 ============  ============================================  ====================
 descriptor    ``dsc_req_addr``, 128                         ``dsc_req`` transfer
-kernel        ``LC_KBASE + PC_KOFF``, ``PC_KBYTES``         ``pass_start``
+kernel        ``LC_KBASE + kp_koff``, ``kp_kbytes``         ``kp_start`` (section
+                                                            Kernel client)
 group g       ``LC_IN_BASE + g*LC_IN_STR``, ``LC_IN_STR``   ``pass_start`` unless
                                                             ``PC_RESID``, for
                                                             g < ``LC_NGRP_M1+1``
@@ -46,7 +47,7 @@ group g       ``LC_IN_BASE + g*LC_IN_STR``, ``LC_IN_STR``   ``pass_start`` unles
   4 KB (a window divides 4 KB), and a region of ``n`` windows gives ``n``
   bursts. ``ar_len`` [7:4] is zero. AxSIZE, AxBURST (INCR) and the other
   fixed attributes are driven by the top level.
-* The kernel stream starts one cycle after ``pass_start`` (``KBASE + KOFF``
+* The kernel stream starts one cycle after ``kp_start`` (``KBASE + kp_koff``
   added in its own stage); group g starts ``g + 1`` cycles after it (the group
   address is accumulated, one addition per cycle, no multiplier). A stream's
   first burst candidate is ready three cycles after its start (byte count,
@@ -100,6 +101,43 @@ FIFO); an input-group beat at the earliest 9 cycles after it (R register, ROB
 write, ROB read, ECC decode, staging register and HBR write, HBR read, ECC
 decode, output FIFO). ``r_ready`` is always high: every outstanding burst
 owns a ROB slot.
+
+Kernel client
+-------------
+
+The kernel client reads one *kernel pass* per ``kp_start`` from the
+sequencer (sequencer page, Kernel passes): the region ``[LC_KBASE +
+kp_koff, LC_KBASE + kp_koff + kp_kbytes)``, with ``kp_koff`` and
+``kp_kbytes`` stable from ``kp_start`` until the next one. It no longer
+uses ``pass_start`` or the kernel fields of ``pass_cfg``. Without
+next-pass prefetch the sequencer gives ``kp_start`` in the cycle of each
+``pass_start`` with the pass's dense ``PC_KOFF`` and ``PC_KBYTES`` (INT16
+and INT8 dense layers read exactly the regions they read before); with
+prefetch it gives the next pass's region while a pass runs, so the kernel
+stream of pass p+1 shares the read channel with the input of pass p under
+the slot policy below (the kernel cap of 15 slots and the reserved slot of
+the parsed group are unchanged). For a compressed layer the region runs
+from the pass's first byte to KERNEL_BYTES; the loader stops it at the
+end of the pass's part.
+
+* ``kd_stop`` (pulse, from the loader): stops the kernel client exactly as
+  ``in_grp_done`` stops a group: no AR from the next cycle on, the kernel
+  output FIFO and ROB beats dropped one cycle later, outstanding kernel
+  bursts drained and dropped. A ``kp_start`` also drops whatever is left of
+  the previous region (as every start does).
+* ``kd_gen``: a generation bit sent with every kernel beat, flipped in the
+  cycle the client is cleared by a ``kp_start`` (that cycle shows no beat);
+  cleared by ``flush``. Beats of a stopped region that had already left the
+  read DMA (partition boundary flops and skid buffers) keep the old
+  generation, and the loader drops them; every beat of the new region
+  carries the new one.
+* Ordering: ``kd_stop`` leaves the loader in the cycle after the part's end
+  and reaches the read DMA through the same two boundary flops as the
+  loader's done level reaches the sequencer, which starts the next kernel
+  pass at the earliest one cycle after it sees that level; a stop therefore
+  never reaches the read DMA after the next ``kp_start``.
+* ``kd_last`` marks the last beat of the region as before (for a compressed
+  layer: the beat holding the blob's last byte).
 
 Slots, IDs and the slot policy
 ------------------------------

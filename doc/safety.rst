@@ -78,7 +78,11 @@ and the host side's combining register (partitions page), so ``fault_ce`` /
 ``fault_ue`` rise 5 cycles after the unit's event pulse; events of the
 host-side units (read and write DMA, sequencer) reach this unit directly and
 take 3 cycles. The kernel-bank event is itself registered once in the slice,
-after the bank's ECC decode. A disabled source (ERR_ENABLE bit 0) is ignored entirely: no
+after the bank's ECC decode. The kernel loader's blob format event (source
+KFORMAT, a layer error; its address is the blob byte of the kernel memory
+page's check) crosses the same two flops from the PRE partition and ends
+the layer with LSN_ST_KFORMAT_ERR through the sequencer's layer-error
+path. A disabled source (ERR_ENABLE bit 0) is ignored entirely: no
 status, no capture, no count, no fault.
 
 * **Sticky status.** An ERR_STATUS bit, once set, falls only by a W1C write

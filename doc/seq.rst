@@ -197,6 +197,63 @@ end of the pass. Every ``pass_cfg`` bit is a register output with no logic
 after it; FIRST (P = 0) has its own register, set at layer start and cleared
 at advance.
 
+Kernel passes and next-pass prefetch (lsn_seq_kpass)
+----------------------------------------------------
+
+The kernel of pass p is loaded as *kernel pass* p: ``lsn_seq_kpass``
+(``rtl/seq/lsn_seq_kpass.v``) runs the kernel-pass sequence k = 0 ..
+NPASS-1 next to the pass loop and sends the command of each kernel pass
+to the read DMA's kernel client and to the kernel loader (read DMA page,
+Kernel client; kernel memory page, lsn_kmem_loader)::
+
+  kp_start                     pulse (its own flop, copies as the others)
+  kp_koff, kp_kbytes (32 each) region of the pass in the blob (read DMA)
+  kp_np_m1 (8), kp_half, kp_last   the pass, its half, last pass (loader)
+
+Its sizes come from a second instance of ``lsn_seq_pass`` (``u_kpass``),
+initialised with the pass loop at layer start and advanced at each
+``kp_start`` that was not the last: kernel pass k gets exactly the dense
+``Np'-1``, LAST, KOFF and KBYTES that pass k gets from ``u_pass``.
+
+* Prefetch rule: ``PF`` = ``ceil(NIN/K)*KH*KW <= KB_WORDS/2`` (registered at
+  layer start: ``((NIN-1) >> CLUSTER_LOG2) + 1``, a 10x6 multiply, a
+  compare, one step each). With PF, pass p reads half ``p & 1`` of every
+  kernel bank and bias bank p & 1 (``PC_KHALF``, a flop of lsn_seq_kpass
+  that replaces the zero of ``u_pass`` in ``pass_cfg``), and kernel pass k
+  is written to half ``k & 1`` (``kp_half``). Without PF both are 0.
+* When: kernel pass 0 starts with ``pass_start`` of pass 0. Without PF
+  kernel pass p starts with ``pass_start`` of pass p (as before). With PF
+  kernel pass p+1 starts in PRUN of pass p as soon as (a) the kernel of
+  pass p is loaded (``kl_pass_done``, counted after the blank of
+  ``pass_start`` as for the pass-done levels), (b) ``u_kpass`` is ready
+  and (c) pass p is not the last; the half it writes was read by pass p-1,
+  which has ended. If pass p ends before its condition (a) can start it,
+  kernel pass p+1 starts with ``pass_start`` of pass p+1 instead (same
+  cycle). A pass therefore starts without a kernel load when its kernel
+  was prefetched, and ``kl_pass_done`` (the loader's level for the running
+  pass) is then high soon after its ``pass_start``.
+* Region: dense layers (``LC_WCOMP`` = 0): ``kp_koff`` = KOFF of kernel
+  pass k, ``kp_kbytes`` = its KBYTES, cut to ``LC_KBYTES - kp_koff``
+  (zero if negative) when ``LC_KBYTES`` != 0 (VERSION 0x02), so the read
+  never passes KERNEL_BYTES; the loader reports a pass that needs more
+  (check PAST). Compressed layers: ``kp_koff`` = 0 for k = 0, else the
+  loader's ``kl_kend`` (the end of part k-1, stable since that part's done
+  level rose), ``kp_kbytes = LC_KBYTES - kp_koff`` (the rest of the blob;
+  the loader stops the stream at the part's end). The subtract and the cut
+  take one register stage each, in the cycles before ``kp_start`` (the
+  command registers hold the result from then on).
+* Pass done: unchanged: PRUN ends when the four done levels are high
+  (``kl_pass_done`` means the kernel of the running pass). The layer ends
+  after the last pass as before; no kernel pass is started after the last
+  pass, so ``kl_kernel_crc`` at LEND covers every part.
+* Abort, error, flush: ``lsn_seq_kpass`` returns to idle with the flush;
+  the loader drops both halves' done levels; the next layer starts from
+  kernel pass 0. A layer error from the loader (``kf_ev``: status
+  LSN_ST_KFORMAT_ERR, layer-error code after the input-side errors) ends
+  the layer like the other layer errors.
+* Fence: only pass 0's input waits for the fence; kernel pass 0 starts with
+  pass 0 as before, and kernel passes never run ahead across a layer.
+
 Chain FSM (lsn_seq)
 -------------------
 
