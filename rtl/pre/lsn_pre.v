@@ -42,7 +42,8 @@ module lsn_pre #(
     output wire [      C-1:0] credit_ret,
     // bias write from lsn_kmem_loader
     input  wire               bias_valid,
-    input  wire [        6:0] bias_base,
+    input  wire [        7:0] bias_base,      // entry of bias_data word 0 (up to 2M-1)
+    input  wire               bias_bank,      // bias bank written
     input  wire [        3:0] bias_be,
     input  wire [      127:0] bias_data,
     // word bundles to lsn_wdma
@@ -157,6 +158,15 @@ module lsn_pre #(
       cnt_last_q <= {1'b0, cfg_np_m1[3:0]} + 5'd1;
       active_q   <= active_d;
     end
+  end
+
+  // bias bank of the pass (next-pass prefetch writes the other one)
+  reg khalf_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) khalf_q <= 1'b0;
+    else if (flush) khalf_q <= 1'b0;
+    else if (pass_start) khalf_q <= pass_cfg[PC_KHALF];
   end
 
   // ------------------------------------------------------------ s0: schedule, read
@@ -316,8 +326,8 @@ module lsn_pre #(
   wire [    143:0] bias_mbist_rdata;
 
   lsn_pre_biasrf #(
-      .M    (LSN_M),
-      .QW   (QW),
+      .M    (2 * LSN_M),
+      .GW   (QW + 1),
       .DEPTH(BIAS_DEPTH),
       .LEAD (LV + 3)
   ) u_biasrf (
@@ -326,13 +336,15 @@ module lsn_pre #(
       .clr         (flush),
       .bias_valid  (bias_valid),
       .bias_base   (bias_base),
+      .bias_bank   (bias_bank),
       .bias_be     (bias_be),
       .bias_data   (bias_data),
       .inj_par     (inj_par),
       .inj_par_done(inj_par_done),
       .req_valid   (iss_valid),
-      .req_grp     (iss_q),
+      .req_grp     ({1'b0, iss_q}),
       .req_cnt     (iss_cnt),
+      .req_bank    (khalf_q),
       .rd_data     (bias_rd),
       .par_ev      (par_ev),
       .par_addr    (par_addr),

@@ -1,42 +1,46 @@
 // ----------------------------------------------------------------------------
-// lsn_pre_biasrf: PRE bias file, M entries of int32 with parity, in 16 RAMs.
+// lsn_pre_biasrf: PRE bias file, two bias banks of M entries of int32 with
+// parity, in 16 RAMs.
 //
-// Function: bank b (lsn_ram_1r1w, 33 bits) holds entry 16a + b at word a as
-//           {parity, value} (even parity). The loader writes up to four
-//           entries per beat (bias_base + j for bias_be[j], dropped when the
-//           index is M or more); the four are in four banks. While inj_par is
-//           high every entry written gets the inverted parity bit, and
-//           inj_par_done pulses in that write cycle. A read request (req_*,
-//           issued with the unit in s0) is delayed LEAD-2 cycles, reads
-//           word q of all 16 banks, and the 16 words are registered; the
-//           parity of the entries enabled by the unit's count is checked on
-//           the registered words.
+// Function: entry e of bias bank k is RAM e mod 16 (lsn_ram_1r1w, 33 bits)
+//           at word {k, e >> 4} as {parity, value} (even parity). The loader
+//           writes up to four entries of bank bias_bank per beat (bias_base
+//           + j for bias_be[j], dropped when the index is M or more); the
+//           four are in four RAMs. While inj_par is high every entry written
+//           gets the inverted parity bit, and inj_par_done pulses in that
+//           write cycle. A read request (req_*, issued with the unit in s0)
+//           is delayed LEAD-2 cycles, reads word {req_bank, g} of all 16
+//           RAMs, and the 16 words are registered; the parity of the entries
+//           enabled by the unit's count is checked on the registered words.
 // Latency:  rd_data LEAD cycles after req_valid; par_ev one cycle after
 //           rd_data (registered), par_addr = lowest failing entry.
 // Hazard:   no write and read of one word in the same cycle (the loader
-//           writes a pass's biases before its first hand-off).
+//           writes a pass's biases before its first hand-off, or the bank
+//           that the running pass does not read).
 // Test:     MBIST ID LSN_MB_ID_PRE + 9, mbist_addr[10:7] bank, [6:0] word.
 // ----------------------------------------------------------------------------
 module lsn_pre_biasrf #(
-    parameter integer M     = 128,  // entries
-    parameter integer QW    = 3,    // map-group index width, M = 16 * 2^QW
-    parameter integer DEPTH = 128,  // words per bank (M/16 used)
-    parameter integer LEAD  = 4     // cycles from req_valid to rd_data (>= 2)
+    parameter integer M     = 256,  // entries per bias bank
+    parameter integer GW    = 4,    // map-group index width, M = 16 * 2^GW
+    parameter integer DEPTH = 128,  // words per RAM (2*M/16 used)
+    parameter integer LEAD  = 4     // cycles from req_valid to rd_data (>= 3)
 ) (
     input  wire             clk,
     input  wire             rst_n,
     input  wire             clr,           // drop the reads in flight
     // write port (lsn_kmem_loader)
     input  wire             bias_valid,
-    input  wire [      6:0] bias_base,
+    input  wire [      7:0] bias_base,     // entry of bias_data word 0
+    input  wire             bias_bank,     // bias bank written
     input  wire [      3:0] bias_be,
     input  wire [    127:0] bias_data,
     input  wire             inj_par,
     output wire             inj_par_done,
     // read request with the unit (stage s0)
     input  wire             req_valid,
-    input  wire [   QW-1:0] req_grp,
+    input  wire [   GW-1:0] req_grp,       // entries 16*req_grp ..
     input  wire [      4:0] req_cnt,       // valid maps of the unit, 1..16
+    input  wire             req_bank,      // bias bank of the running pass
     // biases of the unit, LEAD cycles later
     output wire [16*32-1:0] rd_data,
     // parity errors
@@ -58,23 +62,25 @@ module lsn_pre_biasrf #(
   localparam integer VAL_W = 32;
   localparam integer WW = VAL_W + 1;  // bank word: {parity, value}
   localparam integer NW = 4;  // entries per write beat
-  localparam integer IDX_W = 8;  // bias_base + j without overflow
-  localparam integer EW = QW + 4;  // entry index width
+  localparam integer IDX_W = 9;  // bias_base + j without overflow
+  localparam integer EW = GW + 4;  // entry index width
   localparam integer AW = $clog2(DEPTH);
+  localparam integer WA_W = GW + 1;  // used word address {bank, group}
   localparam integer ND = LEAD - 2;  // delay stages before the read
-  localparam integer RQ_W = QW + 5;  // delayed request: {cnt, grp}
+  localparam integer RQ_W = GW + 6;  // delayed request: {bank, cnt, grp}
   localparam integer M_I = M;
   localparam [IDX_W-1:0] IDX_LIMIT = M_I[IDX_W-1:0];
 
   generate
-    if (M != NV * (1 << QW)) begin : g_bad_m
-      $error("lsn_pre_biasrf: M must be 16 * 2^QW");
+    if (M != NV * (1 << GW)) begin : g_bad_m
+      $error("lsn_pre_biasrf: M must be 16 * 2^GW");
     end
-    if (M > 128) begin : g_bad_max
-      $error("lsn_pre_biasrf: M above 128 does not fit bias_base");
+    if (M > 256) begin : g_bad_max
+      $error("lsn_pre_biasrf: M above 256 does not fit bias_base");
     end
-    if (DEPTH < M / NV || DEPTH > 128 || (DEPTH & (DEPTH - 1)) != 0 || AW <= QW) begin : g_bad_d
-      $error("lsn_pre_biasrf: DEPTH must be a power of two above M/16, at most 128");
+    if (DEPTH < 4 * M / NV || DEPTH > 128 || (DEPTH & (DEPTH - 1)) != 0 || AW <= WA_W)
+    begin : g_bad_d
+      $error("lsn_pre_biasrf: DEPTH must be a power of two above 2*M/16, at most 128");
     end
     if (LEAD < 3) begin : g_bad_lead
       $error("lsn_pre_biasrf: LEAD must be at least 3");
@@ -101,8 +107,9 @@ module lsn_pre_biasrf #(
   reg  [     ND-1:0] dv_q;
   reg  [ND*RQ_W-1:0] drq_q;
   wire               rd_en = dv_q[ND-1];
-  wire [     QW-1:0] rd_grp = drq_q[(ND-1)*RQ_W+:QW];
-  wire [        4:0] rd_cnt = drq_q[(ND-1)*RQ_W+QW+:5];
+  wire [     GW-1:0] rd_grp = drq_q[(ND-1)*RQ_W+:GW];
+  wire [        4:0] rd_cnt = drq_q[(ND-1)*RQ_W+GW+:5];
+  wire               rd_bank = drq_q[(ND-1)*RQ_W+GW+5];
 
   genvar gd;
   generate
@@ -112,7 +119,7 @@ module lsn_pre_biasrf #(
 
       if (gd == 0) begin : g_first
         assign in_v  = req_valid;
-        assign in_rq = {req_cnt, req_grp};
+        assign in_rq = {req_bank, req_cnt, req_grp};
       end else begin : g_next
         assign in_v  = dv_q[gd-1];
         assign in_rq = drq_q[(gd-1)*RQ_W+:RQ_W];
@@ -142,21 +149,21 @@ module lsn_pre_biasrf #(
   generate
     for (gb = 0; gb < NV; gb = gb + 1) begin : g_bank
       localparam [3:0] BIDX = gb;
-      reg              b_wr;
-      reg     [WW-1:0] b_data;
-      reg     [QW-1:0] b_word;
-      integer          j2;
+      reg                b_wr;
+      reg     [  WW-1:0] b_data;
+      reg     [WA_W-1:0] b_word;
+      integer            j2;
 
       // entry j of the beat goes to bank (bias_base + j) mod 16: at most one
       always @(*) begin
         b_wr   = 1'b0;
         b_data = {WW{1'b0}};
-        b_word = {QW{1'b0}};
+        b_word = {WA_W{1'b0}};
         for (j2 = 0; j2 < NW; j2 = j2 + 1) begin
           if (wr_ok[j2] && (wr_idx[j2*IDX_W+:4] == BIDX)) begin
             b_wr   = 1'b1;
             b_data = wr_word[j2*WW+:WW];
-            b_word = wr_idx[j2*IDX_W+4+:QW];
+            b_word = {bias_bank, wr_idx[j2*IDX_W+4+:GW]};
           end
         end
       end
@@ -168,10 +175,10 @@ module lsn_pre_biasrf #(
       ) u_ram (
           .clk        (clk),
           .rd_en      (rd_en),
-          .rd_addr    ({{(AW - QW) {1'b0}}, rd_grp}),
+          .rd_addr    ({{(AW - WA_W) {1'b0}}, rd_bank, rd_grp}),
           .rd_data    (bank_rd[gb*WW+:WW]),
           .wr_en      (b_wr),
-          .wr_addr    ({{(AW - QW) {1'b0}}, b_word}),
+          .wr_addr    ({{(AW - WA_W) {1'b0}}, b_word}),
           .wr_data    (b_data),
           .scan_en    (scan_en),
           .mbist_en   (mbist_en && (mbist_addr[10:7] == BIDX)),
@@ -198,12 +205,12 @@ module lsn_pre_biasrf #(
 
   // ------------------------------------------------------------ read register
   reg                 rd_s1_q;  // the banks show the words read last cycle
-  reg     [   QW-1:0] grp_s1_q;
+  reg     [   GW-1:0] grp_s1_q;
   reg     [      4:0] cnt_s1_q;
   reg                 rd_valid_q;
   reg     [NV*WW-1:0] rd_word_q;
   reg     [   NV-1:0] rd_mask_q;
-  reg     [   QW-1:0] rd_grp_q;
+  reg     [   GW-1:0] rd_grp_q;
   integer             i3;
 
   always @(posedge clk or negedge rst_n) begin

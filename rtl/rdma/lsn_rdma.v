@@ -11,7 +11,9 @@
 //   a 4-beat output FIFO; in_avail shows which groups have a head beat.
 //   Per-ID response timeout, SLVERR/DECERR and buffer ECC events. flush stops
 //   issuing, drops all data and drains every outstanding R (r_ready high).
-// Latency: pass_start -> first kernel AR after 7 cycles at the earliest;
+// Kernel: one region per kp_start (kp_koff, kp_kbytes, stable until the next
+//   kp_start); kd_stop drops the rest of it; kd_gen flips with each start.
+// Latency: kp_start -> first kernel AR after 7 cycles at the earliest;
 //   R handshake -> descriptor/kernel beat valid after 5 cycles, group beat
 //   after 9 cycles at the earliest.
 // Handshakes: valid/ready on AR, R and every client port; in_valid/in_data
@@ -30,7 +32,10 @@ module lsn_rdma #(
     input  wire           flush,
     input  wire [LCW-1:0] layer_cfg,
     input  wire [PCW-1:0] pass_cfg,
-    input  wire           pass_start,     // kernel stream, and inputs unless PC_RESID
+    input  wire           pass_start,     // inputs unless PC_RESID
+    input  wire           kp_start,       // kernel stream: one kernel pass
+    input  wire [   31:0] kp_koff,        // its blob offset
+    input  wire [   31:0] kp_kbytes,      // its bytes
     input  wire [   31:0] axi_timeout,    // cycles; 0 disables
     // AXI read channels (core side of the crossing)
     output wire           ar_valid,
@@ -58,6 +63,8 @@ module lsn_rdma #(
     input  wire           kd_ready,
     output wire [ DW-1:0] kd_data,
     output wire           kd_last,
+    output wire           kd_gen,         // region generation of the beat
+    input  wire           kd_stop,        // pulse: drop the rest of the kernel region
     // input group streams
     input  wire [    2:0] in_sel,         // group delivered on in_valid/in_data
     output wire [    7:0] in_avail,       // group g has a head beat
@@ -128,12 +135,10 @@ module lsn_rdma #(
   wire [LC_IN_BASE_W-1:0] cfg_in_base = layer_cfg[LC_IN_BASE+:LC_IN_BASE_W];
   wire [ LC_IN_STR_W-1:0] cfg_in_str = layer_cfg[LC_IN_STR+:LC_IN_STR_W];
   wire [LC_NGRP_M1_W-1:0] cfg_ngrp_m1 = layer_cfg[LC_NGRP_M1+:LC_NGRP_M1_W];
-  wire [   PC_KOFF_W-1:0] cfg_koff = pass_cfg[PC_KOFF+:PC_KOFF_W];
-  wire [ PC_KBYTES_W-1:0] cfg_kbytes = pass_cfg[PC_KBYTES+:PC_KBYTES_W];
   wire                    cfg_resid = pass_cfg[PC_RESID];
 
   // ---------------------------------------------------------------- stream set-up
-  // Kernel: KBASE + KOFF registered (40-bit add in its own stage). Groups:
+  // Kernel: KBASE + kp_koff registered (40-bit add in its own stage). Groups:
   // the group address is accumulated, one add per cycle: group g starts g+1
   // cycles after pass_start.
   reg                     kstart_s1;
@@ -155,7 +160,7 @@ module lsn_rdma #(
       gidx_q    <= 3'd0;
       gstop_q   <= {NGRP{1'b0}};
     end else begin
-      kstart_s1 <= pass_start;
+      kstart_s1 <= kp_start;
       gstop_q   <= pass_start ? {NGRP{1'b0}} : (gstop_q | in_grp_done);
       if (pass_start) begin
         grun_q <= ~cfg_resid;
@@ -168,9 +173,11 @@ module lsn_rdma #(
   end
 
   always @(posedge clk) begin
+    if (kp_start) begin
+      kaddr_s1 <= cfg_kbase + {8'd0, kp_koff};
+    end
     if (pass_start) begin
-      kaddr_s1 <= cfg_kbase + {8'd0, cfg_koff};
-      gaddr_q  <= cfg_in_base;
+      gaddr_q <= cfg_in_base;
     end else if (grun_q) begin
       gaddr_q <= gaddr_q + {8'd0, cfg_in_str};
     end
@@ -195,8 +202,8 @@ module lsn_rdma #(
   assign st_stop[CLI_DSC]         = flush;
   assign st_start[CLI_KER]        = kstart_s1;
   assign st_addr[CLI_KER*40+:40]  = kaddr_s1;
-  assign st_bytes[CLI_KER*32+:32] = cfg_kbytes;
-  assign st_stop[CLI_KER]         = flush;
+  assign st_bytes[CLI_KER*32+:32] = kp_kbytes;
+  assign st_stop[CLI_KER]         = flush | kd_stop;
 
   genvar gg;
   generate
@@ -248,6 +255,25 @@ module lsn_rdma #(
       clr_q <= {NCLI{1'b0}};
     end else begin
       clr_q <= clr_d;
+    end
+  end
+
+  // Kernel region generation: flips in the cycle the kernel client is
+  // cleared by a start (that cycle shows no kernel beat), so every beat
+  // delivered before it carries the old value and every later one the new.
+  reg kgen_q;
+  reg kst_clr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kgen_q    <= 1'b0;
+      kst_clr_q <= 1'b0;
+    end else if (flush) begin
+      kgen_q    <= 1'b0;
+      kst_clr_q <= 1'b0;
+    end else begin
+      kst_clr_q <= st_start[CLI_KER];
+      if (kst_clr_q) kgen_q <= ~kgen_q;
     end
   end
 
@@ -493,6 +519,7 @@ module lsn_rdma #(
   assign kd_valid  = hb_show[CLI_KER];
   assign kd_data   = hb_data[CLI_KER*DW+:DW];
   assign kd_last   = hb_end[CLI_KER];
+  assign kd_gen    = kgen_q;
   assign in_avail  = hb_show[CLI_GRP+:NGRP];
   assign in_valid  = hb_show[sel_cli];
   assign in_data   = hb_data[sel_cli*DW+:DW];

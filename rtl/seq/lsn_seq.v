@@ -17,13 +17,14 @@
 // 128-bit AXI, 9 at 64-bit); pass setup 9 cycles.
 // ----------------------------------------------------------------------------
 module lsn_seq #(
-    parameter integer AXI_DW   = `LSN_AXI_DW,
-    parameter integer C        = `LSN_NUM_SLICES,
-    parameter integer M        = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
+    parameter integer AXI_DW = `LSN_AXI_DW,
+    parameter integer C = `LSN_NUM_SLICES,
+    parameter integer M = `LSN_NUM_SLICES * `LSN_MACS_PER_SLICE,
     parameter integer KB_WORDS = `LSN_KB_WORDS,
-    parameter integer LCW      = 409,                                    // LC_W
-    parameter integer PCW      = 139,                                    // PC_W
-    parameter integer NCP      = 1                                       // control copies
+    parameter integer LCW = 409,  // LC_W
+    parameter integer PCW = 139,  // PC_W
+    parameter integer NCP = 1,  // control copies
+    parameter integer PREFETCH = 1  // next-pass kernel prefetch
 ) (
     input  wire              clk,
     input  wire              rst_n,
@@ -70,6 +71,14 @@ module lsn_seq #(
     output reg  [   NCP-1:0] layer_start_cp,
     output reg  [   NCP-1:0] pass_start_cp,
     output reg  [   NCP-1:0] flush_cp,
+    // kernel-pass command (read DMA kernel client, kernel loader)
+    output reg  [   NCP-1:0] kp_start_cp,       // pulse copies, as the others
+    output wire [      31:0] kp_koff,
+    output wire [      31:0] kp_kbytes,
+    output wire [       7:0] kp_np_m1,
+    output wire              kp_half,
+    output wire              kp_last,
+    input  wire [      31:0] kl_kend,           // loader: blob offset after its last part
     // pass completion (levels, cleared by pass_start)
     input  wire              kl_pass_done,
     input  wire              idp_pass_done,
@@ -114,6 +123,9 @@ module lsn_seq #(
     end
     if (NCP < 1 || NCP > 16) begin : g_bad_ncp
       $error("lsn_seq: NCP must be 1..16");
+    end
+    if (PC_KHALF != PC_W - 1) begin : g_bad_khalf
+      $error("lsn_seq: PC_KHALF must be the top bit of the pass bus");
     end
     if (LSN_BND_DONE_LAT < 1 || LSN_BND_DONE_LAT > 16) begin : g_bad_done_lat
       $error("lsn_seq: LSN_BND_DONE_LAT must be 1..16 (4-bit blank counter)");
@@ -280,6 +292,7 @@ module lsn_seq #(
   wire pass_done_all = kl_pass_done && idp_pass_done && pre_pass_done && wd_pass_done
                        && (blank_q == 4'd0);
   wire ps_ready;
+  wire [PCW-1:0] pass_cfg_u;  // u_pass's fields; PC_KHALF comes from u_kpass
   wire pc_first = pass_cfg[PC_FIRST];
   wire pc_last = pass_cfg[PC_LAST];
   wire ps_advance = (st_q == S_PRUN) && pass_done_all && !pc_last && !abort_in && !layer_err_ev;
@@ -295,8 +308,47 @@ module lsn_seq #(
       .ready       (ps_ready),
       .layer_cfg   (layer_cfg),
       .trk_resident(trk_resident),
-      .pass_cfg    (pass_cfg)
+      .pass_cfg    (pass_cfg_u)
   );
+
+  // ------------------------------------------------------------ kernel passes
+  wire kp_rdy;
+  wire kp_go;
+  wire khalf;
+  wire kl_done_q = kl_pass_done && (blank_q == 4'd0);
+
+  lsn_seq_kpass #(
+      .KB_WORDS(KB_WORDS),
+      .LCW     (LCW),
+      .PCW     (PCW),
+      .PREFETCH(PREFETCH)
+  ) u_kpass (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init     (st_lstart),
+      .clear    (st_flush),
+      .in_setup ((st_q == S_PSET) || (st_q == S_FENCE)),
+      .pstart_d (st_d == S_PSTART),
+      .in_prun  (st_q == S_PRUN),
+      .prun_stay((st_q == S_PRUN) && (st_d == S_PRUN)),
+      .pass_adv (ps_advance),
+      .pc_last  (pc_last),
+      .kl_done  (kl_done_q),
+      .kl_kend  (kl_kend),
+      .layer_cfg(layer_cfg),
+      .kp_rdy   (kp_rdy),
+      .kp_go    (kp_go),
+      .kp_koff  (kp_koff),
+      .kp_kbytes(kp_kbytes),
+      .kp_np_m1 (kp_np_m1),
+      .kp_half  (kp_half),
+      .kp_last  (kp_last),
+      .khalf    (khalf)
+  );
+
+  // PC_KHALF is the bus's top bit (checked at elaboration)
+  assign pass_cfg = {khalf, pass_cfg_u[PC_KHALF-1:0]};
+  wire        unused_khalf = pass_cfg_u[PC_KHALF];
 
   // ------------------------------------------------------------ end-of-layer state
   reg         do_wb_q;  // the end goes through WB
@@ -334,7 +386,7 @@ module lsn_seq #(
       end
       S_LSTART: st_d = S_PSET;
       S_PSET:   if (ps_ready) st_d = S_FENCE;
-      S_FENCE:  if (!pc_first || vd_no_fence || wd_idle) st_d = S_PSTART;
+      S_FENCE:  if ((!pc_first || vd_no_fence || wd_idle) && kp_rdy) st_d = S_PSTART;
       S_PSTART: st_d = S_PRUN;
       S_PRUN:   if (pass_done_all) st_d = pc_last ? S_LEND : S_PSET;
       S_LEND:   st_d = S_WB;
@@ -405,10 +457,12 @@ module lsn_seq #(
       layer_start_cp <= {NCP{1'b0}};
       pass_start_cp  <= {NCP{1'b0}};
       flush_cp       <= {NCP{1'b0}};
+      kp_start_cp    <= {NCP{1'b0}};
     end else begin
       layer_start_cp <= {NCP{st_d == S_LSTART}};
       pass_start_cp  <= {NCP{st_d == S_PSTART}};
       flush_cp       <= {NCP{st_d == S_FLUSH}};
+      kp_start_cp    <= {NCP{kp_go}};
     end
   end
 

@@ -12,12 +12,15 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_engines #(
-    parameter integer LCW  = 409,                          // LC_W of lsn_defs.vh
-    parameter integer PCW  = 139,                          // PC_W of lsn_defs.vh
-    parameter integer DW   = `LSN_AXI_DW,
-    parameter integer IDW  = `LSN_AXI_IDW,
-    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1),
-    parameter integer NCP  = 6                             // LSN_CP_NUM of lsn_defs.vh
+    parameter integer LCW      = 409,                          // LC_W of lsn_defs.vh
+    parameter integer PCW      = 139,                          // PC_W of lsn_defs.vh
+    parameter integer DW       = `LSN_AXI_DW,
+    parameter integer IDW      = `LSN_AXI_IDW,
+    parameter integer C1_W     = $clog2(`LSN_NUM_SLICES + 1),
+    parameter integer NCP      = 6,                            // LSN_CP_NUM of lsn_defs.vh
+    // next-pass kernel prefetch: needs kernel banks that read PC_KHALF and
+    // take kwr_half (lsn_part_slice); 0 uses every bank whole
+    parameter integer PREFETCH = 0
 ) (
     input  wire            clk,
     input  wire            rst_n,
@@ -89,6 +92,11 @@ module lsn_host_engines #(
     output wire [ NCP-1:0] layer_start_cp,     // seq's copies, LSN_CP_* (one per load group)
     output wire [ NCP-1:0] pass_start_cp,
     output wire [ NCP-1:0] flush_cp,
+    output wire [ NCP-1:0] kp_start_cp,        // kernel-pass command to the loader
+    output wire [     7:0] kp_np_m1,
+    output wire            kp_half,
+    output wire            kp_last,
+    input  wire [    31:0] kl_kend,            // loader: blob offset after its last part
     input  wire            kl_pass_done,
     input  wire            idp_pass_done,
     input  wire            pre_pass_done,
@@ -109,6 +117,8 @@ module lsn_host_engines #(
     input  wire            kd_ready,
     output wire [  DW-1:0] kd_data,
     output wire            kd_last,
+    output wire            kd_gen,
+    input  wire            kd_stop,
     input  wire            wd_valid,
     output wire            wd_ready,
     input  wire [   127:0] wd_words,
@@ -132,6 +142,8 @@ module lsn_host_engines #(
     input  wire [    39:0] fmt_addr,
     input  wire            ovf_ev,
     input  wire [    39:0] ovf_addr,
+    input  wire            kf_ev,              // kernel blob format (loader)
+    input  wire [    39:0] kf_addr,
     // datapath: error injection (levels from safety's flops)
     output wire [     1:0] inj_ecc_pm,
     input  wire            inj_done_pm,
@@ -212,12 +224,15 @@ module lsn_host_engines #(
   wire          layer_start;
   wire          pass_start;
   wire          flush;
+  wire [  31:0] kp_koff;
+  wire [  31:0] kp_kbytes;
 
   lsn_seq #(
-      .AXI_DW(DW),
-      .LCW   (LCW),
-      .PCW   (PCW),
-      .NCP   (NCP)
+      .AXI_DW  (DW),
+      .LCW     (LCW),
+      .PCW     (PCW),
+      .NCP     (NCP),
+      .PREFETCH(PREFETCH)
   ) u_seq (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -258,6 +273,13 @@ module lsn_host_engines #(
       .layer_start_cp  (layer_start_cp),
       .pass_start_cp   (pass_start_cp),
       .flush_cp        (flush_cp),
+      .kp_start_cp     (kp_start_cp),
+      .kp_koff         (kp_koff),
+      .kp_kbytes       (kp_kbytes),
+      .kp_np_m1        (kp_np_m1),
+      .kp_half         (kp_half),
+      .kp_last         (kp_last),
+      .kl_kend         (kl_kend),
       .kl_pass_done    (kl_pass_done),
       .idp_pass_done   (idp_pass_done),
       .pre_pass_done   (pre_pass_done),
@@ -316,6 +338,9 @@ module lsn_host_engines #(
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
       .pass_start   (pass_start_cp[LSN_CP_RDMA]),
+      .kp_start     (kp_start_cp[LSN_CP_RDMA]),
+      .kp_koff      (kp_koff),
+      .kp_kbytes    (kp_kbytes),
       .axi_timeout  (axi_timeout),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),
@@ -340,6 +365,8 @@ module lsn_host_engines #(
       .kd_ready     (kd_ready),
       .kd_data      (kd_data),
       .kd_last      (kd_last),
+      .kd_gen       (kd_gen),
+      .kd_stop      (kd_stop),
       .in_sel       (in_sel),
       .in_avail     (in_avail),
       .rsv_grp      (rsv_grp),
@@ -454,12 +481,13 @@ module lsn_host_engines #(
   // ------------------------------------------------------------------ layer errors
   // A layer error ends the layer whatever ERR_ENABLE says (the layer cannot go
   // on); safety records it as a source. If two arrive together, the input-side
-  // error is reported first.
-  assign layer_err_ev = fmt_ev || ovf_ev || bound_ev;
+  // error is reported first, then the kernel blob's, then the output bound.
+  assign layer_err_ev = fmt_ev || ovf_ev || kf_ev || bound_ev;
 
   always @(*) begin
     if (fmt_ev) layer_err_code = LSN_ST_FORMAT_ERR;
     else if (ovf_ev) layer_err_code = LSN_ST_PM_OVERFLOW;
+    else if (kf_ev) layer_err_code = LSN_ST_KFORMAT_ERR;
     else layer_err_code = LSN_ST_OUT_BOUND;
   end
 
@@ -495,8 +523,8 @@ module lsn_host_engines #(
   // PRE column buffers and chunk FIFO (SEC-DED)
   assign err_ev[LSN_ES_PRE_CE]             = pre_ce_ev;
   assign err_ev[LSN_ES_PRE_UE]             = pre_ue_ev;
-  // compressed kernel blob format (kernel loader): not driven until the loader checks it
-  assign err_ev[LSN_ES_KFORMAT]            = 1'b0;
+  // kernel blob format (kernel loader)
+  assign err_ev[LSN_ES_KFORMAT]            = kf_ev;
 
   assign err_addr[LSN_ES_PM_CE*40+:40]     = pm_err_addr;
   assign err_addr[LSN_ES_PM_UE*40+:40]     = pm_err_addr;
@@ -521,7 +549,7 @@ module lsn_host_engines #(
   assign err_addr[LSN_ES_OUT_BOUND*40+:40] = bound_addr;
   assign err_addr[LSN_ES_PRE_CE*40+:40]    = pre_ce_addr;
   assign err_addr[LSN_ES_PRE_UE*40+:40]    = pre_ue_addr;
-  assign err_addr[LSN_ES_KFORMAT*40+:40]   = 40'd0;
+  assign err_addr[LSN_ES_KFORMAT*40+:40]   = kf_addr;
 
   // Injection routing: one single/double request pair per RAM kind, one
   // parity request per parity target.

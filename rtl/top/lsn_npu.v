@@ -126,6 +126,15 @@ module lsn_npu (
   wire                       pre_layer_start;
   wire                       pre_pass_start;
   wire                       pre_flush;
+  wire                       pre_kp_start;
+  wire [                7:0] kp_np_m1;
+  wire                       kp_half;
+  wire                       kp_last;
+  wire                       kd_gen;
+  wire                       kd_stop;
+  wire [               31:0] kl_kend;
+  wire                       kf_ev;
+  wire [               39:0] kf_addr;
   wire [          LSN_C-1:0] slc_layer_start;
   wire [          LSN_C-1:0] slc_pass_start;
   wire [          LSN_C-1:0] slc_flush;
@@ -208,6 +217,11 @@ module lsn_npu (
   wire [  LSN_C*LSN_C_W-1:0] slc_kw_slice;
   wire [       LSN_C*16-1:0] slc_kw_be;
   wire [LSN_C*LSN_KB_AW-1:0] slc_kw_addr;
+  wire [          LSN_C-1:0] slc_kwr_half;
+  // the half of each kernel write: reaches the slices with the kernel-bank
+  // halves of lsn_part_slice (until then the banks are used whole and the
+  // sequencer does not prefetch, so every write has kwr_half = 0)
+  wire                       unused_kwr_half = ^slc_kwr_half;
   wire [      LSN_C*256-1:0] slc_kw_data;
   wire [          LSN_C-1:0] slc_kl_pass_done;
   wire [          LSN_C-1:0] slc_hand_valid;
@@ -314,6 +328,10 @@ module lsn_npu (
       .pre_layer_start  (pre_layer_start),
       .pre_pass_start   (pre_pass_start),
       .pre_flush        (pre_flush),
+      .pre_kp_start     (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
       .slc_layer_start  (slc_layer_start),
       .slc_pass_start   (slc_pass_start),
       .slc_flush        (slc_flush),
@@ -348,6 +366,8 @@ module lsn_npu (
       .kd_ready         (kd_ready),
       .kd_data          (kd_data),
       .kd_last          (kd_last),
+      .kd_gen           (kd_gen),
+      .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
       .wd_words         (wd_words),
@@ -356,6 +376,9 @@ module lsn_npu (
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),
       .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .pre_idle         (pre_idle),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),
@@ -535,10 +558,16 @@ module lsn_npu (
       .layer_start      (pre_layer_start),
       .pass_start       (pre_pass_start),
       .flush            (pre_flush),
+      .kp_start         (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
       .kd_valid         (kd_valid),
       .kd_ready         (kd_ready),
       .kd_data          (kd_data),
       .kd_last          (kd_last),
+      .kd_gen           (kd_gen),
+      .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
       .wd_words         (wd_words),
@@ -548,6 +577,7 @@ module lsn_npu (
       .slc_kw_slice     (slc_kw_slice),
       .slc_kw_be        (slc_kw_be),
       .slc_kw_addr      (slc_kw_addr),
+      .slc_kwr_half     (slc_kwr_half),
       .slc_kw_data      (slc_kw_data),
       .slc_kl_pass_done (slc_kl_pass_done),
       .slc_hand_valid   (slc_hand_valid),
@@ -556,6 +586,9 @@ module lsn_npu (
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),
       .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .pre_idle         (pre_idle),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),

@@ -113,6 +113,11 @@ module lsn_part_host #(
     output wire                 pre_layer_start,
     output wire                 pre_pass_start,
     output wire                 pre_flush,
+    // kernel-pass command to the kernel loader (PRE partition)
+    output wire                 pre_kp_start,
+    output wire [          7:0] kp_np_m1,
+    output wire                 kp_half,
+    output wire                 kp_last,
     output wire [        C-1:0] slc_layer_start,
     output wire [        C-1:0] slc_pass_start,
     output wire [        C-1:0] slc_flush,
@@ -150,6 +155,8 @@ module lsn_part_host #(
     input  wire                 kd_ready,
     output wire [       DW-1:0] kd_data,
     output wire                 kd_last,
+    output wire                 kd_gen,
+    input  wire                 kd_stop,
     input  wire                 wd_valid,
     output wire                 wd_ready,
     input  wire [        127:0] wd_words,
@@ -159,6 +166,9 @@ module lsn_part_host #(
     input  wire                 kl_pass_done,
     input  wire                 pre_pass_done,
     input  wire [         31:0] kl_kernel_crc,
+    input  wire [         31:0] kl_kend,
+    input  wire                 kf_ev,
+    input  wire [         39:0] kf_addr,
     input  wire                 pre_idle,
     input  wire                 bias_par_ev,
     input  wire [BIAS_EA_W-1:0] bias_par_addr,
@@ -212,7 +222,7 @@ module lsn_part_host #(
   `include "lsn_defs.vh"
 
   localparam integer NCOPY = C + 3;  // MBIST copies: host side, input side, slices, PRE
-  localparam integer KD_W = DW + 1;  // {kd_last, kd_data}
+  localparam integer KD_W = DW + 2;  // {kd_gen, kd_last, kd_data}
   localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
 
   // The event-address widths and C1_W are checked in lsn_host_collect.
@@ -231,6 +241,10 @@ module lsn_part_host #(
   wire [      NCP-1:0] seq_layer_start;
   wire [      NCP-1:0] seq_pass_start;
   wire [      NCP-1:0] seq_flush;
+  wire [      NCP-1:0] seq_kp_start;
+  wire                 hs_kd_gen;
+  reg                  kf_q;
+  reg  [         39:0] kf_addr_q;
   wire [          2:0] hs_in_sel;
   wire [          7:0] hs_in_avail;
   wire                 hs_in_valid;
@@ -357,6 +371,11 @@ module lsn_part_host #(
       .layer_start_cp   (seq_layer_start),
       .pass_start_cp    (seq_pass_start),
       .flush_cp         (seq_flush),
+      .kp_start_cp      (seq_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
+      .kl_kend          (kl_kend),
       .kl_pass_done     (kl_pass_done),
       .idp_pass_done    (idp_pass_done),
       .pre_pass_done    (pre_pass_done),
@@ -375,6 +394,8 @@ module lsn_part_host #(
       .kd_ready         (hs_kd_ready),
       .kd_data          (hs_kd_data),
       .kd_last          (hs_kd_last),
+      .kd_gen           (hs_kd_gen),
+      .kd_stop          (kd_stop),
       .wd_valid         (hs_wd_valid),
       .wd_ready         (hs_wd_ready),
       .wd_words         (hs_wd_words),
@@ -397,6 +418,8 @@ module lsn_part_host #(
       .fmt_addr         (fmt_addr_s1),
       .ovf_ev           (ovf_ev_s1),
       .ovf_addr         (ovf_addr_s1),
+      .kf_ev            (kf_q),
+      .kf_addr          (kf_addr_q),
       .inj_ecc_pm       (inj_ecc_pm),
       .inj_done_pm      (inj_done_pm),
       .inj_ecc_km       (inj_ecc_km),
@@ -442,6 +465,7 @@ module lsn_part_host #(
   reg         pre_layer_start_q;
   reg         pre_pass_start_q;
   reg         pre_flush_q;
+  reg         pre_kp_start_q;
   reg [C-1:0] slc_layer_start_q;
   reg [C-1:0] slc_pass_start_q;
   reg [C-1:0] slc_flush_q;
@@ -456,6 +480,7 @@ module lsn_part_host #(
       pre_layer_start_q <= 1'b0;
       pre_pass_start_q  <= 1'b0;
       pre_flush_q       <= 1'b0;
+      pre_kp_start_q    <= 1'b0;
       slc_layer_start_q <= {C{1'b0}};
       slc_pass_start_q  <= {C{1'b0}};
       slc_flush_q       <= {C{1'b0}};
@@ -465,6 +490,7 @@ module lsn_part_host #(
       pre_layer_start_q <= seq_layer_start[LSN_CP_PRE];
       pre_pass_start_q  <= seq_pass_start[LSN_CP_PRE];
       pre_flush_q       <= seq_flush[LSN_CP_PRE];
+      pre_kp_start_q    <= seq_kp_start[LSN_CP_PRE];
       slc_layer_start_q <= {C{seq_layer_start[LSN_CP_SLC]}};
       slc_pass_start_q  <= {C{seq_pass_start[LSN_CP_SLC]}};
       slc_flush_q       <= {C{seq_flush[LSN_CP_SLC]}};
@@ -476,6 +502,18 @@ module lsn_part_host #(
   assign pre_layer_start = pre_layer_start_q;
   assign pre_pass_start  = pre_pass_start_q;
   assign pre_flush       = pre_flush_q;
+  assign pre_kp_start    = pre_kp_start_q;
+
+  // the kernel loader's format event, registered once on its way to safety
+  // like the other datapath events (lsn_host_collect)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kf_q <= 1'b0;
+    else kf_q <= kf_ev;
+  end
+
+  always @(posedge clk) begin
+    if (kf_ev) kf_addr_q <= kf_addr;
+  end
   assign slc_layer_start = slc_layer_start_q;
   assign slc_pass_start  = slc_pass_start_q;
   assign slc_flush       = slc_flush_q;
@@ -486,7 +524,10 @@ module lsn_part_host #(
   wire unused_cp = ^{seq_layer_start[LSN_CP_RDMA], seq_layer_start[LSN_CP_WDMA],
                      seq_layer_start[LSN_CP_BND], seq_layer_start[LSN_CP_INP],
                      seq_pass_start[LSN_CP_RDMA], seq_pass_start[LSN_CP_WDMA],
-                     seq_pass_start[LSN_CP_BND], seq_flush[LSN_CP_RDMA], seq_flush[LSN_CP_WDMA]};
+                     seq_pass_start[LSN_CP_BND], seq_flush[LSN_CP_RDMA], seq_flush[LSN_CP_WDMA],
+                     seq_kp_start[LSN_CP_RDMA], seq_kp_start[LSN_CP_WDMA],
+                     seq_kp_start[LSN_CP_BND], seq_kp_start[LSN_CP_INP],
+                     seq_kp_start[LSN_CP_SLC]};
 
   // ------------------------------------------------------------------ group-stream sender
   wire grp_tx_idle;
@@ -538,10 +579,10 @@ module lsn_part_host #(
       .clr      (clr_win),
       .in_valid (hs_kd_valid),
       .in_ready (hs_kd_ready),
-      .in_data  ({hs_kd_last, hs_kd_data}),
+      .in_data  ({hs_kd_gen, hs_kd_last, hs_kd_data}),
       .out_valid(kd_valid),
       .out_ready(kd_ready),
-      .out_data ({kd_last, kd_data})
+      .out_data ({kd_gen, kd_last, kd_data})
   );
 
   lsn_skid_buf #(

@@ -38,11 +38,18 @@ module lsn_part_pre #(
     input  wire                 layer_start,
     input  wire                 pass_start,
     input  wire                 flush,
+    // kernel-pass command (this partition's copy of kp_start, seq's registers)
+    input  wire                 kp_start,
+    input  wire [          7:0] kp_np_m1,
+    input  wire                 kp_half,
+    input  wire                 kp_last,
     // kernel stream from the host side
     input  wire                 kd_valid,
     output wire                 kd_ready,
     input  wire [   AXI_DW-1:0] kd_data,
     input  wire                 kd_last,
+    input  wire                 kd_gen,
+    output wire                 kd_stop,
     // word stream to the host side
     output wire                 wd_valid,
     input  wire                 wd_ready,
@@ -54,6 +61,7 @@ module lsn_part_pre #(
     output wire [    C*C_W-1:0] slc_kw_slice,
     output wire [     C*16-1:0] slc_kw_be,
     output wire [  C*KB_AW-1:0] slc_kw_addr,
+    output wire [        C-1:0] slc_kwr_half,
     output wire [    C*256-1:0] slc_kw_data,
     output wire [        C-1:0] slc_kl_pass_done,
     // column hand-off from the slices
@@ -64,7 +72,11 @@ module lsn_part_pre #(
     output wire                 kl_pass_done,
     output wire                 pre_pass_done,
     output wire [         31:0] kl_kernel_crc,
+    output wire [         31:0] kl_kend,
     output wire                 pre_idle,
+    // kernel blob format event
+    output wire                 kf_ev,
+    output wire [         39:0] kf_addr,
     // error event and injection
     output wire                 bias_par_ev,
     output wire [BIAS_EA_W-1:0] bias_par_addr,
@@ -95,7 +107,7 @@ module lsn_part_pre #(
   `include "lsn_defs.vh"
 
   localparam integer AW = 40;  // event address width
-  localparam integer KD_W = AXI_DW + 1;  // {kd_last, kd_data}
+  localparam integer KD_W = AXI_DW + 2;  // {kd_gen, kd_last, kd_data}
   localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
 
   generate
@@ -129,6 +141,7 @@ module lsn_part_pre #(
   wire              kl_kd_ready;
   wire [AXI_DW-1:0] kl_kd_data;
   wire              kl_kd_last;
+  wire              kl_kd_gen;
 
   lsn_skid_buf #(
       .WIDTH(KD_W)
@@ -138,10 +151,10 @@ module lsn_part_pre #(
       .clr      (clr_win),
       .in_valid (kd_valid),
       .in_ready (kd_ready),
-      .in_data  ({kd_last, kd_data}),
+      .in_data  ({kd_gen, kd_last, kd_data}),
       .out_valid(kl_kd_valid),
       .out_ready(kl_kd_ready),
-      .out_data ({kl_kd_last, kl_kd_data})
+      .out_data ({kl_kd_gen, kl_kd_last, kl_kd_data})
   );
 
   // ------------------------------------------------------------------ bias parity injection filter
@@ -181,15 +194,21 @@ module lsn_part_pre #(
   wire [  C_W-1:0] kw_slice;
   wire [     15:0] kw_be;
   wire [KB_AW-1:0] kw_addr;
+  wire             kw_half;
   wire [    255:0] kw_data;
   wire             bias_valid;
-  wire [      6:0] bias_base;
+  wire [      7:0] bias_base;
   wire [      3:0] bias_be;
+  wire             bias_bank;
   wire [    127:0] bias_data;
   wire             kl_done;
   wire [     31:0] kl_crc;
   wire             kl_idle;
   wire             kl_stall;
+  wire             kl_kd_stop;
+  wire [     31:0] kl_kend_u;
+  wire             kl_kf_ev;
+  wire [     39:0] kl_kf_addr;
 
   lsn_kmem_loader #(
       .LCW   (LCW),
@@ -205,23 +224,34 @@ module lsn_part_pre #(
       .pass_cfg     (pass_cfg),
       .layer_start  (layer_start),
       .pass_start   (pass_start),
+      .kp_start     (kp_start),
+      .kp_np_m1     (kp_np_m1),
+      .kp_half      (kp_half),
+      .kp_last      (kp_last),
       .kd_valid     (kl_kd_valid),
       .kd_ready     (kl_kd_ready),
       .kd_data      (kl_kd_data),
       .kd_last      (kl_kd_last),
+      .kd_gen       (kl_kd_gen),
+      .kd_stop      (kl_kd_stop),
       .kw_valid     (kw_valid),
       .kw_slice     (kw_slice),
       .kw_be        (kw_be),
       .kw_addr      (kw_addr),
+      .kw_half      (kw_half),
       .kw_data      (kw_data),
       .bias_valid   (bias_valid),
       .bias_base    (bias_base),
       .bias_be      (bias_be),
+      .bias_bank    (bias_bank),
       .bias_data    (bias_data),
       .kl_pass_done (kl_done),
+      .kl_kend      (kl_kend_u),
       .kl_kernel_crc(kl_crc),
       .kl_idle      (kl_idle),
-      .stall_kernel (kl_stall)
+      .stall_kernel (kl_stall),
+      .kf_ev        (kl_kf_ev),
+      .kf_addr      (kl_kf_addr)
   );
 
   // ------------------------------------------------------------------ PRE
@@ -260,6 +290,7 @@ module lsn_part_pre #(
       .credit_ret   (pre_credit_ret),
       .bias_valid   (bias_valid),
       .bias_base    (bias_base),
+      .bias_bank    (bias_bank),
       .bias_be      (bias_be),
       .bias_data    (bias_data),
       .wd_valid     (pre_wd_valid),
@@ -317,6 +348,7 @@ module lsn_part_pre #(
       reg [  C_W-1:0] slice_q;
       reg [     15:0] be_q;
       reg [KB_AW-1:0] addr_q;
+      reg             half_q;
       reg [    255:0] data_q;
 
       assign kw_hit[s] = kw_valid && (kw_slice == SIDX);
@@ -326,6 +358,7 @@ module lsn_part_pre #(
           slice_q <= kw_slice;
           be_q    <= kw_be;
           addr_q  <= kw_addr;
+          half_q  <= kw_half;
           data_q  <= kw_data;
         end
       end
@@ -333,6 +366,7 @@ module lsn_part_pre #(
       assign slc_kw_slice[s*C_W+:C_W]    = slice_q;
       assign slc_kw_be[s*16+:16]         = be_q;
       assign slc_kw_addr[s*KB_AW+:KB_AW] = addr_q;
+      assign slc_kwr_half[s]             = half_q;
       assign slc_kw_data[s*256+:256]     = data_q;
     end
   endgenerate
@@ -356,6 +390,10 @@ module lsn_part_pre #(
   reg kl_done_q;
   reg pre_done_q;
   reg [31:0] crc_q;
+  reg [31:0] kend_q;
+  reg kd_stop_q;
+  reg kf_q;
+  reg [39:0] kf_addr_q;
   reg idle_q;
   reg par_q;
   reg [BIAS_EA_W-1:0] par_addr_q;
@@ -372,6 +410,9 @@ module lsn_part_pre #(
       kl_done_q      <= 1'b0;
       pre_done_q     <= 1'b0;
       crc_q          <= 32'd0;
+      kend_q         <= 32'd0;
+      kd_stop_q      <= 1'b0;
+      kf_q           <= 1'b0;
       idle_q         <= 1'b1;
       par_q          <= 1'b0;
       stall_output_q <= 1'b0;
@@ -381,6 +422,9 @@ module lsn_part_pre #(
       kl_done_q      <= kl_done;
       pre_done_q     <= pre_done;
       crc_q          <= kl_crc;
+      kend_q         <= kl_kend_u;
+      kd_stop_q      <= kl_kd_stop;
+      kf_q           <= kl_kf_ev;
       idle_q         <= idle_d;
       par_q          <= pre_par;
       stall_output_q <= pre_stall;
@@ -395,6 +439,7 @@ module lsn_part_pre #(
 
   always @(posedge clk) begin
     if (pre_par) par_addr_q <= pre_par_addr[BIAS_EA_W-1:0];
+    if (kl_kf_ev) kf_addr_q <= kl_kf_addr;
   end
 
   // PRE SEC-DED events, their addresses (only the meaningful bits cross; the
@@ -433,6 +478,10 @@ module lsn_part_pre #(
   assign kl_pass_done  = kl_done_q;
   assign pre_pass_done = pre_done_q;
   assign kl_kernel_crc = crc_q;
+  assign kl_kend       = kend_q;
+  assign kd_stop       = kd_stop_q;
+  assign kf_ev         = kf_q;
+  assign kf_addr       = kf_addr_q;
   assign pre_idle      = idle_q;
   assign bias_par_ev   = par_q;
   assign bias_par_addr = par_addr_q;

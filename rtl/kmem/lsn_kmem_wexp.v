@@ -1,0 +1,369 @@
+// ----------------------------------------------------------------------------
+// lsn_kmem_wexp: expander of a compressed (WCOMP) kernel-blob part.
+//
+// Function: a part is NB dense bias chunks (8 words each), then segments
+//   (a 16-bit map and its non-zero entries: INT16 words, or INT8 bytes two
+//   per word with a zero pad byte) covering TC dense chunks, then zero
+//   padding to a multiple of 8 words. Beats are written into a 32-word
+//   circular buffer; stage H parses one step per cycle (bias chunk, INT16
+//   segment half, INT8 segment, padding) once all its words are buffered;
+//   stage X forms the dense chunk and checks the padding rules.
+// Flow: bt_room says a beat may be written: space for it, and the beat lies
+//   inside the part (H starved on its step, or fewer words buffered ahead of
+//   H than the part surely still holds), so no word of the next part is
+//   ever taken. No back-pressure on the chunk output.
+// Latency: a step issued by H in cycle n is in X in n+1 and gives ck_valid
+//   in n+2; ex_done pulses two cycles after H issued the padding step.
+// Errors: er_ev (pulse) with er_kind (PADB, PADV, PADW) and er_word, the
+//   word offset in the part of the offending word.
+// ----------------------------------------------------------------------------
+module lsn_kmem_wexp #(
+    parameter integer AXI_DW = 128
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              clr,         // drop everything (flush, layer start)
+    // part set-up
+    input  wire              start,       // pulse: a part begins (pointers to 0)
+    input  wire              int8,
+    input  wire [       6:0] bias_n,      // bias chunks of the part, 1..64
+    input  wire [      16:0] nk,          // NIN*KH*KW (layer constant)
+    input  wire [       4:0] cpt,         // weight chunks per tap, 1..16
+    // beats
+    output wire              bt_room,     // a beat may be written this cycle
+    output wire              bt_starved,  // H waits for words of its step
+    input  wire              bt_valid,    // a beat is written this cycle
+    input  wire [AXI_DW-1:0] bt_data,
+    // dense chunks
+    output wire              ck_valid,
+    output wire              ck_bias,     // a bias chunk (else a weight chunk)
+    output wire [     127:0] ck_data,
+    output wire              ex_done,     // pulse: the part has been parsed
+    output wire              ex_idle,
+    // format errors
+    output wire              er_ev,
+    output wire [       1:0] er_kind,
+    output wire [      23:0] er_word
+);
+
+  localparam integer BW = AXI_DW / 16;  // words per beat
+  localparam integer NWB = 32;  // buffer words
+  localparam [5:0] BW6 = BW[5:0];
+  localparam integer ROOM_MAX_I = NWB - BW;
+  localparam [5:0] ROOM_MAX = ROOM_MAX_I[5:0];
+  // H phases
+  localparam [2:0] P_IDLE = 3'd0;
+  localparam [2:0] P_BIAS = 3'd1;
+  localparam [2:0] P_SEG = 3'd2;
+  localparam [2:0] P_PAD = 3'd3;
+  localparam [2:0] P_DONE = 3'd4;
+  // step kinds
+  localparam [1:0] K_BIAS = 2'd0;
+  localparam [1:0] K_SEG = 2'd1;
+  localparam [1:0] K_PAD = 2'd2;
+  // error kinds
+  localparam [1:0] E_PADB = 2'd0;  // padding bits of a half segment
+  localparam [1:0] E_PADV = 2'd1;  // INT8 pad byte
+  localparam [1:0] E_PADW = 2'd2;  // padding word after the last segment
+
+  generate
+    if (AXI_DW != 64 && AXI_DW != 128) begin : g_bad_dw
+      $error("lsn_kmem_wexp: AXI_DW must be 64 or 128");
+    end
+  endgenerate
+
+  function [4:0] pop16;
+    input [15:0] m;
+    integer i;
+    begin
+      pop16 = 5'd0;
+      for (i = 0; i < 16; i = i + 1) pop16 = pop16 + {4'd0, m[i]};
+    end
+  endfunction
+
+  // ------------------------------------------------------------ buffer
+  reg     [15:0] buf_q                                             [0:NWB-1];
+  reg     [ 5:0] wp_q;  // words written (mod 64)
+  reg     [ 5:0] hp_q;  // next word H parses (mod 64)
+  reg     [ 5:0] fp_q;  // words X has finished (mod 64)
+  reg     [23:0] hpa_q;  // hp as an offset in the part
+  wire    [ 5:0] avail = wp_q - hp_q;  // words buffered ahead of H
+  wire    [ 5:0] used = wp_q - fp_q;
+
+  integer        wi;
+
+  always @(posedge clk) begin
+    if (bt_valid) begin
+      for (wi = 0; wi < BW; wi = wi + 1) begin
+        buf_q[wp_q[4:0]+wi[4:0]] <= bt_data[16*wi+:16];
+      end
+    end
+  end
+
+  // H -> X register (the step in X) and the words it frees when it ends
+  reg         x_v_q;
+  reg  [ 1:0] x_kind_q;
+  reg         x_h_q;
+  reg         x_half_q;
+  reg         x_end_q;  // last step of its words: free them after X
+  reg  [15:0] x_map_q;
+  reg  [ 4:0] x_base_q;
+  reg  [ 5:0] x_len_q;
+  reg  [23:0] x_hpa_q;
+  wire        x_free = x_v_q && x_end_q && !clr;
+
+  // ------------------------------------------------------------ stage H
+  reg  [ 2:0] ph_q;
+  reg         h_q;  // INT16: second half of the segment at hp
+  reg  [ 6:0] bleft_q;  // bias chunks not yet parsed
+  reg  [19:0] cleft_q;  // weight chunks not yet parsed
+  reg         tcok_q;  // cleft_q is loaded
+  reg  [20:0] mr_q;  // words the part surely still holds from hp
+  reg         tcs_q;  // the cycle after start: TC is multiplied
+  reg  [19:0] tc_q;  // dense weight chunks of the part
+
+  // TC = NIN*KH*KW * chunks per tap, in its own stage after start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tcs_q <= 1'b0;
+    else tcs_q <= start && !clr;
+  end
+
+  always @(posedge clk) begin
+    if (tcs_q) tc_q <= nk * {15'd0, cpt};
+  end
+
+  wire [15:0] hmap = buf_q[hp_q[4:0]];
+  wire [4:0] hpop = pop16(hmap);
+  wire [4:0] hpop_lo = pop16({8'd0, hmap[7:0]});
+  wire last_chunk = (cleft_q == 20'd1);
+  // INT16 with TC odd: the last segment covers one chunk (half 0 only)
+  wire half_seg = !int8 && !h_q && last_chunk;
+  wire [5:0] pop_p1 = {1'b0, hpop} + 6'd1;
+  wire [ 5:0] seg_len = int8 ? {1'b0, pop_p1[5:1]} + 6'd1 :
+      half_seg ? {1'b0, hpop_lo} + 6'd1 : pop_p1;
+  wire [5:0] pad_len = {3'd0, (3'd0 - hpa_q[2:0])};
+  reg [5:0] need;
+  reg h_go;
+
+  always @(*) begin
+    case (ph_q)
+      P_BIAS:  need = 6'd8;
+      P_SEG:   need = (avail == 6'd0) ? 6'd1 : seg_len;
+      P_PAD:   need = pad_len;
+      default: need = 6'd0;
+    endcase
+    h_go = ((ph_q == P_BIAS) || (ph_q == P_SEG && tcok_q) || (ph_q == P_PAD)) &&
+           (avail >= need) && !clr && !start;
+  end
+
+  // the step moves hp past its words: every bias and pad step, an INT8
+  // segment, the second half of an INT16 segment, or a half segment
+  wire seg_end = int8 || h_q || half_seg;
+  // TC is loaded two cycles after start (tcs_q, then tc_q), before any
+  // segment step: a part has at least one bias chunk of 8 words
+  reg tc2_q;
+  wire tc_ld = tc2_q && !tcok_q;
+  wire [20:0] tc_segs = int8 ? {1'b0, tc_q} : {2'b0, tc_q[19:1]} + {20'd0, tc_q[0]};
+  wire [20:0] mr_add = tc_ld ? tc_segs : 21'd0;
+  wire [20:0] mr_dec = (h_go && ph_q == P_BIAS) ? 21'd8 :
+      (h_go && ph_q == P_SEG && seg_end) ? 21'd1 : 21'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tc2_q <= 1'b0;
+    else tc2_q <= tcs_q && !clr && !start;
+  end
+  wire       h_adv = h_go && (ph_q != P_SEG || seg_end);
+  wire [5:0] h_len = (ph_q == P_SEG) ? seg_len : need;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_q    <= P_IDLE;
+      h_q     <= 1'b0;
+      bleft_q <= 7'd0;
+      cleft_q <= 20'd0;
+      tcok_q  <= 1'b0;
+      mr_q    <= 21'd0;
+      wp_q    <= 6'd0;
+      hp_q    <= 6'd0;
+      fp_q    <= 6'd0;
+      hpa_q   <= 24'd0;
+    end else if (clr || start) begin
+      ph_q    <= clr ? P_IDLE : P_BIAS;
+      h_q     <= 1'b0;
+      bleft_q <= bias_n;
+      cleft_q <= 20'd0;
+      tcok_q  <= 1'b0;
+      mr_q    <= {11'd0, bias_n, 3'd0};
+      wp_q    <= 6'd0;
+      hp_q    <= 6'd0;
+      fp_q    <= 6'd0;
+      hpa_q   <= 24'd0;
+    end else begin
+      if (bt_valid) wp_q <= wp_q + BW6;
+      if (x_free) fp_q <= fp_q + x_len_q;
+      if (h_adv) begin
+        hp_q  <= hp_q + h_len;
+        hpa_q <= hpa_q + {18'd0, h_len};
+      end
+      // segments surely left: one word each (INT16: a segment per two chunks)
+      mr_q <= mr_q + mr_add - mr_dec;
+      if (tc_ld) begin
+        tcok_q  <= 1'b1;
+        cleft_q <= tc_q;
+      end
+      if (h_go) begin
+        case (ph_q)
+          P_BIAS: begin
+            bleft_q <= bleft_q - 7'd1;
+            if (bleft_q == 7'd1) ph_q <= P_SEG;
+          end
+          P_SEG: begin
+            cleft_q <= cleft_q - 20'd1;
+            h_q     <= !int8 && !h_q && !half_seg;
+            if (last_chunk) ph_q <= P_PAD;
+          end
+          P_PAD:   ph_q <= P_DONE;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // a beat lies inside the part when H needs it, or when fewer words are
+  // buffered ahead of H than the part surely still holds
+  wire starved = ((ph_q == P_BIAS) || (ph_q == P_SEG) || (ph_q == P_PAD)) && (avail < need);
+  assign bt_room = (used <= ROOM_MAX) && (ph_q != P_IDLE) && (ph_q != P_DONE) &&
+      (starved || ({15'd0, avail} < mr_q));
+  assign bt_starved = starved;
+
+  // ------------------------------------------------------------ H -> X
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_v_q <= 1'b0;
+    end else begin
+      x_v_q <= h_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (h_go) begin
+      x_kind_q <= (ph_q == P_BIAS) ? K_BIAS : (ph_q == P_SEG) ? K_SEG : K_PAD;
+      x_h_q    <= h_q;
+      x_half_q <= half_seg;
+      x_end_q  <= h_adv;
+      x_map_q  <= hmap;
+      x_base_q <= hp_q[4:0];
+      x_len_q  <= h_len;
+      x_hpa_q  <= hpa_q;
+    end
+  end
+
+
+  // ------------------------------------------------------------ stage X
+  // INT16: the map half of this step and the values of half 0 before it
+  wire    [  7:0] x_mh = x_h_q ? x_map_q[15:8] : x_map_q[7:0];
+  wire    [  4:0] x_pop_lo = pop16({8'd0, x_map_q[7:0]});
+  reg     [127:0] xd;
+  reg     [  4:0] pre;
+  reg     [  4:0] idx;
+  reg     [ 15:0] wsel;
+  reg             padw_bad;
+  reg     [  2:0] padw_idx;
+  integer         i;
+  integer         k;
+
+  always @(*) begin
+    xd = 128'd0;
+    padw_bad = 1'b0;
+    padw_idx = 3'd0;
+    case (x_kind_q)
+      K_BIAS: begin
+        for (i = 0; i < 8; i = i + 1) xd[16*i+:16] = buf_q[x_base_q+i[4:0]];
+      end
+      K_SEG: begin
+        if (int8) begin
+          for (i = 0; i < 16; i = i + 1) begin
+            pre = 5'd0;
+            for (k = 0; k < i; k = k + 1) pre = pre + {4'd0, x_map_q[k]};
+            idx = x_base_q + 5'd1 + {1'b0, pre[4:1]};
+            wsel = buf_q[idx];
+            xd[8*i+:8] = x_map_q[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
+          end
+        end else begin
+          for (i = 0; i < 8; i = i + 1) begin
+            pre = x_h_q ? x_pop_lo : 5'd0;
+            for (k = 0; k < i; k = k + 1) pre = pre + {4'd0, x_mh[k]};
+            idx = x_base_q + 5'd1 + pre;
+            xd[16*i+:16] = x_mh[i] ? buf_q[idx] : 16'd0;
+          end
+        end
+      end
+      default: begin
+        // padding words: the lowest non-zero one is the error
+        for (i = 6; i >= 0; i = i - 1) begin
+          if (i < x_len_q && buf_q[x_base_q+i[4:0]] != 16'd0) begin
+            padw_bad = 1'b1;
+            padw_idx = i[2:0];
+          end
+        end
+      end
+    endcase
+  end
+
+  // INT8: with an odd count the high byte of the last value word is zero
+  wire [  4:0] xpop = pop16(x_map_q);
+  wire [  4:0] xlast = x_base_q + 5'd1 + {1'b0, xpop[4:1]};
+  wire [  7:0] xlast_hi = buf_q[xlast][15:8];
+  wire         padv_bad = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
+  wire         padb_bad = (x_kind_q == K_SEG) && x_half_q && (x_map_q[15:8] != 8'd0);
+
+  reg          ck_v_q;
+  reg          ck_b_q;
+  reg  [127:0] ck_d_q;
+  reg          done_q;
+  reg          er_q;
+  reg  [  1:0] er_kind_q;
+  reg  [ 23:0] er_word_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ck_v_q <= 1'b0;
+      done_q <= 1'b0;
+      er_q   <= 1'b0;
+    end else begin
+      ck_v_q <= x_v_q && (x_kind_q != K_PAD) && !clr;
+      done_q <= x_v_q && (x_kind_q == K_PAD) && !padw_bad && !clr;
+      er_q   <= x_v_q && (padb_bad || padv_bad || padw_bad) && !clr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (x_v_q && x_kind_q != K_PAD) begin
+      ck_b_q <= (x_kind_q == K_BIAS);
+      ck_d_q <= xd;
+    end
+    if (x_v_q) begin
+      if (padb_bad) begin
+        er_kind_q <= E_PADB;
+        er_word_q <= x_hpa_q;
+      end else if (padv_bad) begin
+        er_kind_q <= E_PADV;
+        er_word_q <= x_hpa_q + 24'd1 + {20'd0, xpop[4:1]};
+      end else begin
+        er_kind_q <= E_PADW;
+        er_word_q <= x_hpa_q + {21'd0, padw_idx};
+      end
+    end
+  end
+
+  assign ck_valid = ck_v_q;
+  assign ck_bias  = ck_b_q;
+  assign ck_data  = ck_d_q;
+  assign ex_done  = done_q;
+  assign ex_idle  = !x_v_q && !ck_v_q && !done_q && !er_q;
+  assign er_ev    = er_q;
+  assign er_kind  = er_kind_q;
+  assign er_word  = er_word_q;
+
+endmodule
