@@ -17,7 +17,7 @@
 module lsn_seq_kpass #(
     parameter integer KB_WORDS = `LSN_KB_WORDS,
     parameter integer LCW      = 409,            // LC_W of lsn_defs.vh
-    parameter integer PCW      = 139,            // PC_W of lsn_defs.vh
+    parameter integer PCW      = 140,            // PC_W of lsn_defs.vh
     parameter integer PREFETCH = 1               // 0: every kernel pass with its pass_start
 ) (
     input  wire           clk,
