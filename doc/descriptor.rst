@@ -32,7 +32,8 @@ offset  width   field
 0x30    64      OUT_BASE: byte address of the output stream of pass 0
 0x38    32      OUT_GROUP_STRIDE: bytes from one pass's output stream to the next
 0x3C    32      OUT_CFG
-0x40    44      reserved (bytes 0x40-0x6B): all zero
+0x40    32      KERNEL_BYTES (VERSION 0x02; reserved and zero in VERSION 0x01)
+0x44    40      reserved (bytes 0x44-0x6B): all zero
 0x6C    32      DESC_CRC: zlib CRC-32 of bytes 0x00-0x6B
 0x70    128     write-back block (below); software may leave any value here
 ======  ======  =========================================================
@@ -50,12 +51,19 @@ bits     name          meaning
                        without POOL the bit has no effect
 5        CRC_CHECK     check DESC_CRC
 6        NO_FENCE      pass 0 does not wait for the write DMA to be idle
-15:7     -             zero
+7        INT8          VERSION 0x02: 8-bit pixels, weights and output
+                       pixels (section INT8 and compressed weights);
+                       zero in VERSION 0x01
+8        WCOMP         VERSION 0x02: compressed kernel weights; zero in
+                       VERSION 0x01
+15:9     -             zero
 31:16    LAYER_TAG     free tag, copied to STATUS and to error captures
 =======  ============  ====================================================
 
-MAGIC / VERSION (0x0C): MAGIC in 15:0 = 0x4C53, VERSION in 23:16 = 0x01,
-31:24 zero.
+MAGIC / VERSION (0x0C): MAGIC in 15:0 = 0x4C53, VERSION in 23:16 = 0x01 or
+0x02, 31:24 zero. VERSION 0x02 (``LSN_DESC_VERSION2``) is the version of a
+descriptor that uses INT8, WCOMP or KERNEL_BYTES; a VERSION 0x01 descriptor
+runs as it always did and has these fields reserved (zero).
 
 IN_SHAPE (0x1C): H-1 in 9:0, W-1 in 19:10, NIN-1 in 29:20, 31:30 zero.
 H and W are rows and columns of the input map, NIN its channels.
@@ -70,10 +78,17 @@ KERNEL (0x24): KH-1 in 2:0, KW-1 in 6:4, PAD_TOP in 10:8, PAD_BOTTOM in
 14:12, PAD_LEFT in 18:16, PAD_RIGHT in 22:20. Reserved mask
 ``LSN_DK_RSVD_MASK`` = 0xFF88_8888 (bits 3, 7, 11, 15, 19, 23 and 31:24) zero.
 
-OUT_CFG (0x3C): NOUT-1 in 9:0, NP-1 in 16:10, CLUSTER_LOG2 in 21:20,
-SHIFT in 28:24. Reserved mask ``LSN_DO_RSVD_MASK`` = 0xE0CE_0000 (bits 19:17,
-23:22, 31:29) zero. NOUT is the number of output maps of the layer, NP the
-maps per pass, K = 2^CLUSTER_LOG2 the cluster size, SHIFT the rescale shift.
+OUT_CFG (0x3C): NOUT-1 in 9:0, NP-1 in 16:10 (VERSION 0x01) or 17:10
+(VERSION 0x02), CLUSTER_LOG2 in 21:20, SHIFT in 28:24. Reserved bits zero:
+VERSION 0x01 mask ``LSN_DO_RSVD_MASK`` = 0xE0CE_0000 (bits 19:17, 23:22,
+31:29), VERSION 0x02 mask 0xE0CC_0000 (bits 19:18, 23:22, 31:29). NOUT is
+the number of output maps of the layer, NP the maps per pass,
+K = 2^CLUSTER_LOG2 the cluster size, SHIFT the rescale shift.
+
+KERNEL_BYTES (0x40, VERSION 0x02): the bytes of the layer's whole kernel
+blob from KERNEL_BASE, the read bound of the kernel stream in every weight
+format (dense INT16, dense INT8, compressed). In a VERSION 0x01 descriptor
+the word is reserved (zero) and the blob size is KBLOB (section Validation).
 
 64-bit address fields (NEXT, IN_BASE, KERNEL_BASE, OUT_BASE): bits 63:40 are
 zero (the address space is 40 bits). The descriptor's own address and NEXT
@@ -162,7 +177,10 @@ Each descriptor is checked when it becomes the running layer, before any
 unit is started. The rules are checked in the order below; the first failing
 rule ends the layer with the status given (LSN_ST_DESC_ERR = 0x02 for all),
 writes the status back (except for FETCH) and ends the chain. Rule names are
-those returned by the Python reference.
+those returned by the Python reference. The number (column #) is fixed per
+rule; rules 40 and 41 apply to VERSION 0x02 only and sit in the order where
+the table shows them. V1 and V2 below stand for a descriptor with VERSION
+0x01 and 0x02; a rule without either applies to both versions.
 
 === ================ ======================================================
 #   rule             fails when
@@ -170,14 +188,16 @@ those returned by the Python reference.
 1   FETCH            the descriptor read returned SLVERR or DECERR (no
                      write-back)
 2   MAGIC            MAGIC[15:0] != 0x4C53
-3   VERSION          MAGIC word bits 23:16 != 0x01
+3   VERSION          MAGIC word bits 23:16 neither 0x01 nor 0x02
 4   RSVD_MAGIC       MAGIC word bits 31:24 != 0
-5   RSVD_CTRL        CTRL bits 15:7 != 0
+5   RSVD_CTRL        V1: CTRL bits 15:7 != 0; V2: CTRL bits 15:9 != 0
 6   RSVD_SHAPE       IN_SHAPE bits 31:30 != 0
 7   RSVD_GROUP       IN_GROUP bits 31:7 != 0
 8   RSVD_KERNEL      KERNEL & 0xFF888888 != 0
-9   RSVD_OUTCFG      OUT_CFG & 0xE0CE0000 != 0
-10  RSVD_AREA        any bit of bytes 0x40-0x6B set
+9   RSVD_OUTCFG      V1: OUT_CFG & 0xE0CE0000 != 0; V2: OUT_CFG &
+                     0xE0CC0000 != 0
+10  RSVD_AREA        V1: any bit of bytes 0x40-0x6B set; V2: any bit of
+                     bytes 0x44-0x6B set
 11  CRC              CRC_CHECK set and zlib.crc32(bytes 0x00-0x6B) != DESC_CRC
 12  NEXT_RANGE       LAST clear and NEXT bits 63:40 != 0
 13  NEXT_ALIGN       LAST clear and NEXT bits 6:0 != 0
@@ -189,6 +209,7 @@ those returned by the Python reference.
 19  OUT_BASE_ALIGN   OUT_BASE bits 3:0 != 0
 20  IN_STRIDE_ALIGN  IN_GROUP_STRIDE bits 3:0 != 0
 21  OUT_STRIDE_ALIGN OUT_GROUP_STRIDE bits 3:0 != 0
+40  KBYTES_ZERO      V2: KERNEL_BYTES == 0
 22  H_MAX            H > 512
 23  W_MAX            W > 512
 24  KH_MAX           KH > 7
@@ -198,18 +219,20 @@ those returned by the Python reference.
 28  PAD_LEFT         PAD_LEFT >= KW
 29  PAD_RIGHT        PAD_RIGHT >= KW
 30  CLUSTER          K > C (C = slices: 8 front-camera, 2 driver-monitor)
-31  NP_LANES         NP > M/K (M = MAC blocks: 128 or 32)
+31  NP_LANES         NP > M/K (M = MAC blocks: 128 or 32); with INT8 (V2)
+                     NP > 2*M/K (each MAC block carries two output maps)
 32  NP_NOUT          NP > NOUT
 33  HCV_MIN          HCV < 1, or HCV < 2 with POOL set and POOL_CEIL clear
 34  WCV_MIN          WCV < 1, or WCV < 2 with POOL set and POOL_CEIL clear
 35  GROUPS           ceil(NIN/CPG) > 8
 36  CAPACITY         ceil(NIN/K)*KH*KW > KB_WORDS (4,096 or 1,024)
 37  IN_REGION        IN_BASE + NGRP*IN_GROUP_STRIDE > 2^40
-38  KERNEL_REGION    KERNEL_BASE + KBLOB > 2^40
+38  KERNEL_REGION    V1: KERNEL_BASE + KBLOB > 2^40
+41  KBYTES_REGION    V2: KERNEL_BASE + KERNEL_BYTES > 2^40
 39  OUT_REGION       OUT_BASE + NPASS*OUT_GROUP_STRIDE > 2^40
 === ================ ======================================================
 
-Region rules (37-39). Each region is the byte range [base, base + size)
+Region rules (37-39, 41). Each region is the byte range [base, base + size)
 of one field group, and the rule fails when its end passes the 40-bit
 address space, that is when base + size > 2^40 in exact integer arithmetic
 (no wrap, no truncation of the sum or of the size). A region that ends
@@ -219,7 +242,7 @@ once those rules passed); strides and sizes are unsigned.
 
 * Input: NGRP = ceil(NIN/CPG) group streams of IN_GROUP_STRIDE bytes each
   (the group rule above), size NGRP*IN_GROUP_STRIDE.
-* Kernel blob: KBLOB = KBYTES(0) + ... + KBYTES(NPASS-1), the whole blob of
+* Kernel blob, VERSION 0x01: KBLOB = KBYTES(0) + ... + KBYTES(NPASS-1), the whole blob of
   the section Kernel blob (biases and weights of every pass, with their
   padding). With Q = NPASS - 1 and the last pass's map count
   NPL = NOUT - Q*NP (1..NP)::
@@ -229,6 +252,10 @@ once those rules passed); strides and sizes are unsigned.
 
   which equals the sum above; KBLOB < 2^31 for every descriptor that passed
   rules 1-36.
+* Kernel blob, VERSION 0x02 (rule 41): size KERNEL_BYTES (unsigned 32 bits),
+  in every weight format. KBLOB is not checked for a VERSION 0x02
+  descriptor; what the kernel loader does with a blob whose passes need more
+  than KERNEL_BYTES is on the kernel memory page.
 * Output: NPASS = ceil(NOUT/NP) pass streams of OUT_GROUP_STRIDE bytes each,
   size NPASS*OUT_GROUP_STRIDE (the output of pass p lies in
   [OUT_BASE + p*OUT_GROUP_STRIDE, OUT_BASE + (p+1)*OUT_GROUP_STRIDE), the
@@ -244,7 +271,7 @@ Notes: CPG <= 128, NIN <= 1,024, NOUT <= 1,024, SHIFT <= 31 and
 CLUSTER_LOG2 <= 3 hold by the field widths. The chain-head address is
 aligned by construction (JOB_HEAD bits 6:0 do not exist). The rules are
 evaluated by the RTL in the seven groups FETCH..CRC, NEXT_RANGE..
-OUT_STRIDE_ALIGN, H_MAX..NP_NOUT, HCV_MIN..WCV_MIN, GROUPS, CAPACITY,
+KBYTES_ZERO, H_MAX..NP_NOUT, HCV_MIN..WCV_MIN, GROUPS, CAPACITY,
 IN_REGION..OUT_REGION; within a group the first failing rule in the order
 of the table is reported. Only the status is visible at the ports; the RTL
 keeps the number of the failing rule (column #) in the ``rule`` output of
@@ -265,9 +292,10 @@ code  name                meaning                                           writ
 0x06  LSN_ST_ABORTED      software abort                                    no
 0x07  LSN_ST_FAULT        uncorrectable fault (ECC, parity, AXI, watchdog)  no
 0x08  LSN_ST_DRAIN_TMO    a response never came after a flush               no
+0x09  LSN_ST_KFORMAT_ERR  compressed kernel blob format error               yes
 ====  ==================  ================================================  ================
 
-Codes 0x03-0x05 come from the units through the layer error event. Every
+Codes 0x03-0x05 and 0x09 come from the units through the layer error event. Every
 status other than OK ends the chain. LAST_STATUS, LAST_DESC and the three
 totals of the registers page hold the values of the last layer that ended,
 also when there was no write-back.
@@ -310,35 +338,53 @@ OSEG = 32, KOFF = 0, KBYTES = 64 + 16*9*32 = 4,672, output at 0x20_0000.
 Pass 1: Np' = 16, OSEG = 32, KOFF = 4,672, KBYTES = 4,672, output at
 0x21_0000. Capacity ceil(16/2)*9 = 72 words per bank. The blob is 9,344 bytes.
 
-Fields of the next release
---------------------------
+INT8 and compressed weights
+---------------------------
 
-Specified from the architecture decisions for the next release (INT8 mode,
-compressed sparse weights); not built: today's validation treats every bit
-below as reserved, so a descriptor that uses one ends with LSN_ST_DESC_ERR.
+These fields exist in a VERSION 0x02 descriptor only (architecture page,
+section Next release).
 
-* CTRL bit 7 INT8: pixels, weights and output pixels are signed 8-bit
-  (stream format page, section INT8 streams); biases stay int32 and the
-  accumulation int32, modular. CTRL bit 8 WCOMP: the weights of each pass
-  are stored compressed (below). Bits 15:9 stay zero.
-* 0x40 KERNEL_BYTES (32 bits): the bytes of the whole kernel blob, the read
-  bound of the kernel stream in both weight formats. Bytes 0x44-0x6B stay
-  reserved and zero.
-* VERSION 0x02 for a descriptor that uses any of these; VERSION 0x01
-  descriptors run as today. A VERSION 0x01 descriptor with INT8, WCOMP or a
-  non-zero KERNEL_BYTES is a descriptor error (reserved field not zero).
-* Validation adds, for VERSION 0x02: KERNEL_BYTES not zero and the blob
-  ``KERNEL_BASE + KERNEL_BYTES`` not past 2^40; with INT8,
-  ``Np <= 2*M/K`` (each MAC block carries two output maps) and the bank
-  capacity rule unchanged (``ceil(NIN/K)*KH*KW`` bank words).
-* INT8 kernel blob, per pass: Np' int32 biases as today, then for each
-  (c, ky, kx) the Np' weights as bytes, map o' at byte o', padded with zero
-  bytes to a multiple of 16: byte pair (2j, 2j+1) of a row is the bank word
-  of the MAC block j of the pass (low byte: map 2j).
-* WCOMP kernel blob, per pass: the dense biases as today, then the pass's
-  dense weight sequence (in its dense order and padding, INT16 words or INT8
-  byte pairs) written in the stream format: 16-weight segments, each a
-  16-bit map followed by its non-zero weights (16-bit words, or bytes two
-  per word in INT8 mode, with the pad-byte rule of INT8 streams). Each
-  pass's part ends padded with zero bytes to a multiple of 16 bytes; the
-  next pass's biases follow. KERNEL_CRC covers the bytes read.
+* CTRL.INT8: pixels, weights and output pixels are signed 8-bit; the input
+  and output streams are INT8 streams (stream format page, section INT8
+  streams); biases stay int32 and the accumulation int32, modular. A MAC
+  block carries two output maps, so NP may be up to 2*M/K (256 on
+  front-camera with K = 1, 64 on driver-monitor); the bank capacity rule is
+  unchanged (``ceil(NIN/K)*KH*KW`` bank words).
+* CTRL.WCOMP: the weights of each pass are stored compressed (below), in
+  INT16 or INT8 layers.
+* KERNEL_BYTES: the blob's size in bytes, not zero; the blob ends at or
+  below 2^40 (rule 41).
+* OUT_CFG NP-1 has 8 bits (17:10).
+
+The layer bus carries ``LC_INT8`` = CTRL.INT8, ``LC_WCOMP`` = CTRL.WCOMP,
+``LC_KBYTES`` = KERNEL_BYTES and the 8-bit ``LC_NP_M1``; in a VERSION 0x01
+descriptor the first three are zero and ``LC_NP_M1`` bit 7 is zero.
+
+INT8 kernel blob (dense), pass after pass as in section Kernel blob; pass p
+starts at KOFF(p) = sum of KBYTES(q) for q < p. Within pass p:
+
+* Biases: Np' int32 values as in INT16 layers, BBYTES(p) = ceil(Np'/4)*16.
+* Weights: for each (c, ky, kx) (c outermost, kx fastest) a row of Np'
+  weight bytes, map o' at byte o', padded with zero bytes to a multiple of
+  16: RBYTES(p) = ceil(Np'/16)*16. Weight w[o][c][ky][kx] is at byte
+  ``KOFF(p) + BBYTES(p) + ((c*KH + ky)*KW + kx)*RBYTES(p) + o'``. The byte
+  pair (2j, 2j+1) of a row is the bank word of MAC block j of the pass (low
+  byte: map 2j, high byte: map 2j+1).
+* KBYTES(p) = ceil(Np'/4)*16 + NIN*KH*KW*ceil(Np'/16)*16.
+
+Compressed kernel blob (WCOMP), per pass: the dense biases as above, then
+the pass's dense weight sequence (its dense order and padding, INT16 words
+or INT8 byte pairs) written in the stream format: 16-weight segments, each
+a 16-bit map followed by its non-zero weights (16-bit words, or bytes two
+per word in INT8 layers, with the pad-byte rule of INT8 streams). Each
+pass's part ends padded with zero bytes to a multiple of 16 bytes; the
+next pass's biases follow. The offset of a compressed pass depends on the
+data: the kernel loader finds it (kernel memory page); the sequencer gives
+each pass its dense size (sequencer page, Pass loop). KERNEL_CRC covers
+the bytes read.
+
+Example: an INT8 layer with NIN = 16, KH = KW = 3, NOUT = 40, NP = 32,
+K = 1: NPASS = 2. Pass 0: Np' = 32, BBYTES = 128, RBYTES = 32,
+KBYTES = 128 + 16*9*32 = 4,736. Pass 1: Np' = 8, BBYTES = 32, RBYTES = 16,
+KBYTES = 32 + 16*9*16 = 2,336, KOFF = 4,736. The dense blob is 7,072
+bytes, the KERNEL_BYTES of that layer.

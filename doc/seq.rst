@@ -43,17 +43,21 @@ Slot RAM: ``lsn_ram_1r1w`` (common cells page, RAM wrappers) with
 ``MB_ID = LSN_MB_ID_DESC``, ``scan_en`` and the MBIST bus. An entry holds
 WPB = AXI_DW/32 descriptor words, lane l in bits [33l+32:33l] as {parity,
 word} with even parity per word (the parity bit is the XOR of the word).
-A slot is NE entries: entries 0 to 16/WPB - 1 hold bytes 0x00-0x3F (word w
-in entry w/WPB, lane w mod WPB; one entry per beat), entry 16/WPB (the flag
-entry) holds word 16 = {address 31:7, 4'b0, CRC_BAD, RSVD_NZ, FETCH_ERR} in
-lane 0 and word 17 = {24'b0, address 39:32} in lane 1, other lanes zero.
-Slot s, entry e is RAM address s * 2^ceil(log2(NE)) + e.
+A slot holds 19 words, word w in entry w/WPB, lane w mod WPB: words 0-15
+are bytes 0x00-0x3F (one entry per beat), word 16 (the flag word) =
+{address 31:7, 4'b0, CRC_BAD, RSVD_NZ, FETCH_ERR}, word 17 = {24'b0,
+address 39:32}, word 18 = KERNEL_BYTES (byte 0x40, as read; zero in a valid
+VERSION 0x01 descriptor). Lanes of an entry above word 18 are zero. Entry
+16/WPB is the flag entry; NE = ceil(19/WPB) entries per slot. Slot s,
+entry e is RAM address s * 2^ceil(log2(NE)) + e.
 
 ===============  ==========================  ==========================
                  front-camera (128-bit AXI)  driver-monitor (64-bit AXI)
 ===============  ==========================  ==========================
 WPB, entry bits  4, 132                      2, 66
-NE (flag entry)  5 (4)                       9 (8)
+flag entry       4: words 16, 17, 18, zero   8: words 16, 17
+KERNEL_BYTES     entry 4, lane 2             entry 9, lane 0 (lane 1 zero)
+NE               5                           10
 RAM depth        32 (slot s at 8s)           64 (slot s at 16s)
 ===============  ==========================  ==========================
 
@@ -71,8 +75,17 @@ During F_DATA each beat is stored and checked as it arrives:
   (CTRL, word 2) are also captured in registers for the follow decision.
 * ``lsn_crc32`` (DATA_W = AXI_DW) takes bytes 0x00-0x6B (``init`` while in
   F_REQ, byte enables cut at 0x6C); the word at 0x6C (DESC_CRC) is captured.
-* Any set bit in bytes 0x40-0x6B sets RSVD_NZ; ``dsc_err`` on any beat sets
-  FETCH_ERR.
+* The reserved area depends on the version: the VERSION byte (byte 0x0E)
+  arrives in a beat before byte 0x40 (beat 0 on front-camera, beat 1 on
+  driver-monitor) and is captured. Any set bit in bytes 0x40-0x6B sets
+  RSVD_NZ, except that with a captured VERSION of 0x02 bytes 0x40-0x43
+  (KERNEL_BYTES) do not count. So RSVD_NZ is rule RSVD_AREA of the
+  descriptor's version (for another version the VERSION rule fails first).
+  ``dsc_err`` on any beat sets FETCH_ERR.
+* KERNEL_BYTES (lane 0 of the beat of byte 0x40: beat 4 on front-camera,
+  beat 8 on driver-monitor) is captured. Driver-monitor writes its entry
+  (entry 9: {parity, KERNEL_BYTES} in lane 0, lane 1 zero) in the cycle of
+  that beat; front-camera puts it in lane 2 of the flag entry.
 
 In F_PUSH the flag entry is written (CRC_BAD = CRC result != DESC_CRC,
 compared in F_PUSH, at least one cycle after the last CRC beat) and the slot
@@ -102,17 +115,23 @@ stopped, no further fetch; beats that still arrive are accepted and dropped.
 Validation and derived fields (lsn_seq_valid)
 ---------------------------------------------
 
-A load copies the head slot (18 words with their parity bits, NE entries
+A load copies the head slot (19 words with their parity bits, NE entries
 in NE cycles, state V_LOAD) into the current-descriptor registers, which
 drive the raw fields of ``layer_cfg``. Then one step per cycle, each step a
 named state; a failing step ends validation at once::
 
   V_LOAD   the copy (NE cycles after the load cycle)
-  V_PAR    parity of the 18 words from the registers: any mismatch -> parity
-           error ({slot, index of the first failing word} kept)
-  V_FMT    rules FETCH..CRC (descriptor page, rules 1-11)
-  V_ADDR   rules NEXT_RANGE..OUT_STRIDE_ALIGN (12-21)
-  V_RANGE  rules H_MAX..NP_NOUT (22-32); registers HCV-1 = H-1+PT+PB-(KH-1)
+  V_PAR    parity of the 19 words from the registers: any mismatch -> parity
+           error ({slot, index of the first failing word} kept: 0-15
+           descriptor words, 16 flag word, 17 address word, 18
+           KERNEL_BYTES)
+  V_FMT    rules FETCH..CRC (descriptor page, rules 1-11); the VERSION of
+           the current descriptor selects the reserved masks of RSVD_CTRL
+           and RSVD_OUTCFG (RSVD_AREA comes as RSVD_NZ from the fetch)
+  V_ADDR   rules NEXT_RANGE..OUT_STRIDE_ALIGN (12-21), then KBYTES_ZERO
+           (40, VERSION 0x02)
+  V_RANGE  rules H_MAX..NP_NOUT (22-32; NP_LANES against 2*M/K with
+           INT8); registers HCV-1 = H-1+PT+PB-(KH-1)
            and WCV-1 (11-bit signed), KHKW = KH*KW (4x4 multiply),
            Q-1 = (NIN-1) >> CLUSTER_LOG2, group loop start (REM = NIN, G = 0)
   V_SHAPE  rules HCV_MIN, WCV_MIN; registers HO-1, WO-1 (pooling: floor
@@ -123,17 +142,21 @@ named state; a failing step ends validation at once::
            Also CAP = (Q-1)*KHKW + KHKW and SEGF = (CPG*W + 15) >> 4
   V_CAP    rule CAPACITY (CAP > KB_WORDS); multiply CPGL*W (8x10)
   V_SEGL   SEGL = (CPGL*W + 15) >> 4; NSTR-1 = HO-1; region checks start
-  V_RGN    19 cycles (lsn_seq_region, below): rules IN_REGION, KERNEL_REGION,
-           OUT_REGION; none failing -> validation passes
+  V_RGN    19 cycles (lsn_seq_region, below): rules IN_REGION, KERNEL_REGION
+           (VERSION 0x01) or KBYTES_REGION (VERSION 0x02), OUT_REGION; none
+           failing -> validation passes
 
 No divider: groups by subtraction, ceil(NIN/K) by shift, division by 16 and 2
 by shifts, NPASS by shift and subtract. Validation takes NE + 28 + NGRP
-cycles from the load to ``layer_start`` (NE = 5 on front-camera, 9 on
+cycles from the load to ``layer_start`` (NE = 5 on front-camera, 10 on
 driver-monitor). The
 LC fields: raw fields as in the descriptor, POOLC = POOL and POOL_CEIL,
-derived fields as on the descriptor page. Every ``layer_cfg`` bit is the
+derived fields as on the descriptor page; ``LC_INT8`` and ``LC_WCOMP`` are
+CTRL bits 7 and 8 and ``LC_KBYTES`` is word 18 (all three zero for a
+VERSION 0x01 descriptor that passed, since its rules require it),
+``LC_NP_M1`` is OUT_CFG bits 17:10 (bit 17 zero in VERSION 0x01). Every ``layer_cfg`` bit is the
 output of a register with no logic after it: the raw fields are bits of the
-current-descriptor register (one flat register of 18 words), POOLC has its
+current-descriptor register (one flat register of 19 words), POOLC has its
 own register written in V_PAR, CPGL-1 its own register written in V_GRP at
 the end of the group loop (next to CPGL, which V_CAP uses).
 
@@ -147,8 +170,8 @@ counter runs 1..19 (cycles S+1..S+19); the three results are registers,
 valid in step 19 (``done``)::
 
   1-10   quotient loop: (NOUT-1) = Q*NP + R, one bit per step, trial
-         NP << k for k = 9..0 (18-bit compare and subtract); Q = NPASS-1,
-         R = NPL-1
+         NP << k for k = 9..0 (18-bit compare and subtract; NP <= 256);
+         Q = NPASS-1, R = NPL-1
   1      NGRP, NIN, ceil(NP/4) = ((NP-1) >> 2) + 1, ceil(NP/8)
   2      NGRP*IN_GROUP_STRIDE (4x32)
   3, 4   IN_BASE + size: low 32 bits with carry, then bits 43:32
@@ -160,14 +183,17 @@ valid in step 19 (``done``)::
          Q*ceil(NP/8) + ceil(NPL/8); output size = low + (high << 16)
   14     NIN*KHKW*weight rows (16x16); OUT_BASE + size, low 32 bits
   15     KBLOB/16 = that + bias rows; OUT_BASE + size, bits 43:32
-  16     OUT_REGION; KERNEL_BASE + KBLOB, low 32 bits
-  17     KERNEL_BASE + KBLOB, bits 43:32
-  18     KERNEL_REGION
+  16     OUT_REGION; KERNEL_BASE + KSIZE, low 32 bits
+  17     KERNEL_BASE + KSIZE, bits 43:32
+  18     KERNEL_REGION (VERSION 0x01) or KBYTES_REGION (VERSION 0x02)
   19     done
 
+KSIZE is KBLOB for a VERSION 0x01 descriptor and KERNEL_BYTES for a
+VERSION 0x02 descriptor (the KBLOB steps run but their result is not used).
+
 An end E (44 bits, exact) passes 2^40 when a bit of 43:41 is set, or bit 40
-and any of 39:0. In V_RGN the first failing of IN_REGION, KERNEL_REGION,
-OUT_REGION (rules 37, 38, 39) is the rule. A smoke simulation of
+and any of 39:0. In V_RGN the first failing of IN_REGION, KERNEL_REGION or
+KBYTES_REGION, OUT_REGION (rules 37, 38 or 41, 39) is the rule. A smoke simulation of
 lsn_seq_region alone (build folder, not a unit test) compared the three
 results with a direct computation of the descriptor page's sums (KBLOB as
 the sum of KBYTES over the passes) on 20,000 random field sets, a third of
@@ -184,12 +210,23 @@ advance: REM-1 -= NP, P += 1, KOFF += KBYTES, base += OUT_GROUP_STRIDE
 one cycle each, after layer start or advance::
 
   P1  LAST = (REM-1 <= NP-1); Np'-1 = LAST ? REM-1 : NP-1; base bits 39:32
-  P2  R = ((Np'-1) >> 3) + 1 (weight row beats), B = ((Np'-1) >> 2) + 1
-  P3  Np'*WO (8x10), KHKW*R (6x5)
+  P2  R = ((Np'-1) >> 3) + 1 (INT16) or ((Np'-1) >> 4) + 1 (INT8): 16-byte
+      beats per weight row; B = ((Np'-1) >> 2) + 1
+  P3  Np'*WO (9x10), KHKW*R (6x5)
   P4  OSEG = (Np'*WO + 15) >> 4, (NIN-1)*(KHKW*R) (10x10)
   P5  Z = (NIN-1)*KHKW*R + KHKW*R  (= NIN*KH*KW*R)
   P6  KBYTES = 16*Z + 16*B; RESID = (P != 0) and trk_resident
   RDY pass_cfg complete
+
+Np' - 1 has 8 bits (up to 255: INT8 passes carry up to 2*M/K maps); NP and
+the mode come from ``LC_NP_M1`` and ``LC_INT8``. KBYTES and KOFF are those
+of the dense blob of the descriptor page (section Kernel blob for INT16,
+section INT8 and compressed weights for INT8). For a WCOMP layer the same
+dense values are given: KBYTES is then the size the pass's weights expand
+to (its biases and dense weight rows), and KOFF is not the pass's offset
+in the compressed blob, which the kernel loader and the read DMA keep
+themselves (kernel memory page). ``PC_KHALF`` is zero (no next-pass
+prefetch in this loop).
 
 ``pass_cfg`` is driven from these registers, which change only at layer
 start, at advance and in setup, so it is stable from ``pass_start`` to the
