@@ -11,7 +11,8 @@ setup, stripes, row-start lookups, writer position), ``lsn_idp_rowfsm.v``
 ``lsn_idp_fetch.v`` (one fetch lane of a row FSM: request rules, look-ahead,
 line FIFO; two per row FSM), ``lsn_idp_rdport.v`` (the pixel-memory read
 port of a row FSM, shared by its two lanes), ``lsn_idp_fstage.v`` (stage F
-of a row FSM: cursors, window, find state, one action per cycle),
+of a row FSM: cursors, find state, one action per cycle),
+``lsn_idp_window.v`` (the two-line window of stage F and the value pick),
 ``lsn_idp_nxwin.v`` (the next window: the first two lines of the next
 group's cursor), ``lsn_idp_find2.v`` (the two lowest set bits of an eligible
 mask), ``lsn_idp_coord.v`` (channel pipeline), ``lsn_idp_merge.v`` (column
@@ -37,7 +38,7 @@ Ports as on the interfaces page (section lsn_idp), with the prefixes
 
 ``pm_rd_ue[i]`` (an addition to the pixel-memory port list) flags an uncorrectable line
 in the cycle of ``pm_rd_valid[i]``. Layer fields used: ``H_M1, W_M1, CPG_M1,
-NGRP_M1, CPGL_M1, KH_M1, PADT, PADR, POOL, NSTR_M1, SEGF, SEGL``.
+NGRP_M1, CPGL_M1, KH_M1, PADT, PADR, POOL, NSTR_M1, SEGF, SEGL, INT8``.
 
 * Pixel bus: valid/ready, payload stable until taken (``lsn_skid_buf``).
   ``px_pix[k]`` marks slot k (slots need not be contiguous); all pixels of a
@@ -92,11 +93,12 @@ Row FSM
 States: ``IDLE`` (no stripe), ``RUN`` (decoding), ``DONE`` (end-of-row
 pushed), ``POISON`` (a UE line was taken: pushes nothing until flush).
 Per group the FSM keeps a cursor: start line S (from trk), line index of the
-window ``lw``, word pointer ``p`` (0..7), segment mask ``mask`` (bits not
+window ``lw``, word pointer ``p`` (0..7), byte half ``h`` (INT8 only: the
+next value is the high byte of word p), segment mask ``mask`` (bits not
 yet sent), segments not yet read ``segs``, offset ``E``, a lower bound ``LB``
 on the row length in words, and ``done``. The column ``xc`` is shared by the
-groups. Initial cursor: lw = p = 0, mask = 0, segs = SEGF or SEGL, E = -16,
-LB = segs.
+groups. Initial cursor: lw = p = h = 0, mask = 0, segs = SEGF or SEGL,
+E = -16, LB = segs.
 
 Coordinate math (no divider, no table): pixel index i = 16s + b = x*N + c.
 While the FSM works on column ``xc``, the cursor keeps E = 16s - xc*N for the
@@ -113,7 +115,8 @@ One action per cycle in stage F (the loop stage):
   b0, b1 (from the find state, below) take the value words at p and p+1 of
   the window; 1 or 2 pixels leave, the mask loses them, p advances. If no
   eligible bit is left and the column is over (mask still has bits, or
-  L <= 16, or segs = 0), the column ends in the same cycle.
+  L <= 16, or segs = 0), the column ends in the same cycle. INT8 layers:
+  see INT8 values below.
 * LOAD: mask = 0, L > 16, segs > 0: the word at p is a segment. The zero
   words from p to the end of the window line (at most ``segs``) are zero
   segments and are skipped in the same cycle; the first non-zero word after
@@ -124,6 +127,27 @@ One action per cycle in stage F (the loop stage):
   and every later column) and goes to DONE; else after the last group it
   pushes an end-of-column marker and increments ``xc``; else it switches to
   the next group. E -= N, L += N for the group that ended the column.
+
+INT8 values. In an INT8 layer (``LC_INT8``) value j of a segment is byte
+j mod 2 of list word j >> 1 (stream format page, section INT8 streams); the
+cursor's value pointer is the byte 2p + h. An EMIT takes the bytes 2p + h
+and 2p + h + 1 of the window (two pixels) or the first of them (one pixel),
+sign-extends each to 16 bits and puts it on the value field of the pixel
+(interfaces page: ``px_value`` slot k, the lane FIFO's ``value``), and
+advances the pointer by the pixels sent. An EMIT that sends the segment's
+last bit (nothing eligible is left and ``mask_hi`` is zero, both from
+flops) rounds the pointer up to the next word, which skips the pad byte of
+an odd count: a LOAD therefore always finds h = 0 and reads its segment at
+word p, as in INT16 layers. Two pixels need word p + 1 only with h = 1, so
+a two-pixel EMIT waits for W1 only when h = 1 and p = 7. The pointer moves
+by 0, 1 or 2 words per EMIT (2 only with h = 1, two pixels and the pad
+skip), within the window's shift by one line as in INT16. LB and the fetch
+look-ahead's LA grow by the list length ceil(k/2) of a segment with k set
+bits instead of k (one more small add on the popcount register, in the
+cycle after the popcount in both places). The bit classification, E, L,
+the column ends, the group switches and the markers do not depend on the
+mode. The row FSMs read no pad byte: the unpacker has checked that it is
+zero.
 
 Find state. The FSM does not search the mask in the cycle that uses it:
 the active cursor's find state (``lsn_idp_fstage``) is a register holding,
@@ -219,7 +243,8 @@ Q      line FIFO per lane (``lsn_sync_fifo``, ``LBD`` = 3 lines); zero flag
        the start of the cycle, the next window (WN0, WN1) the next lane's
        head likewise; a switch copies the next window into the window
 F      action from flops (find state, cursor, window valid, credits); value
-       mux by p and p+1; first non-zero segment word of W0; updates of p,
+       mux by p and p+1, then (INT8) the byte pick by h and the sign
+       extension; first non-zero segment word of W0; updates of p, h,
        E, L, segs; find state of the next cursor, selected by the action
 S2     c_local = b + E (8-bit add) for both pixels
 S3     channel = g*CPG + c_local (10-bit add); entry into the FSM's pixel
@@ -308,7 +333,9 @@ Throughput
 
 * Per FSM: 2 pixels per EMIT cycle; one LOAD cycle per non-zero segment. With
   N >= 16 a segment with k set bits costs 1 + ceil(k/2) cycles: 1.52
-  pixels/cycle at 50% density, 1.78 at full density. A column end costs no
+  pixels/cycle at 50% density, 1.78 at full density. INT8 layers have the
+  same cycle counts (two values per EMIT, one byte each); they read fewer
+  lines, since a row is 1 + ceil(k/2) words per segment. A column end costs no
   cycle when it falls in the last EMIT of the column, else one cycle.
 * Zero data: a whole window line of zero segments per cycle; the fetch
   loop (request, 3 cycles, FIFO, window) gives 3 lines per 5 cycles per FSM
@@ -340,7 +367,7 @@ of 1,024 bits or more read or written one entry at a time sits behind the
 RAM wrappers) is met without a RAM: no array of the IDP reaches 1,024 bits.
 Per row FSM the arrays read or written one entry at a time are the two line
 FIFOs (one per lane, each ``LBD`` x 128 = 384 bits, 768 bits per row FSM),
-the saved cursors (8 x 82 bits), the pixel FIFO (4 x 56 bits) and the row
+the saved cursors (8 x 83 bits), the pixel FIFO (4 x 56 bits) and the row
 starts (8 x 15 bits); in the top the trk tag FIFO (4 x 6 bits). The window
 (two lines, read at any word pair) and the next window (two lines, copied
 whole at a switch) are read in parallel (flops). The lines
@@ -436,7 +463,8 @@ and resident tests passed on driver-monitor.
 in increasing order, ``px_eos`` only with ``px_eoc`` and only on the last
 column, held pixel-memory and trk requests, lookups in (row, group) order
 and no answer without a lookup; ``dv/sva/lsn_idp_rowfsm_chk.sv`` asserts the
-FIFO credits, one action per cycle, the registered find state against the
+FIFO credits, in INT8 layers the byte half h = 0 in every LOAD and the
+sign extension of every pixel value, the layer mode constant while RUN, one action per cycle, the registered find state against the
 two lowest eligible bits recomputed from the cursor (two's-complement
 isolation, not ``lsn_idp_find2``) in every cycle of ``RUN``, the restart
 of the lane that was active in the cycle after each group switch, no FIFO

@@ -175,10 +175,11 @@ Driver-monitor beats: ``0x0003_0002_0001_08FF``, ``0x0007_0006_0005_0004``,
 INT8 streams
 ------------
 
-A layer whose descriptor sets CTRL.INT8 (descriptor page, section Fields of
-the next release) reads and writes its maps as INT8 streams. This format is
-specified for the next release; no unit reads or writes it yet (the
-known-issues page lists the feature as not built).
+A layer whose descriptor sets CTRL.INT8 (descriptor page, section INT8 and
+compressed weights) reads and writes its maps as INT8 streams. The stream
+unpacker parses them and checks the pad bytes (unpacker page), the IDP row
+FSMs take the values apart (IDP manager page) and PRE's encoder writes them
+(PRE page).
 
 * Segments, rows, groups, the pixel index ``i = x*N + c``, the padding bits
   of a row's last segment and the memory layout are exactly as above.

@@ -23,7 +23,14 @@ Parameters: ``AXI_DW`` (`LSN_AXI_DW), ``PM_LINES`` (`LSN_PM_LINES),
 ``OVF_FILT`` (4, 2..15): cycles the overflow condition must hold,
 ``WQ_DEPTH`` (4, >= 2): line write queue. ``BW = AXI_DW/16`` words per beat.
 Layer fields used: H_M1, W_M1, CPG_M1, CPGL_M1, NGRP_M1, SEGF, SEGL,
-IN_BASE, IN_STR; pass field RESID.
+IN_BASE, IN_STR, INT8; pass field RESID.
+
+INT8 layers (``LC_INT8`` set; stream format page, section INT8 streams)
+are parsed at the same rate, one beat per cycle: the only differences are
+the length of a segment's value list, ``ceil(k/2)`` words for k set bits
+instead of k, and the pad-byte check (section Errors). Rows are stored in
+the pixel memory unchanged, exactly as the words arrive, so the line
+layout, the row starts and the writer position are those of INT16 rows.
 
 Handshakes and timing
 ---------------------
@@ -68,9 +75,14 @@ Pipeline (2.0 ns per stage)
 
 S1 (beat register ``_s1``), loaded from ``in_data`` or from the holding
 register of the group being switched to. In front of it: 16-bit popcount of
-every word ``pc[j]`` and the next-segment position ``nx[j] = j + 1 + pc[j]``
-(5 bits), decoded one-hot over the positions of the beat (``nxoh[j][t]``:
-``nx[j] == t``). Both candidate beats (read DMA and holding register) are
+every word ``pc[j]``, the list length ``v[j] = pc[j]`` (INT16) or
+``(pc[j] + 1) >> 1`` (INT8), the next-segment position
+``nx[j] = j + 1 + v[j]`` (5 bits), decoded one-hot over the positions of
+the beat (``nxoh[j][t]``: ``nx[j] == t``), and two INT8 flags per word:
+``odd[j]`` (INT8 and ``pc[j]`` odd: the list of a segment at j ends in a
+pad byte) and ``pbad[j]`` (``odd[j]``, the pad word ``nx[j] - 1`` lies in
+the beat and its high byte is not zero). Both flags are zero in INT16
+layers. Both candidate beats (read DMA and holding register) are
 computed in parallel; the parse result only picks one.
 
 S2 (segment parse, combinational on S1 and the loop state): for every start
@@ -78,11 +90,14 @@ offset s of the beat in parallel, the chain of segment positions:
 ``oh[s][1] = onehot(s)``, ``oh[s][k+1][t] = OR_j oh[s][k][j] & nxoh[j][t]``
 (k = 1..BW; a k-th segment that would start past the beat is absent). From
 it, for each (s, k): present, position, end ``E = nx`` of that segment, and
-a padding flag (the word ANDed with the padding mask of the group); per s:
-the segment count and the values still owed after the beat. The chain is a
+a padding flag (the word ANDed with the padding mask of the group), the
+pad-byte flag ``pbad`` of that segment and its ``odd`` flag; per s: the
+segment count, the values still owed after the beat (in words) and the
+``odd`` flag of the last segment of the beat. The chain is a
 ripple of BW AND-OR levels on registered inputs. The loop-carried state is
-``o`` (start offset in the beat), ``owed`` (values still owed by the last
-segment, 0..16) and ``segs_left`` (segments not yet seen in the row); after
+``o`` (start offset in the beat), ``owed`` (value words still owed by the
+last segment, 0..16), ``owed_odd`` (that segment's list ends in a pad byte:
+INT8 only) and ``segs_left`` (segments not yet seen in the row); after
 a row end ``owed = 0``, so the start is ``s = o | owed``, one one-hot mux on
 registered values. The parse then takes one of:
 
@@ -156,9 +171,26 @@ Errors, flush, pass start
 finds it, with ``fmt_addr``:
 
 * set padding bit in the last segment of a row: the segment's byte address;
+* INT8: a non-zero pad byte (the high byte of the last list word of a
+  segment with an odd count, any segment of the row): the pad byte's byte
+  address, that is the list word's byte address plus one;
 * the S1 beat carrying ``in_end`` is used up while its group still has rows
   to parse (inside a row: read past stride; at a row end: map ends early):
   the byte after that beat.
+
+The pad byte of a segment is checked in the S2 cycle of the beat that
+holds it: for a segment whose list ends in the same beat through its
+``pbad`` flag (every segment of the chunk that S2 takes, up to and
+including the row's last segment), for a list that runs into a later beat
+through ``owed_odd`` and the high byte of word ``owed - 1`` of the beat in
+which the owed words end (``owed`` from 1 to BW). When one S2 cycle finds
+several errors, the one with the lowest byte address is reported: the pad
+byte of an owed list, then the pad bytes of the chunk's segments in stream
+order, where the row's last segment's padding bits (at its segment word)
+come before its own pad byte; a read past the stride comes last. The
+address is formed in the cycle after the S2 cycle from registered copies
+of the beat's flags (a priority pick of BW words, then the byte offset OR-ed
+into the beat address, which is a multiple of the beat size).
 
 On a format error or an overflow the unpacker stops: it takes no more beats,
 clears S1..S4 and the write queue, writes nothing more and reports
@@ -189,7 +221,12 @@ a read-DMA model with random ``in_valid`` gaps and ``in_end`` at the stride,
 a pixel-memory model with random grants and a tracker/idp model moving
 ``tail_line``/``stripe_bot_row``; they compare the line writes, row starts,
 ``wr_*`` and ``in_grp_done`` with ``pm_image``, inject padding bits and short
-strides, force overflow, and flush and restart under traffic. The bound
+strides, force overflow, and flush and restart under traffic. INT8 streams
+are the test writers' to add from this page and the stream format page
+(INT8 maps at the densities above, odd counts at every position of a beat,
+lists that cross a beat, non-zero pad bytes in the same and a later beat). The bound
 checker ``dv/sva/lsn_unpack_chk.sv`` asserts request hold, never writing
 ``tail_line - 1``, consecutive line addresses, pulse widths and one-hot
-``in_grp_done``.
+``in_grp_done``; for INT8 layers, that the owed pad-byte flag is only set
+with owed words, that the layer mode does not change during a pass, and
+that every reported pad-byte address is odd.
