@@ -376,7 +376,7 @@ the job count), ``job_full``, ``dsc_req_valid`` (a decode of the fetch
 state), ``inj_par_done``, and ``wb_addr`` / ``wb_data`` (a 2:1 choice of
 registers, stable while ``wb_valid`` is high). Worst stages (2.0 ns): the
 slot RAM read into the current-descriptor registers (one SRAM access, an
-enable mux), the V_PAR parity check (18 trees of 33 bits from registers, a
+enable mux), the V_PAR parity check (19 trees of 33 bits from registers, a
 priority encoder), the quotient step (18-bit compare and subtract), the
 16x16 multiply and the 32-bit adds of the region checks, the group loop
 (11-bit compare and subtract), the 10x10
@@ -436,6 +436,22 @@ holds them high after ``pass_start`` through T+3 (every pass must then end
 when the model's work ends) and through T+4 (the pass must end in T+4, on
 the stale levels, as this page specifies). An abort or a layer error inside
 the blank window is not exercised.
+
+VERSION 0x02 (this tree): the unit tests of the list were run in both
+configurations; all passed except tb_seq_bad_desc@dm, whose VERSION vector
+has VERSION 0x02, which is now a valid version (the descriptor reference
+and its vectors predate VERSION 0x02; the descriptor then fails
+KBYTES_ZERO). A smoke run in the build folder, not a unit test: the bench
+of the list with vectors from a scratch copy of the descriptor reference
+and its generator extended by the VERSION 0x02 rules of the descriptor page
+(three in five valid descriptors of VERSION 0x02, half of them INT8 with
+NP up to 2*M/K, and one descriptor per rule and version, including the
+reserved INT8, WCOMP, OUT_CFG bit 17 and KERNEL_BYTES of VERSION 0x01 and
+rules 40 and 41): tb_seq_chain, tb_seq_bad_desc, tb_seq_parity and
+tb_seq_end_kernel passed in both configurations (``layer_cfg`` and every
+``pass_cfg`` against the extended reference); tb_seq_mbist failed in both
+on the flag entry of VERSION 0x02 descriptors, whose expectation in that
+bench counts KERNEL_BYTES as reserved and lane 2 as zero.
 
 Run with the descriptor slot RAM and the region rules (build folder, both
 configurations): the unit tests above fail in 16 of 24 runs, each on a

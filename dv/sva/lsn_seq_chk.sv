@@ -5,9 +5,12 @@
 // pass_start, no pass_start while a pass runs, a pass that ends only on
 // counted pass-done levels or a flush, layer_cfg / pass_cfg stability,
 // dsc_req and wb valid/ready stability, job-queue bounds and the sticky drain
-// time-out. Pass tracking follows the sequencer page (Pass-done sampling):
-// with pass_start in cycle T the four levels count only from
-// T + LSN_BND_DONE_LAT; before that they may be the previous pass's.
+// time-out; the VERSION 0x02 fields of a started layer (INT8 and WCOMP only
+// with a non-zero KERNEL_BYTES, NP against M/K or 2*M/K, Np' of every pass
+// within NP, the pass sizes and offsets a multiple of 16 bytes). Pass
+// tracking follows the sequencer page (Pass-done sampling): with pass_start
+// in cycle T the four levels count only from T + LSN_BND_DONE_LAT; before
+// that they may be the previous pass's.
 // Bound to every lsn_seq instance at the end of this file; connects by name
 // to lsn_seq's ports and its job_cnt.
 // ----------------------------------------------------------------------------
@@ -162,6 +165,33 @@ module lsn_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) job_push && !job_full |=> job_cnt >= $past(
       job_cnt
   ));
+
+  // ------------------------------------------------------------ VERSION 0x02 fields
+  // Validation lets a layer start only with these (descriptor page): a mode
+  // bit or KERNEL_BYTES comes only with VERSION 0x02, which needs
+  // KERNEL_BYTES != 0; NP-1 < (M >> CLUSTER_LOG2) << INT8.
+  wire        lc_int8 = layer_cfg[LC_INT8];
+  wire        lc_wcomp = layer_cfg[LC_WCOMP];
+  wire [31:0] lc_kbytes = layer_cfg[LC_KBYTES+:LC_KBYTES_W];
+  wire [ 7:0] lc_np_m1 = layer_cfg[LC_NP_M1+:LC_NP_M1_W];
+  wire [ 1:0] lc_clog2 = layer_cfg[LC_CLOG2+:LC_CLOG2_W];
+  wire [ 9:0] np_lim = ({2'd0, LSN_M[7:0]} >> lc_clog2) << lc_int8;
+  a_lc_mode_kbytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   layer_start && (lc_int8 || lc_wcomp) |-> (lc_kbytes != 32'd0));
+  a_lc_np_lim :
+  assert property (@(posedge clk) disable iff (!rst_n) layer_start |-> ({2'd0, lc_np_m1} < np_lim));
+  a_pc_np :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start |-> (pass_cfg[PC_NP_M1+:PC_NP_M1_W] <= lc_np_m1));
+  a_pc_kbytes16 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_start |-> (pass_cfg[PC_KBYTES+:4] == 4'd0) && (pass_cfg[PC_KOFF+:4] == 4'd0));
+  c_int8_layer :
+  cover property (@(posedge clk) disable iff (!rst_n) layer_start && lc_int8);
+  c_int8_wide_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  pass_start && lc_int8 && pass_cfg[PC_NP_M1+PC_NP_M1_W-1]);
 
   // ------------------------------------------------------------ drain time-out
   a_tmo_sticky :

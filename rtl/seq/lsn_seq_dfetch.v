@@ -2,11 +2,12 @@
 // lsn_seq_dfetch: descriptor fetch engine and four descriptor slots in a RAM.
 //
 // Fetches one 128-byte descriptor at a time through the rdma descriptor
-// client and follows NEXT until LAST, while a slot is free. Each beat of
-// bytes 0x00-0x3F is written as one RAM entry (lsn_ram_1r1w, MBIST ID
-// LSN_MB_ID_DESC) of WPB words with an even parity bit per word; the flag
-// word (CRC_BAD, RSVD_NZ, FETCH_ERR, address 31:7) and the address word
-// follow in one more entry. The CRC of bytes 0x00-0x6B is computed on the fly.
+// client and follows NEXT until LAST, while a slot is free. A slot holds 19
+// words, word w in entry w/WPB, lane w mod WPB (lsn_ram_1r1w, MBIST ID
+// LSN_MB_ID_DESC, even parity per word): bytes 0x00-0x3F (one entry per
+// beat), the flag word (CRC_BAD, RSVD_NZ, FETCH_ERR, address 31:7), the
+// address word and KERNEL_BYTES. The CRC of bytes 0x00-0x6B is computed on
+// the fly; RSVD_NZ covers the reserved bytes of the descriptor's VERSION.
 // Handshakes: dsc_req valid/ready (valid held until ready); dsc beats with
 // dsc_ready always high. Head slot: h_valid; h_load (any cycle with h_valid)
 // reads its NE entries in NE cycles, ld_valid/ld_idx/ld_entry one cycle after
@@ -60,6 +61,7 @@ module lsn_seq_dfetch #(
   localparam integer BB_LOG2 = $clog2(BB);
   localparam integer WPB = AXI_DW / 32;  // 32-bit words per beat
   localparam integer NSTORE = 16;  // stored descriptor words (0x00-0x3F)
+  localparam integer NWORDS = 19;  // words of a slot: 16, flag, address, KERNEL_BYTES
   localparam integer EW = WPB * 33;  // RAM entry: {parity, word} per lane
   localparam integer CRCW_IDX = LSN_DO_DESC_CRC / 4;  // word index of DESC_CRC
   localparam integer NSLOT = 4;
@@ -67,10 +69,21 @@ module lsn_seq_dfetch #(
   localparam integer STORE_BEATS_I = NSTORE / WPB;
   localparam [3:0] CRC_BEAT = CRC_BEAT_I[3:0];  // beat holding DESC_CRC
   localparam [3:0] STORE_BEATS = STORE_BEATS_I[3:0];  // beats of bytes 0x00-0x3F
-  // entries per slot: the stored beats, then the flag entry (flag word in
-  // lane 0, address word in lane 1); slot s, entry e at RAM address {s, e}
-  localparam integer NE_I = STORE_BEATS_I + 1;
-  localparam [3:0] NE_LAST = STORE_BEATS_I[3:0];  // index of the flag entry
+  // entries per slot: word w in entry w / WPB, lane w mod WPB; the stored
+  // beats, then the flag entry (flag word in lane 0, address word in lane 1,
+  // KERNEL_BYTES in lane 2 with WPB = 4), then with WPB = 2 the KERNEL_BYTES
+  // entry; slot s, entry e at RAM address {s, e}
+  localparam integer NE_I = (NWORDS + WPB - 1) / WPB;
+  localparam integer KB_WORD = LSN_DO_KBYTES / 4;  // 16: word index of KERNEL_BYTES
+  localparam integer KBE_I = (NSTORE + 2) / WPB;  // entry of KERNEL_BYTES (word 18)
+  localparam integer KB_BEAT_I = LSN_DO_KBYTES / BB;  // beat of byte 0x40
+  localparam [3:0] FLAG_ENT = STORE_BEATS_I[3:0];  // index of the flag entry
+  localparam [3:0] NE_LAST = NE_I[3:0] - 4'd1;  // index of the last entry
+  localparam [3:0] KB_ENT = KBE_I[3:0];
+  localparam [3:0] KB_BEAT = KB_BEAT_I[3:0];
+  localparam integer VER_BEAT_I = (LSN_DO_MAGIC + 2) / BB;  // beat of the VERSION byte
+  localparam integer VER_BYTE = (LSN_DO_MAGIC + 2) % BB;
+  localparam [3:0] VER_BEAT = VER_BEAT_I[3:0];
   localparam integer ENT_AW = $clog2(NE_I);
   localparam integer RAM_DEPTH = NSLOT << ENT_AW;
   localparam integer RAM_AW = 2 + ENT_AW;
@@ -78,6 +91,10 @@ module lsn_seq_dfetch #(
   generate
     if (AXI_DW != 64 && AXI_DW != 128) begin : g_bad_dw
       $error("lsn_seq_dfetch: AXI_DW must be 64 or 128");
+    end
+    // KERNEL_BYTES is lane 0 of its beat, which comes after the VERSION beat
+    if (KB_WORD != NSTORE || (LSN_DO_KBYTES % BB) != 0 || VER_BEAT_I >= KB_BEAT_I) begin : g_bad_kb
+      $error("lsn_seq_dfetch: KERNEL_BYTES must start a beat after the VERSION byte");
     end
   endgenerate
 
@@ -95,6 +112,7 @@ module lsn_seq_dfetch #(
   reg ferr_q;  // dsc_err seen on a beat
   reg rsvd_q;  // a set bit in bytes 0x40-0x6B
   reg [31:0] dcrc_q;  // DESC_CRC word as read
+  reg ver2_q;  // the VERSION byte of the descriptor being fetched is 0x02
   reg inj_blk_q;  // injection consumed, wait for inj_par low
   reg [31:0] nxt_lo_q;  // NEXT bits 31:0 of the descriptor being fetched
   reg [31:0] nxt_hi_q;  // NEXT bits 63:32
@@ -159,7 +177,11 @@ module lsn_seq_dfetch #(
   // ------------------------------------------------------------ per-byte checks
   // Byte k of the beat is descriptor byte bidx*BB + k.
   localparam [7:0] CRC_END = LSN_DESC_CRC_LEN[7:0];
-  localparam [7:0] RSVD_FIRST = LSN_DO_KBYTES[7:0];  // VERSION 0x01: KERNEL_BYTES is reserved too
+  // reserved bytes up to 0x6B: from 0x40 in VERSION 0x01 (KERNEL_BYTES is
+  // reserved there), from 0x44 in VERSION 0x02; the VERSION byte arrives in
+  // an earlier beat than byte 0x40 (checked above)
+  localparam [7:0] RSVD_FIRST1 = LSN_DO_KBYTES[7:0];
+  localparam [7:0] RSVD_FIRST2 = LSN_DO_RSVD_FIRST[7:0];
   wire [7:0] beat_base = {4'd0, bidx_q} << BB_LOG2;
   wire [BB-1:0] crc_be;
   wire [BB-1:0] rsvd_byte;
@@ -168,8 +190,9 @@ module lsn_seq_dfetch #(
     for (gk = 0; gk < BB; gk = gk + 1) begin : g_byte
       localparam [7:0] KOFF = gk;
       wire [7:0] off = beat_base + KOFF;
+      wire       in_rsvd = ver2_q ? (off >= RSVD_FIRST2) : (off >= RSVD_FIRST1);
       assign crc_be[gk]    = (off < CRC_END);
-      assign rsvd_byte[gk] = (off < CRC_END) && (off >= RSVD_FIRST) && (dsc_data[8*gk+:8] != 8'd0);
+      assign rsvd_byte[gk] = (off < CRC_END) && in_rsvd && (dsc_data[8*gk+:8] != 8'd0);
     end
   endgenerate
   wire crc_en = beat && crc_be[0];
@@ -189,6 +212,14 @@ module lsn_seq_dfetch #(
 
   always @(posedge clk) begin
     if (beat && (bidx_q == CRC_BEAT)) dcrc_q <= dsc_data[32*(CRCW_IDX%WPB)+:32];
+  end
+
+  // VERSION byte: control for the reserved range of the later beats
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ver2_q <= 1'b0;
+    else if (fst_q == F_REQ) ver2_q <= 1'b0;
+    else if (beat && (bidx_q == VER_BEAT))
+      ver2_q <= (dsc_data[8*VER_BYTE+:8] == LSN_DESC_VERSION2[7:0]);
   end
 
   lsn_crc32 #(
@@ -238,23 +269,38 @@ module lsn_seq_dfetch #(
     end
   endgenerate
 
-  // the flag entry, written in F_PUSH; lanes above 1 are zero
+  // the flag entry, written in F_PUSH: flag word, address word and (WPB = 4)
+  // KERNEL_BYTES from kb_q; lanes above are zero. With WPB = 2 KERNEL_BYTES
+  // has an entry of its own, written in the cycle of its beat from the beat
+  // (lane 0; lane 1, a reserved word, is stored as zero).
   wire [  31:0] flag_w = {addr_q[31:7], 4'd0, (crc_val != dcrc_q), rsvd_q, ferr_q};
   wire [  31:0] addr_w = {24'd0, addr_q[39:32]};
+  wire [  31:0] kbin_w = dsc_data[31:0];
   wire [EW-1:0] flag_entry;
+  wire [EW-1:0] kb_entry;
+  wire          kb_beat;
   generate
-    if (EW > 66) begin : g_flag_pad
-      assign flag_entry = {{(EW - 66) {1'b0}}, ^addr_w, addr_w, ^flag_w, flag_w};
-    end else begin : g_flag_full
+    if (WPB == 4) begin : g_flag_kb
+      reg [31:0] kb_q;  // KERNEL_BYTES as read
+      always @(posedge clk) begin
+        if (beat && (bidx_q == KB_BEAT)) kb_q <= kbin_w;
+      end
+      assign flag_entry = {33'd0, ^kb_q, kb_q, ^addr_w, addr_w, ^flag_w, flag_w};
+      assign kb_entry   = {EW{1'b0}};
+      assign kb_beat    = 1'b0;
+    end else begin : g_flag_two
       assign flag_entry = {^addr_w, addr_w, ^flag_w, flag_w};
+      assign kb_entry   = {33'd0, ^kbin_w, kbin_w};
+      assign kb_beat    = beat && (bidx_q == KB_BEAT);
     end
   endgenerate
 
   wire st_beat = beat && (bidx_q < STORE_BEATS);
-  wire ram_wr_en = (st_beat || push) && !clear;
-  wire [ENT_AW-1:0] wr_ent = push ? NE_LAST[ENT_AW-1:0] : bidx_q[ENT_AW-1:0];
+  wire ram_wr_en = (st_beat || kb_beat || push) && !clear;
+  wire [ENT_AW-1:0] wr_ent = push ? FLAG_ENT[ENT_AW-1:0] :
+      (kb_beat ? KB_ENT[ENT_AW-1:0] : bidx_q[ENT_AW-1:0]);
   wire [RAM_AW-1:0] ram_wr_addr = {wsl_q, wr_ent};
-  wire [EW-1:0] ram_wr_data = push ? flag_entry : beat_entry;
+  wire [EW-1:0] ram_wr_data = push ? flag_entry : (kb_beat ? kb_entry : beat_entry);
 
   // ------------------------------------------------------------ copy of the head slot
   // h_load reads entry 0; the next NE-1 cycles read the others. The slot is

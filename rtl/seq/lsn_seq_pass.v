@@ -5,9 +5,10 @@
 // starts the setup steps P1..P6, one cycle each; ready is high from the
 // cycle after P6 until the next init or advance. Per pass: Np' = min(NP,
 // NOUT - p*NP), LAST, OSEG = ceil(Np'*WO/16), KBYTES = ceil(Np'/4)*16 +
-// NIN*KH*KW*ceil(Np'/8)*16, KOFF accumulated, OUT_BASE + p*OUT_GROUP_STRIDE
-// (low 32 bits with carry at advance, bits 39:32 in P1), RESID = p != 0 and
-// trk_resident. Multiplies are at most 10x10 bits, each in its own step.
+// NIN*KH*KW*ceil(Np'/R)*16 (R = 8 INT16, 16 INT8: the dense blob, also for
+// WCOMP), KOFF accumulated, OUT_BASE + p*OUT_GROUP_STRIDE (low 32 bits with
+// carry at advance, bits 39:32 in P1), RESID = p != 0 and trk_resident.
+// Multiplies are at most 10x10 bits, each in its own step.
 // Every pass_cfg bit is a register output with no logic after it (FIRST has
 // its own flop); the registers change only at init, advance and in setup.
 // ----------------------------------------------------------------------------
@@ -48,7 +49,8 @@ module lsn_seq_pass #(
 
   wire [ 9:0] nin_m1 = layer_cfg[LC_NIN_M1+:LC_NIN_M1_W];
   wire [ 9:0] nout_m1 = layer_cfg[LC_NOUT_M1+:LC_NOUT_M1_W];
-  wire [ 6:0] np_m1 = layer_cfg[LC_NP_M1+:7];  // INT16 passes: at most 128 maps
+  wire [ 7:0] np_m1 = layer_cfg[LC_NP_M1+:LC_NP_M1_W];  // INT8 passes: up to 256 maps
+  wire        int8 = layer_cfg[LC_INT8];
   wire [ 9:0] wo_m1 = layer_cfg[LC_WO_M1+:LC_WO_M1_W];
   wire [ 5:0] khkw = layer_cfg[LC_KHKW+:LC_KHKW_W];
   wire [39:0] out_base = layer_cfg[LC_OUT_BASE+:LC_OUT_BASE_W];
@@ -62,14 +64,14 @@ module lsn_seq_pass #(
   reg  [39:0] obase_q;
   reg         ocarry_q;  // carry of the low 32 bits of the pass base
   reg         last_q;
-  reg  [ 6:0] npp_m1_q;  // Np'-1
-  reg  [ 4:0] rbeats_q;  // ceil(Np'/8): 16-byte beats per weight row
-  reg  [ 5:0] bbeats_q;  // ceil(Np'/4): 16-byte beats of biases
-  reg  [16:0] owords_q;  // Np'*WO <= 2^16
-  reg  [ 9:0] krow_q;  // KH*KW*ceil(Np'/8)
-  reg  [12:0] oseg_q;
-  reg  [19:0] kmul_q;  // (NIN-1)*KH*KW*ceil(Np'/8)
-  reg  [20:0] kz_q;  // NIN*KH*KW*ceil(Np'/8)
+  reg  [ 7:0] npp_m1_q;  // Np'-1
+  reg  [ 4:0] rbeats_q;  // ceil(Np'/8) INT16, ceil(Np'/16) INT8: beats per weight row
+  reg  [ 6:0] bbeats_q;  // ceil(Np'/4): 16-byte beats of biases
+  reg  [17:0] owords_q;  // Np'*WO <= 256*518
+  reg  [ 9:0] krow_q;  // KH*KW*rbeats
+  reg  [13:0] oseg_q;  // up to 8,288 (INT8); PC_OSEG_W bits leave on the bus
+  reg  [19:0] kmul_q;  // (NIN-1)*KH*KW*rbeats
+  reg  [20:0] kz_q;  // NIN*KH*KW*rbeats
   reg  [31:0] kbytes_q;
   reg         resid_q;
 
@@ -100,7 +102,7 @@ module lsn_seq_pass #(
       ocarry_q <= 1'b0;
     end else if (advance) begin
       // not the last pass, so REM > NP and the subtraction does not wrap
-      rem_m1_q      <= rem_m1_q - {3'd0, np_m1} - 10'd1;
+      rem_m1_q      <= rem_m1_q - {2'd0, np_m1} - 10'd1;
       idx_q         <= idx_q + 10'd1;
       first_q       <= 1'b0;
       koff_q        <= koff_q + kbytes_q;
@@ -113,30 +115,31 @@ module lsn_seq_pass #(
   end
 
   // ------------------------------------------------------------ setup steps
-  wire [16:0] npp17 = {9'd0, ({1'b0, npp_m1_q} + 8'd1)};
-  wire [16:0] wo17 = {7'd0, (wo_m1 + 10'd1)};
-  wire p1_last = (rem_m1_q <= {3'd0, np_m1});
+  wire [17:0] npp18 = {9'd0, ({1'b0, npp_m1_q} + 9'd1)};
+  wire [17:0] wo18 = {7'd0, ({1'b0, wo_m1} + 11'd1)};
+  wire p1_last = (rem_m1_q <= {2'd0, np_m1});
   always @(posedge clk) begin
     case (pst_q)
       P_1: begin
         last_q   <= p1_last;
-        npp_m1_q <= p1_last ? rem_m1_q[6:0] : np_m1;
+        npp_m1_q <= p1_last ? rem_m1_q[7:0] : np_m1;
       end
       P_2: begin
-        rbeats_q <= {1'b0, npp_m1_q[6:3]} + 5'd1;
-        bbeats_q <= {1'b0, npp_m1_q[6:2]} + 6'd1;
+        // INT16 passes have Np' <= 128 (bit 7 of Np'-1 zero)
+        rbeats_q <= (int8 ? {1'b0, npp_m1_q[7:4]} : npp_m1_q[7:3]) + 5'd1;
+        bbeats_q <= {1'b0, npp_m1_q[7:2]} + 7'd1;
       end
       P_3: begin
-        owords_q <= npp17 * wo17;
+        owords_q <= npp18 * wo18;
         krow_q   <= {4'd0, khkw} * {5'd0, rbeats_q};
       end
       P_4: begin
-        oseg_q <= owords_q[16:4] + {12'd0, (owords_q[3:0] != 4'd0)};
+        oseg_q <= owords_q[17:4] + {13'd0, (owords_q[3:0] != 4'd0)};
         kmul_q <= {10'd0, nin_m1} * {10'd0, krow_q};
       end
       P_5: kz_q <= {1'b0, kmul_q} + {11'd0, krow_q};
       P_6: begin
-        kbytes_q <= {7'd0, kz_q, 4'd0} + {22'd0, bbeats_q, 4'd0};
+        kbytes_q <= {7'd0, kz_q, 4'd0} + {21'd0, bbeats_q, 4'd0};
         resid_q  <= !first_q && trk_resident;
       end
       default: ;
@@ -144,10 +147,16 @@ module lsn_seq_pass #(
   end
 
   // ------------------------------------------------------------ pass_cfg
-  assign pass_cfg[PC_IDX+:PC_IDX_W]           = idx_q;
-  assign pass_cfg[PC_NP_M1+:PC_NP_M1_W]       = {1'b0, npp_m1_q};
-  assign pass_cfg[PC_KHALF+:PC_KHALF_W]       = 1'b0;  // no next-pass prefetch yet
-  assign pass_cfg[PC_OSEG+:PC_OSEG_W]         = oseg_q;
+  assign pass_cfg[PC_IDX+:PC_IDX_W]     = idx_q;
+  assign pass_cfg[PC_NP_M1+:PC_NP_M1_W] = npp_m1_q;
+  assign pass_cfg[PC_KHALF+:PC_KHALF_W] = 1'b0;  // no next-pass prefetch yet
+  assign pass_cfg[PC_OSEG+:PC_OSEG_W]   = oseg_q[PC_OSEG_W-1:0];
+  generate
+    if (PC_OSEG_W < 14) begin : g_oseg_cut
+      // the bus field is narrower than OSEG of the widest INT8 pass
+      wire unused_oseg_hi = ^oseg_q[13:PC_OSEG_W];
+    end
+  endgenerate
   assign pass_cfg[PC_KOFF+:PC_KOFF_W]         = koff_q;
   assign pass_cfg[PC_KBYTES+:PC_KBYTES_W]     = kbytes_q;
   assign pass_cfg[PC_OUT_BASE+:PC_OUT_BASE_W] = obase_q;

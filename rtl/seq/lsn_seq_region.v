@@ -2,9 +2,10 @@
 // lsn_seq_region: region-end checks of descriptor validation.
 //
 // Checks that the input groups (NGRP x IN_GROUP_STRIDE from IN_BASE), the
-// kernel blob (KBLOB bytes from KERNEL_BASE) and the output passes
-// (NPASS x OUT_GROUP_STRIDE from OUT_BASE) end at or below 2^40 (descriptor
-// page, rules IN_REGION, KERNEL_REGION, OUT_REGION). NPASS - 1 and the last
+// kernel blob (KBLOB bytes, or KERNEL_BYTES with ksz_v2, from KERNEL_BASE)
+// and the output passes (NPASS x OUT_GROUP_STRIDE from OUT_BASE) end at or
+// below 2^40 (descriptor page, rules IN_REGION, KERNEL_REGION or
+// KBYTES_REGION, OUT_REGION). NPASS - 1 and the last
 // pass's map count come from a shift-and-subtract loop on NOUT - 1 and NP,
 // one quotient bit per cycle (no divider); KBLOB from the closed form of the
 // descriptor page. Each stage holds at most one multiply, one 32-bit add or
@@ -20,19 +21,21 @@ module lsn_seq_region (
     input  wire        start,
     // fields of the validated descriptor (stable from start to done)
     input  wire [ 9:0] nout_m1,
-    input  wire [ 6:0] np_m1,
+    input  wire [ 7:0] np_m1,     // up to 255 (INT8, VERSION 0x02)
     input  wire [ 9:0] nin_m1,
     input  wire [ 5:0] khkw,      // KH*KW
     input  wire [ 2:0] ngrp_m1,
     input  wire [39:0] in_base,
     input  wire [31:0] in_str,
     input  wire [39:0] kbase,
+    input  wire [31:0] kbytes,    // KERNEL_BYTES
+    input  wire        ksz_v2,    // VERSION 0x02: the kernel region is KERNEL_BYTES
     input  wire [39:0] out_base,
     input  wire [31:0] out_str,
     // result
     output wire        done,      // one cycle
     output reg         in_bad,    // IN_BASE + NGRP*IN_GROUP_STRIDE > 2^40
-    output reg         kb_bad,    // KERNEL_BASE + KBLOB > 2^40
+    output reg         kb_bad,    // KERNEL_BASE + KBLOB (or KERNEL_BYTES) > 2^40
     output reg         out_bad    // OUT_BASE + NPASS*OUT_GROUP_STRIDE > 2^40
 );
 
@@ -78,11 +81,11 @@ module lsn_seq_region (
   endfunction
 
   // ------------------------------------------------------------ quotient loop
-  // (NOUT-1) = Q*NP + R: trial NP << k for k = 9..0; R < NP <= 128.
+  // (NOUT-1) = Q*NP + R: trial NP << k for k = 9..0; R < NP <= 256.
   reg  [ 9:0] q_q;  // Q = NPASS - 1
   reg  [ 9:0] rem_q;  // remainder, R when the loop ends
   wire [ 3:0] kbit = 4'd10 - step_q[3:0];  // 9..0 in steps 1..10
-  wire [17:0] trial = {10'd0, {1'b0, np_m1} + 8'd1} << kbit;
+  wire [17:0] trial = {9'd0, {1'b0, np_m1} + 9'd1} << kbit;
   wire [17:0] rem18 = {8'd0, rem_q};
   wire        take = (rem18 >= trial);
 
@@ -113,7 +116,9 @@ module lsn_seq_region (
   end
 
   // ------------------------------------------------------------ pass counts
-  // Also during the loop: NIN, ceil(NP/4), ceil(NP/8) and NIN*KH*KW.
+  // Also during the loop: NIN, ceil(NP/4), ceil(NP/8) and NIN*KH*KW. KBLOB
+  // is the INT16 blob of a VERSION 0x01 descriptor (NP <= 128, NP-1 bit 7
+  // zero); for VERSION 0x02 the kernel region is KERNEL_BYTES instead.
   reg [10:0] nin_q;
   reg [ 5:0] bq_q;  // ceil(NP/4), 1..32
   reg [ 4:0] rq_q;  // ceil(NP/8), 1..16
@@ -126,8 +131,9 @@ module lsn_seq_region (
     end
     if (s5) ninkk_q <= {5'd0, nin_q} * {10'd0, khkw};
   end
-  // R < NP <= 128 when the loop ends: bits 9:7 of the remainder are zero
-  wire unused_rem = ^rem_q[9:7];
+  // R < NP <= 256 when the loop ends: bits 9:8 of the remainder are zero;
+  // KBLOB reads R and NP-1 below bit 7 (VERSION 0x01: R < NP <= 128)
+  wire unused_rem = ^{rem_q[9:7], np_m1[7]};
 
   // ------------------------------------------------------------ products after the loop
   reg [10:0] npass_q;  // Q + 1
@@ -147,6 +153,7 @@ module lsn_seq_region (
   reg [32:0] kelo_q;
   reg [43:0] kend_q;
   wire [35:0] kblob = {kb16_q[31:0], 4'd0};
+  wire [35:0] ksize = ksz_v2 ? {4'd0, kbytes} : kblob;  // inputs stable from start
 
   always @(posedge clk) begin
     if (s11) begin
@@ -174,10 +181,10 @@ module lsn_seq_region (
       oend_q[31:0]  <= oelo_q[31:0];
       oend_q[43:32] <= {4'd0, out_base[39:32]} + osize_q[43:32] + {11'd0, oelo_q[32]};
     end
-    if (s16) kelo_q <= {1'b0, kbase[31:0]} + {1'b0, kblob[31:0]};
+    if (s16) kelo_q <= {1'b0, kbase[31:0]} + {1'b0, ksize[31:0]};
     if (s17) begin
       kend_q[31:0]  <= kelo_q[31:0];
-      kend_q[43:32] <= {4'd0, kbase[39:32]} + {8'd0, kblob[35:32]} + {11'd0, kelo_q[32]};
+      kend_q[43:32] <= {4'd0, kbase[39:32]} + {8'd0, ksize[35:32]} + {11'd0, kelo_q[32]};
     end
   end
 

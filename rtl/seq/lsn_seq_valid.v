@@ -11,7 +11,8 @@
 // Result: done is high for one cycle (state V_END) NE + 27 + NGRP cycles
 // after load on a pass, earlier on a failure, with par_fail / desc_fail,
 // rule (first failing rule, numbered as on the descriptor page) and
-// par_addr ({slot, word} of the first parity mismatch).
+// par_addr ({slot, word} of the first parity mismatch). The VERSION of the
+// loaded descriptor selects the reserved masks and the VERSION 0x02 rules.
 // layer_cfg changes only between load and done; every bit of it is a
 // register output with no logic after it.
 // ----------------------------------------------------------------------------
@@ -35,7 +36,7 @@ module lsn_seq_valid #(
     output wire              done,        // one cycle
     output reg               par_fail,
     output reg               desc_fail,
-    output reg  [       5:0] rule,        // first failing rule (1..36), 0 on a pass
+    output reg  [       5:0] rule,        // first failing rule (1..41), 0 on a pass
     output reg  [       6:0] par_addr,    // {slot, word} of the first parity mismatch
     // fields of the loaded descriptor
     output wire              d_last,
@@ -106,6 +107,12 @@ module lsn_seq_valid #(
   localparam [5:0] R_IN_REGION = 6'd37;
   localparam [5:0] R_KB_REGION = 6'd38;
   localparam [5:0] R_OUT_REGION = 6'd39;
+  localparam [5:0] R_KBYTES_ZERO = 6'd40;  // VERSION 0x02 only
+  localparam [5:0] R_KBYTES_REGION = 6'd41;  // VERSION 0x02 only
+  localparam integer NW = 19;  // words of a slot (descriptor page: 16, flag, address, KERNEL_BYTES)
+  localparam integer KBW = 18;  // word index of KERNEL_BYTES in the slot
+  // OUT_CFG reserved bits of VERSION 0x02: NP-1 bit 7 (bit 17) is a field
+  localparam [31:0] OCFG_RSVD2 = LSN_DO_RSVD_MASK & ~(32'd1 << (LSN_DO_NP_LSB + 7));
 
   // ------------------------------------------------------------ states
   localparam [3:0] V_IDLE = 4'd0;
@@ -133,14 +140,14 @@ module lsn_seq_valid #(
   // it is plainly a flop output; cw[i] names word i. Word i arrives in lane
   // i mod WPB of slot entry i / WPB, with its parity bit (pb_q); the parity
   // of every word is checked from these registers in V_PAR.
-  reg  [18*32-1:0] cw_q;
-  wire [     31:0] cw                                             [0:17];
-  reg  [     17:0] pb_q;
-  wire [     17:0] perr;
+  reg  [NW*32-1:0] cw_q;
+  wire [     31:0] cw                                             [0:NW-1];
+  reg  [   NW-1:0] pb_q;
+  wire [   NW-1:0] perr;
   reg  [      1:0] slot_q;  // slot the descriptor was copied from
   genvar gw;
   generate
-    for (gw = 0; gw < 18; gw = gw + 1) begin : g_cw
+    for (gw = 0; gw < NW; gw = gw + 1) begin : g_cw
       localparam integer LANE = gw % WPB;
       localparam integer ENT_I = gw / WPB;
       localparam [3:0] ENT = ENT_I[3:0];
@@ -182,7 +189,11 @@ module lsn_seq_valid #(
   wire [ 2:0] pad_l = w_kern[LSN_DK_PL_LSB+:3];
   wire [ 2:0] pad_r = w_kern[LSN_DK_PR_LSB+:3];
   wire [ 9:0] nout_m1 = w_ocfg[LSN_DO_NOUT_LSB+:10];
-  wire [ 6:0] np_m1 = w_ocfg[LSN_DO_NP_LSB+:7];
+  // NP-1 has 8 bits in VERSION 0x02; bit 7 is reserved (RSVD_OUTCFG) in 0x01
+  wire [ 7:0] np_m1 = w_ocfg[LSN_DO_NP_LSB+:8];
+  wire [31:0] kbytes = cw[KBW];
+  wire        ver2 = (w_magic[LSN_DM_VER_LSB+:8] == LSN_DESC_VERSION2[7:0]);
+  wire        c_int8 = w_ctrl[LSN_DC_INT8];
   wire [ 1:0] clog2 = w_ocfg[LSN_DO_CLOG2_LSB+:2];
   wire [ 4:0] shift = w_ocfg[LSN_DO_SHIFT_LSB+:5];
   wire        c_pool = w_ctrl[LSN_DC_POOL];
@@ -197,18 +208,24 @@ module lsn_seq_valid #(
   assign d_addr     = {w_ahi[7:0], w_flag[31:7]};
 
   // ------------------------------------------------------------ step V_FMT
+  // Reserved fields by version: VERSION 0x01 has CTRL 15:7 and OUT_CFG bit
+  // 17 reserved, VERSION 0x02 CTRL 15:9 (INT8 and WCOMP are fields); the
+  // reserved bytes (RSVD_NZ) were checked by the fetch for the same version.
+  wire ver1 = (w_magic[LSN_DM_VER_LSB+:8] == LSN_DESC_VERSION[7:0]);
+  wire ctrl_rsvd = ver2 ? (w_ctrl[15:LSN_DC_RSVD_LSB] != 7'd0) : (w_ctrl[15:LSN_DC_INT8] != 9'd0);
+  wire [31:0] ocfg_mask = ver2 ? OCFG_RSVD2 : LSN_DO_RSVD_MASK;
   reg [5:0] fmt_rule;
   always @(*) begin
     fmt_rule = 6'd0;
     if (w_flag[0]) fmt_rule = R_FETCH;
     else if (w_magic[15:0] != LSN_DESC_MAGIC[15:0]) fmt_rule = R_MAGIC;
-    else if (w_magic[LSN_DM_VER_LSB+:8] != LSN_DESC_VERSION[7:0]) fmt_rule = R_VERSION;
+    else if (!ver1 && !ver2) fmt_rule = R_VERSION;
     else if (w_magic[31:24] != 8'd0) fmt_rule = R_RSVD_MAGIC;
-    else if (w_ctrl[15:LSN_DC_INT8] != 9'd0) fmt_rule = R_RSVD_CTRL;
+    else if (ctrl_rsvd) fmt_rule = R_RSVD_CTRL;
     else if (w_shape[31:30] != 2'd0) fmt_rule = R_RSVD_SHAPE;
     else if (w_group[31:7] != 25'd0) fmt_rule = R_RSVD_GROUP;
     else if ((w_kern & LSN_DK_RSVD_MASK) != 32'd0) fmt_rule = R_RSVD_KERNEL;
-    else if ((w_ocfg & LSN_DO_RSVD_MASK) != 32'd0) fmt_rule = R_RSVD_OUTCFG;
+    else if ((w_ocfg & ocfg_mask) != 32'd0) fmt_rule = R_RSVD_OUTCFG;
     else if (w_flag[1]) fmt_rule = R_RSVD_AREA;
     else if (w_ctrl[LSN_DC_CRC_CHECK] && w_flag[2]) fmt_rule = R_CRC;
   end
@@ -227,12 +244,15 @@ module lsn_seq_valid #(
     else if (cw[12][3:0] != 4'd0) addr_rule = R_OUT_ALIGN;
     else if (cw[6][3:0] != 4'd0) addr_rule = R_IN_STR;
     else if (cw[14][3:0] != 4'd0) addr_rule = R_OUT_STR;
+    else if (ver2 && (kbytes == 32'd0)) addr_rule = R_KBYTES_ZERO;
   end
 
   // ------------------------------------------------------------ step V_RANGE
-  // K > C  <=>  CLUSTER_LOG2 > log2(C); NP > M/K  <=>  NP-1 >= M >> CLUSTER_LOG2.
+  // K > C  <=>  CLUSTER_LOG2 > log2(C); NP > M/K  <=>  NP-1 >= M >> CLUSTER_LOG2;
+  // an INT8 layer (VERSION 0x02) carries two maps per MAC block: 2*M/K.
   wire [3:0] k_val = 4'd1 << clog2;
   wire [7:0] lanes = M_LIM >> clog2;
+  wire [8:0] np_lim = (ver2 && c_int8) ? {lanes, 1'b0} : {1'b0, lanes};
   reg  [5:0] range_rule;
   always @(*) begin
     range_rule = 6'd0;
@@ -245,8 +265,8 @@ module lsn_seq_valid #(
     else if (pad_l > kw_m1) range_rule = R_PAD_LEFT;
     else if (pad_r > kw_m1) range_rule = R_PAD_RIGHT;
     else if ({1'b0, k_val} > C_LIM) range_rule = R_CLUSTER;
-    else if ({1'b0, np_m1} >= lanes) range_rule = R_NP_LANES;
-    else if ({3'd0, np_m1} > nout_m1) range_rule = R_NP_NOUT;
+    else if ({1'b0, np_m1} >= np_lim) range_rule = R_NP_LANES;
+    else if ({2'd0, np_m1} > nout_m1) range_rule = R_NP_NOUT;
   end
 
   // ------------------------------------------------------------ derived registers
@@ -335,7 +355,7 @@ module lsn_seq_valid #(
       V_SEGL:  vst_d = V_RGN;
       V_RGN: begin
         if (rg_done) begin
-          rule_d = rg_in_bad ? R_IN_REGION : (rg_kb_bad ? R_KB_REGION :
+          rule_d = rg_in_bad ? R_IN_REGION : (rg_kb_bad ? (ver2 ? R_KBYTES_REGION : R_KB_REGION) :
               (rg_out_bad ? R_OUT_REGION : 6'd0));
           fail_d = rg_in_bad || rg_kb_bad || rg_out_bad;
           vst_d = V_END;
@@ -370,11 +390,11 @@ module lsn_seq_valid #(
   end
 
   function [4:0] first_set;
-    input [17:0] v;
+    input [NW-1:0] v;
     integer j;
     begin
       first_set = 5'd0;
-      for (j = 17; j >= 0; j = j - 1) if (v[j]) first_set = j[4:0];
+      for (j = NW - 1; j >= 0; j = j - 1) if (v[j]) first_set = j[4:0];
     end
   endfunction
 
@@ -451,6 +471,8 @@ module lsn_seq_valid #(
       .in_base ({cw[5][7:0], cw[4]}),
       .in_str  (cw[6]),
       .kbase   ({cw[11][7:0], cw[10]}),
+      .kbytes  (kbytes),
+      .ksz_v2  (ver2),
       .out_base({cw[13][7:0], cw[12]}),
       .out_str (cw[14]),
       .done    (rg_done),
@@ -473,15 +495,15 @@ module lsn_seq_valid #(
   assign layer_cfg[LC_PADL+:LC_PADL_W]         = pad_l;
   assign layer_cfg[LC_PADR+:LC_PADR_W]         = pad_r;
   assign layer_cfg[LC_NOUT_M1+:LC_NOUT_M1_W]   = nout_m1;
-  assign layer_cfg[LC_NP_M1+:LC_NP_M1_W]       = {1'b0, np_m1};  // 8 bits with INT8
+  assign layer_cfg[LC_NP_M1+:LC_NP_M1_W]       = np_m1;
   assign layer_cfg[LC_CLOG2+:LC_CLOG2_W]       = clog2;
   assign layer_cfg[LC_SHIFT+:LC_SHIFT_W]       = shift;
   assign layer_cfg[LC_RELU+:LC_RELU_W]         = w_ctrl[LSN_DC_RELU];
   assign layer_cfg[LC_POOL+:LC_POOL_W]         = c_pool;
   assign layer_cfg[LC_POOLC+:LC_POOLC_W]       = poolc_q;
-  // VERSION 0x02 fields: a VERSION 0x01 descriptor has neither mode bit set
-  assign layer_cfg[LC_INT8+:LC_INT8_W]         = 1'b0;
-  assign layer_cfg[LC_WCOMP+:LC_WCOMP_W]       = 1'b0;
+  // VERSION 0x02 fields: zero in a VERSION 0x01 descriptor that passed
+  assign layer_cfg[LC_INT8+:LC_INT8_W]         = c_int8;
+  assign layer_cfg[LC_WCOMP+:LC_WCOMP_W]       = w_ctrl[LSN_DC_WCOMP];
   assign layer_cfg[LC_HCV_M1+:LC_HCV_M1_W]     = hcv_m1_q[9:0];
   assign layer_cfg[LC_WCV_M1+:LC_WCV_M1_W]     = wcv_m1_q[9:0];
   assign layer_cfg[LC_HO_M1+:LC_HO_M1_W]       = ho_m1_q;
@@ -496,6 +518,6 @@ module lsn_seq_valid #(
   assign layer_cfg[LC_OUT_BASE+:LC_OUT_BASE_W] = {cw[13][7:0], cw[12]};
   assign layer_cfg[LC_OUT_STR+:LC_OUT_STR_W]   = cw[14];
   assign layer_cfg[LC_TAG+:LC_TAG_W]           = d_tag;
-  assign layer_cfg[LC_KBYTES+:LC_KBYTES_W]     = 32'd0;
+  assign layer_cfg[LC_KBYTES+:LC_KBYTES_W]     = kbytes;
 
 endmodule
