@@ -5,7 +5,10 @@
 // unpacker clears); granted lines at consecutive ring addresses within a
 // pass; line tail_line-1 never queued; in_grp_done one-hot; event pulses one
 // cycle wide; in_sel changes only after a cycle without in_ready; the writer
-// position never moves back within a pass.
+// position never moves back within a pass. INT8: the layer mode is constant
+// while a pass is parsed, the owed pad-byte flag is set only with owed value
+// words, and an odd error address (only a pad byte has one) only in an INT8
+// layer.
 // ----------------------------------------------------------------------------
 module lsn_unpack_chk #(
     parameter integer LA_W = 15
@@ -28,7 +31,12 @@ module lsn_unpack_chk #(
     input wire [     2:0] in_sel,
     input wire            in_ready,
     input wire [     9:0] wr_row,
-    input wire [     2:0] wr_grp
+    input wire [     2:0] wr_grp,
+    input wire            int8,         // layer_cfg INT8
+    input wire            run,          // the parser runs a pass
+    input wire [     4:0] owed,         // value words owed by the last segment
+    input wire            owed_odd,     // ... the last of them has a pad byte
+    input wire [    39:0] fmt_addr
 );
   reg            seen_q;  // a line was granted in this pass
   reg [LA_W-1:0] last_q;
@@ -85,6 +93,19 @@ module lsn_unpack_chk #(
       {wr_row, wr_grp}
   )))
   else $error("unpack: writer position moved back");
+  a_int8_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (run && $past(run)) |-> $stable(int8))
+  else $error("unpack: layer mode changed during a pass");
+  a_owed_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) owed_odd |-> (owed != 5'd0) && int8)
+  else $error("unpack: pad-byte flag without owed words or outside INT8");
+  a_odd_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) (fmt_ev && fmt_addr[0]) |-> int8)
+  else $error("unpack: odd format error address in an INT16 layer");
+  c_owed_odd :
+  cover property (@(posedge clk) disable iff (!rst_n) owed_odd);
+  c_pad_byte_err :
+  cover property (@(posedge clk) disable iff (!rst_n) fmt_ev && fmt_addr[0]);
 endmodule
 
 bind lsn_unpack lsn_unpack_chk #(
@@ -108,5 +129,10 @@ bind lsn_unpack lsn_unpack_chk #(
     .in_sel     (in_sel),
     .in_ready   (in_ready),
     .wr_row     (wr_row),
-    .wr_grp     (wr_grp)
+    .wr_grp     (wr_grp),
+    .int8       (layer_cfg[LC_INT8]),
+    .run        (u_parse.run),
+    .owed       (u_parse.owed_q),
+    .owed_odd   (u_parse.owed_odd_q),
+    .fmt_addr   (fmt_addr)
 );

@@ -11,8 +11,11 @@
 //           the next group's holding register (same cycle) or head beat.
 // Handshake: in_valid/in_ready with in_sel (a register); everything moves
 //           only with adv (from lsn_unpack_pack).
-// Errors:   set padding bit, beat with in_end used up before the group's H
-//           rows: fmt_ev two cycles after the S2 cycle, then state ERR.
+// Errors:   set padding bit, INT8 non-zero pad byte, beat with in_end used
+//           up before the group's H rows: fmt_ev two cycles after the S2
+//           cycle (the lowest faulty byte address), then state ERR.
+// INT8:     a segment's list is ceil(k/2) words (lsn_unpack_nx); the pad
+//           byte of an odd count is checked in the beat that holds it.
 // ----------------------------------------------------------------------------
 module lsn_unpack_parse #(
     parameter integer BW  = 8,    // words per beat
@@ -87,6 +90,7 @@ module lsn_unpack_parse #(
   wire [   SG_W-1:0] segl = layer_cfg[LC_SEGL+:LC_SEGL_W];
   wire [       39:0] in_base = layer_cfg[LC_IN_BASE+:LC_IN_BASE_W];
   wire [       31:0] in_str = layer_cfg[LC_IN_STR+:LC_IN_STR_W];
+  wire               int8 = layer_cfg[LC_INT8];
   wire               start = pass_start & ~pass_cfg[PC_RESID];
   wire               single = (ngrp_m1 == 3'd0);
 
@@ -96,10 +100,13 @@ module lsn_unpack_parse #(
   reg  [  BW*16-1:0] r1_w_q;
   reg  [BW*NX_W-1:0] r1_nx_q;
   reg  [  BW*BW-1:0] r1_nxoh_q;
+  reg  [     BW-1:0] r1_odd_q;  // INT8: the list of word j ends in a pad byte
+  reg  [     BW-1:0] r1_pbad_q;  // INT8: ... and that pad byte, in the beat, is not zero
   reg                r1_end_q;  // the beat is the last of the group's stride
   reg  [       39:0] r1_addr_q;
   reg  [     PW-1:0] o_q;  // first unused word of S1
   reg  [   NX_W-1:0] owed_q;  // values still owed by the last segment
+  reg                owed_odd_q;  // INT8: their last word has a pad byte
   reg  [   SG_W-1:0] segs_q;  // segments of the row not yet seen
   reg  [        9:0] row_q;
   reg  [        2:0] grp_q;  // group parsed = in_sel
@@ -108,12 +115,12 @@ module lsn_unpack_parse #(
   reg  [       15:0] padl_q;  // and of the last group's
   // holding registers, one per group
   reg  [     NG-1:0] hv_q;
-  reg  [  BW*16-1:0] hw_q                                                    [0:NG-1];
-  reg  [     PW-1:0] hoff_q                                                  [0:NG-1];
+  reg  [  BW*16-1:0] hw_q                                                                [0:NG-1];
+  reg  [     PW-1:0] hoff_q                                                              [0:NG-1];
   reg  [     NG-1:0] hend_q;
-  reg  [       39:0] haddr_q                                                 [0:NG-1];
+  reg  [       39:0] haddr_q                                                             [0:NG-1];
   // next beat address of each group, and the base of the next new group
-  reg  [       39:0] nba_q                                                   [0:NG-1];
+  reg  [       39:0] nba_q                                                               [0:NG-1];
   reg  [       39:0] nbase_q;
   // chunk register (S2)
   reg                c_v_q;
@@ -128,7 +135,12 @@ module lsn_unpack_parse #(
   // error pipeline and group-done pulses
   reg                err_v_q;
   reg  [       39:0] err_base_q;
-  reg  [        5:0] err_off_q;
+  reg                err_cpad_q;  // pad byte of an owed list (word owed-1)
+  reg  [     PW-1:0] err_owed_q;
+  reg  [     BW-1:0] err_pbv_q;  // chunk segments with a bad pad byte (k order)
+  reg  [BW*NX_W-1:0] err_nxe_q;  // their list ends
+  reg                err_pbit_q;  // padding bit of the row's last segment
+  reg  [     PW-1:0] err_phit_q;
   reg                fmt_ev_q;
   reg  [       39:0] fmt_addr_q;
   reg  [        7:0] gdone_q;
@@ -140,33 +152,45 @@ module lsn_unpack_parse #(
   wire [  BW*16-1:0] hold_w = hw_q[gnx];
   wire [BW*NX_W-1:0] a_nx;
   wire [  BW*BW-1:0] a_nxoh;
+  wire [     BW-1:0] a_odd;
+  wire [     BW-1:0] a_pbad;
   wire [BW*NX_W-1:0] b_nx;
   wire [  BW*BW-1:0] b_nxoh;
+  wire [     BW-1:0] b_odd;
+  wire [     BW-1:0] b_pbad;
 
   lsn_unpack_nx #(
       .BW(BW)
   ) u_nx_in (
+      .int8 (int8),
       .words(in_data),
       .nx   (a_nx),
-      .nxoh (a_nxoh)
+      .nxoh (a_nxoh),
+      .odd  (a_odd),
+      .pbad (a_pbad)
   );
 
   lsn_unpack_nx #(
       .BW(BW)
   ) u_nx_hold (
+      .int8 (int8),
       .words(hold_w),
       .nx   (b_nx),
-      .nxoh (b_nxoh)
+      .nxoh (b_nxoh),
+      .odd  (b_odd),
+      .pbad (b_pbad)
   );
 
   // ---------------------------------------------------------------- S2: chains
   reg     [BW-1:0] padbad;
+  reg     [BW-1:0] hbnz;  // high byte of word j not zero
   wire    [  15:0] padm = (grp_q == ngrp_m1) ? padl_q : padf_q;
   integer          j;
 
   always @(*) begin
     for (j = 0; j < BW; j = j + 1) begin
       padbad[j] = |(r1_w_q[16*j+:16] & padm);
+      hbnz[j]   = |r1_w_q[16*j+8+:8];
     end
   end
 
@@ -176,6 +200,10 @@ module lsn_unpack_parse #(
   wire [     BW*BW-1:0] ch_pb;
   wire [     BW*BW-1:0] ch_nseg;
   wire [   BW*NX_W-1:0] ch_owed;
+  wire [     BW*BW-1:0] ch_od;
+  wire [     BW*BW-1:0] ch_pbk;
+  wire [     BW*BW-1:0] ch_pbp;
+  wire [        BW-1:0] ch_odl;
 
   lsn_unpack_chain #(
       .BW(BW),
@@ -184,12 +212,18 @@ module lsn_unpack_parse #(
       .nxoh   (r1_nxoh_q),
       .nx     (r1_nx_q),
       .padbad (padbad),
+      .odd    (r1_odd_q),
+      .pbyte  (r1_pbad_q),
       .vld    (ch_vld),
       .nxe    (ch_nxe),
       .pos    (ch_pos),
       .pb     (ch_pb),
+      .od     (ch_od),
+      .pbk    (ch_pbk),
+      .pbp    (ch_pbp),
       .nseg_oh(ch_nseg),
-      .owed   (ch_owed)
+      .owed   (ch_owed),
+      .odl    (ch_odl)
   );
 
   // ---------------------------------------------------------------- S2: select
@@ -206,6 +240,13 @@ module lsn_unpack_parse #(
   reg                   pb_hit;
   reg     [   SG_W-1:0] sl_after;  // segs_q minus the segments of the beat
   reg     [   NX_W-1:0] owed_after;
+  reg                   odd_hit;  // INT8: the row's last segment has an odd count
+  reg                   pbp_hit;  // INT8: a bad pad byte up to that segment
+  reg                   odd_after;  // INT8: the beat's last segment has an odd count
+  reg                   pbp_all;  // INT8: a bad pad byte among the beat's segments
+  reg     [     BW-1:0] pbk_sel;  // pad-byte flags of the segments from s_pos
+  reg     [BW*NX_W-1:0] nxe_sel;  // their list ends
+  reg     [     BW-1:0] tk;  // k <= segs_q - 1: segment k+1 is in the row
   integer               k;
   integer               s;
 
@@ -213,6 +254,10 @@ module lsn_unpack_parse #(
     for (k = 0; k < BW; k = k + 1) begin
       lkoh[k] = (segs_q == (k[SG_W-1:0] + 1'b1));
       sl_minus[k*SG_W+:SG_W] = segs_q - (k[SG_W-1:0] + 1'b1);
+    end
+    for (k = 0; k < BW; k = k + 1) begin
+      tk[k] = 1'b0;
+      for (s = k; s < BW; s = s + 1) tk[k] = tk[k] | lkoh[s];
     end
   end
 
@@ -223,21 +268,43 @@ module lsn_unpack_parse #(
     pb_hit     = 1'b0;
     sl_after   = {SG_W{1'b0}};
     owed_after = {NX_W{1'b0}};
+    odd_hit    = 1'b0;
+    pbp_hit    = 1'b0;
+    odd_after  = 1'b0;
+    pbp_all    = 1'b0;
+    pbk_sel    = {BW{1'b0}};
+    nxe_sel    = {BW * NX_W{1'b0}};
     for (s = 0; s < BW; s = s + 1) begin
       if (s_pos == s[PW-1:0]) begin
         owed_after = owed_after | ch_owed[s*NX_W+:NX_W];
+        odd_after  = odd_after | ch_odl[s];
+        pbk_sel    = pbk_sel | ch_pbk[s*BW+:BW];
+        nxe_sel    = nxe_sel | ch_nxe[s*BW*NX_W+:BW*NX_W];
         for (k = 0; k < BW; k = k + 1) begin
           if (lkoh[k] && ch_vld[s*BW+k]) begin
-            hit    = 1'b1;
-            e_hit  = e_hit | ch_nxe[(s*BW+k)*NX_W+:NX_W];
-            p_hit  = p_hit | ch_pos[(s*BW+k)*PW+:PW];
-            pb_hit = pb_hit | ch_pb[s*BW+k];
+            hit     = 1'b1;
+            e_hit   = e_hit | ch_nxe[(s*BW+k)*NX_W+:NX_W];
+            p_hit   = p_hit | ch_pos[(s*BW+k)*PW+:PW];
+            pb_hit  = pb_hit | ch_pb[s*BW+k];
+            odd_hit = odd_hit | ch_od[s*BW+k];
+            pbp_hit = pbp_hit | ch_pbp[s*BW+k];
           end
           if (ch_nseg[s*BW+k]) begin
             sl_after = sl_after | sl_minus[k*SG_W+:SG_W];
+            pbp_all  = pbp_all | ch_pbp[s*BW+k];
           end
         end
       end
+    end
+  end
+
+  // INT8: the pad byte of a list owed from an earlier beat is the high byte
+  // of word owed-1, when the owed words end in this beat (owed 1..BW)
+  reg cpad_bad;
+  always @(*) begin
+    cpad_bad = 1'b0;
+    for (j = 0; j < BW; j = j + 1) begin
+      if (owed_q == (j[NX_W-1:0] + 1'b1)) cpad_bad = owed_odd_q & hbnz[j];
     end
   end
 
@@ -245,15 +312,21 @@ module lsn_unpack_parse #(
   reg            row_end;  // the pair ends at word e_pos
   reg [  EW-1:0] e_pos;  // word after the chunk
   reg [NX_W-1:0] owed_n;
+  reg            owed_odd_n;
   reg [SG_W-1:0] segs_n;
   reg            pad_err;
+  reg            pbyte_err;  // INT8: a non-zero pad byte
+  reg            chunk_segs;  // the chunk holds segments (pad-byte flags of the chain)
 
   always @(*) begin
-    row_end = 1'b0;
-    e_pos   = BW[EW-1:0];
-    owed_n  = owed_q - BW[NX_W-1:0];
-    segs_n  = segs_q;
-    pad_err = 1'b0;
+    row_end    = 1'b0;
+    e_pos      = BW[EW-1:0];
+    owed_n     = owed_q - BW[NX_W-1:0];
+    owed_odd_n = owed_odd_q & (owed_q > BW[NX_W-1:0]);
+    segs_n     = segs_q;
+    pad_err    = 1'b0;
+    pbyte_err  = cpad_bad;
+    chunk_segs = 1'b0;
     if (lk_zero) begin
       // all segments seen: the row ends after the owed values
       if (owed_q <= BW[NX_W-1:0]) begin
@@ -263,17 +336,23 @@ module lsn_unpack_parse #(
     end else if (all_vals) begin
       // the whole beat is values of the last segment
     end else if (hit) begin
-      pad_err = pb_hit;
+      pad_err    = pb_hit;
+      pbyte_err  = cpad_bad | pbp_hit;
+      chunk_segs = 1'b1;
       if (e_hit <= BW[NX_W-1:0]) begin
         row_end = 1'b1;
         e_pos   = e_hit[EW-1:0];
       end else begin
-        segs_n = {SG_W{1'b0}};
-        owed_n = e_hit - BW[NX_W-1:0];
+        segs_n     = {SG_W{1'b0}};
+        owed_n     = e_hit - BW[NX_W-1:0];
+        owed_odd_n = odd_hit;
       end
     end else begin
-      segs_n = sl_after;
-      owed_n = owed_after;
+      segs_n     = sl_after;
+      owed_n     = owed_after;
+      owed_odd_n = odd_after & (owed_after != {NX_W{1'b0}});
+      pbyte_err  = cpad_bad | pbp_all;
+      chunk_segs = 1'b1;
     end
   end
 
@@ -284,7 +363,7 @@ module lsn_unpack_parse #(
   wire stride_err = r1_end_q & used_all & ~(row_end & last_row);
   wire running = (st_q == ST_RUN);
   wire step = running & r1_v_q & adv & ~ovf_stop;  // S2 acts on S1
-  wire fmt_err = step & (pad_err | stride_err);
+  wire fmt_err = step & (pad_err | pbyte_err | stride_err);
   wire step_ok = step & ~fmt_err;
   wire rend = step_ok & row_end;
   wire [2:0] grp_n = last_grp ? 3'd0 : grp_q + 3'd1;
@@ -330,40 +409,43 @@ module lsn_unpack_parse #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_q     <= ST_IDLE;
-      r1_v_q   <= 1'b0;
-      owed_q   <= {NX_W{1'b0}};
-      segs_q   <= {SG_W{1'b0}};
-      row_q    <= 10'd0;
-      grp_q    <= 3'd0;
-      fresh_q  <= 1'b0;
-      o_q      <= {PW{1'b0}};
-      hv_q     <= {NG{1'b0}};
-      c_v_q    <= 1'b0;
-      err_v_q  <= 1'b0;
-      fmt_ev_q <= 1'b0;
-      gdone_q  <= 8'd0;
+      st_q       <= ST_IDLE;
+      r1_v_q     <= 1'b0;
+      owed_q     <= {NX_W{1'b0}};
+      owed_odd_q <= 1'b0;
+      segs_q     <= {SG_W{1'b0}};
+      row_q      <= 10'd0;
+      grp_q      <= 3'd0;
+      fresh_q    <= 1'b0;
+      o_q        <= {PW{1'b0}};
+      hv_q       <= {NG{1'b0}};
+      c_v_q      <= 1'b0;
+      err_v_q    <= 1'b0;
+      fmt_ev_q   <= 1'b0;
+      gdone_q    <= 8'd0;
     end else begin
       st_q     <= st_d;
       err_v_q  <= fmt_err & ~clr;
       fmt_ev_q <= err_v_q & ~clr;
       gdone_q  <= (rend & last_row & ~clr) ? (8'd1 << grp_q) : 8'd0;
       if (clr || (running && (fmt_err || ovf_stop))) begin
-        r1_v_q  <= 1'b0;
-        hv_q    <= {NG{1'b0}};
-        c_v_q   <= 1'b0;
-        owed_q  <= {NX_W{1'b0}};
-        o_q     <= {PW{1'b0}};
-        segs_q  <= single ? segl : segf;
-        row_q   <= 10'd0;
-        grp_q   <= 3'd0;
-        fresh_q <= 1'b1;
+        r1_v_q     <= 1'b0;
+        hv_q       <= {NG{1'b0}};
+        c_v_q      <= 1'b0;
+        owed_q     <= {NX_W{1'b0}};
+        owed_odd_q <= 1'b0;
+        o_q        <= {PW{1'b0}};
+        segs_q     <= single ? segl : segf;
+        row_q      <= 10'd0;
+        grp_q      <= 3'd0;
+        fresh_q    <= 1'b1;
       end else if (adv) begin
         c_v_q <= step_ok;
         if (step_ok) begin
           fresh_q <= row_end;
-          owed_q  <= row_end ? {NX_W{1'b0}} : owed_n;
-          segs_q  <= row_end ? seg_of_n : segs_n;
+          owed_q <= row_end ? {NX_W{1'b0}} : owed_n;
+          owed_odd_q <= ~row_end & owed_odd_n;
+          segs_q <= row_end ? seg_of_n : segs_n;
           if (rend) begin
             grp_q <= grp_n;
             if (last_grp) begin
@@ -416,12 +498,16 @@ module lsn_unpack_parse #(
         r1_w_q    <= hold_w;
         r1_nx_q   <= b_nx;
         r1_nxoh_q <= b_nxoh;
+        r1_odd_q  <= b_odd;
+        r1_pbad_q <= b_pbad;
         r1_end_q  <= hend_q[grp_n];
         r1_addr_q <= haddr_q[grp_n];
       end else if (load_in) begin
         r1_w_q    <= in_data;
         r1_nx_q   <= a_nx;
         r1_nxoh_q <= a_nxoh;
+        r1_odd_q  <= a_odd;
+        r1_pbad_q <= a_pbad;
         r1_end_q  <= in_end;
         r1_addr_q <= nba_q[grp_q];
       end
@@ -442,13 +528,45 @@ module lsn_unpack_parse #(
         c_addr_q  <= r1_addr_q;
       end
     end
-    // error address: the segment, or the byte after the end beat
+    // error address, formed in the next cycle: the lowest faulty byte of
+    // the beat, or the byte after the end beat
     if (fmt_err) begin
       err_base_q <= r1_addr_q;
-      err_off_q  <= pad_err ? {{(5 - PW) {1'b0}}, p_hit, 1'b0} : BB[5:0];
+      err_cpad_q <= cpad_bad;
+      err_owed_q <= owed_q[PW-1:0];
+      err_pbv_q  <= chunk_segs ? (pbk_sel & (hit ? tk : {BW{1'b1}})) : {BW{1'b0}};
+      err_nxe_q  <= nxe_sel;
+      err_pbit_q <= pad_err;
+      err_phit_q <= p_hit;
     end
     if (err_v_q) begin
-      fmt_addr_q <= err_base_q + {34'd0, err_off_q};
+      fmt_addr_q <= err_in_beat ? {err_base_q[39:PW+1], err_off} : (err_base_q + BB40);
+    end
+  end
+
+  // the first chunk segment with a bad pad byte (segments in stream order)
+  // and the byte offset in the beat of the first faulty byte
+  reg     [PW-1:0] pbw;  // word of that pad byte
+  reg              pbv_any;
+  reg     [  PW:0] err_off;
+  reg              err_in_beat;
+  integer          q;
+  always @(*) begin
+    pbw     = {PW{1'b0}};
+    pbv_any = 1'b0;
+    for (q = BW - 1; q >= 0; q = q - 1) begin
+      if (err_pbv_q[q]) begin
+        pbv_any = 1'b1;
+        pbw     = err_nxe_q[q*NX_W+:PW] - 1'b1;  // nx - 1 < BW here
+      end
+    end
+    err_in_beat = 1'b1;
+    if (err_cpad_q) err_off = {err_owed_q[PW-1:0] - 1'b1, 1'b1};
+    else if (err_pbit_q && (!pbv_any || (err_phit_q <= pbw))) err_off = {err_phit_q, 1'b0};
+    else if (pbv_any) err_off = {pbw, 1'b1};
+    else begin
+      err_off     = {(PW + 1) {1'b0}};
+      err_in_beat = 1'b0;
     end
   end
 
