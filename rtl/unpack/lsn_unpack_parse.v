@@ -476,6 +476,32 @@ module lsn_unpack_parse #(
     end
   end
 
+  // the first chunk segment with a bad pad byte (segments in stream order)
+  // and the byte offset in the beat of the first faulty byte
+  reg     [PW-1:0] pbw;  // word of that pad byte
+  reg              pbv_any;
+  reg     [  PW:0] err_off;
+  reg              err_in_beat;
+  integer          q;
+  always @(*) begin
+    pbw     = {PW{1'b0}};
+    pbv_any = 1'b0;
+    for (q = BW - 1; q >= 0; q = q - 1) begin
+      if (err_pbv_q[q]) begin
+        pbv_any = 1'b1;
+        pbw     = err_nxe_q[q*NX_W+:PW] - 1'b1;  // nx - 1 < BW here
+      end
+    end
+    err_in_beat = 1'b1;
+    if (err_cpad_q) err_off = {err_owed_q[PW-1:0] - 1'b1, 1'b1};
+    else if (err_pbit_q && (!pbv_any || (err_phit_q <= pbw))) err_off = {err_phit_q, 1'b0};
+    else if (pbv_any) err_off = {pbw, 1'b1};
+    else begin
+      err_off     = {(PW + 1) {1'b0}};
+      err_in_beat = 1'b0;
+    end
+  end
+
   // ---------------------------------------------------------------- datapath registers
   always @(posedge clk) begin
     if (start) begin
@@ -541,32 +567,6 @@ module lsn_unpack_parse #(
     end
     if (err_v_q) begin
       fmt_addr_q <= err_in_beat ? {err_base_q[39:PW+1], err_off} : (err_base_q + BB40);
-    end
-  end
-
-  // the first chunk segment with a bad pad byte (segments in stream order)
-  // and the byte offset in the beat of the first faulty byte
-  reg     [PW-1:0] pbw;  // word of that pad byte
-  reg              pbv_any;
-  reg     [  PW:0] err_off;
-  reg              err_in_beat;
-  integer          q;
-  always @(*) begin
-    pbw     = {PW{1'b0}};
-    pbv_any = 1'b0;
-    for (q = BW - 1; q >= 0; q = q - 1) begin
-      if (err_pbv_q[q]) begin
-        pbv_any = 1'b1;
-        pbw     = err_nxe_q[q*NX_W+:PW] - 1'b1;  // nx - 1 < BW here
-      end
-    end
-    err_in_beat = 1'b1;
-    if (err_cpad_q) err_off = {err_owed_q[PW-1:0] - 1'b1, 1'b1};
-    else if (err_pbit_q && (!pbv_any || (err_phit_q <= pbw))) err_off = {err_phit_q, 1'b0};
-    else if (pbv_any) err_off = {pbw, 1'b1};
-    else begin
-      err_off     = {(PW + 1) {1'b0}};
-      err_in_beat = 1'b0;
     end
   end
 
