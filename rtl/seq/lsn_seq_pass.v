@@ -14,7 +14,7 @@
 // ----------------------------------------------------------------------------
 module lsn_seq_pass #(
     parameter integer LCW = 409,  // LC_W of lsn_defs.vh
-    parameter integer PCW = 139   // PC_W of lsn_defs.vh
+    parameter integer PCW = 140   // PC_W of lsn_defs.vh
 ) (
     input  wire           clk,
     input  wire           rst_n,
@@ -35,6 +35,9 @@ module lsn_seq_pass #(
   generate
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
       $error("lsn_seq_pass: LCW/PCW differ from LC_W/PC_W");
+    end
+    if (PC_OSEG_W != 14 || PC_NP_M1_W != 8) begin : g_bad_fields
+      $error("lsn_seq_pass: PC_OSEG_W must be 14 and PC_NP_M1_W 8 (INT8 passes)");
     end
   endgenerate
 
@@ -69,7 +72,7 @@ module lsn_seq_pass #(
   reg  [ 6:0] bbeats_q;  // ceil(Np'/4): 16-byte beats of biases
   reg  [17:0] owords_q;  // Np'*WO <= 256*518
   reg  [ 9:0] krow_q;  // KH*KW*rbeats
-  reg  [13:0] oseg_q;  // up to 8,288 (INT8); PC_OSEG_W bits leave on the bus
+  reg  [13:0] oseg_q;  // up to 8,288 (INT8)
   reg  [19:0] kmul_q;  // (NIN-1)*KH*KW*rbeats
   reg  [20:0] kz_q;  // NIN*KH*KW*rbeats
   reg  [31:0] kbytes_q;
@@ -147,16 +150,10 @@ module lsn_seq_pass #(
   end
 
   // ------------------------------------------------------------ pass_cfg
-  assign pass_cfg[PC_IDX+:PC_IDX_W]     = idx_q;
-  assign pass_cfg[PC_NP_M1+:PC_NP_M1_W] = npp_m1_q;
-  assign pass_cfg[PC_KHALF+:PC_KHALF_W] = 1'b0;  // no next-pass prefetch yet
-  assign pass_cfg[PC_OSEG+:PC_OSEG_W]   = oseg_q[PC_OSEG_W-1:0];
-  generate
-    if (PC_OSEG_W < 14) begin : g_oseg_cut
-      // the bus field is narrower than OSEG of the widest INT8 pass
-      wire unused_oseg_hi = ^oseg_q[13:PC_OSEG_W];
-    end
-  endgenerate
+  assign pass_cfg[PC_IDX+:PC_IDX_W]           = idx_q;
+  assign pass_cfg[PC_NP_M1+:PC_NP_M1_W]       = npp_m1_q;
+  assign pass_cfg[PC_KHALF+:PC_KHALF_W]       = 1'b0;  // no next-pass prefetch in this loop
+  assign pass_cfg[PC_OSEG+:PC_OSEG_W]         = oseg_q;  // 14 bits with INT8
   assign pass_cfg[PC_KOFF+:PC_KOFF_W]         = koff_q;
   assign pass_cfg[PC_KBYTES+:PC_KBYTES_W]     = kbytes_q;
   assign pass_cfg[PC_OUT_BASE+:PC_OUT_BASE_W] = obase_q;
