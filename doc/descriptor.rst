@@ -349,7 +349,9 @@ section Next release).
   streams); biases stay int32 and the accumulation int32, modular. A MAC
   block carries two output maps, so NP may be up to 2*M/K (256 on
   front-camera with K = 1, 64 on driver-monitor); the bank capacity rule is
-  unchanged (``ceil(NIN/K)*KH*KW`` bank words).
+  unchanged (``ceil(NIN/K)*KH*KW`` bank words). A layer whose output
+  another layer reads uses NP <= 128: the next layer reads each pass's
+  stream as one group with CPG = NP, and CPG <= 128 in both modes.
 * CTRL.WCOMP: the weights of each pass are stored compressed (below), in
   INT16 or INT8 layers.
 * KERNEL_BYTES: the blob's size in bytes, not zero; the blob ends at or

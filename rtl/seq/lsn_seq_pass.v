@@ -119,7 +119,7 @@ module lsn_seq_pass #(
 
   // ------------------------------------------------------------ setup steps
   wire [17:0] npp18 = {9'd0, ({1'b0, npp_m1_q} + 9'd1)};
-  wire [17:0] wo18 = {7'd0, ({1'b0, wo_m1} + 11'd1)};
+  wire [16:0] wo17 = {7'd0, (wo_m1 + 10'd1)};
   wire p1_last = (rem_m1_q <= {2'd0, np_m1});
   always @(posedge clk) begin
     case (pst_q)
@@ -133,7 +133,7 @@ module lsn_seq_pass #(
         bbeats_q <= {1'b0, npp_m1_q[7:2]} + 7'd1;
       end
       P_3: begin
-        owords_q <= npp18 * wo18;
+        owords_q <= npp18 * {1'b0, wo17};
         krow_q   <= {4'd0, khkw} * {5'd0, rbeats_q};
       end
       P_4: begin
