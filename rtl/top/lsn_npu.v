@@ -218,17 +218,11 @@ module lsn_npu (
   wire [  LSN_C*LSN_C_W-1:0] slc_kw_slice;
   wire [       LSN_C*16-1:0] slc_kw_be;
   wire [LSN_C*LSN_KB_AW-1:0] slc_kw_addr;
-  wire [          LSN_C-1:0] slc_kwr_half;
-  // the half of each kernel write: reaches the slices with the kernel-bank
-  // halves of lsn_part_slice (until then the banks are used whole and the
-  // sequencer does not prefetch, so every write has kwr_half = 0)
-  wire                       unused_kwr_half = ^slc_kwr_half;
   wire [      LSN_C*256-1:0] slc_kw_data;
   wire [          LSN_C-1:0] slc_kwr_half;
   wire [          LSN_C-1:0] slc_kl_pass_done;
   wire [          LSN_C-1:0] slc_hand_valid;
   wire [   LSN_C*SLC_HW-1:0] slc_hand_data;
-  wire [    LSN_C*16*64-1:0] slc_hand_set0;
   wire [          LSN_C-1:0] slc_credit_ret;
   // PRE RAMs: SEC-DED events, injection and MBIST bus copy
   wire                       pre_ce_ev;
@@ -546,23 +540,6 @@ module lsn_npu (
     end
   endgenerate
 
-  // The kernel loader does not drive the bank half of its writes yet: every
-  // beat goes to the bank used whole (kwr_half 0, the kernel memory page).
-  assign slc_kwr_half = {LSN_C{1'b0}};
-
-  // The PRE partition takes 64 bits per MAC block (set 0, the INT16 hand-off)
-  // until its port carries LSN_HAND_W per block: wires only; set 1 of each
-  // block is not read until then.
-  genvar hb;
-  generate
-    for (hb = 0; hb < LSN_C * 16; hb = hb + 1) begin : g_hand_set0
-      assign slc_hand_set0[64*hb+:64] = slc_hand_data[LSN_HAND_W*hb+:64];
-      // verilator lint_off UNUSEDSIGNAL
-      wire [LSN_HAND_W-65:0] unused_set1 = slc_hand_data[LSN_HAND_W*hb+64+:LSN_HAND_W-64];
-      // verilator lint_on UNUSEDSIGNAL
-    end
-  endgenerate
-
   // ------------------------------------------------------------------ PRE and kernel loader
   lsn_part_pre #(
       .LCW      (LC_W),
@@ -603,7 +580,7 @@ module lsn_npu (
       .slc_kw_data      (slc_kw_data),
       .slc_kl_pass_done (slc_kl_pass_done),
       .slc_hand_valid   (slc_hand_valid),
-      .slc_hand_data    (slc_hand_set0),
+      .slc_hand_data    (slc_hand_data),
       .slc_credit_ret   (slc_credit_ret),
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),
