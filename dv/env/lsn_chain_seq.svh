@@ -5,6 +5,11 @@
 // that feeds another is limited to 8 passes and 64 output maps (the next
 // layer's group and channel limits of this bench). build() randomizes the
 // layers after n_layers is chosen; it returns 0 when a layer cannot be solved.
+// Mode: the stream format of a map is that of the layer that writes it (INT8
+// streams for an INT8 layer, stream format page), so every layer of a chain
+// has the chain's mode. int8_sel: 0 INT16 (default), 1 INT8, -1 drawn per
+// chain in build() (one chain in two). wcomp, wt_dens_pct and prefetch_elig
+// are passed to every layer (lsn_layer_cfg, defaults off).
 // ----------------------------------------------------------------------------
 class lsn_chain_seq;
   int unsigned      max_layers     = 3;
@@ -14,16 +19,26 @@ class lsn_chain_seq;
   int unsigned      hw_max         = 24;
   int unsigned      work_max       = 40000;
   int unsigned      npass_max      = 3;
+  int               int8_sel       = 0;
+  bit               wcomp          = 1'b0;
+  int unsigned      wt_dens_pct    = 100;
+  int               prefetch_elig  = -1;
+  bit               int8;  // the chain's mode, set by build()
 
   constraint c_n {n_layers inside {[1 : max_layers]};}
 
   function bit build();
     layers.delete();
+    int8 = (int8_sel < 0) ? ($urandom_range(1, 0) == 1) : (int8_sel > 0);
     for (int i = 0; i < int'(n_layers); i++) begin
       lsn_layer_cfg l = new();
-      l.hw_max    = hw_max;
-      l.work_max  = work_max;
-      l.npass_max = npass_max;
+      l.hw_max        = hw_max;
+      l.work_max      = work_max;
+      l.npass_max     = npass_max;
+      l.int8          = int8;
+      l.wcomp         = wcomp;
+      l.wt_dens_pct   = wt_dens_pct;
+      l.prefetch_elig = prefetch_elig;
       if (i + 1 < int'(n_layers)) l.nout_max = 64;
       if (i > 0) begin
         lsn_layer_cfg p = layers[i-1];
@@ -47,10 +62,11 @@ class lsn_chain_seq;
     layers.delete();
     layers.push_back(l);
     n_layers = 1;
+    int8 = l.int8;
   endfunction
 
   function string sprint();
-    string s = $sformatf("chain of %0d layer(s)", layers.size());
+    string s = $sformatf("chain of %0d layer(s)%s", layers.size(), int8 ? ", INT8" : "");
     foreach (layers[i]) s = {s, $sformatf("\n  layer %0d: %s", i, layers[i].sprint())};
     return s;
   endfunction

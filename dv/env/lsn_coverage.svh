@@ -13,11 +13,25 @@
 // A bin the configuration cannot produce (K above the configuration's C, as
 // the descriptor page requires K <= C) is not possible rather than missed;
 // missed() lists the possible bins not hit and report() prints all three.
+// Mode (INT16 or INT8, the layer's CTRL.INT8): coverpoint cp_mode crossed
+// with kernel height, pooling and K (own counts mode_<m>, mode_kh_<m>_<kh>,
+// mode_pool_<m>_<pool>, mode_k_<m>_<K>, m = 1 for INT8). The mode bins join
+// the list of all_bins() and missed() only with mode_bins set (a test that
+// runs INT8 layers), so that an INT16-only test is not asked for them; then
+// the list holds both modes and the INT8 crosses.
+// Kernel path (the layer's wcomp, wt_dens_pct and prefetch_ok()): bins
+// wcomp_<0|1>, wt_density_<0|25|50|100> (weight density 0, 1..37, 38..75,
+// 76..100 percent), prefetch_<0|1> and the cross wcomp_pass_<w>_<several>;
+// listed in all_bins() and missed() only with kpath_bins set.
 // ----------------------------------------------------------------------------
 class lsn_coverage;
   localparam int unsigned DENS_NONE = 3;  // in no density bin: input density not known
   int unsigned kh, kw, square, pad_mode, npass_mode, k, pool_mode, dens_q, grp_mode;
   int unsigned resid_mode;  // lsn_resident::mode(): bin pass_resident (own count too)
+  int unsigned mode;  // 0 INT16, 1 INT8
+  bit mode_bins = 1'b0;
+  int unsigned wcomp_mode, wdens_bin, pf_mode;
+  bit kpath_bins = 1'b0;
   int unsigned hits[string];
 
   covergroup cg_layer;
@@ -35,6 +49,14 @@ class lsn_coverage;
     x_k_pass: cross cp_k, cp_pass;
     x_pad_pool: cross cp_pad, cp_pool;
     x_dens_kh: cross cp_dens, cp_kh;
+    cp_mode: coverpoint mode {bins int16 = {0}; bins int8 = {1};}
+    x_mode_kh: cross cp_mode, cp_kh;
+    x_mode_pool: cross cp_mode, cp_pool;
+    x_mode_k: cross cp_mode, cp_k;
+    cp_wcomp: coverpoint wcomp_mode {bins dense = {0}; bins comp = {1};}
+    cp_wdens: coverpoint wdens_bin {bins w0 = {0}; bins w25 = {25}; bins w50 = {50}; bins w100 = {100};}
+    cp_pf: coverpoint pf_mode {bins none = {0}; bins prefetch = {1};}
+    x_wcomp_pass: cross cp_wcomp, cp_pass;
   endgroup
 
   function new();
@@ -65,6 +87,10 @@ class lsn_coverage;
     dens_q = l.fixed_input ? DENS_NONE : l.dens_q;
     grp_mode = (l.ngrp() == 1) ? 0 : ((l.ngrp() <= 3) ? 1 : 2);
     resid_mode = lsn_resident::mode(l);
+    mode = l.int8;
+    wcomp_mode = l.wcomp;
+    wdens_bin = (l.wt_dens_pct == 0) ? 0 : (l.wt_dens_pct <= 37) ? 25 : (l.wt_dens_pct <= 75) ? 50 : 100;
+    pf_mode = l.prefetch_ok();
     pads = '{
         pad_of(l.pad_t, l.kh),
         pad_of(l.pad_b, l.kh),
@@ -91,6 +117,14 @@ class lsn_coverage;
       hit($sformatf("density_%0d", dens_q * 25));
       hit($sformatf("density_kh_%0d_%0d", dens_q * 25, kh));
     end
+    hit($sformatf("mode_%0d", mode));
+    hit($sformatf("mode_kh_%0d_%0d", mode, kh));
+    hit($sformatf("mode_pool_%0d_%0d", mode, pool_mode));
+    hit($sformatf("mode_k_%0d_%0d", mode, k));
+    hit($sformatf("wcomp_%0d", wcomp_mode));
+    hit($sformatf("wt_density_%0d", wdens_bin));
+    hit($sformatf("prefetch_%0d", pf_mode));
+    hit($sformatf("wcomp_pass_%0d_%0d", wcomp_mode, npass_mode));
   endfunction
 
   // Every bin of cg_layer by its own-count name.
@@ -127,12 +161,25 @@ class lsn_coverage;
     for (int p = 0; p < 3; p++) q.push_back($sformatf("pad_pool_%0d_%0d", m, p));
     foreach (dens[d])
     for (int i = 1; i <= 7; i++) q.push_back($sformatf("density_kh_%0d_%0d", dens[d], i));
+    if (mode_bins) begin
+      q = {q, "mode_0", "mode_1"};
+      for (int i = 1; i <= 7; i++) q.push_back($sformatf("mode_kh_1_%0d", i));
+      for (int p = 0; p < 3; p++) q.push_back($sformatf("mode_pool_1_%0d", p));
+      for (int c = 1; c <= 8; c *= 2) q.push_back($sformatf("mode_k_1_%0d", c));
+    end
+    if (kpath_bins) begin
+      q = {q, "wcomp_0", "wcomp_1", "prefetch_0", "prefetch_1"};
+      foreach (dens[d]) q.push_back($sformatf("wt_density_%0d", dens[d]));
+      for (int w = 0; w < 2; w++)
+      for (int s = 0; s < 2; s++) q.push_back($sformatf("wcomp_pass_%0d_%0d", w, s));
+    end
   endfunction
 
   // 1 when this configuration can produce the bin: only the K bins (and their
   // crosses) with K above C cannot exist.
   function bit possible(string b);
     if (b.len() >= 9 && b.substr(0, 6) == "k_pass_") return b.substr(7, 7).atoi() <= LSN_C;
+    if (b.len() >= 10 && b.substr(0, 6) == "mode_k_") return b.substr(9, b.len() - 1).atoi() <= LSN_C;
     if (b.len() >= 3 && b.substr(0, 1) == "k_") return b.substr(2, b.len() - 1).atoi() <= LSN_C;
     return 1'b1;
   endfunction

@@ -5,11 +5,23 @@
 // not), pads below the kernel size, H and W (4..24 for a chain's first layer
 // to keep simulation short), NIN (1..64) in channel groups of CPG (at most 8
 // groups), NOUT, NP (maps per pass), CLUSTER_LOG2 legal for the configuration
-// (K <= C, NP <= M/K, ceil(NIN/K)*KH*KW <= bank words), SHIFT, RELU, POOL and
-// POOL_CEIL, and the input density (0, 1/4, 1/2 or all non-zero). A layer
-// that reads the previous layer's output sets fixed_input with fix_h, fix_w,
-// fix_nin and fix_cpg (the previous HO, WO, NOUT and NP). post_randomize fills
-// the payload: input map (only without fixed_input), weights and biases.
+// (K <= C, NP <= M/K, or 2*M/K in INT8 mode, ceil(NIN/K)*KH*KW <= bank
+// words), SHIFT, RELU, POOL and POOL_CEIL, and the input density (0, 1/4, 1/2
+// or all non-zero). A layer that reads the previous layer's output sets
+// fixed_input with fix_h, fix_w, fix_nin and fix_cpg (the previous HO, WO,
+// NOUT and NP). post_randomize fills the payload: input map (only without
+// fixed_input), weights and biases.
+// Knobs set before randomize(), all off by default (a VERSION 0x01 layer):
+//   int8           INT8 mode (descriptor page, Fields of the next release):
+//                  pixels and weights signed 8-bit, NP up to 2*M/K; the
+//                  input and output streams are INT8 streams, so every layer
+//                  of a chain has the mode of the chain
+//   wcomp          weights stored compressed (WCOMP)
+//   wt_dens_pct    percentage of non-zero weights (100: every weight drawn
+//                  from the full range, zero only by chance)
+//   prefetch_elig  -1: no constraint; 1: eligible for next-pass kernel
+//                  prefetch (several passes and ceil(NIN/K)*KH*KW within half
+//                  a bank); 0: not eligible (one pass or more than half)
 // Map element (y, x, c) is fmap[(y*W + x)*NIN + c]; weight (o, c, ky, kx) is
 // wt[((o*NIN + c)*KH + ky)*KW + kx].
 // ----------------------------------------------------------------------------
@@ -29,6 +41,11 @@ class lsn_layer_cfg;
   int unsigned wt_range = 64;
   bit fixed_input = 1'b0;
   int unsigned fix_h, fix_w, fix_nin, fix_cpg;
+  // mode and kernel-format knobs (header)
+  bit int8 = 1'b0;
+  bit wcomp = 1'b0;
+  int unsigned wt_dens_pct = 100;
+  int prefetch_elig = -1;
 
   rand int unsigned h, w, nin, cpg;
   rand int unsigned kh, kw, pad_t, pad_b, pad_l, pad_r;
@@ -77,6 +94,9 @@ class lsn_layer_cfg;
     };
   }
 
+  // INT16 mode (c_out) and INT8 mode (c_out8) are switched in pre_randomize,
+  // and c_prefetch is on only with prefetch_elig set, so that an INT16 layer
+  // without the knobs is solved from exactly the constraints it always had.
   constraint c_out {
     nout inside {[1 : 1024]};
     nout <= nout_max;
@@ -86,6 +106,24 @@ class lsn_layer_cfg;
     np <= (cfg_m >> clog2);
     np * npass_max >= nout;
     ((nin + (1 << clog2) - 1) >> clog2) * kh * kw <= cfg_kb_words;
+  }
+
+  constraint c_out8 {
+    nout inside {[1 : 1024]};
+    nout <= nout_max;
+    clog2 <= cfg_clog2_max;
+    np inside {[1 : 256]};
+    np <= nout;
+    np <= ((2 * cfg_m) >> clog2);
+    np * npass_max >= nout;
+    ((nin + (1 << clog2) - 1) >> clog2) * kh * kw <= cfg_kb_words;
+  }
+
+  constraint c_prefetch {
+    (prefetch_elig == 1) -> (np < nout &&
+                             ((nin + (1 << clog2) - 1) >> clog2) * kh * kw <= cfg_kb_words / 2);
+    (prefetch_elig == 0) -> (np == nout ||
+                             ((nin + (1 << clog2) - 1) >> clog2) * kh * kw > cfg_kb_words / 2);
   }
 
   constraint c_work {
@@ -143,23 +181,44 @@ class lsn_layer_cfg;
     return (nout - p * np < np) ? nout - p * np : np;
   endfunction
 
+  // Descriptor VERSION the layer needs: 0x02 when it uses INT8 or WCOMP.
+  function int unsigned version();
+    return (int8 || wcomp) ? LSN_DESC_VERSION2 : LSN_DESC_VERSION;
+  endfunction
+
+  // Next-pass kernel prefetch applies (architecture page, section 15): more
+  // than one pass and the kernel of a pass within half a bank.
+  function bit prefetch_ok();
+    return npass() > 1 && ((nin + k() - 1) / k()) * kh * kw <= cfg_kb_words / 2;
+  endfunction
+
+  function void pre_randomize();
+    c_out.constraint_mode(!int8);
+    c_out8.constraint_mode(int8);
+    c_prefetch.constraint_mode(prefetch_elig >= 0);
+  endfunction
+
   // ------------------------------------------------------------ payload
   function void post_randomize();
     int unsigned dens_pct = dens_q * 25;
+    // INT8: pixels in [-128, 127], weights in [-min(wt_range, 128), min - 1]
+    int unsigned wr = (int8 && wt_range > 128) ? 128 : wt_range;
     tag = 16'($urandom);
     if (!fixed_input) begin
       fmap = new[h * w * nin];
       foreach (fmap[i]) begin
         shortint v = 0;
         if ($urandom_range(99, 0) < dens_pct) begin
-          v = shortint'($urandom_range(599, 0)) - 16'sd300;
+          if (int8) v = shortint'($urandom_range(255, 0)) - 16'sd128;
+          else v = shortint'($urandom_range(599, 0)) - 16'sd300;
           if (v == 0) v = 1;
         end
         fmap[i] = v;
       end
     end
     wt = new[nout * nin * kh * kw];
-    foreach (wt[i]) wt[i] = shortint'($urandom_range(2 * wt_range - 1, 0)) - shortint'(wt_range);
+    foreach (wt[i]) wt[i] = shortint'($urandom_range(2 * wr - 1, 0)) - shortint'(wr);
+    if (wt_dens_pct < 100) foreach (wt[i]) if ($urandom_range(99, 0) >= wt_dens_pct) wt[i] = 0;
     bias = new[nout];
     foreach (bias[i]) bias[i] = int'($urandom_range(3999, 0)) - 2000;
   endfunction
@@ -190,7 +249,7 @@ class lsn_layer_cfg;
     s = {
       s,
       $sformatf(
-          "NOUT=%0d NP=%0d K=%0d SHIFT=%0d relu=%0b pool=%0b ceil=%0b density=%0d%%",
+          "NOUT=%0d NP=%0d K=%0d SHIFT=%0d relu=%0b pool=%0b ceil=%0b density=%0d%%%s",
           nout,
           np,
           k(),
@@ -198,7 +257,13 @@ class lsn_layer_cfg;
           relu,
           pool,
           pool_ceil,
-          dens_q * 25
+          dens_q * 25,
+          {
+            int8 ? " INT8" : "",
+            wcomp ? " WCOMP" : "",
+            (wt_dens_pct < 100) ? $sformatf(" weights %0d%%", wt_dens_pct) : "",
+            prefetch_ok() ? " prefetch" : ""
+          }
       )
     };
     return s;

@@ -13,6 +13,15 @@
 // get random slack (multiples of 16 bytes) so that bursts start anywhere in a
 // 4 KB page. The records (desc_addr, kbase, out_base, ...) let tests pick
 // error ranges and dump regions.
+// A layer with int8 or wcomp set gets a VERSION 0x02 descriptor (descriptor
+// page, Fields of the next release): CTRL.INT8 / CTRL.WCOMP, KERNEL_BYTES =
+// the bytes of its blob. INT8 layers: input streams in the INT8 format
+// (values as bytes, two per word, low byte first, a zero pad byte after an
+// odd count; stream format page, INT8 streams) and an INT8 blob (per (c, ky,
+// kx) the Np' weights as bytes, padded to 16). With wcomp the weight part of
+// each pass (the dense part above, its padding included) goes through
+// compress_weights(), which a kernel-path bench class overrides; this class
+// has no encoder of its own and ends the simulation with $fatal.
 // ----------------------------------------------------------------------------
 class lsn_mem_builder;
   lsn_ref_mem img;
@@ -74,12 +83,23 @@ class lsn_mem_builder;
         end
         q.push_back(mask[7:0]);
         q.push_back(mask[15:8]);
-        foreach (vals[j]) begin
-          q.push_back(vals[j][7:0]);
-          q.push_back(vals[j][15:8]);
-        end
+        if (l.int8) begin
+          foreach (vals[j]) q.push_back(vals[j][7:0]);
+          if (vals.size() % 2 == 1) q.push_back(8'h00);  // pad byte
+        end else
+          foreach (vals[j]) begin
+            q.push_back(vals[j][7:0]);
+            q.push_back(vals[j][15:8]);
+          end
       end
     end
+  endfunction
+
+  // The weight part of one pass in the compressed format. Overridden by the
+  // bench class that carries the WCOMP encoder; here it is an error.
+  virtual function void compress_weights(const ref bit [7:0] dense[$], input bit int8,
+                                         ref bit [7:0] q[$]);
+    $fatal(1, "[lsn_mem_builder] a WCOMP layer needs a builder with a weight encoder");
   endfunction
 
   // Kernel blob of the whole layer, pass after pass.
@@ -88,7 +108,8 @@ class lsn_mem_builder;
     for (int p = 0; p < int'(l.npass()); p++) begin
       int npp = l.npp(p);
       int nb = (npp + 3) / 4 * 4;
-      int nw = (npp + 7) / 8 * 8;
+      int nw = l.int8 ? (npp + 15) / 16 * 16 : (npp + 7) / 8 * 8;
+      bit [7:0] part[$];
       for (int o = 0; o < nb; o++) begin
         bit [31:0] b = (o < npp) ? 32'(l.bias[p*l.np+o]) : 32'h0;
         for (int k = 0; k < 4; k++) q.push_back(b[8*k+:8]);
@@ -98,15 +119,23 @@ class lsn_mem_builder;
       for (int kx = 0; kx < int'(l.kw); kx++)
       for (int o = 0; o < nw; o++) begin
         bit [15:0] v = (o < npp) ? 16'(l.get_wt(p * l.np + o, c, ky, kx)) : 16'h0;
-        q.push_back(v[7:0]);
-        q.push_back(v[15:8]);
+        part.push_back(v[7:0]);
+        if (!l.int8) part.push_back(v[15:8]);
       end
+      if (l.wcomp) begin
+        bit [7:0] cq[$];
+        compress_weights(part, l.int8, cq);
+        part = cq;
+      end
+      q = {q, part};
     end
   endfunction
 
-  // Largest output stream of one pass (every value non-zero).
+  // Largest output stream of one pass (every value non-zero); INT8: each
+  // segment of k values is 1 + ceil(k/2) words.
   static function longint unsigned out_worst(lsn_layer_cfg l);
     longint unsigned n = longint'(l.wo()) * l.np;
+    if (l.int8) return longint'(l.ho()) * ((n + 15) / 16 + (n / 16) * 8 + (n % 16 + 1) / 2) * 2;
     return longint'(l.ho()) * ((n + 15) / 16 + n) * 2;
   endfunction
 
@@ -172,16 +201,17 @@ class lsn_mem_builder;
       ctrl = 32'(last) << LSN_DC_LAST | 32'(last || irq_each) << LSN_DC_IRQ |
           32'(l.relu) << LSN_DC_RELU | 32'(l.pool) << LSN_DC_POOL |
           32'(l.pool_ceil) << LSN_DC_POOL_CEIL | 32'(crc_check) << LSN_DC_CRC_CHECK |
-          32'(i == 0 && no_fence_first) << LSN_DC_NO_FENCE | 32'(l.tag) << LSN_DC_TAG_LSB;
+          32'(i == 0 && no_fence_first) << LSN_DC_NO_FENCE | 32'(l.int8) << LSN_DC_INT8 |
+          32'(l.wcomp) << LSN_DC_WCOMP | 32'(l.tag) << LSN_DC_TAG_LSB;
       d.delete();
       for (int j = 0; j < LSN_DESC_BYTES; j++) d.push_back(8'h00);
       begin
         bit [39:0] nxt = last ? 40'h0 : desc_a + 40'(128 * (1 + $urandom_range(3, 0)));
-        bit [31:0] f[16];
+        bit [31:0] f[17];
         f[0] = nxt[31:0];
         f[1] = {24'h0, nxt[39:32]};
         f[2] = ctrl;
-        f[3] = 32'(LSN_DESC_MAGIC) | (32'(LSN_DESC_VERSION) << LSN_DM_VER_LSB);
+        f[3] = 32'(LSN_DESC_MAGIC) | (32'(l.version()) << LSN_DM_VER_LSB);
         f[4] = ib[31:0];
         f[5] = {24'h0, ib[39:32]};
         f[6] = is;
@@ -198,7 +228,9 @@ class lsn_mem_builder;
         f[14] = out_stride[i];
         f[15] = 32'(l.nout - 1) << LSN_DO_NOUT_LSB | 32'(l.np - 1) << LSN_DO_NP_LSB |
             32'(l.clog2) << LSN_DO_CLOG2_LSB | 32'(l.shift) << LSN_DO_SHIFT_LSB;
-        for (int j = 0; j < 16; j++) for (int b = 0; b < 4; b++) d[4*j+b] = f[j][8*b+:8];
+        // KERNEL_BYTES (VERSION 0x02 only; reserved and zero in VERSION 0x01)
+        f[16] = (l.version() == LSN_DESC_VERSION2) ? kbytes[i] : 32'h0;
+        for (int j = 0; j < 17; j++) for (int b = 0; b < 4; b++) d[4*j+b] = f[j][8*b+:8];
         begin
           bit [ 7:0] cq  [$];
           bit [31:0] crc;
