@@ -13,6 +13,11 @@
 // Scoreboard: res = chain.run_chain(snapshot.clone(), head) leaves the
 // snapshot as it was; per layer passes[p].addr/.bytes, out_bytes, out_crc,
 // kernel_crc, status_word (totals only when totals_known).
+// INT8 layers (CTRL.INT8 of a VERSION 0x02 descriptor) read and write INT8
+// streams; a kernel-blob format error (lsn_ref_kernel fmt_err: compressed
+// blob, or a VERSION 0x02 blob that does not end at KERNEL_BYTES) ends the
+// layer with LSN_ST_KFORMAT_ERR and its address, a layer error with a
+// write-back. The kernel read range is KERNEL_BYTES in VERSION 0x02.
 // Not modelled: abort, ECC/parity faults, watchdog, timeouts, and a descriptor
 // changed in memory after the block prefetched it.
 // ----------------------------------------------------------------------------
@@ -135,7 +140,7 @@ class lsn_ref_chain;
           ) && r.status_alt == 0)
         r.status_alt = LSN_ST_FAULT;
     end
-    if (mem.err_hit(1'b0, d.kbase[39:0], d.blob_bytes()))
+    if (mem.err_hit(1'b0, d.kbase[39:0], d.v2 ? longint'(d.kbytes) : d.blob_bytes()))
       add_fault(r, d.kbase[39:0], "read error in the kernel blob");
 
     // ------------------------------------------------ passes
@@ -144,11 +149,15 @@ class lsn_ref_chain;
         lsn_ref_kernel k = new();
         lsn_ref_pass_result pr = new();
         k.load(mem, d, p, kcrc);
+        if (k.fmt_err) begin
+          set_error(r, LSN_ST_KFORMAT_ERR, 8'h00, k.fmt_addr, k.fmt_msg);
+          break;
+        end
         pr.p         = p;
         pr.npp       = k.npp;
         pr.addr      = d.pass_out_base(p);
         pr.fmap      = lsn_ref_conv::run_pass(d, in, k);
-        pr.bytes     = lsn_ref_stream_enc::encode_bytes(pr.fmap);
+        pr.bytes     = lsn_ref_stream_enc::encode_bytes(pr.fmap, d.int8);
         pr.out_bound = (pr.bytes.size() > d.out_stride);
         r.passes.push_back(pr);
         ocrc.add_bytes(pr.bytes);
@@ -189,7 +198,8 @@ class lsn_ref_chain;
       r.kernel_crc    = '0;
       r.totals_known  = 1'b0;
       r.outputs_known = 1'b0;
-      r.wb            = (r.status inside {LSN_ST_FORMAT_ERR, LSN_ST_PM_OVERFLOW, LSN_ST_OUT_BOUND});
+      r.wb            = (r.status inside {LSN_ST_FORMAT_ERR, LSN_ST_PM_OVERFLOW, LSN_ST_OUT_BOUND,
+                                      LSN_ST_KFORMAT_ERR});
       if (apply && r.wb) write_back(mem, r, 1'b0);
     end
     return r;

@@ -10,6 +10,9 @@
 // max of the rescaled window rows 2y..2y+1, columns 2x..2x+1; with POOL_CEIL
 // a window cut by the bottom or right edge pools what it has, without it the
 // map is HCV/2 x WCV/2 rounded down. Result: the stored map [HO][WO][Np'].
+// INT8 mode (architecture page, section 15): int8 pixels and weights, the
+// same int32 modular sums, bias and rounding shift, saturation to
+// [-128, 127], then ReLU and pooling as in INT16 mode.
 // ----------------------------------------------------------------------------
 class lsn_ref_conv;
   // Accumulators [HCV][WCV][Np'] without bias.
@@ -40,12 +43,13 @@ class lsn_ref_conv;
     end
   endfunction
 
-  static function shortint rescale(int acc, int bias, int shift, bit relu);
+  static function shortint rescale(int acc, int bias, int shift, bit relu, bit int8 = 1'b0);
     int a = acc + bias;  // modular int32
     longint t = longint'(a);
+    longint hi = int8 ? 127 : 32767;
     if (shift > 0) t = (t + (longint'(1) << (shift - 1))) >>> shift;
-    if (t > 32767) t = 32767;
-    if (t < -32768) t = -32768;
+    if (t > hi) t = hi;
+    if (t < -hi - 1) t = -hi - 1;
     if (relu && t < 0) t = 0;
     return shortint'(t);
   endfunction
@@ -72,7 +76,7 @@ class lsn_ref_conv;
     int acc[];
     lsn_ref_fmap cv = new(d.hcv, d.wcv, k.npp);
     accumulate(d, in, k, acc);
-    foreach (acc[i]) cv.d[i] = rescale(acc[i], k.bias[i%k.npp], d.shift, d.relu);
+    foreach (acc[i]) cv.d[i] = rescale(acc[i], k.bias[i%k.npp], d.shift, d.relu, d.int8);
     if (!d.pool) return cv;
     return pool2(cv, d.pool_ceil);
   endfunction

@@ -8,6 +8,15 @@
 // and byte counts, output stream addresses. The configuration figures of the
 // CLUSTER, NP_LANES and CAPACITY rules default to the compiled configuration
 // and may be changed before validate().
+// VERSION 0x02 (descriptor page, Fields of the next release): CTRL.INT8 and
+// CTRL.WCOMP, KERNEL_BYTES at 0x40 and NP-1 in OUT_CFG 17:10 are fields (in
+// VERSION 0x01 they are reserved bits and decode as zero: int8 = wcomp = 0,
+// kbytes = 0, NP-1 from 16:10); the reserved rules use the version's masks;
+// KBYTES_ZERO follows OUT_STRIDE_ALIGN, NP_LANES allows 2*M/K maps in INT8
+// mode, and KBYTES_REGION (KERNEL_BASE + KERNEL_BYTES) takes the place of
+// KERNEL_REGION. Dense INT8 blobs have rows of Np' bytes padded to 16
+// (rbytes); WCOMP part sizes depend on the data (lsn_ref_kernel walks them),
+// so blob_bytes() is the dense size and KERNEL_BYTES bounds the read.
 // ----------------------------------------------------------------------------
 class lsn_ref_desc;
   // configuration figures used by validation
@@ -31,6 +40,11 @@ class lsn_ref_desc;
   bit          [31:0] out_stride;
   bit          [31:0] out_cfg;
   bit          [31:0] desc_crc;
+  bit          [31:0] kbytes;  // KERNEL_BYTES (VERSION 0x02), else 0
+  int                 version;
+  bit                 v2;
+  bit                 int8;
+  bit                 wcomp;
   bit                 last;
   bit                 irq;
   bit                 relu;
@@ -99,6 +113,11 @@ class lsn_ref_desc;
     out_stride = raw32(LSN_DO_OUT_STRIDE);
     out_cfg    = raw32(LSN_DO_OUT_CFG);
     desc_crc   = raw32(LSN_DO_DESC_CRC);
+    version    = int'(magic_word[LSN_DM_VER_LSB+:8]);
+    v2         = (version == LSN_DESC_VERSION2);
+    kbytes     = v2 ? raw32(LSN_DO_KBYTES) : 32'h0;
+    int8       = v2 && ctrl[LSN_DC_INT8];
+    wcomp      = v2 && ctrl[LSN_DC_WCOMP];
     last       = ctrl[LSN_DC_LAST];
     irq        = ctrl[LSN_DC_IRQ];
     relu       = ctrl[LSN_DC_RELU];
@@ -118,7 +137,7 @@ class lsn_ref_desc;
     pad_l      = int'(kernel[LSN_DK_PL_LSB+:3]);
     pad_r      = int'(kernel[LSN_DK_PR_LSB+:3]);
     nout       = int'(out_cfg[LSN_DO_NOUT_LSB+:10]) + 1;
-    np         = int'(out_cfg[LSN_DO_NP_LSB+:7]) + 1;
+    np         = v2 ? int'(out_cfg[LSN_DO_NP_LSB+:8]) + 1 : int'(out_cfg[LSN_DO_NP_LSB+:7]) + 1;
     clog2      = int'(out_cfg[LSN_DO_CLOG2_LSB+:2]);
     k          = 1 << clog2;
     shift      = int'(out_cfg[LSN_DO_SHIFT_LSB+:5]);
@@ -149,16 +168,20 @@ class lsn_ref_desc;
   // Validation rules in the order of the descriptor page. fetch_err: the
   // descriptor read returned SLVERR or DECERR. Sets rule ("" when valid).
   function bit [7:0] validate(bit fetch_err = 1'b0);
+    // VERSION 0x02: CTRL bits 8:7 and OUT_CFG bit 17 are fields, bytes 0x40-0x43
+    bit [8:0] ctrl_rsvd = v2 ? 9'(ctrl[15:9]) : ctrl[15:7];
+    bit [31:0] ocfg_rsvd = out_cfg & (v2 ? (LSN_DO_RSVD_MASK & ~(32'h1 << 17)) : LSN_DO_RSVD_MASK);
+    int unsigned np_max = (int8 ? 2 * cfg_m : cfg_m) / k;
     rule = "";
     if (fetch_err) rule = "FETCH";
     else if (magic_word[15:0] != 16'(LSN_DESC_MAGIC)) rule = "MAGIC";
-    else if (magic_word[23:16] != 8'(LSN_DESC_VERSION)) rule = "VERSION";
+    else if (version != LSN_DESC_VERSION && version != LSN_DESC_VERSION2) rule = "VERSION";
     else if (magic_word[31:24] != 0) rule = "RSVD_MAGIC";
-    else if (ctrl[15:LSN_DC_RSVD_LSB] != 0) rule = "RSVD_CTRL";
+    else if (ctrl_rsvd != 0) rule = "RSVD_CTRL";
     else if (in_shape[31:30] != 0) rule = "RSVD_SHAPE";
     else if (in_group[31:7] != 0) rule = "RSVD_GROUP";
     else if ((kernel & LSN_DK_RSVD_MASK) != 0) rule = "RSVD_KERNEL";
-    else if ((out_cfg & LSN_DO_RSVD_MASK) != 0) rule = "RSVD_OUTCFG";
+    else if (ocfg_rsvd != 0) rule = "RSVD_OUTCFG";
     else if (rsvd_area_set()) rule = "RSVD_AREA";
     else if (crc_check && crc_area() != desc_crc) rule = "CRC";
     else if (!last && next[63:40] != 0) rule = "NEXT_RANGE";
@@ -171,6 +194,7 @@ class lsn_ref_desc;
     else if (out_base[3:0] != 0) rule = "OUT_BASE_ALIGN";
     else if (in_stride[3:0] != 0) rule = "IN_STRIDE_ALIGN";
     else if (out_stride[3:0] != 0) rule = "OUT_STRIDE_ALIGN";
+    else if (v2 && kbytes == 0) rule = "KBYTES_ZERO";
     else if (h > LSN_MAX_HW) rule = "H_MAX";
     else if (w > LSN_MAX_HW) rule = "W_MAX";
     else if (kh > LSN_MAX_K) rule = "KH_MAX";
@@ -180,7 +204,7 @@ class lsn_ref_desc;
     else if (pad_l >= kw) rule = "PAD_LEFT";
     else if (pad_r >= kw) rule = "PAD_RIGHT";
     else if (k > cfg_c) rule = "CLUSTER";
-    else if (np > cfg_m / k) rule = "NP_LANES";
+    else if (np > np_max) rule = "NP_LANES";
     else if (np > nout) rule = "NP_NOUT";
     else if (hcv < 1 || (hcv < 2 && pool && !pool_ceil)) rule = "HCV_MIN";
     else if (wcv < 1 || (wcv < 2 && pool && !pool_ceil)) rule = "WCV_MIN";
@@ -189,14 +213,16 @@ class lsn_ref_desc;
     // region rules: base + size > 2^40 in exact arithmetic (64-bit sums of a
     // base below 2^40 and a size below 2^42 do not wrap)
     else if (in_base + longint'(ngrp) * longint'(in_stride) > 64'h100_0000_0000) rule = "IN_REGION";
-    else if (kbase + blob_bytes() > 64'h100_0000_0000) rule = "KERNEL_REGION";
+    else if (!v2 && kbase + blob_bytes() > 64'h100_0000_0000) rule = "KERNEL_REGION";
+    else if (v2 && kbase + longint'(kbytes) > 64'h100_0000_0000) rule = "KBYTES_REGION";
     else if (out_base + longint'(npass) * longint'(out_stride) > 64'h100_0000_0000)
       rule = "OUT_REGION";
     return (rule == "") ? LSN_ST_OK : LSN_ST_DESC_ERR;
   endfunction
 
   function bit rsvd_area_set();
-    for (int i = LSN_DO_RSVD_FIRST; i < LSN_DO_DESC_CRC; i++) if (raw[i] != 0) return 1'b1;
+    for (int i = v2 ? LSN_DO_RSVD_FIRST : LSN_DO_KBYTES; i < LSN_DO_DESC_CRC; i++)
+    if (raw[i] != 0) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -225,17 +251,20 @@ class lsn_ref_desc;
     return longint'(cdiv(npp(p), 4)) * 16;
   endfunction
 
+  // Bytes of one dense weight row: Np' int16 padded to 8 weights, or in INT8
+  // mode Np' bytes padded to 16.
   function longint unsigned rbytes(int p);
-    return longint'(cdiv(npp(p), 8)) * 16;
+    return int8 ? longint'(cdiv(npp(p), 16)) * 16 : longint'(cdiv(npp(p), 8)) * 16;
   endfunction
 
-  function longint unsigned kbytes(int p);
+  // KBYTES(p) of the descriptor page: the dense size of pass p (INT16 or INT8).
+  function longint unsigned pass_bytes(int p);
     return bbytes(p) + longint'(nin) * kh * kw * rbytes(p);
   endfunction
 
   function longint unsigned koff(int p);
     longint unsigned o = 0;
-    for (int q = 0; q < p; q++) o += kbytes(q);
+    for (int q = 0; q < p; q++) o += pass_bytes(q);
     return o;
   endfunction
 
@@ -255,7 +284,7 @@ class lsn_ref_desc;
     return $sformatf(
         {
           "desc@%010h tag=%04h H=%0d W=%0d NIN=%0d CPG=%0d K=%0dx%0d pad=%0d,%0d,%0d,%0d ",
-          "NOUT=%0d NP=%0d K=%0d SHIFT=%0d relu=%0b pool=%0b ceil=%0b last=%0b"
+          "NOUT=%0d NP=%0d K=%0d SHIFT=%0d relu=%0b pool=%0b ceil=%0b last=%0b%s"
         },
         addr,
         tag,
@@ -276,7 +305,8 @@ class lsn_ref_desc;
         relu,
         pool,
         pool_ceil,
-        last
+        last,
+        v2 ? $sformatf(" v2 int8=%0b wcomp=%0b kbytes=%0d", int8, wcomp, kbytes) : ""
     );
   endfunction
 endclass

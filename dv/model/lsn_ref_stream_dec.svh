@@ -13,6 +13,13 @@
 // per group the bytes the parse needed (grp_used).
 // decode_bytes() decodes one stream held in a byte queue (e.g. a dumped
 // output stream) with the queue length as its region.
+// INT8 streams (int8 set; stream format page, INT8 streams): the k values of
+// a segment are bytes, value j in byte j mod 2 of list word j >> 1 (low byte
+// first), sign-extended; with k odd the high byte of the last list word must
+// be zero, else a format error at the byte address of that pad byte. The
+// segment's mask is checked first (its padding bits), then its list words in
+// order (a word past the region is a read past the stride), then the pad
+// byte.
 // ----------------------------------------------------------------------------
 class lsn_ref_stream_dec;
   bit                    [ 7:0] status;
@@ -28,6 +35,7 @@ class lsn_ref_stream_dec;
   local lsn_ref_mem             src_mem;
   local bit              [39:0] src_base;
   local longint unsigned        src_stride;
+  local bit                     src_int8;
 
   // Word k of group g; ok = 0 when it lies past the group's region.
   local function bit [15:0] word_at(int g, longint unsigned k, output bit ok);
@@ -43,23 +51,25 @@ class lsn_ref_stream_dec;
   endfunction
 
   function lsn_ref_fmap decode_input(lsn_ref_mem mem, lsn_ref_desc d);
-    return decode(mem, d.in_base[39:0], d.in_stride, d.h, d.w, d.nin, d.cpg);
+    return decode(mem, d.in_base[39:0], d.in_stride, d.h, d.w, d.nin, d.cpg, d.int8);
   endfunction
 
   function lsn_ref_fmap decode(lsn_ref_mem mem, bit [39:0] base, longint unsigned stride, int h,
-                               int w, int nin, int cpg);
+                               int w, int nin, int cpg, bit int8 = 1'b0);
     from_queue = 1'b0;
     src_mem    = mem;
     src_base   = base;
     src_stride = stride;
+    src_int8   = int8;
     return run(h, w, nin, cpg);
   endfunction
 
-  function lsn_ref_fmap decode_bytes(lsn_byte_q_t q, int h, int w, int n);
+  function lsn_ref_fmap decode_bytes(lsn_byte_q_t q, int h, int w, int n, bit int8 = 1'b0);
     from_queue = 1'b1;
     src_q      = q;
     src_base   = '0;
     src_stride = q.size();
+    src_int8   = int8;
     return run(h, w, n, n);
   endfunction
 
@@ -114,6 +124,10 @@ class lsn_ref_stream_dec;
         return 1'b0;
       end
       pos++;
+      if (src_int8) begin
+        if (!parse_list8(fm, y, g, n, c0, s, valid, mask, pos)) return 1'b0;
+        continue;
+      end
       for (int b = 0; b < valid; b++) begin
         if (mask[b]) begin
           int i = 16 * s + b;
@@ -123,6 +137,37 @@ class lsn_ref_stream_dec;
           fm.set(y, i / n, c0 + i % n, shortint'(v));
         end
       end
+    end
+    return 1'b1;
+  endfunction
+
+  // The value list of INT8 segment s (mask already read, pos at its first
+  // list word): ceil(k/2) words, value j in byte j mod 2 of word j >> 1.
+  local function bit parse_list8(lsn_ref_fmap fm, int y, int g, int n, int c0, int s, int valid,
+                                 bit [15:0] mask, ref longint unsigned pos);
+    bit ok;
+    bit [15:0] lw = '0;
+    int j = 0;
+    for (int b = 0; b < valid; b++) begin
+      if (mask[b]) begin
+        int i = 16 * s + b;
+        bit [7:0] v8;
+        if (j % 2 == 0) begin
+          lw = word_at(g, pos, ok);
+          if (!ok) return fail_stride(g, y);
+          pos++;
+        end
+        v8 = (j % 2 == 0) ? lw[7:0] : lw[15:8];
+        fm.set(y, i / n, c0 + i % n, shortint'(signed'(v8)));
+        j++;
+      end
+    end
+    if (j % 2 == 1 && lw[15:8] != 8'h00) begin
+      status = LSN_ST_FORMAT_ERR;
+      err_addr = grp_addr(g, 2 * (pos - 1) + 1);
+      err_msg = $sformatf(
+          "non-zero pad byte 0x%02h in row %0d group %0d segment %0d", lw[15:8], y, g, s);
+      return 1'b0;
     end
     return 1'b1;
   endfunction

@@ -3,7 +3,8 @@
 //
 // First checks the model against the worked examples of the documents (CRC
 // check value, the descriptor page's worked descriptor, the stream page's
-// examples 2 and 3 with their format errors, the PRE page's encoder example,
+// examples 2, 3 and 5 (INT8) with their format errors, the VERSION 0x02 fields
+// and rules of the descriptor page, the PRE page's encoder example,
 // rescale corner cases, and the layer end codes on a small 1x1 layer whose
 // output is worked out by hand from the documents). Then, with +mem=<image>
 // and +head=<hex address>, it loads the memory image, runs the chain from the
@@ -76,6 +77,7 @@ module tb_ref_xcheck;
     d.load(mem, 40'h100);
     check(d.crc_area() == 32'hFD4E_DD0F, "worked descriptor: DESC_CRC");
     check(d.validate() == LSN_ST_OK, {"worked descriptor: valid, rule ", d.rule});
+    check_desc_v2(mem);
     check(d.in_base == 64'h10_0010_0000 && d.kbase == 64'h8_0000 && d.out_base == 64'h20_0000,
           "worked descriptor: addresses");
     check(d.h == 64 && d.w == 64 && d.nin == 16 && d.cpg == 16 && d.nout == 32 && d.np == 16,
@@ -87,8 +89,8 @@ module tb_ref_xcheck;
     check(d.hcv == 64 && d.wcv == 64 && d.ho == 32 && d.wo == 32, "worked descriptor: sizes");
     check(d.ngrp == 1 && d.cpgl == 16 && d.segf == 64 && d.segl == 64 && d.npass == 2,
           "worked descriptor: groups and passes");
-    check(d.npp(0) == 16 && d.npp(1) == 16 && d.oseg(0) == 32 && d.koff(1) == 4672 && d.kbytes(0
-          ) == 4672 && d.kbytes(1) == 4672 && d.blob_bytes() == 9344,
+    check(d.npp(0) == 16 && d.npp(1) == 16 && d.oseg(0) == 32 && d.koff(1) == 4672 && d.pass_bytes(0
+          ) == 4672 && d.pass_bytes(1) == 4672 && d.blob_bytes() == 9344,
           "worked descriptor: kernel blob");
     check(d.pass_out_base(1) == 40'h21_0000, "worked descriptor: pass 1 output");
     check(d.status_word(LSN_ST_OK) == 32'h0003_0001, "worked descriptor: STATUS word");
@@ -179,6 +181,93 @@ module tb_ref_xcheck;
         dec.status == LSN_ST_FORMAT_ERR && dec.err_addr == 40'h1004 && dec.err_row == 0 &&
               dec.err_grp == 0,
         "example 3: read past stride");
+  endtask
+
+  // Stream page, example 5: an INT8 row (the map of example 1 with int8 values),
+  // its pad byte and the pad-byte error address; then an INT8 segment with an
+  // even count and a list word past the region.
+  task automatic check_stream_example5();
+    lsn_word_q_t w = '{16'h0000, 16'h1820, 16'hFE12, 16'h0030};
+    lsn_ref_stream_dec dec = new();
+    lsn_ref_fmap fm;
+    lsn_byte_q_t b;
+    fm = dec.decode_bytes(words_to_bytes(w), 1, 8, 4, 1'b1);
+    check(dec.status == LSN_ST_OK, "example 5: decodes");
+    check(fm.count_nonzero() == 3 && fm.get(0, 5, 1) == 16'sh12 && fm.get(0, 6, 3) == -2 &&
+          fm.get(0, 7, 0) == 16'sh30, "example 5: pixels");
+    check(dec.pair_words[0] == 4, "example 5: row of 4 words");
+    check(lsn_ref_stream_enc::encode(fm, 1'b1) == w, "example 5: re-encodes to the same words");
+    b = words_to_bytes(w);
+    check(b.size() == 8 && b[4] == 8'h12 && b[5] == 8'hFE && b[6] == 8'h30 && b[7] == 8'h00,
+          "example 5: bytes");
+    w[3] = 16'h0130;  // pad byte 0x01
+    fm   = dec.decode_bytes(words_to_bytes(w), 1, 8, 4, 1'b1);
+    check(dec.status == LSN_ST_FORMAT_ERR && dec.err_addr == 40'd7, "example 5: pad byte error");
+    w[3] = 16'h0030;
+    b    = words_to_bytes(w);
+    void'(b.pop_back());
+    void'(b.pop_back());
+    fm = dec.decode_bytes(b, 1, 8, 4, 1'b1);
+    check(dec.status == LSN_ST_FORMAT_ERR && dec.err_addr == 40'd6, "example 5: read past end");
+    // INT8 rescale saturates to [-128, 127]
+    check(lsn_ref_conv::rescale(32'sd1000, 0, 2, 1'b0, 1'b1) == 127 &&
+          lsn_ref_conv::rescale(-32'sd1000, 0, 2, 1'b0, 1'b1) == -128 &&
+          lsn_ref_conv::rescale(32'sd509, 0, 2, 1'b0, 1'b1) == 127 &&
+          lsn_ref_conv::rescale(32'sd505, 0, 2, 1'b0, 1'b1) == 126, "INT8 rescale");
+  endtask
+
+  // Descriptor page, Fields of the next release: the worked descriptor as
+  // VERSION 0x02 with INT8 and KERNEL_BYTES, NP-1 in 17:10, and the reserved
+  // rules of VERSION 0x01.
+  task automatic check_desc_v2(lsn_ref_mem m0);
+    lsn_ref_mem mem;
+    lsn_ref_desc d = new();
+    // VERSION 0x02, INT8, KERNEL_BYTES set, CRC_CHECK cleared
+    mem = m0.clone();
+    mem.write32(40'h108, 32'h0003_00AF & ~32'h20);
+    mem.write32(40'h10C, 32'h0002_4C53);
+    mem.write32(40'h140, 32'd9344);
+    d.load(mem, 40'h100);
+    check(d.validate() == LSN_ST_OK && d.int8 && !d.wcomp && d.kbytes == 9344 && d.np == 16,
+          {"VERSION 0x02 INT8: valid, rule ", d.rule});
+    check(d.rbytes(0) == 16 && d.pass_bytes(0) == 64 + 16 * 9 * 16, "INT8 blob rows of 16 bytes");
+    // NP = 129, NOUT = 1024, K = 1 in INT8: NP-1 bit 17 is a field; NP <= 2*M/K
+    // holds on front-camera (256) and fails on driver-monitor (64)
+    mem.write32(40'h13C, 32'h0802_03FF);
+    d.load(mem, 40'h100);
+    void'(d.validate());
+    check(d.np == 129 && d.nout == 1024 && d.k == 1 && d.rule == ((LSN_M >= 128) ? "" : "NP_LANES"),
+          {"VERSION 0x02 INT8 NP 129: rule ", d.rule});
+    mem.write32(40'h13C, 32'h0810_3C1F);
+    mem.write32(40'h140, 32'd0);
+    d.load(mem, 40'h100);
+    check(d.validate() == LSN_ST_DESC_ERR && d.rule == "KBYTES_ZERO", "rule KBYTES_ZERO");
+    mem.write32(40'h140, 32'hFFFF_FFF0);
+    mem.write32(40'h12C, 32'h0000_00FF);  // KERNEL_BASE near 2^40
+    d.load(mem, 40'h100);
+    check(d.validate() == LSN_ST_DESC_ERR && d.rule == "KBYTES_REGION", "rule KBYTES_REGION");
+    // VERSION 0x01 with INT8, with KERNEL_BYTES, with OUT_CFG bit 17
+    mem = m0.clone();
+    mem.write32(40'h108, 32'h0003_00AF & ~32'h20);
+    d.load(mem, 40'h100);
+    check(d.validate() == LSN_ST_DESC_ERR && d.rule == "RSVD_CTRL" && !d.int8,
+          "VERSION 0x01 with INT8: RSVD_CTRL");
+    mem = m0.clone();
+    mem.write32(40'h108, 32'h0003_002F & ~32'h20);
+    mem.write32(40'h140, 32'd9344);
+    d.load(mem, 40'h100);
+    check(d.validate() == LSN_ST_DESC_ERR && d.rule == "RSVD_AREA",
+          "VERSION 0x01 with KERNEL_BYTES: RSVD_AREA");
+    mem = m0.clone();
+    mem.write32(40'h108, 32'h0003_002F & ~32'h20);
+    mem.write32(40'h13C, 32'h0812_3C1F);
+    d.load(mem, 40'h100);
+    check(d.validate() == LSN_ST_DESC_ERR && d.rule == "RSVD_OUTCFG",
+          "VERSION 0x01 with OUT_CFG bit 17: RSVD_OUTCFG");
+    mem = m0.clone();
+    mem.write32(40'h10C, 32'h0003_4C53);
+    d.load(mem, 40'h100);
+    check(d.validate() == LSN_ST_DESC_ERR && d.rule == "VERSION", "VERSION 0x03");
   endtask
 
   // PRE page, encoder worked example.
@@ -363,6 +452,7 @@ module tb_ref_xcheck;
     check_desc_example();
     check_stream_example2();
     check_stream_example3();
+    check_stream_example5();
     check_pre_example();
     check_rescale();
     check_error_paths();
