@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Cross-check the SystemVerilog reference model against the Python golden path.
 
-For each case of tests/cases/gen_case.py (and a fixed-seed sweep of random layers made
-with tests/cases/lsn_case.py, the same golden path), write the memory image and the
+For each case of tests/cases/gen_case.py (and fixed-seed sweeps of random INT16 and
+INT8 chains made with tests/cases/lsn_case.py, the same golden path), write the memory
+image and the
 expected results into the build folder, build dv/model/tb_ref_xcheck.sv with
 dv/lib/vbuild.py (once per configuration, in <build>/_bin), run it per case (it
 loads the image, runs the chain in lsn_ref_pkg and dumps every output region and
@@ -23,7 +24,9 @@ import vbuild  # noqa: E402
 
 # configuration figures that bound a random layer (descriptor page, validation)
 CFG_FIG = {"fc": dict(c=8, m=128, kb=4096), "dm": dict(c=2, m=32, kb=1024)}
-GEN_CASES = ["dir3x3", "chain2", "pool7x7", "cluster"]
+GEN_CASES = ["dir3x3", "chain2", "pool7x7", "cluster", "i8_3x3", "i8_chain", "i8_pool7x7",
+             "i8_k2"]
+GEN_CASES_FC = ["i8_k8"]  # K = 8: front-camera only
 TIMEOUT = 600
 
 
@@ -40,8 +43,9 @@ def run(cmd, log, timeout=TIMEOUT):
     return rc, out
 
 
-def sweep_layers(rng, cfg, L):
-    """One random chain of 1..2 layers that is valid in configuration cfg."""
+def sweep_layers(rng, cfg, L, int8=False):
+    """One random chain of 1..2 layers that is valid in configuration cfg (INT8 layers
+    with int8: NP up to 2*M/K, int8 pixels and weights)."""
     fig = CFG_FIG[cfg]
     layers = []
     nlayers = int(rng.integers(1, 3))
@@ -64,7 +68,9 @@ def sweep_layers(rng, cfg, L):
             if hcv >= lim and wcv >= lim and -(-nin // k) * kh * kw <= fig["kb"]:
                 break
         nout = int(rng.integers(1, 40))
-        np_hi = min(nout, fig["m"] // k, 128)
+        if int8:
+            nout = int(rng.integers(1, 80))
+        np_hi = min(nout, (2 if int8 else 1) * fig["m"] // k, 256 if int8 else 128)
         # the next layer reads the passes as its groups: at most 8 of them
         np_lo = -(-nout // 8) if i + 1 < nlayers else 1
         if np_lo > np_hi:
@@ -76,7 +82,8 @@ def sweep_layers(rng, cfg, L):
         lay = L.Layer(rng, h, w, nin, nout, kh, kw, pads, cpg=cpg, np_=np_, clog2=clog2,
                       shift=shift, relu=bool(rng.random() < 0.5), pool=pool, pool_ceil=ceil_,
                       density=dens, tag=0x100 * (i + 1) + int(rng.integers(0, 256)),
-                      weight_range=int(rng.choice([4, 64, 2048, 32768])))
+                      weight_range=int(rng.choice([4, 64, 128] if int8 else
+                                                  [4, 64, 2048, 32768])), int8=int8)
         if rng.random() < 0.3:
             lay.bias = rng.integers(-(1 << 31), (1 << 31) - 1, size=nout).astype("int32")
         layers.append(lay)
@@ -90,6 +97,7 @@ def main():
     ap.add_argument("--config", default="fc", choices=sorted(vbuild.CFG_DEFINE))
     ap.add_argument("--build", default=os.path.join(ROOT, "build", "model"))
     ap.add_argument("--sweep", type=int, default=12, help="random chains after the named cases")
+    ap.add_argument("--sweep8", type=int, default=12, help="random INT8 chains after those")
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("-j", "--jobs", type=int, default=4, help="cases run in parallel")
     args = ap.parse_args()
@@ -108,21 +116,23 @@ def main():
 
     cases = []
     with cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
-        for name, prefix, rc in ex.map(gen, GEN_CASES):
+        for name, prefix, rc in ex.map(gen, GEN_CASES + (GEN_CASES_FC if args.config == "fc"
+                                                         else [])):
             if rc != 0:
                 failures.append(f"{name}: gen_case.py exit {rc} (log {prefix}.gen.log)")
             else:
                 cases.append((name, prefix))
-    if args.sweep:
-        sys.path.insert(0, CASES_DIR)
-        import numpy as np
-        import lsn_case as L
-        rng = np.random.default_rng(1000 + args.seed)
-        for i in range(args.sweep):
-            name = f"sweep{i:02d}"
+    sys.path.insert(0, CASES_DIR)
+    import numpy as np
+    import lsn_case as L
+    for tag, n, seed0, int8 in (("sweep", args.sweep, 1000, False),
+                                ("sweep8_", args.sweep8, 2000, True)):
+        rng = np.random.default_rng(seed0 + args.seed)
+        for i in range(n):
+            name = f"{tag}{i:02d}"
             prefix = os.path.join(bdir, name)
             try:
-                L.write_case(prefix, sweep_layers(rng, args.config, L))
+                L.write_case(prefix, sweep_layers(rng, args.config, L, int8), cfg=args.config)
             except Exception as e:  # a generator failure is a failure of this check
                 failures.append(f"{name}: golden path raised {e!r}")
                 continue

@@ -3,7 +3,9 @@
 
 Inputs: <prefix>.json (from gen_case.py) and <prefix>.dump (from the testbench, in the
 memory-image format, holding every output region and every descriptor). Checks each
-pass's output stream byte for byte, decodes it back to a map, and checks the status
+pass's output stream byte for byte, decodes the dumped stream back to a map (INT16 or
+INT8 format, with the format checks of lsn_case.decode_map) and compares it with the
+map the expected stream encodes, and checks the status
 write-back (STATUS, OUT_BYTES, OUT_CRC against zlib.crc32, KERNEL_CRC). The dump's comment
 lines "#perf <COUNTER> <value>" (the PERF_* shadows after the chain) and "#axi <name>
 <value>" (the AXI memory model's handshake counts and the chain's bus cycles) are checked,
@@ -113,6 +115,18 @@ def main():
                 first = next(i for i in range(len(want)) if got[i] != want[i])
                 errors.append(f"layer {li} pass {p}: output differs from byte {first} "
                               f"of {len(want)}")
+            if "map" in ps:
+                h, w, n, int8 = ps["map"]
+                ref, _ = L.decode_map(L.bytes_to_words(want), h, w, n, bool(int8))
+                try:
+                    dec, used = L.decode_map(L.bytes_to_words(got), h, w, n, bool(int8))
+                except (ValueError, IndexError) as e:
+                    errors.append(f"layer {li} pass {p}: the dumped stream does not decode "
+                                  f"({e})")
+                else:
+                    if used * 2 != len(want) or (dec != ref).any():
+                        errors.append(f"layer {li} pass {p}: the dumped stream decodes to "
+                                      f"another map ({used} words)")
         wb = find(regions, layer["desc"] + 0x70, 16)
         if wb is None:
             errors.append(f"layer {li}: descriptor write-back not dumped")

@@ -214,6 +214,54 @@ def case_cnt_zero(rng, cfg):
     return [lay], {"rd_latency": 150}, None
 
 
+# ----------------------------------------------------------------------------- INT8 mode
+def case_i8_3x3(rng, cfg):
+    # INT8 3x3 layer, same padding, one pass of 32 maps (each MAC block carries two maps),
+    # K=1, ReLU.
+    return [L.Layer(rng, 16, 16, 16, 32, 3, 3, (1, 1, 1, 1), shift=None, density=0.5,
+                    tag=0x83, int8=True)]
+
+
+def case_i8_chain(rng, cfg):
+    # A chain of three INT8 layers, each reading the previous one's INT8 output streams:
+    # 3x3 with two passes (NP = 24 of 40 maps: groups of 24 and 16 for the next layer),
+    # 3x3 with 2x2 floor pooling, 1x1 without ReLU.
+    l1 = L.Layer(rng, 14, 12, 6, 40, 3, 3, (1, 1, 1, 1), np_=24, shift=None, density=0.6,
+                 tag=0x81, int8=True)
+    l2 = L.Layer(rng, 14, 12, 40, 20, 3, 3, (1, 1, 1, 1), cpg=24, shift=None, pool=True,
+                 tag=0x82, int8=True)
+    l3 = L.Layer(rng, 7, 6, 20, 10, 1, 1, (0, 0, 0, 0), cpg=20, shift=None, relu=False,
+                 tag=0x83, int8=True)
+    return [l1, l2, l3]
+
+
+def case_i8_pool7x7(rng, cfg):
+    # INT8 7x7 with padding at all four borders and pooling on odd sizes: 13x11 with ceil
+    # pooling (convolution 13x11 -> 7x6), then 7x6 with floor pooling (7x6 -> 3x3).
+    l1 = L.Layer(rng, 13, 11, 4, 8, 7, 7, (3, 3, 3, 3), shift=None, pool=True,
+                 pool_ceil=True, density=0.4, tag=0x87, int8=True)
+    l2 = L.Layer(rng, 7, 6, 8, 6, 7, 7, (3, 3, 3, 3), cpg=8, shift=None, pool=True,
+                 tag=0x88, int8=True)
+    return [l1, l2]
+
+
+def case_i8_k2(rng, cfg):
+    # INT8 cluster reduction with K=2 and two passes: 2*M/K maps in the first pass (64 on
+    # front-camera, 32 on driver-monitor), the rest in the second.
+    np_ = 2 * L.CONFIGS[cfg]["m"] // 2
+    return [L.Layer(rng, 10, 10, 6, np_ + 8, 3, 3, (1, 1, 1, 1), np_=np_, clog2=1,
+                    shift=None, density=0.5, tag=0x82C, int8=True)]
+
+
+def case_i8_k8(rng, cfg):
+    # INT8 cluster reduction with K=8 (front-camera): 24 input maps, 3x3, 32 = 2*M/K maps
+    # in one pass, so every MAC block of the 16 clusters carries two maps.
+    if cfg != "fc":
+        raise SystemExit("i8_k8 needs K=8 <= C: front-camera only")
+    return [L.Layer(rng, 10, 10, 24, 32, 3, 3, (1, 1, 1, 1), np_=32, clog2=3, shift=None,
+                    density=0.5, tag=0x88C, int8=True)]
+
+
 CASES = {
     "dir3x3": case_dir3x3,
     "chain2": case_chain2,
@@ -228,7 +276,22 @@ CASES = {
     "slow_input": case_slow_input,
     "cnt_write": case_cnt_write,
     "cnt_zero": case_cnt_zero,
+    "i8_3x3": case_i8_3x3,
+    "i8_chain": case_i8_chain,
+    "i8_pool7x7": case_i8_pool7x7,
+    "i8_k2": case_i8_k2,
+    "i8_k8": case_i8_k8,
 }
+
+# The kernel-path cases (compressed weights, next-pass prefetch) live in their own
+# module beside this one when it is present.
+try:
+    import kcases  # noqa: E402
+except ModuleNotFoundError as e:
+    if e.name != "kcases":
+        raise
+else:
+    CASES.update(kcases.CASES)
 
 
 def main():

@@ -4,6 +4,13 @@ Written from the stream-format, descriptor and architecture pages of doc/, indep
 of the RTL and of the SystemVerilog reference model. Expected output maps come from
 scipy.signal.correlate, signatures from zlib.crc32.
 
+INT8 layers (descriptor page, Fields of the next release; stream format page, INT8
+streams): a VERSION 0x02 descriptor with CTRL.INT8 and KERNEL_BYTES, int8 pixels and
+weights held in int16 arrays, INT8 streams (values as bytes two per word, low byte first,
+a zero pad byte after an odd count), INT8 kernel rows (Np' bytes padded to 16), outputs
+saturated to [-128, 127]. Compressed weights (CTRL.WCOMP) take the dense weight part of
+each pass through lsn_wcomp.compress_weights (the kernel-path module beside this one).
+
 Memory image file format (read by the testbench's AXI memory agent):
     @<hex byte address>      start of a region, 16-byte aligned
     <32 hex digits>          one 16-byte word, bits 7:0 = the byte at the lowest address
@@ -17,11 +24,13 @@ from scipy import signal
 
 MAGIC = 0x4C53
 VERSION = 0x01
+VERSION2 = 0x02    # a descriptor that uses INT8, WCOMP or KERNEL_BYTES
 DESC_BYTES = 128
 ST_OK = 0x01
+DO_KBYTES = 0x40   # KERNEL_BYTES (VERSION 0x02)
 
 # CTRL bits
-C_LAST, C_IRQ, C_RELU, C_POOL, C_POOL_CEIL, C_CRC_CHECK, C_NO_FENCE = range(7)
+C_LAST, C_IRQ, C_RELU, C_POOL, C_POOL_CEIL, C_CRC_CHECK, C_NO_FENCE, C_INT8, C_WCOMP = range(9)
 
 # Shipped configurations (architecture page, section 1): MAC blocks M, slices C, weights
 # per kernel bank, AXI beat bytes, pixel-memory lines of 16 bytes.
@@ -55,8 +64,10 @@ def ceil_div(a, b):
 
 
 # ----------------------------------------------------------------------------- stream format
-def encode_row(row):
-    """row: 1-D int16 array of N*W pixels in order i = x*N + c. Returns the word list."""
+def encode_row(row, int8=False):
+    """row: 1-D int16 array of N*W pixels in order i = x*N + c. Returns the word list.
+    INT8: the values of a segment as bytes, two per word (low byte first), the high byte
+    of the last word zero when the count is odd."""
     words = []
     n = len(row)
     for s in range(ceil_div(n, 16)):
@@ -66,23 +77,29 @@ def encode_row(row):
         for b, v in enumerate(chunk):
             if v != 0:
                 mask |= 1 << b
-                vals.append(int(v) & 0xFFFF)
+                vals.append(int(v))
         words.append(mask)
-        words.extend(vals)
+        if int8:
+            assert all(-128 <= v <= 127 for v in vals), "an INT8 map holds int8 values"
+            by = [v & 0xFF for v in vals] + [0] * (len(vals) % 2)
+            words.extend(by[j] | by[j + 1] << 8 for j in range(0, len(by), 2))
+        else:
+            words.extend(v & 0xFFFF for v in vals)
     return words
 
 
-def encode_map(fmap):
+def encode_map(fmap, int8=False):
     """fmap: int16 [H][W][N] -> word list of the whole map (one group)."""
     h, w, n = fmap.shape
     words = []
     for y in range(h):
-        words.extend(encode_row(fmap[y].reshape(w * n)))
+        words.extend(encode_row(fmap[y].reshape(w * n), int8))
     return words
 
 
-def decode_map(words, h, w, n):
-    """Inverse of encode_map; checks the format and returns (map, words used)."""
+def decode_map(words, h, w, n, int8=False):
+    """Inverse of encode_map; checks the format (padding bits, and in INT8 mode the pad
+    byte) and returns (map, words used)."""
     out = np.zeros((h, w, n), dtype=np.int16)
     pos = 0
     for y in range(h):
@@ -90,12 +107,24 @@ def decode_map(words, h, w, n):
         for s in range(ceil_div(w * n, 16)):
             mask = words[pos]
             pos += 1
-            for b in range(16):
-                if mask >> b & 1:
-                    i = 16 * s + b
-                    if i >= w * n:
-                        raise ValueError(f"set padding bit in row {y}")
-                    flat[i] = np.int16(np.uint16(words[pos]).view(np.int16))
+            bits = [b for b in range(16) if mask >> b & 1]
+            if any(16 * s + b >= w * n for b in bits):
+                raise ValueError(f"set padding bit in row {y}")
+            if int8:
+                nw = ceil_div(len(bits), 2)
+                lst = words[pos:pos + nw]
+                if len(lst) < nw:
+                    raise ValueError(f"stream ends inside row {y}")
+                by = [x >> (8 * (j % 2)) & 0xFF for j, x in
+                      enumerate(v for v in lst for _ in range(2))]
+                for j, b in enumerate(bits):
+                    flat[16 * s + b] = np.int16(np.uint8(by[j]).view(np.int8))
+                if len(bits) % 2 and by[len(bits)] != 0:
+                    raise ValueError(f"non-zero pad byte in row {y} segment {s}")
+                pos += nw
+            else:
+                for b in bits:
+                    flat[16 * s + b] = np.int16(np.uint16(words[pos]).view(np.int16))
                     pos += 1
         out[y] = flat.reshape(w, n)
     return out, pos
@@ -115,12 +144,13 @@ def wrap32(v):
     return ((v + (1 << 31)) % (1 << 32)) - (1 << 31)
 
 
-def rescale(acc, bias, shift, relu):
-    """acc int64 exact sums -> int16 after modular int32 accumulate, bias, round, shift."""
+def rescale(acc, bias, shift, relu, int8=False):
+    """acc int64 exact sums -> int16 (INT8: [-128, 127]) after modular int32 accumulate,
+    bias, round, shift."""
     v = wrap32(wrap32(acc) + np.int64(bias))
     if shift > 0:
         v = (v + (1 << (shift - 1))) >> shift
-    v = np.clip(v, -32768, 32767)
+    v = np.clip(v, -128, 127) if int8 else np.clip(v, -32768, 32767)
     if relu:
         v = np.maximum(v, 0)
     return v.astype(np.int16)
@@ -162,21 +192,35 @@ class Layer:
 
     def __init__(self, rng, h, w, nin, nout, kh, kw, pads, cpg=None, np_=None, clog2=0,
                  shift=8, relu=True, pool=False, pool_ceil=False, density=0.5,
-                 tag=1, weight_range=64, fmap=None):
+                 tag=1, weight_range=64, fmap=None, int8=False, wcomp=False, wt_density=1.0):
+        """int8: INT8 layer (pixels in [-128, 127], weights in [-min(weight_range, 128),
+        min(weight_range, 128))); wcomp: compressed weights; wt_density: fraction of the
+        weights kept non-zero after they are drawn (1.0: no extra draw)."""
         self.h, self.w, self.nin, self.nout = h, w, nin, nout
         self.kh, self.kw, self.pads = kh, kw, pads
         self.cpg = cpg or min(nin, 128)
         self.np = np_ or nout
         self.clog2, self.shift, self.relu = clog2, shift, relu
         self.pool, self.pool_ceil, self.tag = pool, pool_ceil, tag
+        self.int8, self.wcomp = bool(int8), bool(wcomp)
         if fmap is None:
-            vals = rng.integers(-300, 300, size=(h, w, nin)).astype(np.int16)
+            if self.int8:
+                vals = rng.integers(-128, 128, size=(h, w, nin)).astype(np.int16)
+            else:
+                vals = rng.integers(-300, 300, size=(h, w, nin)).astype(np.int16)
             keep = rng.random((h, w, nin)) < density
             fmap = np.where(keep, vals, 0).astype(np.int16)
         self.fmap = fmap
-        self.weights = rng.integers(-weight_range, weight_range,
-                                    size=(nout, nin, kh, kw)).astype(np.int16)
+        wr = min(weight_range, 128) if self.int8 else weight_range
+        self.weights = rng.integers(-wr, wr, size=(nout, nin, kh, kw)).astype(np.int16)
+        if wt_density < 1.0:
+            keep = rng.random(self.weights.shape) < wt_density
+            self.weights = np.where(keep, self.weights, 0).astype(np.int16)
         self.bias = rng.integers(-2000, 2000, size=nout).astype(np.int32)
+
+    @property
+    def version(self):
+        return VERSION2 if (self.int8 or self.wcomp) else VERSION
 
     # derived sizes ---------------------------------------------------------
     @property
@@ -201,11 +245,13 @@ class Layer:
         out = []
         for g in range(self.groups):
             lo, hi = g * self.cpg, min(self.nin, (g + 1) * self.cpg)
-            out.append(words_to_bytes(encode_map(self.fmap[:, :, lo:hi])))
+            out.append(words_to_bytes(encode_map(self.fmap[:, :, lo:hi], self.int8)))
         return out
 
     def kernel_blob(self):
-        """Whole-layer blob, pass after pass; returns (bytes, per-pass offsets)."""
+        """Whole-layer blob, pass after pass; returns (bytes, per-pass offsets). Per pass
+        the biases, then the dense weight part (INT16 rows padded to 8 weights, INT8 rows
+        of bytes padded to 16), compressed by lsn_wcomp.compress_weights with WCOMP."""
         blob = bytearray()
         offs = []
         for p in range(self.passes):
@@ -214,12 +260,20 @@ class Layer:
             offs.append(len(blob))
             b = list(self.bias[lo:hi]) + [0] * (ceil_div(npp, 4) * 4 - npp)
             blob += struct.pack("<%di" % len(b), *[int(v) for v in b])
-            padw = ceil_div(npp, 8) * 8 - npp
+            rw = ceil_div(npp, 16) * 16 if self.int8 else ceil_div(npp, 8) * 8
+            fmt = "<%db" if self.int8 else "<%dh"
+            part = bytearray()
             for c in range(self.nin):
                 for ky in range(self.kh):
                     for kx in range(self.kw):
-                        ws = [int(self.weights[o, c, ky, kx]) for o in range(lo, hi)] + [0] * padw
-                        blob += struct.pack("<%dh" % len(ws), *ws)
+                        ws = [int(self.weights[o, c, ky, kx]) for o in range(lo, hi)]
+                        ws += [0] * (rw - npp)
+                        part += struct.pack(fmt % len(ws), *ws)
+            if self.wcomp:
+                import lsn_wcomp  # the kernel-path module (tests/cases/lsn_wcomp.py)
+                part = lsn_wcomp.compress_weights(bytes(part), self.int8)
+                assert len(part) % 16 == 0
+            blob += part
         return bytes(blob), offs
 
     def conv_sums(self):
@@ -229,12 +283,13 @@ class Layer:
         return self._acc
 
     def auto_shift(self):
-        """A SHIFT that keeps most rescaled values within +-2,048 (no saturation), so that
-        the output maps keep their information for the next layer."""
+        """A SHIFT that keeps most rescaled values within +-2,048 (INT8: +-96), without
+        saturation, so that the output maps keep their information for the next layer."""
         v = np.abs(wrap32(self.conv_sums() + self.bias.astype(np.int64)))
         big = float(np.percentile(v, 99)) if v.size else 0.0
+        lim = 96 if self.int8 else 2048
         sh = 0
-        while sh < 31 and big / (1 << sh) > 2048:
+        while sh < 31 and big / (1 << sh) > lim:
             sh += 1
         return sh
 
@@ -244,16 +299,17 @@ class Layer:
         res = []
         for p in range(self.passes):
             lo, hi = self.pass_maps(p)
-            y = rescale(acc[:, :, lo:hi], self.bias[lo:hi], self.shift, self.relu)
+            y = rescale(acc[:, :, lo:hi], self.bias[lo:hi], self.shift, self.relu, self.int8)
             if self.pool:
                 y = maxpool2(y, self.pool_ceil)
-            res.append((y, words_to_bytes(encode_map(y))))
+            res.append((y, words_to_bytes(encode_map(y, self.int8))))
         return res
 
     def out_stride(self):
         ho, wo = self.expected_output_shape()
-        npmax = self.np
-        words = ho * (ceil_div(wo * npmax, 16) + wo * npmax)
+        n = wo * self.np
+        vals = 8 * (n // 16) + ceil_div(n % 16, 2) if self.int8 else n
+        words = ho * (ceil_div(n, 16) + vals)
         return ceil_div(words * 2, 256) * 256 + 256
 
     # performance-counter expectations (safety page, Performance counters) ----
@@ -272,18 +328,32 @@ class Layer:
         non-zero input pixel costs one broadcast cycle per valid tap (architecture page,
         section 5: taps whose output falls outside the output map are skipped), in every
         assigned slice of its lane: slice q of a lane is assigned when 16q <= Np'-1
-        (controllers page, Terms and mapping), so ceil(Np'/16) slices per lane."""
+        (controllers page, Terms and mapping), so ceil(Np'/16) slices per lane. In INT8
+        mode a MAC block carries maps 2q and 2q+1 (the PRE map order of the INT8
+        contract), so a pass has ceil(Np'/2) clusters and ceil(ceil(Np'/2)/16) slices per
+        lane."""
+        t = self._tap_sum()
+        total = 0
+        for p in range(self.passes):
+            lo, hi = self.pass_maps(p)
+            ncl = ceil_div(hi - lo, 2) if self.int8 else hi - lo
+            total += MPS * ceil_div(ncl, MPS) * t
+        return total
+
+    def products(self):
+        """Useful products of the layer: every valid tap of a non-zero pixel times the
+        maps of its pass (both INT8 products of a MAC block when it carries two maps)."""
+        return self._tap_sum() * self.nout
+
+    def _tap_sum(self):
+        """The valid taps of every non-zero input pixel of the layer (each is one
+        broadcast cycle in the slices of the pixel's lane, per pass)."""
         pt, pb, pl, pr = self.pads
         cnt = (self.fmap != 0).sum(axis=2).astype(np.int64)
         x = np.pad(cnt, ((pt, pb), (pl, pr)))
         taps = signal.correlate(x, np.ones((self.kh, self.kw), dtype=np.int64), mode="valid",
                                 method="direct")
-        t = int(taps[:self.computed_rows(), :].sum())
-        total = 0
-        for p in range(self.passes):
-            lo, hi = self.pass_maps(p)
-            total += MPS * ceil_div(hi - lo, MPS) * t
-        return total
+        return int(taps[:self.computed_rows(), :].sum())
 
     def lane_cycles(self):
         """Broadcast cycles of the busiest lane over all passes (a lower bound on the
@@ -322,6 +392,7 @@ class Layer:
                 prev = None  # word index of the previous zero segment of the run
                 for s in range(ceil_div(len(flat), 16)):
                     nz = int(np.count_nonzero(flat[16 * s:16 * s + 16]))
+                    nzw = ceil_div(nz, 2) if self.int8 else nz  # value-list words
                     if nz == 0:
                         zeros[y] += 1
                         if prev is None or w != prev + 1 or w // 8 != prev // 8:
@@ -329,7 +400,7 @@ class Layer:
                         prev = w
                     else:
                         prev = None
-                    w += 1 + nz
+                    w += 1 + nzw
         lo_b = hi_b = 0
         for s in range(ho):
             rows = [s * step - pt + r for r in range(nr)]
@@ -352,16 +423,25 @@ class Layer:
 
 
 def pack_descriptor(layer, next_addr, last, in_base, in_stride, kbase, out_base, out_stride,
-                    irq=True, crc_check=True, no_fence=False):
+                    irq=True, crc_check=True, no_fence=False, kbytes=0, version=None):
+    """The 128-byte descriptor. A layer with INT8 or WCOMP gets VERSION 0x02 with
+    KERNEL_BYTES = kbytes (NP-1 in OUT_CFG 17:10); version overrides the VERSION byte and
+    then packs the fields as given (negative tests: INT8 in a VERSION 0x01 descriptor)."""
     pt, pb, pl, pr = layer.pads
     ctrl = (last << C_LAST) | (irq << C_IRQ) | (layer.relu << C_RELU) | (layer.pool << C_POOL)
     ctrl |= (layer.pool_ceil << C_POOL_CEIL) | (crc_check << C_CRC_CHECK)
     ctrl |= (no_fence << C_NO_FENCE) | ((layer.tag & 0xFFFF) << 16)
+    ctrl |= (int(layer.int8) << C_INT8) | (int(layer.wcomp) << C_WCOMP)
+    ver = layer.version
     shape = (layer.h - 1) | ((layer.w - 1) << 10) | ((layer.nin - 1) << 20)
     kern = (layer.kh - 1) | ((layer.kw - 1) << 4) | (pt << 8) | (pb << 12) | (pl << 16) | (pr << 20)
+    if version is not None:
+        ver = version
     ocfg = (layer.nout - 1) | ((layer.np - 1) << 10) | (layer.clog2 << 20) | (layer.shift << 24)
     d = bytearray(DESC_BYTES)
-    struct.pack_into("<QII", d, 0x00, next_addr, ctrl, MAGIC | (VERSION << 16))
+    struct.pack_into("<QII", d, 0x00, next_addr, ctrl, MAGIC | (ver << 16))
+    if layer.version == VERSION2:
+        struct.pack_into("<I", d, DO_KBYTES, kbytes)
     struct.pack_into("<QIII", d, 0x10, in_base, in_stride, shape, layer.cpg - 1)
     struct.pack_into("<IQ", d, 0x24, kern, kbase)
     struct.pack_into("<QII", d, 0x30, out_base, out_stride, ocfg)
@@ -439,12 +519,13 @@ def build_chain(layers, base=0x1000_0000, cfg="fc", rd_latency=40):
         daddr = desc_base + i * DESC_BYTES
         nxt = daddr + DESC_BYTES if i + 1 < len(layers) else 0
         img.put(daddr, pack_descriptor(layer, nxt, int(i + 1 == len(layers)), in_base, in_stride,
-                                       kbase, out_base, out_stride))
+                                       kbase, out_base, out_stride, kbytes=len(blob)))
         expected["layers"].append({
             "desc": daddr, "tag": layer.tag, "status": ST_OK | (layer.tag << 16),
             "out_base": out_base, "out_stride": out_stride,
-            "passes": [{"addr": out_base + p * out_stride, "hex": s.hex()}
-                       for p, (_, s) in enumerate(outs)],
+            "passes": [{"addr": out_base + p * out_stride, "hex": s.hex(),
+                        "map": list(m.shape) + [int(layer.int8)]}
+                       for p, (m, s) in enumerate(outs)],
             "out_bytes": len(all_bytes), "out_crc": zlib.crc32(all_bytes),
             "kernel_crc": zlib.crc32(blob),
         })
@@ -460,7 +541,8 @@ def build_chain(layers, base=0x1000_0000, cfg="fc", rd_latency=40):
             "shape": [layer.h, layer.w, layer.nin, layer.cpg, layer.kh, layer.kw,
                       list(layer.pads), layer.nout, layer.np, 1 << layer.clog2, layer.shift,
                       int(layer.pool), int(layer.pool_ceil)],
-            "mac_products": layer.mac_products(), "lane_cycles": layer.lane_cycles()})
+            "mac_products": layer.mac_products(), "lane_cycles": layer.lane_cycles(),
+            "int8": int(layer.int8), "wcomp": int(layer.wcomp), "products": layer.products()})
         # next layer reads this output: groups are the passes
         in_base, in_stride = out_base, out_stride
         if i + 1 < len(layers):
