@@ -54,7 +54,9 @@ class lsn_coverage;
     x_mode_pool: cross cp_mode, cp_pool;
     x_mode_k: cross cp_mode, cp_k;
     cp_wcomp: coverpoint wcomp_mode {bins dense = {0}; bins comp = {1};}
-    cp_wdens: coverpoint wdens_bin {bins w0 = {0}; bins w25 = {25}; bins w50 = {50}; bins w100 = {100};}
+    cp_wdens: coverpoint wdens_bin {
+      bins w0 = {0}; bins w25 = {25}; bins w50 = {50}; bins w100 = {100};
+    }
     cp_pf: coverpoint pf_mode {bins none = {0}; bins prefetch = {1};}
     x_wcomp_pass: cross cp_wcomp, cp_pass;
   endgroup
@@ -89,7 +91,8 @@ class lsn_coverage;
     resid_mode = lsn_resident::mode(l);
     mode = l.int8;
     wcomp_mode = l.wcomp;
-    wdens_bin = (l.wt_dens_pct == 0) ? 0 : (l.wt_dens_pct <= 37) ? 25 : (l.wt_dens_pct <= 75) ? 50 : 100;
+    wdens_bin = (l.wt_dens_pct == 0) ? 0 :
+        (l.wt_dens_pct <= 37) ? 25 : (l.wt_dens_pct <= 75) ? 50 : 100;
     pf_mode = l.prefetch_ok();
     pads = '{
         pad_of(l.pad_t, l.kh),
@@ -179,7 +182,8 @@ class lsn_coverage;
   // crosses) with K above C cannot exist.
   function bit possible(string b);
     if (b.len() >= 9 && b.substr(0, 6) == "k_pass_") return b.substr(7, 7).atoi() <= LSN_C;
-    if (b.len() >= 10 && b.substr(0, 6) == "mode_k_") return b.substr(9, b.len() - 1).atoi() <= LSN_C;
+    if (b.len() >= 10 && b.substr(0, 6) == "mode_k_")
+      return b.substr(9, b.len() - 1).atoi() <= LSN_C;
     if (b.len() >= 3 && b.substr(0, 1) == "k_") return b.substr(2, b.len() - 1).atoi() <= LSN_C;
     return 1'b1;
   endfunction

@@ -3,7 +3,7 @@
 // in tb_top by +test=<name>: directed, random, cover, abort, reset, perf,
 // mbist, drain_tmo, drain_release (lsn_test_drain_base holds the common part
 // of these two and of watchdog), errors, inj_kbank, inj_par, resident,
-// watchdog, qch.
+// watchdog, qch; INT8: random_i8, cover_i8, err_i8, perf_i8.
 // ----------------------------------------------------------------------------
 package lsn_test_pkg;
   import lsn_ref_pkg::*;
@@ -28,4 +28,8 @@ package lsn_test_pkg;
   `include "lsn_test_resident.svh"
   `include "lsn_test_watchdog.svh"
   `include "lsn_test_qch.svh"
+  `include "lsn_test_random_i8.svh"
+  `include "lsn_test_cover_i8.svh"
+  `include "lsn_test_err_i8.svh"
+  `include "lsn_test_perf_i8.svh"
 endpackage

@@ -7,7 +7,8 @@ Workload table: for every front-camera test top_wl_* of dv/tests/tests.txt, the 
 core cycles, MAC-block products and MAC-active fraction (products / (M x busy cycles),
 kernel and input loads included) that lsn_test_directed prints after the chain, read from
 <build>/<test>_fc/test.log, and whether the test passed its checks. Then every MEASURED
-line of the top_perf tests. Exit 1 when a log or its figure line is missing.
+line of the top_perf tests (top_perf_i8 among them, the INT8 figures) with its continuation
+lines. Exit 1 when a log or its figure line is missing.
 """
 import os
 import re
@@ -56,7 +57,7 @@ def main():
             bad = 1
             continue
         lines = [ln.rstrip() for ln in open(log, errors="replace")
-                 if "MEASURED" in ln or re.match(r"^\[top_perf\S*\]   (ratio|= )", ln)]
+                 if "MEASURED" in ln or re.match(r"^\[top_perf\S*\]   \S", ln)]
         if not any("MEASURED" in ln for ln in lines):
             print(f"  {n}: no MEASURED line in {log}")
             bad = 1

@@ -11,7 +11,8 @@
 // the qch test lowers it), scan inactive; the MBIST port is driven through
 // lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|reset|perf|mbist|drain_tmo|
-// drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch>,
+// drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch|random_i8|cover_i8|
+// err_i8|perf_i8>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
 // +dump=<file> (lsn_test_directed lists its memory-model plusargs).
 // The simulation ends with TEST PASSED <name> or TEST FAILED <name>: <why>.
@@ -184,6 +185,10 @@ module tb_top;
       "resident": begin lsn_test_resident x; x = new(env, name); t = x; end
       "watchdog": begin lsn_test_watchdog x; x = new(env, name); t = x; end
       "qch": begin lsn_test_qch x; x = new(env, name); t = x; end
+      "random_i8": begin lsn_test_random_i8 x; x = new(env, name); t = x; end
+      "cover_i8": begin lsn_test_cover_i8 x; x = new(env, name); t = x; end
+      "err_i8": begin lsn_test_err_i8 x; x = new(env, name); t = x; end  // scenario from +name
+      "perf_i8": begin lsn_test_perf_i8 x; x = new(env, name); t = x; end
       default: begin
         $display("TEST FAILED %s: unknown +test=%s", name, tname);
         $finish;
