@@ -15,7 +15,9 @@
 // missed() lists the possible bins not hit and report() prints all three.
 // Mode (INT16 or INT8, the layer's CTRL.INT8): coverpoint cp_mode crossed
 // with kernel height, pooling and K (own counts mode_<m>, mode_kh_<m>_<kh>,
-// mode_pool_<m>_<pool>, mode_k_<m>_<K>, m = 1 for INT8). The mode bins join
+// mode_pool_<m>_<pool>, mode_k_<m>_<K>, m = 1 for INT8; mode_np_wide: an
+// INT8 layer with NP above M/K, the maps only INT8 mode can hold). The mode
+// bins join
 // the list of all_bins() and missed() only with mode_bins set (a test that
 // runs INT8 layers), so that an INT16-only test is not asked for them; then
 // the list holds both modes and the INT8 crosses.
@@ -124,6 +126,7 @@ class lsn_coverage;
     hit($sformatf("mode_kh_%0d_%0d", mode, kh));
     hit($sformatf("mode_pool_%0d_%0d", mode, pool_mode));
     hit($sformatf("mode_k_%0d_%0d", mode, k));
+    if (l.int8 && l.np > LSN_M / k) hit("mode_np_wide");
     hit($sformatf("wcomp_%0d", wcomp_mode));
     hit($sformatf("wt_density_%0d", wdens_bin));
     hit($sformatf("prefetch_%0d", pf_mode));
@@ -165,7 +168,7 @@ class lsn_coverage;
     foreach (dens[d])
     for (int i = 1; i <= 7; i++) q.push_back($sformatf("density_kh_%0d_%0d", dens[d], i));
     if (mode_bins) begin
-      q = {q, "mode_0", "mode_1"};
+      q = {q, "mode_0", "mode_1", "mode_np_wide"};
       for (int i = 1; i <= 7; i++) q.push_back($sformatf("mode_kh_1_%0d", i));
       for (int p = 0; p < 3; p++) q.push_back($sformatf("mode_pool_1_%0d", p));
       for (int c = 1; c <= 8; c *= 2) q.push_back($sformatf("mode_k_1_%0d", c));

@@ -1,11 +1,12 @@
 // ----------------------------------------------------------------------------
 // lsn_test_cover_i8: constrained-random INT8 layers steered at the mode cover
 // points (lsn_coverage with mode_bins set: mode_0 and mode_1, and the INT8
-// crosses with kernel height, pooling and K), on the fixed seed +seed, until
+// crosses with kernel height, pooling and K, and mode_np_wide: NP above M/K),
+// on the fixed seed +seed, until
 // every mode bin that the configuration can produce is hit, at most
 // +chains=<n> one-layer chains (default 24). The first chain is an INT16
 // layer (bin mode_0); every later one is INT8, with targets taken from the
-// missed bins in the order kernel height, pooling, K, each an inline
+// missed bins in the order kernel height, pooling, K, wide NP, each an inline
 // constraint on top of the layer class's own (pooling as a fixed value, as
 // the class draws it from a dist); a target set that does not solve loses
 // its targets from the last one on. Layers are small (H and W 4..10, NIN up
@@ -15,7 +16,7 @@
 // ----------------------------------------------------------------------------
 class lsn_test_cover_i8 extends lsn_test_base;
   int unsigned n_chains = 24;
-  int t_kh, t_pool, t_clog2;
+  int t_kh, t_pool, t_clog2, t_wide;
 
   function new(lsn_env env_i, string name_i);
     super.new(env_i, name_i);
@@ -43,12 +44,13 @@ class lsn_test_cover_i8 extends lsn_test_base;
   endfunction
 
   local function void pick_targets();
-    {t_kh, t_pool, t_clog2} = {3{-32'sd1}};
+    {t_kh, t_pool, t_clog2, t_wide} = {4{-32'sd1}};
     for (int i = 1; i <= 7 && t_kh < 0; i++) if (missing($sformatf("mode_kh_1_%0d", i))) t_kh = i;
     for (int p = 0; p < 3 && t_pool < 0; p++)
     if (missing($sformatf("mode_pool_1_%0d", p))) t_pool = p;
     for (int c = 0; (1 << c) <= LSN_C && t_clog2 < 0; c++)
     if (missing($sformatf("mode_k_1_%0d", 1 << c))) t_clog2 = c;
+    if (missing("mode_np_wide")) t_wide = 1;
   endfunction
 
   local function bit steered_randomize(lsn_layer_cfg l);
@@ -60,6 +62,7 @@ class lsn_test_cover_i8 extends lsn_test_base;
       (t_pool == 1) -> !pool_ceil;
       (t_pool == 2) -> pool_ceil;
       (t_clog2 >= 0) -> (clog2 == t_clog2);
+      (t_wide == 1) -> (np > (cfg_m >> clog2));
     };
     return ok != 0;
   endfunction
@@ -72,16 +75,18 @@ class lsn_test_cover_i8 extends lsn_test_base;
     l.work_max  = 8000;
     l.npass_max = 3;
     l.int8      = int8;
-    if (!int8) {t_kh, t_pool, t_clog2} = {3{-32'sd1}};
+    if (!int8) {t_kh, t_pool, t_clog2, t_wide} = {4{-32'sd1}};
     else pick_targets();
     forever begin
       if (steered_randomize(l) || steered_randomize(l)) begin
-        $display("[%s] targets kh %0d pool %0d clog2 %0d", name, t_kh, t_pool, t_clog2);
+        $display("[%s] targets kh %0d pool %0d clog2 %0d wide NP %0d", name, t_kh, t_pool, t_clog2,
+                 t_wide);
         return l;
       end
       $display("[%s] not solved with targets kh %0d pool %0d clog2 %0d: one dropped", name, t_kh,
                t_pool, t_clog2);
-      if (t_clog2 >= 0) t_clog2 = -1;
+      if (t_wide >= 0) t_wide = -1;
+      else if (t_clog2 >= 0) t_clog2 = -1;
       else if (t_pool >= 0) t_pool = -1;
       else if (t_kh >= 0) t_kh = -1;
       else return null;
