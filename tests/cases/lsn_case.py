@@ -536,7 +536,12 @@ def build_chain(layers, base=0x1000_0000, cfg="fc", rd_latency=40):
         cnt["zs_hi"] += zh
         cnt["wr"] += sum(ceil_div(len(s), beat) for _, s in outs) + 16 // beat
         cnt["rd_min"] += DESC_BYTES // beat + len(blob) // beat + in_beats
-        cnt["passes"] += layer.passes
+        # passes that wait for their kernel: all of them, or only pass 0 when next-pass
+        # prefetch applies (sequencer page, Kernel passes and next-pass prefetch: the
+        # kernel of a pass after the first may be loaded while the pass before runs)
+        kb = CONFIGS[cfg]["kb_words"]
+        pf = ceil_div(layer.nin, 1 << layer.clog2) * layer.kh * layer.kw <= kb // 2
+        cnt["passes"] += 1 if pf else layer.passes
         expected["layers"][-1].update({
             "shape": [layer.h, layer.w, layer.nin, layer.cpg, layer.kh, layer.kw,
                       list(layer.pads), layer.nout, layer.np, 1 << layer.clog2, layer.shift,
@@ -568,9 +573,11 @@ def chain_counters(cnt, rd_latency):
                   equal to the W handshakes the AXI memory model saw ("eq_axi");
       RD_BEATS    equal to the R handshakes the AXI memory model saw, and at least each
                   descriptor, the kernel blob and each input stream once;
-      STALL_KERNEL at least the read latency in every pass: the loader waits for the
-                  first beat of each pass's blob for the memory latency (rd_latency bus
-                  cycles, 1.25 core cycles each; counted here as 1.0 for margin);
+      STALL_KERNEL at least the read latency in every pass whose kernel is loaded after
+                  its start: the loader waits for the first beat of the pass's blob for the
+                  memory latency (rd_latency bus cycles, 1.25 core cycles each; counted here
+                  as 1.0 for margin); with next-pass prefetch (the kernel of a pass within
+                  half a bank) only pass 0 is counted;
       BUSY        within 3% + 200 cycles of 1.25 x the bus cycles from the doorbell to
                   the interrupt ("chain"), and every stall counter at most BUSY."""
     return {
