@@ -170,6 +170,24 @@ immediate restart
 Q-channel: idle accept (both register choices),   top_qch (fc, dm)                     runs
 qactive on APB, no AXI while accepted, exit,
 deny while running, accept after the chain
+INT8 models: SV reference model vs Python golden  ref_xcheck (i8_* cases, INT8 sweep)  runs
+path on INT8 layers (stream decode/encode, pad
+byte, int8 products, saturation to [-128, 127])
+INT8 3x3 layer end to end (32 maps, one pass)     top_i8_3x3 (fc, dm)                  written
+chain of three INT8 layers (INT8 streams between  top_i8_chain (fc, dm)                written
+layers, two passes, floor pooling, 1x1)
+INT8 7x7 padding at all four borders, ceil and    top_i8_pool7x7 (fc, dm)              written
+floor pooling on odd sizes
+INT8 cluster reduction, K = 2 with 2*M/K maps     top_i8_k2 (fc, dm)                   written
+INT8 cluster reduction, K = 8 with 2*M/K maps     top_i8_k8 (fc)                       written
+constrained-random INT8 chains, back-pressure,    top_i8_random_s1, top_i8_random_s2   written
+error responses
+every possible INT8 mode bin (mode, INT8 crosses  top_i8_cover (fc, dm)                written
+with kernel height, pooling, K, NP above M/K)
+INT8 stream errors at the top: non-zero pad byte  top_err_i8_padbyte, _padbit          written
+(its byte address), set padding bit
+INT8 bit in a VERSION 0x01 descriptor:            top_err_i8_version                   written
+RSVD_CTRL, descriptor address and tag captured
 ================================================  ===================================  =======
 
 Workloads and top-level corner cases
@@ -546,6 +564,16 @@ million core cycles (the dense layer is 131,072 pixels of nine taps each),
 so top_perf_dens32 exceeds the three-minute aim of a test; its map is the
 one asked for and is not reduced.
 
+INT8 mode (``top_perf_i8``, front-camera, in ``make perf``): products per
+2*M x cycles after the initial load on the INT8 3x3, 128-in, 256-out layer
+(one pass of 2*M maps, K = 1, 50% density, 16x16; the layer's products from
+its own map, spread over the MAC_ACTIVE counts of the sampled window; target
+at least 95%); that layer's cycles against the same layer (same map,
+weights and biases) in INT16 mode, two passes of 128 maps (BUSY over each
+chain; target at most 55%); write-beat utilization on the INT8 1x1, 3-in,
+32-out layer (K = 8, 32x32, every output non-zero; target at least 90%).
+Written; not yet run against the INT8 RTL.
+
 Figures measured on the branch (front-camera, fixed seed 1, the tests
 named; the machine was shared, so the CPU seconds of each simulation are
 given):
@@ -639,7 +667,12 @@ keeps one name per bin: the coverpoints (padding per border), and every
 cross (kernel height and pooling, K and pass count, padding and pooling,
 density and kernel height). On driver-monitor (C = 2) K = 4 and K = 8 and
 their crosses with the pass count cannot exist (descriptor validation requires
-K <= C) and are reported as not possible, not as missed. The density bins
+K <= C) and are reported as not possible, not as missed. The INT8 mode bins
+(cp_mode crossed with kernel height, pooling and K; own counts ``mode_*``,
+and ``mode_np_wide`` for an INT8 layer with NP above M/K) are counted in
+every test and required only by top_i8_cover, which steers INT8 layers at
+them; the kernel-path bins (compressed weights, weight density, prefetch
+eligibility) are required only where a test sets ``kpath_bins``. The density bins
 count a chain's first layer only: a layer reading another layer's output
 has no chosen density. top_cover was run on both configurations (seed 1,
 through ``dv/run_tests.py``; seeds 2 and 3 by hand): 28 chains each, every
