@@ -143,6 +143,14 @@ class lsn_ref_chain;
     if (mem.err_hit(1'b0, d.kbase[39:0], d.v2 ? longint'(d.kbytes) : d.blob_bytes()))
       add_fault(r, d.kbase[39:0], "read error in the kernel blob");
 
+    // an input error and a format error in the kernel of pass 0 race: the
+    // loader reads that kernel while the unpacker parses the input
+    if (r.status inside {LSN_ST_FORMAT_ERR, LSN_ST_PM_OVERFLOW} && r.status_alt == 8'h00) begin
+      lsn_ref_kernel k0 = new();
+      k0.load(mem, d, 0, null);
+      if (k0.fmt_err) r.status_alt = LSN_ST_KFORMAT_ERR;
+    end
+
     // ------------------------------------------------ passes
     if (r.status == LSN_ST_OK) begin
       for (int p = 0; p < d.npass; p++) begin
