@@ -20,6 +20,11 @@ stripe each have one marker (px_eoc) in increasing order; the last one has
 eos. Pixels of column x leave before the marker of x and after the marker of
 x-1; within a column the order is free, so the test compares the multiset
 of pixels per (stripe, column).
+
+INT8 layers (int8=True; IDP manager page, INT8 values): the map holds int8
+values and each pixel's value is the byte sign-extended to 16 bits, so the
+expected pixels are the same (stripe, col, row_r, chan, value) with value in
+-128..127; a value outside that range is an error of the caller.
 """
 
 import numpy as np
@@ -76,7 +81,7 @@ class IdpRef:
 
 
 def idp_ref(m, cpg, kh, pad_top, pad_bottom, pad_right, pool, pool_ceil=False,
-            nstr=None):
+            nstr=None, int8=False):
     """Pixels and column markers of one pass over map m [H][W][N].
 
     cpg is the channel count of every group but the last (the layer's
@@ -96,7 +101,12 @@ def idp_ref(m, cpg, kh, pad_top, pad_bottom, pad_right, pool, pool_ceil=False,
         raise ValueError("kernel height 1..7, pads below it")
     if nstr is None:
         nstr = stripes(h, kh, pad_top, pad_bottom, pool, pool_ceil)
-    m16 = m.astype(np.int16)
+    if int8:
+        if m.min(initial=0) < -128 or m.max(initial=0) > 127:
+            raise ValueError("an INT8 map holds values -128..127")
+        m16 = m.astype(np.int8).astype(np.int16)  # sign extension of each byte
+    else:
+        m16 = m.astype(np.int16)
     pixels = []
     markers = []
     rows = []
@@ -148,6 +158,9 @@ def _self_check(seed=1):
     assert keep_and_bottom(0, 5, 3, 1, True) == (0, 2)
     empty = idp_ref(np.zeros((2, 3, 1), np.int16), 1, 1, 0, 0, 0, False)
     assert empty.pixels == [] and len(empty.markers) == 6
+    m8 = np.array([[[-128], [0], [127]], [[-1], [5], [0]]], dtype=np.int8)
+    r8 = idp_ref(m8, 1, 1, 0, 0, 0, False, int8=True)
+    assert [p[4] for p in r8.pixels] == [-128, 127, -1, 5]
     return True
 
 

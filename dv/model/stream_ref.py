@@ -16,6 +16,17 @@ the line write sequence, the final ring image and the row-start table.
     pm.starts        # {(row, grp): start line}
     pm.ring          # final ring image, uint16 [ring_lines][8]
     pm.wrapped       # the write pointer wrapped (input not resident)
+
+INT8 streams (stream-format page, section INT8 streams): the same calls with
+int8=True take an int8 map [H][W][NIN]; a segment with k bits set is followed
+by ceil(k/2) list words, value j in byte j mod 2 of list word j >> 1 (low
+byte first), the high byte of the last word zero when k is odd (a non-zero
+pad byte raises FormatError('pad_byte', i) with i the list word's index; its
+byte address is the word's address plus one).
+
+    s8 = encode_groups(m8, cpg, int8=True)
+    back = decode_groups(s8, H, W, NIN, cpg, int8=True)
+    pm = pm_image(s8, H, W, NIN, cpg, ring_lines, int8=True)
 """
 
 import numpy as np
@@ -34,8 +45,10 @@ class FormatError(Exception):
         self.grp = grp
 
     def byte_addr(self, base, stride):
-        """Byte address the unpacker reports with fmt_ev."""
-        return (base + self.grp * stride + 2 * self.word) % (1 << 40)
+        """Byte address the unpacker reports with fmt_ev: the word's first byte, or
+        for a non-zero pad byte of an INT8 list the pad byte (word address + 1)."""
+        off = 1 if self.kind == "pad_byte" else 0
+        return (base + self.grp * stride + 2 * self.word + off) % (1 << 40)
 
 
 def segs_per_row(w, n):
@@ -88,29 +101,63 @@ def encode_row(row):
     return words
 
 
-def encode_map(m):
-    """Encode a map int16 [H][W][N] (one group) into a uint16 word array."""
-    m = np.asarray(m, dtype=np.int16)
+def encode_row_int8(row):
+    """Encode one INT8 row, int8 array [W][N], into a list of 16-bit words: each
+    segment, then its non-zero bytes two per word (value j in byte j mod 2 of
+    list word j >> 1), the high byte of an odd count's last word zero."""
+    row = np.asarray(row, dtype=np.int8)
+    flat = row.reshape(-1)
+    nseg = (flat.size + SEG_PIX - 1) // SEG_PIX
+    words = []
+    for s in range(nseg):
+        chunk = flat[s * SEG_PIX:(s + 1) * SEG_PIX]
+        seg = 0
+        vals = []
+        for b, v in enumerate(chunk):
+            if v != 0:
+                seg |= 1 << b
+                vals.append(int(v) & 0xFF)
+        words.append(seg)
+        if len(vals) % 2:
+            vals.append(0)  # pad byte
+        for j in range(0, len(vals), 2):
+            words.append(vals[j] | (vals[j + 1] << 8))
+    return words
+
+
+def seg_words(seg, int8=False):
+    """Words of a segment including itself: 1 + k (INT16) or 1 + ceil(k/2) (INT8)."""
+    k = bin(int(seg)).count("1")
+    return 1 + ((k + 1) // 2 if int8 else k)
+
+
+def encode_map(m, int8=False):
+    """Encode a map int16 (or int8) [H][W][N] (one group) into a uint16 word array."""
+    m = np.asarray(m, dtype=np.int8 if int8 else np.int16)
+    enc = encode_row_int8 if int8 else encode_row
     words = []
     for y in range(m.shape[0]):
-        words.extend(encode_row(m[y]))
+        words.extend(enc(m[y]))
     return np.array(words, dtype=np.uint16)
 
 
-def encode_groups(m, cpg):
+def encode_groups(m, cpg, int8=False):
     """Encode a map [H][W][NIN] into one word stream per channel group."""
-    m = np.asarray(m, dtype=np.int16)
-    return [encode_map(m[:, :, c0:c0 + n]) for (c0, n) in group_channels(m.shape[2], cpg)]
+    m = np.asarray(m, dtype=np.int8 if int8 else np.int16)
+    return [encode_map(m[:, :, c0:c0 + n], int8)
+            for (c0, n) in group_channels(m.shape[2], cpg)]
 
 
 # ---------------------------------------------------------------- decode
-def row_lengths(words, h, w, n, grp=0):
+def row_lengths(words, h, w, n, grp=0, int8=False):
     """Words of each of the h rows of a group stream; checks the format.
 
     Raises FormatError('padding', i) for a set padding bit in the last
-    segment of a row (i = index of that segment) and
+    segment of a row (i = index of that segment),
     FormatError('past_stride', len(words)) when the stream ends before h
-    rows are complete.
+    rows are complete and, in an INT8 stream, FormatError('pad_byte', i) for a
+    non-zero pad byte (i = index of the segment's last list word). Errors are
+    raised in stream order (a segment's padding bits before its pad byte).
     """
     nseg = segs_per_row(w, n)
     valid_last = w * n - SEG_PIX * (nseg - 1)  # valid bits of the last segment
@@ -125,35 +172,48 @@ def row_lengths(words, h, w, n, grp=0):
             seg = int(words[i])
             if s == nseg - 1 and (seg & pad_mask):
                 raise FormatError("padding", i, grp)
-            i += 1 + bin(seg).count("1")
+            k = bin(seg).count("1")
+            if int8 and k % 2:
+                last = i + (k + 1) // 2
+                if last < len(words) and int(words[last]) >> 8 & 0xFF:
+                    raise FormatError("pad_byte", last, grp)
+            i += seg_words(seg, int8)
         if i > len(words):
             raise FormatError("past_stride", len(words), grp)
         lens.append(i - start)
     return lens
 
 
-def decode_map(words, h, w, n, grp=0):
-    """Decode one group stream into int16 [H][W][N]; checks the format."""
-    row_lengths(words, h, w, n, grp)
-    out = np.zeros((h, w * n), dtype=np.int16)
+def decode_map(words, h, w, n, grp=0, int8=False):
+    """Decode one group stream into int16 (int8) [H][W][N]; checks the format."""
+    row_lengths(words, h, w, n, grp, int8)
+    out = np.zeros((h, w * n), dtype=np.int8 if int8 else np.int16)
     nseg = segs_per_row(w, n)
     i = 0
     for y in range(h):
         for s in range(nseg):
             seg = int(words[i])
             i += 1
+            j = 0
             for b in range(SEG_PIX):
                 if seg >> b & 1:
-                    out[y, s * SEG_PIX + b] = np.int16(np.uint16(words[i]).view(np.int16))
-                    i += 1
+                    if int8:
+                        byte = int(words[i + (j >> 1)]) >> (8 * (j & 1)) & 0xFF
+                        out[y, s * SEG_PIX + b] = byte - 256 if byte & 0x80 else byte
+                    else:
+                        out[y, s * SEG_PIX + b] = np.int16(np.uint16(words[i]).view(np.int16))
+                        i += 1
+                    j += 1
+            if int8:
+                i += (j + 1) // 2
     return out.reshape(h, w, n)
 
 
-def decode_groups(streams, h, w, nin, cpg):
+def decode_groups(streams, h, w, nin, cpg, int8=False):
     """Decode group streams back into the map [H][W][NIN]."""
     parts = []
     for g, (c0, n) in enumerate(group_channels(nin, cpg)):
-        parts.append(decode_map(streams[g], h, w, n, g))
+        parts.append(decode_map(streams[g], h, w, n, g, int8))
     return np.concatenate(parts, axis=2)
 
 
@@ -211,7 +271,7 @@ class PmImage:
         self.lines_total = 0
 
 
-def pm_image(streams, h, w, nin, cpg, ring_lines):
+def pm_image(streams, h, w, nin, cpg, ring_lines, int8=False):
     """Line-aligned pixel-memory image of a map given as group streams.
 
     Pairs (row, group) are written in the order row 0 group 0, row 0 group
@@ -219,10 +279,11 @@ def pm_image(streams, h, w, nin, cpg, ring_lines):
     packed 8 per line in stream order (word k in bits 16k+15:16k), the last
     line is completed with zero words. The write pointer starts at line 0
     and wraps at ring_lines (the model ignores free space: it lists what is
-    written, in order; the tail rule only delays writes).
+    written, in order; the tail rule only delays writes). INT8 rows are
+    stored unchanged, in the same layout.
     """
     chans = group_channels(nin, cpg)
-    lens = [row_lengths(streams[g], h, w, n, g) for g, (c0, n) in enumerate(chans)]
+    lens = [row_lengths(streams[g], h, w, n, g, int8) for g, (c0, n) in enumerate(chans)]
     offs = [np.concatenate([[0], np.cumsum(lg)]).astype(int) for lg in lens]
     pm = PmImage(ring_lines)
     wp = 0
@@ -272,6 +333,28 @@ def _self_check(seed=1):
         raise AssertionError("padding not caught")
     except FormatError as e:
         assert e.kind == "padding" and e.word == 0
+    # INT8: round trip, the stream-format page's Example 5, the pad byte
+    for _ in range(50):
+        h, w = int(rng.integers(1, 9)), int(rng.integers(1, 40))
+        nin = int(rng.integers(1, 20))
+        cpg = int(rng.integers(1, nin + 1))
+        m8 = rng.integers(-128, 128, size=(h, w, nin)).astype(np.int8)
+        m8[rng.random((h, w, nin)) > rng.random()] = 0
+        st = encode_groups(m8, cpg, int8=True)
+        assert np.array_equal(decode_groups(st, h, w, nin, cpg, int8=True), m8)
+        pm = pm_image(st, h, w, nin, cpg, ring_lines=64, int8=True)
+        assert len(pm.starts) == h * len(st)
+    ex5 = np.zeros((1, 8, 4), dtype=np.int8)
+    ex5[0, 5, 1], ex5[0, 6, 3], ex5[0, 7, 0] = 0x12, -2, 0x30
+    s5 = encode_map(ex5, int8=True)
+    assert [int(x) for x in s5] == [0x0000, 0x1820, 0xFE12, 0x0030]
+    assert beat_int(beats(s5, 8)[0]) == 0x0000_0000_0000_0000_0030_FE12_1820_0000
+    s5[3] |= 0x0100
+    try:
+        decode_map(s5, 1, 8, 4, int8=True)
+        raise AssertionError("pad byte not caught")
+    except FormatError as e:
+        assert e.kind == "pad_byte" and e.word == 3 and e.byte_addr(0x1000, 0) == 0x1007
 
 
 if __name__ == "__main__":

@@ -18,8 +18,11 @@ pass of one layer. For every run the generator writes into the output folder:
                       repeats removed
     case.txt          "nruns <n>"
 
-The compressed rows are built here and compared with the encoder of
-tests/cases/lsn_case.py; the expected pixels are compared with
+A layer with "int8": 1 is an INT8 layer (stream format page, section INT8
+streams; IDP manager page, INT8 values): int8 pixels, rows built with byte
+lists, expected values the sign-extended bytes. The compressed rows are built
+here and compared with the encoder of tests/cases/lsn_case.py (INT16) or
+dv/model/stream_ref.py (INT8); the expected pixels are compared with
 dv/model/idp_ref.py as a second opinion (a disagreement is printed with
 "XCHECK MISMATCH" and does not change the expectation).
 """
@@ -62,6 +65,8 @@ KNOBS = dict(
     abort_dly=3,       # cycles from that marker (or the UE answer) to the abort
     measure=0,         # 1: print the bus rate and check it against rate_min
     rate_min_x1000=0,  # pixels per 1000 cycles required when measure is set
+    rate_cmp=0,        # 1: the run may take no more cycles (pass_start to last eos) than
+                       # the measured run before it (the same layer in INT16 mode)
     exp_zero_skip=0,   # 1: zero_skip must pulse during the pass
     exp_stall=0,       # 1: stall_input must be raised during the pass
 )
@@ -96,15 +101,24 @@ def derive(L):
              cpgl_m1=cpgl - 1, kh_m1=kh - 1, kw_m1=kw - 1, padt=pt, padb=pb, padl=pl,
              padr=pr, pool=pool, poolc=poolc, hcv_m1=hcv - 1, wcv_m1=wcv - 1,
              ho_m1=ho - 1, wo_m1=wo - 1, nstr_m1=ho - 1, khkw=kh * kw,
-             segf=ceil_div(cpg * w, 16), segl=ceil_div(cpgl * w, 16))
+             segf=ceil_div(cpg * w, 16), segl=ceil_div(cpgl * w, 16),
+             int8=int(L.get("int8", 0)))
     return f, ngrp, cpgl, ho
 
 
 def make_map(L, rng):
     h, w, n = L["h"], L["w"], L["nin"]
     dens = L.get("density", 0.5)
-    vals = rng.integers(-32768, 32768, size=(h, w, n), dtype=np.int64)
-    vals[vals == 0] = 0x7FFF
+    if L.get("int8", 0) or L.get("byte_values", 0):
+        # INT8 (or an INT16 layer with byte values, to compare with INT8): bytes, a third of them negative extremes or -1 (sign extension)
+        vals = rng.integers(-128, 128, size=(h, w, n), dtype=np.int64)
+        ext = rng.random((h, w, n))
+        vals = np.where(ext < 0.1, -128, np.where(ext < 0.2, -1, np.where(ext < 0.3, 127,
+                                                                         vals)))
+        vals[vals == 0] = 0x55
+    else:
+        vals = rng.integers(-32768, 32768, size=(h, w, n), dtype=np.int64)
+        vals[vals == 0] = 0x7FFF
     keep = rng.random((h, w, n)) < dens
     m = np.where(keep, vals, 0).astype(np.int16)
     for y in L.get("zero_rows", []):
@@ -126,8 +140,28 @@ def make_map(L, rng):
     return m
 
 
-def encode_pair(row):
+def encode_pair_i8(row):
+    """INT8 row: per segment the mask, then its bytes two per word (low byte
+    first, a zero pad byte after an odd count). Returns (words, {i: word idx})."""
+    words, where = [], {}
+    for s in range(ceil_div(row.size, 16)):
+        chunk = [int(v) for v in row[16 * s:16 * s + 16]]
+        words.append(sum(1 << b for b, v in enumerate(chunk) if v != 0))
+        j = 0
+        for b, v in enumerate(chunk):
+            if v != 0:
+                if j % 2 == 0:
+                    words.append(0)
+                words[-1] |= (v & 0xFF) << (8 * (j % 2))
+                where[16 * s + b] = len(words) - 1
+                j += 1
+    return words, where
+
+
+def encode_pair(row, int8=False):
     """row: int16 pixels of one (row, group), i = x*N + c. Returns (words, {i: word idx})."""
+    if int8:
+        return encode_pair_i8(row)
     words, where = [], {}
     for s in range(ceil_div(row.size, 16)):
         chunk = row[16 * s:16 * s + 16]
@@ -143,7 +177,7 @@ def encode_pair(row):
     return words, where
 
 
-def layout(m, cpg):
+def layout(m, cpg, int8=False):
     """Pairs in write order with their lines and the value-word line of every pixel."""
     h, w, n = m.shape
     ngrp = ceil_div(n, cpg)
@@ -153,10 +187,16 @@ def layout(m, cpg):
             lo, hi = g * cpg, min(n, (g + 1) * cpg)
             ng = hi - lo
             row = m[y, :, lo:hi].reshape(-1)
-            words, where = encode_pair(row)
-            lead = lsn_case.encode_row(row)
+            words, where = encode_pair(row, int8)
+            if int8:
+                import stream_ref
+                lead = stream_ref.encode_row_int8(row.astype(np.int8))
+                src = "stream_ref"
+            else:
+                lead = lsn_case.encode_row(row)
+                src = "lsn_case"
             if lead != words:
-                raise SystemExit(f"encoder disagrees with lsn_case at row {y} group {g}")
+                raise SystemExit(f"encoder disagrees with {src} at row {y} group {g}")
             start = len(lines)
             nl = ceil_div(len(words), 8)
             for k in range(nl):
@@ -204,7 +244,7 @@ def xcheck(m, L, f, blocks):
         return False
     pt, pb, pl, pr = L["pads"]
     ref = idp_ref.idp_ref(m, L["cpg"], L["kh"], pt, pb, pr, bool(f["pool"]),
-                          bool(f["poolc"]))
+                          bool(f["poolc"]), int8=bool(f["int8"]))
     mine_pix = sorted((s, x, r, c, v if v < 0x8000 else v - 0x10000)
                       for s, x, _, pix in blocks for r, c, v, _, _ in pix)
     mine_mk = [(s, x, bool(e)) for s, x, e, _ in blocks]
@@ -255,8 +295,10 @@ def gen(case, cfg, outdir, seed):
     prev = None
     xok = True
     for i, run in enumerate(runs):
-        if run.get("layer") == "random":
+        if run.get("layer") in ("random", "random8"):
             L = random_layer(rng, cfg)
+            if run["layer"] == "random8":
+                L["int8"] = 1
             run = dict(run)
             run.setdefault("rdy_pct", int(rng.choice([30, 75, 100])))
             run.setdefault("gnt_pct", int(rng.choice([30, 70, 100])))
@@ -278,7 +320,7 @@ def gen(case, cfg, outdir, seed):
             run["abort"] = kind
             if kind == 3:
                 m0 = make_map(L, rng)
-                pairs0, lines0, vline0 = layout(m0, L["cpg"])
+                pairs0, lines0, vline0 = layout(m0, L["cpg"], bool(L.get("int8", 0)))
                 prev = (L, m0, pairs0, lines0, vline0)
                 run["ue_line"] = int(rng.integers(0, len(lines0)))
                 run["abort_dly"] = int(rng.integers(0, 40))
@@ -295,14 +337,18 @@ def gen(case, cfg, outdir, seed):
         for k in run:
             if k in knobs:
                 knobs[k] = int(run[k])
-            elif k not in ("layer", "_map"):
+            elif k not in ("layer", "_map", "map_from_prev"):
                 raise SystemExit(f"unknown knob {k}")
         f, ngrp, cpgl, ho = derive(L)
         if (run.get("layer") == "same" and knobs["keep_mem"]) or run.get("_map"):
             m, pairs, lines, vline = prev[1:]
+        elif run.get("map_from_prev"):
+            # the map of the run before, laid out in this run's mode
+            m = prev[1]
+            pairs, lines, vline = layout(m, L["cpg"], bool(L.get("int8", 0)))
         else:
             m = make_map(L, rng)
-            pairs, lines, vline = layout(m, L["cpg"])
+            pairs, lines, vline = layout(m, L["cpg"], bool(L.get("int8", 0)))
         prev = (L, m, pairs, lines, vline)
         if knobs["wr_mode"] != 0 or knobs["keep_mem"]:
             assert len(lines) < PM_LINES[cfg], "a preloaded map must fit the ring"

@@ -12,6 +12,10 @@
 // outside the decode stripe, no lookup before its tracker write). Abort runs
 // (flush, reset, UE then flush) check the columns finished before the abort,
 // and that no pixel of a UE line or of a later line of its row reaches the bus.
+// INT8 runs (layer field int8) set LC_INT8; their expected values are the
+// sign-extended bytes. A run with rate_cmp may take no more cycles than the
+// measured run before it (the same layer in INT16 mode: the IDP page gives
+// INT8 layers the same cycle counts).
 module tb_idp;
   `include "lsn_defs.vh"
 
@@ -537,6 +541,7 @@ module tb_idp;
     lc[LC_SEGF+:LC_SEGF_W] = LC_SEGF_W'(cv("segf"));
     lc[LC_SEGL+:LC_SEGL_W] = LC_SEGL_W'(cv("segl"));
     lc[LC_TAG+:LC_TAG_W] = LC_TAG_W'(16'h1d00);
+    lc[LC_INT8] = (cv("int8") != 0);
     return lc;
   endfunction
 
@@ -562,6 +567,7 @@ module tb_idp;
   int pass_idx;
   int abort;
   int t0;
+  int last_meas = -1;  // cycles of the last measured run (rate_cmp)
   bit timed_out;
   string sdummy;
 
@@ -748,6 +754,18 @@ module tb_idp;
           $display("IDP RATE from first pixel: %.3f pixels/cycle",
                    real'(npix_got) / real'(done_cyc - first_pix_cyc));
           if (rate * 1000.0 < real'(cv("rate_min_x1000"))) fail("output rate below the target");
+          if (cv("rate_cmp") != 0) begin
+            $display("IDP RATE compare: %0d cycles, the run before %0d cycles", done_cyc - start_cyc,
+                     last_meas);
+            if (last_meas < 0) fail("rate_cmp without a measured run before");
+            else if (done_cyc - start_cyc > last_meas)
+              fail($sformatf(
+                   "INT8 run took %0d cycles, the same layer in INT16 mode %0d",
+                   done_cyc - start_cyc,
+                   last_meas
+                   ));
+          end
+          last_meas = done_cyc - start_cyc;
         end
       end
       run_on = 0;

@@ -4,10 +4,12 @@
 Written from the stream-format page (compressed rows, groups, memory layout,
 pixel-memory layout) and the unpacker page (chunks of a beat, row ends,
 second lines, free space, overflow and format-error addresses), not from the
-RTL. Stream words come from the encoder of tests/cases/lsn_case.py; the line
-layout, row starts, chunk model and error addresses are computed here. The
-unit's Python reference dv/model/stream_ref.py is run as a second opinion on every map:
-any disagreement is printed and fails the generation.
+RTL. Stream words come from the encoder of tests/cases/lsn_case.py (INT16) or
+from encode_row_i8 below (INT8 streams: the stream-format page, section INT8
+streams); the line layout, row starts, chunk model and error addresses are
+computed here. The unit's Python reference dv/model/stream_ref.py is run as a
+second opinion on every map: any disagreement is printed and fails the
+generation.
 
     gen_unpack.py --case <name> --config fc|dm --out <folder> [--seed N]
 
@@ -40,12 +42,35 @@ def ceil_div(a, b):
     return -(-a // b)
 
 
+def encode_row_i8(row):
+    """One INT8 row (pixels i = x*N + c) as words: per segment the mask, then
+    its non-zero bytes two per word, low byte first, a zero pad byte when the
+    count is odd."""
+    words = []
+    for s in range(ceil_div(len(row), 16)):
+        chunk = [int(v) for v in row[16 * s:16 * s + 16]]
+        mask = sum(1 << b for b, v in enumerate(chunk) if v != 0)
+        vals = [v & 0xFF for v in chunk if v != 0]
+        words.append(mask)
+        for j in range(0, len(vals), 2):
+            hi = vals[j + 1] if j + 1 < len(vals) else 0
+            words.append(vals[j] | hi << 8)
+    return words
+
+
+def seg_len(word, int8):
+    """Words of a segment, its own word included."""
+    k = bin(word).count("1")
+    return 1 + (ceil_div(k, 2) if int8 else k)
+
+
 # ----------------------------------------------------------------------------- model
 class Map:
     """One input map split into group streams and its pixel-memory layout."""
 
-    def __init__(self, fmap, cpg, bw, lines):
+    def __init__(self, fmap, cpg, bw, lines, int8=False):
         self.fmap = fmap
+        self.int8 = int8
         self.h, self.w, self.nin = fmap.shape
         self.cpg = cpg
         self.bw = bw
@@ -62,7 +87,8 @@ class Map:
             words, bounds = [], []
             for y in range(self.h):
                 s = len(words)
-                words.extend(lsn_case.encode_row(part[y].reshape(self.w * n)))
+                flat = part[y].reshape(self.w * n)
+                words.extend(encode_row_i8(flat) if int8 else lsn_case.encode_row(flat))
                 bounds.append((s, len(words)))
             self.streams.append(words)
             self.rows.append(bounds)
@@ -136,11 +162,12 @@ class Map:
     def second_opinion(self):
         """Compare with dv/model/stream_ref.py; returns a list of differences."""
         diffs = []
-        ref = stream_ref.encode_groups(self.fmap, self.cpg)
+        ref = stream_ref.encode_groups(self.fmap, self.cpg, int8=self.int8)
         for g in range(self.ngrp):
             if [int(x) for x in ref[g]] != self.streams[g]:
                 diffs.append(f"group {g} stream differs from stream_ref.encode_groups")
-        pm = stream_ref.pm_image(ref, self.h, self.w, self.nin, self.cpg, self.ring)
+        pm = stream_ref.pm_image(ref, self.h, self.w, self.nin, self.cpg, self.ring,
+                                 int8=self.int8)
         if len(pm.writes) != self.total:
             diffs.append(f"stream_ref writes {len(pm.writes)} lines, model {self.total}")
         for (seq, v), wr in zip(self.lines, pm.writes):
@@ -151,6 +178,11 @@ class Map:
             if pm.starts.get((y, g)) != s % self.ring:
                 diffs.append(f"start of ({y},{g}) differs from stream_ref.pm_image")
                 break
+        if self.int8:
+            back = stream_ref.decode_groups(ref, self.h, self.w, self.nin, self.cpg, int8=True)
+            if not np.array_equal(back, self.fmap):
+                diffs.append("stream_ref.decode_groups does not give the map back")
+            return diffs
         back, used = lsn_case.decode_map(
             np.array(self.streams[0], dtype=np.int64), self.h, self.w,
             self.cpg if self.ngrp > 1 else self.cpgl)
@@ -159,11 +191,17 @@ class Map:
         return diffs
 
 
-def rand_map(rng, h, w, nin, density, zero_rows=0.0, zero_segs=False):
-    vals = rng.integers(-32768, 32768, size=(h, w, nin))
-    vals = np.where(vals == 0, 1, vals).astype(np.int16)
+def rand_map(rng, h, w, nin, density, zero_rows=0.0, zero_segs=False, int8=False):
+    lim = 128 if int8 else 32768
+    dt = np.int8 if int8 else np.int16
+    vals = rng.integers(-lim, lim, size=(h, w, nin))
+    if int8:
+        # the extremes and the sign bit of the low byte often
+        ext = rng.random((h, w, nin))
+        vals = np.where(ext < 0.1, -128, np.where(ext < 0.2, 127, vals))
+    vals = np.where(vals == 0, 1, vals).astype(dt)
     keep = rng.random((h, w, nin)) < density
-    m = np.where(keep, vals, 0).astype(np.int16)
+    m = np.where(keep, vals, 0).astype(dt)
     for y in range(h):
         if rng.random() < zero_rows:
             m[y] = 0
@@ -217,7 +255,7 @@ def write_case(path, passes, bw, name):
             mp = ps.mp
             fh.write("pass\n")
             fh.write(f"cfg {mp.h} {mp.w} {mp.nin} {mp.cpg} {mp.ngrp} {mp.cpgl} "
-                     f"{mp.segf} {mp.segl}\n")
+                     f"{mp.segf} {mp.segl} {int(mp.int8)}\n")
             fh.write(f"base {ps.base:010x} {ps.stride:08x}\n")
             for g in range(mp.ngrp):
                 bts = ps.region_beats(g)
@@ -264,13 +302,13 @@ def rand_shape(rng, big=False):
     return h, w, nin, cpg
 
 
-def case_rand(rng, c, npass=4):
+def case_rand(rng, c, npass=4, int8=False):
     out = []
     for _ in range(npass):
         h, w, nin, cpg = rand_shape(rng)
         dens = float(rng.choice([0.0, 0.05, 0.3, 0.6, 0.9, 1.0]))
-        mp = Map(rand_map(rng, h, w, nin, dens, zero_rows=0.2, zero_segs=True), cpg,
-                 c["bw"], c["lines"])
+        mp = Map(rand_map(rng, h, w, nin, dens, zero_rows=0.2, zero_segs=True, int8=int8), cpg,
+                 c["bw"], c["lines"], int8)
         ps = Pass(mp, rng)
         ps.pv = int(rng.choice([30, 70, 100]))
         ps.pg = int(rng.choice([30, 70, 100]))
@@ -279,34 +317,35 @@ def case_rand(rng, c, npass=4):
     return out
 
 
-def case_shapes(rng, c, shapes, dens):
+def case_shapes(rng, c, shapes, dens, int8=False):
     out = []
     for (h, w, nin, cpg) in shapes:
         for d in dens:
-            mp = Map(rand_map(rng, h, w, nin, d), cpg, c["bw"], c["lines"])
+            mp = Map(rand_map(rng, h, w, nin, d, int8=int8), cpg, c["bw"], c["lines"], int8)
             ps = Pass(mp, rng)
             ps.pv, ps.pg = int(rng.choice([40, 100])), int(rng.choice([40, 100]))
             out.append(ps)
     return out
 
 
-def case_zero(rng, c):
+def case_zero(rng, c, int8=False):
     out = []
+    dt = np.int8 if int8 else np.int16
     for (h, w, nin, cpg) in [(4, 7, 3, 3), (3, 16, 20, 8), (5, 1, 1, 1), (2, 9, 40, 5)]:
-        mp = Map(np.zeros((h, w, nin), dtype=np.int16), cpg, c["bw"], c["lines"])
+        mp = Map(np.zeros((h, w, nin), dtype=dt), cpg, c["bw"], c["lines"], int8)
         out.append(Pass(mp, rng))
-    m = rand_map(rng, 6, 12, 10, 0.5, zero_segs=True)
+    m = rand_map(rng, 6, 12, 10, 0.5, zero_segs=True, int8=int8)
     m[1] = 0
     m[4] = 0
-    out.append(Pass(Map(m, 4, c["bw"], c["lines"]), rng))
+    out.append(Pass(Map(m, 4, c["bw"], c["lines"], int8), rng))
     return out
 
 
-def case_pad(rng, c):
+def case_pad(rng, c, int8=False):
     """A set padding bit in the last segment of one row of one group."""
     out = []
     for (h, w, nin, cpg) in [(5, 5, 4, 4), (6, 3, 13, 5), (4, 7, 9, 3), (3, 1, 3, 3)]:
-        mp = Map(rand_map(rng, h, w, nin, 0.5), cpg, c["bw"], c["lines"])
+        mp = Map(rand_map(rng, h, w, nin, 0.5, int8=int8), cpg, c["bw"], c["lines"], int8)
         cands = [g for g in range(mp.ngrp) if mp.pad_mask(g)]
         g = int(rng.choice(cands))
         y = int(rng.integers(0, h))
@@ -316,7 +355,7 @@ def case_pad(rng, c):
         nseg = mp.segf if g < mp.ngrp - 1 else mp.segl
         i = s
         for _ in range(nseg - 1):
-            i += 1 + bin(ps.streams[g][i]).count("1")
+            i += seg_len(ps.streams[g][i], int8)
         mask = mp.pad_mask(g)
         bits = [b for b in range(16) if mask >> b & 1]
         ps.streams[g][i] |= 1 << int(rng.choice(bits))
@@ -325,7 +364,111 @@ def case_pad(rng, c):
         ps.expect = (EX_FMT, ps.base + g * ps.stride + 2 * i, first_bad)
         out.append(ps)
         # then a clean pass must run
-        out.append(Pass(Map(rand_map(rng, 3, 4, 6, 0.5), 3, c["bw"], c["lines"]), rng))
+        out.append(Pass(Map(rand_map(rng, 3, 4, 6, 0.5, int8=int8), 3, c["bw"], c["lines"],
+                            int8), rng))
+    return out
+
+
+def odd_segments(mp, g):
+    """(row, stream index of the segment, index of its last list word) of every
+    segment of group g with an odd count (its last word holds a pad byte)."""
+    out = []
+    words = mp.streams[g]
+    n = mp.cpg if g < mp.ngrp - 1 else mp.cpgl
+    nseg = ceil_div(n * mp.w, 16)
+    for y, (s, e) in enumerate(mp.rows[g]):
+        i = s
+        for _ in range(nseg):
+            k = bin(words[i]).count("1")
+            if k % 2:
+                out.append((y, i, i + ceil_div(k, 2)))
+            i += seg_len(words[i], True)
+        assert i == e
+    return out
+
+
+def case_padbyte(rng, c):
+    """INT8: a non-zero pad byte (the high byte of an odd-count segment's last
+    list word); error address = that word's address + 1. Shapes give the pad
+    word at every position of a beat and in the beat after its segment; one
+    case puts it in the last segment of a row, one in a segment with 15 values
+    (a list of 8 words). Every error pass is followed by a clean INT8 pass."""
+    out = []
+    shapes = [(5, 5, 4, 4), (6, 3, 13, 5), (4, 7, 9, 3), (3, 1, 3, 3), (4, 16, 16, 16),
+              (3, 9, 40, 8), (6, 2, 8, 8), (5, 13, 24, 24)]
+    for idx, (h, w, nin, cpg) in enumerate(shapes):
+        dens = [0.5, 0.5, 0.5, 0.7, 0.95, 0.5, 0.4, 0.8][idx]
+        mp = Map(rand_map(rng, h, w, nin, dens, int8=True), cpg, c["bw"], c["lines"], True)
+        cands = [(g, y, si, li) for g in range(mp.ngrp) for (y, si, li) in odd_segments(mp, g)]
+        if idx == 3:
+            # the last segment of a row
+            cands = [t for t in cands if t[3] == mp.rows[t[0]][t[1]][1] - 1] or cands
+        if idx == 4:
+            cands = [t for t in cands if t[3] - t[2] == 8] or cands
+        assert cands, "no odd-count segment in the map"
+        g, y, si, li = cands[int(rng.integers(0, len(cands)))]
+        ps = Pass(mp, rng, extra=1)
+        ps.streams[g][li] |= int(rng.integers(1, 256)) << 8
+        s0 = mp.rows[g][y][0]
+        p = mp.pair_index(y, g)
+        first_bad = mp.pairs[p][2] + (li - s0) // LINE_WORDS
+        ps.expect = (EX_FMT, ps.base + g * ps.stride + 2 * li + 1, first_bad)
+        ps.pv, ps.pg = int(rng.choice([50, 100])), int(rng.choice([50, 100]))
+        print(f"pad byte: group {g} row {y}, segment word {si}, pad word {li} "
+              f"(beat word {li % c['bw']}, {'same' if li // c['bw'] == si // c['bw'] else 'next'}"
+              f" beat)")
+        # the model of the stream-format page finds the same error
+        try:
+            stream_ref.row_lengths(ps.streams[g], h, w, mp.cpg if g < mp.ngrp - 1 else mp.cpgl,
+                                   g, int8=True)
+            raise SystemExit("MODEL DISAGREEMENT stream_ref misses the pad byte")
+        except stream_ref.FormatError as e:
+            if e.kind != "pad_byte" or e.byte_addr(ps.base, ps.stride) != ps.expect[1]:
+                raise SystemExit(f"MODEL DISAGREEMENT stream_ref: {e}")
+        out.append(ps)
+        out.append(Pass(Map(rand_map(rng, 3, 4, 6, 0.5, int8=True), 3, c["bw"], c["lines"],
+                            True), rng))
+    return out
+
+
+def case_counts(rng, c):
+    """INT8: every segment count 0..16 (odd and even) in one map: rows of a 16-channel
+    one-column group, row y with (y mod 17) values, and a map mixing full and
+    odd segments over two groups."""
+    out = []
+    h = 34
+    m = np.zeros((h, 1, 16), dtype=np.int8)
+    for y in range(h):
+        k = y % 17
+        idx = rng.choice(16, size=k, replace=False)
+        m[y, 0, idx] = np.where(rng.random(k) < 0.5, -128, rng.integers(1, 128, size=k))
+    ps = Pass(Map(m, 16, c["bw"], c["lines"], True), rng)
+    ps.pv, ps.pg = 100, 100
+    out.append(ps)
+    m2 = np.zeros((6, 3, 32), dtype=np.int8)
+    for y in range(6):
+        for x in range(3):
+            for g in range(2):
+                k = int(rng.integers(0, 17))
+                idx = rng.choice(16, size=k, replace=False)
+                m2[y, x, 16 * g + idx] = rng.integers(-128, 128, size=k) | 1
+    ps = Pass(Map(m2, 16, c["bw"], c["lines"], True), rng)
+    ps.pv, ps.pg = 60, 60
+    out.append(ps)
+    return out
+
+
+def case_mixed(rng, c):
+    """INT16 and INT8 passes alternating: the mode is taken at each pass start."""
+    out = []
+    for k in range(6):
+        i8 = k % 2 == 1
+        h, w, nin, cpg = rand_shape(rng)
+        mp = Map(rand_map(rng, h, w, nin, 0.6, zero_segs=True, int8=i8), cpg, c["bw"],
+                 c["lines"], i8)
+        ps = Pass(mp, rng)
+        ps.pv, ps.pg = 70, 70
+        out.append(ps)
     return out
 
 
@@ -343,11 +486,11 @@ def stride_error(mp, ps):
     return best
 
 
-def case_stride(rng, c):
+def case_stride(rng, c, int8=False):
     """Regions shorter than the stream: inside a row (read past stride)."""
     out = []
     for (h, w, nin, cpg) in [(6, 9, 8, 8), (5, 6, 12, 4), (8, 3, 5, 5), (4, 17, 30, 10)]:
-        mp = Map(rand_map(rng, h, w, nin, 0.7), cpg, c["bw"], c["lines"])
+        mp = Map(rand_map(rng, h, w, nin, 0.7, int8=int8), cpg, c["bw"], c["lines"], int8)
         for _ in range(100):
             stride = 16 * int(rng.integers(1, ceil_div(mp.min_stride(), 16)))
             ps = Pass(mp, rng, stride=stride)
@@ -359,7 +502,8 @@ def case_stride(rng, c):
         ps.expect = (EX_FMT, ps.base + (g + 1) * stride,
                      mp.pairs[p][2] + (nwords - s) // LINE_WORDS)
         out.append(ps)
-        out.append(Pass(Map(rand_map(rng, 2, 5, 3, 0.5), 3, c["bw"], c["lines"]), rng))
+        out.append(Pass(Map(rand_map(rng, 2, 5, 3, 0.5, int8=int8), 3, c["bw"], c["lines"],
+                            int8), rng))
     return out
 
 
@@ -389,16 +533,16 @@ def case_early(rng, c):
     return out
 
 
-def case_abort(rng, c, kind):
+def case_abort(rng, c, kind, int8=False):
     out = []
     for i in range(4):
         h, w, nin, cpg = rand_shape(rng, big=True)
-        mp = Map(rand_map(rng, h, w, nin, 0.6), cpg, c["bw"], c["lines"])
+        mp = Map(rand_map(rng, h, w, nin, 0.6, int8=int8), cpg, c["bw"], c["lines"], int8)
         ps = Pass(mp, rng)
         ps.pv, ps.pg = 80, 80
         ps.abort = (kind, int(rng.integers(3, max(4, mp.total))))
         out.append(ps)
-        mp2 = Map(rand_map(rng, 5, 6, 11, 0.5), 4, c["bw"], c["lines"])
+        mp2 = Map(rand_map(rng, 5, 6, 11, 0.5, int8=int8), 4, c["bw"], c["lines"], int8)
         out.append(Pass(mp2, rng))
     return out
 
@@ -439,10 +583,10 @@ def case_ovf(rng, c):
     return [ps, nxt]
 
 
-def case_rate(rng, c):
+def case_rate(rng, c, int8=False):
     out = []
-    for (h, w, n) in [(8, 64, 32), (16, 40, 7)]:
-        mp = Map(rand_map(rng, h, w, n, 1.0), n, c["bw"], c["lines"])
+    for (h, w, n) in [(8, 64, 32), (16, 40, 7)] + ([(12, 64, 31)] if int8 else []):
+        mp = Map(rand_map(rng, h, w, n, 1.0, int8=int8), n, c["bw"], c["lines"], int8)
         ps = Pass(mp, rng)
         ps.pv, ps.pg = 100, 100
         nb, mid, sec = mp.rate_bound()
@@ -475,6 +619,28 @@ CASES = {
     "ovf": case_ovf,
     "rate": case_rate,
 }
+# the random streams of these cases are seeded by their index in this sorted
+# list; INT8 cases (below) are seeded after them, so adding one leaves the
+# INT16 cases' streams unchanged
+SEED_ORDER = sorted(CASES)
+CASES.update({
+    "i8_rand": lambda r, c: case_rand(r, c, int8=True),
+    "i8_small": lambda r, c: case_shapes(r, c, [(3, 1, 1, 1), (4, 1, 5, 5), (5, 1, 24, 3),
+                                                (3, 2, 3, 3), (2, 3, 2, 1), (4, 1, 16, 16),
+                                                (3, 1, 17, 17)], [0.0, 0.5, 1.0], int8=True),
+    "i8_groups": lambda r, c: case_shapes(r, c, [(4, 5, 8, 1), (3, 7, 29, 4), (3, 3, 22, 3),
+                                                 (2, 4, 60, 8), (3, 9, 128, 128),
+                                                 (3, 2, 15, 2)], [0.1, 0.7], int8=True),
+    "i8_counts": case_counts,
+    "i8_zero": lambda r, c: case_zero(r, c, int8=True),
+    "i8_fmt_pad": lambda r, c: case_pad(r, c, int8=True),
+    "i8_fmt_padbyte": case_padbyte,
+    "i8_fmt_stride": lambda r, c: case_stride(r, c, int8=True),
+    "i8_flush": lambda r, c: case_abort(r, c, AB_FLUSH, int8=True),
+    "i8_mixed": case_mixed,
+    "i8_rate": lambda r, c: case_rate(r, c, int8=True),
+})
+SEED_ORDER += sorted(set(CASES) - set(SEED_ORDER))
 
 
 def main():
@@ -485,7 +651,7 @@ def main():
     ap.add_argument("--seed", type=int, default=1)
     args = ap.parse_args()
     c = CFG[args.config]
-    rng = np.random.default_rng(1000 * args.seed + sorted(CASES).index(args.case))
+    rng = np.random.default_rng(1000 * args.seed + SEED_ORDER.index(args.case))
     passes = CASES[args.case](rng, c)
     bad = 0
     for i, ps in enumerate(passes):

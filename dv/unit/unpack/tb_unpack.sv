@@ -1,7 +1,7 @@
 // tb_unpack: self-checking unit bench of lsn_unpack, driven by the case file
 // that dv/unit/unpack/gen_unpack.py writes (+case_dir=<folder>, +name=<test>).
 // Written from the unpacker, stream-format and interfaces pages.
-// Each pass of the case: layer fields, the group stride regions (beats), the
+// Each pass of the case: layer fields (INT8 mode included), the group stride regions (beats), the
 // expected line writes (sequence number and data), the pair table (row,
 // group, start line, lines), the expected outcome (pass, format error or
 // overflow with its byte address), an abort (flush or reset after a number of
@@ -110,7 +110,7 @@ module tb_unpack;
   // ---------------------------------------------------------------- case data
   string name;
   int errors = 0;
-  int c_h, c_w, c_nin, c_cpg, c_ngrp, c_cpgl, c_segf, c_segl;
+  int c_h, c_w, c_nin, c_cpg, c_ngrp, c_cpgl, c_segf, c_segl, c_int8;
   logic [39:0] c_base;
   logic [31:0] c_str;
   logic [DW-1:0] gbeat[8][$];
@@ -381,9 +381,20 @@ module tb_unpack;
     logic [DW-1:0] b;
     logic [127:0] d;
     expect_tok("cfg");
-    void'($fscanf(
-        fd, "%d %d %d %d %d %d %d %d", c_h, c_w, c_nin, c_cpg, c_ngrp, c_cpgl, c_segf, c_segl
-    ));
+    if ($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d",
+            c_h,
+            c_w,
+            c_nin,
+            c_cpg,
+            c_ngrp,
+            c_cpgl,
+            c_segf,
+            c_segl,
+            c_int8
+        ) != 9)
+      $fatal(1, "case file: bad cfg line");
     expect_tok("base");
     void'($fscanf(fd, "%h %h", c_base, c_str));
     for (int k = 0; k < 8; k++) begin
@@ -448,6 +459,7 @@ module tb_unpack;
     layer_cfg[LC_IN_BASE+:LC_IN_BASE_W] = c_base;
     layer_cfg[LC_IN_STR+:LC_IN_STR_W] = c_str;
     layer_cfg[LC_TAG+:LC_TAG_W] = 16'h5a5a;
+    layer_cfg[LC_INT8] = (c_int8 != 0);
   endtask
 
   task automatic clear_state();
@@ -515,7 +527,8 @@ module tb_unpack;
     @(posedge clk);
     pass_start <= 1'b0;
     t0 = cyc;
-    $display("pass %0d: pass_start in cycle %0d (time %0t)", idx, cyc - 1, $time);
+    $display("pass %0d: pass_start in cycle %0d (time %0t)%s", idx, cyc - 1, $time,
+             c_int8 != 0 ? ", INT8 stream" : "");
     // run until the outcome, the abort point or the time limit
     forever begin
       @(posedge clk);
