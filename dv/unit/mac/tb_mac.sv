@@ -2,32 +2,39 @@
 // tb_mac: vector bench of lsn_mac (the MAC array page).
 //
 // Reads one vector per cycle from +vectors (written by dv/unit/mac/run_mac.py
-// from its model of the MAC array page): inputs rst_n, flush, in_mac, in_value,
-// in_weight, in_orow, in_slot, in_hand, in_hand_slot and the expected
-// hand_valid / hand_data visible in that cycle. Inputs change after the
-// falling edge; outputs are compared just after it, before the new inputs
-// act. hand_data is compared only when hand_valid is expected.
+// from its model of the MAC array page): inputs rst_n, flush, in_int8,
+// in_mac, in_value, in_weight, in_orow, in_slot, in_hand, in_hand_slot and the
+// expected hand_valid / hand_data (128 bits: {set 1 row 1, set 1 row 0, set 0
+// row 1, set 0 row 0}) visible in that cycle. Inputs change after the falling
+// edge; outputs are compared just after it, before the new inputs act.
+// hand_data is compared only when hand_valid is expected.
+// Probes (signals the MAC page names): the multiplier operands op_a / op_b
+// equal in_value / in_weight in a cycle with a product on a non-zero bank word
+// and keep the previous cycle's value in every other cycle (operand
+// isolation); in INT16 mode the set-1 product register prod1_s2 holds still.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_mac;
 
-  logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
-  logic        flush = 1'b0;
-  logic        in_mac = 1'b0;
-  logic [15:0] in_value = '0;
-  logic [15:0] in_weight = '0;
-  logic        in_orow = 1'b0;
-  logic [ 2:0] in_slot = '0;
-  logic        in_hand = 1'b0;
-  logic [ 2:0] in_hand_slot = '0;
-  logic        hand_valid;
-  logic [63:0] hand_data;
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic         flush = 1'b0;
+  logic         in_int8 = 1'b0;
+  logic         in_mac = 1'b0;
+  logic [ 15:0] in_value = '0;
+  logic [ 15:0] in_weight = '0;
+  logic         in_orow = 1'b0;
+  logic [  2:0] in_slot = '0;
+  logic         in_hand = 1'b0;
+  logic [  2:0] in_hand_slot = '0;
+  logic         hand_valid;
+  logic [127:0] hand_data;
 
   lsn_mac dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
+      .in_int8     (in_int8),
       .in_mac      (in_mac),
       .in_value    (in_value),
       .in_weight   (in_weight),
@@ -47,10 +54,24 @@ module tb_mac;
   int ncycles;
   int errors = 0;
   int hands = 0;
+  int hands8 = 0;
+  int iso_checks = 0;
+  int hold_checks = 0;
   int cyc;
-  logic [3:0] v_rst, v_flush, v_mac, v_orow, v_slot, v_hand, v_hslot, e_hv;
+  logic [3:0] v_rst, v_flush, v_int8, v_mac, v_orow, v_slot, v_hand, v_hslot, e_hv;
   logic [15:0] v_value, v_weight;
-  logic [63:0] e_hd;
+  logic [127:0] e_hd;
+  // probe state: operands and prod1_s2 of the cycle before (sampled 2 ns after the
+  // falling edge, with that cycle's inputs applied), INT16 cycles in a row
+  logic [15:0] prev_a, prev_b;
+  logic [31:0] prev_p1;
+  bit prev_ok = 0;
+  int int16_run = 0;
+
+  task automatic report(input string msg);
+    errors++;
+    if (errors <= 20) $display("cycle %0d: %s", cyc, msg);
+  endtask
 
   initial begin
     if (!$value$plusargs("vectors=%s", vpath)) $fatal(1, "TEST FAILED tb_mac: no +vectors");
@@ -62,9 +83,10 @@ module tb_mac;
       @(negedge clk);
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h",
               v_rst,
               v_flush,
+              v_int8,
               v_mac,
               v_value,
               v_weight,
@@ -74,23 +96,21 @@ module tb_mac;
               v_hslot,
               e_hv,
               e_hd
-          ) != 11) begin
+          ) != 12) begin
         $display("TEST FAILED %s: vector file ends at cycle %0d", name, cyc);
         $finish;
       end
       #1;
       if (hand_valid !== e_hv[0]) begin
-        errors++;
-        if (errors <= 20)
-          $display("cycle %0d: hand_valid expected %0d got %0d", cyc, e_hv[0], hand_valid);
+        report($sformatf("hand_valid expected %0d got %0d", e_hv[0], hand_valid));
       end else if (e_hv[0] && hand_data !== e_hd) begin
-        errors++;
-        if (errors <= 20)
-          $display("cycle %0d: hand_data expected %016h got %016h", cyc, e_hd, hand_data);
+        report($sformatf("hand_data expected %032h got %032h", e_hd, hand_data));
       end
       hands += int'(e_hv[0]);
+      hands8 += int'(e_hv[0] && e_hd[127:64] != '0);
       rst_n        = v_rst[0];
       flush        = v_flush[0];
+      in_int8      = v_int8[0];
       in_mac       = v_mac[0];
       in_value     = v_value;
       in_weight    = v_weight;
@@ -98,8 +118,46 @@ module tb_mac;
       in_slot      = v_slot[2:0];
       in_hand      = v_hand[0];
       in_hand_slot = v_hslot[2:0];
+      #1;
+      // operand isolation: go = in_mac & (in_weight != 0)
+      if (rst_n && prev_ok) begin
+        if (in_mac && in_weight != 16'h0000) begin
+          if (dut.op_a !== in_value || dut.op_b !== in_weight)
+            report($sformatf(
+                   "product cycle: op_a %04h op_b %04h, expected %04h %04h",
+                   dut.op_a,
+                   dut.op_b,
+                   in_value,
+                   in_weight
+                   ));
+        end else begin
+          iso_checks++;
+          if (dut.op_a !== prev_a || dut.op_b !== prev_b)
+            report($sformatf(
+                   "no product on a non-zero word: op_a %04h op_b %04h moved from %04h %04h",
+                   dut.op_a,
+                   dut.op_b,
+                   prev_a,
+                   prev_b
+                   ));
+        end
+      end
+      // INT16 mode: the set-1 product register holds still
+      if (rst_n && prev_ok && int16_run >= 3) begin
+        hold_checks++;
+        if (dut.prod1_s2 !== prev_p1)
+          report($sformatf("INT16 mode: prod1_s2 changed from %08h to %08h", prev_p1, dut.prod1_s2
+                 ));
+      end
+      prev_a  = dut.op_a;
+      prev_b  = dut.op_b;
+      prev_p1 = dut.prod1_s2;
+      prev_ok = rst_n;
+      int16_run = in_int8 ? 0 : int16_run + 1;
     end
     $fclose(fd);
+    $display("%0d cycles, %0d hand-offs (%0d with set 1 non-zero), %0d isolation and %0d INT16 %s",
+             cyc, hands, hands8, iso_checks, hold_checks, "hold checks");
     if (errors == 0 && hands > 0)
       $display("TEST PASSED %s (%0d cycles, %0d hand-offs)", name, cyc, hands);
     else $display("TEST FAILED %s: %0d mismatches, %0d hand-offs", name, errors, hands);
