@@ -7,9 +7,17 @@ Called by dv/run_tests.py (test type 'python'):
 Cases:
   kbank        lsn_kbank vectors from the model below (the kernel memory page section
                lsn_kbank, SEC-DED code and ECC wrapper of the common-cells page):
-               random reads and writes, latency 2, inj_ecc single and double
-               with ce/ue and err_addr, MBIST raw reads and writes (decode of
-               raw codewords with 0..3 flipped bits), a foreign MBIST id, scan.
+               the bank used whole (rd_half = wr_half = 0): random reads and
+               writes, latency 2, inj_ecc single and double with ce/ue and
+               err_addr, MBIST raw reads and writes (decode of raw codewords with
+               0..3 flipped bits; MBIST takes only the half of its address, a
+               functional access of the other half goes on), a foreign MBIST id,
+               scan.
+  kbank_halves lsn_kbank with prefetch traffic: reads of one half (rd_half) in the
+               same cycles as writes of the other (wr_half, address within the
+               half), the halves swapped pass after pass, whole-bank accesses in
+               between, single and double ECC errors in both halves with their
+               bank error address {half, word}, MBIST of both halves.
   loader       lsn_kmem_loader with random layers and passes: every kw and bias
                write, kl_pass_done timing, kl_kernel_crc against zlib.crc32.
   loader_flush the same with flush and layer_start in the middle of passes.
@@ -65,50 +73,76 @@ def secded_dec(code):
 
 
 # ------------------------------------------------------------------ lsn_kbank
-def gen_kbank(rng, depth, mb_id):
-    aw = depth.bit_length() - 1
-    mem = {}
-    vecs = []
-    pipe = [None, None]  # functional reads of the last two cycles
-    mb_prev = None  # raw word read by MBIST in the last cycle
+class KbankModel:
+    """lsn_kbank as two halves (the kernel memory page, section lsn_kbank): the
+    half of an access is half | addr[MSB], the word addr[MSB-1:0]; memory is
+    kept by bank address {half, word}. One cycle() call per clock: expected
+    outputs of the cycle, then the edge."""
 
-    def cycle(rst_n=1, rd=0, ra=0, wr=0, wa=0, wd=0, inj=0, scan=0, mb_en=0, mbid=0, mba=0,
-              mbwe=0, mbwd=0):
-        nonlocal mb_prev
-        sel = mb_en and mbid == mb_id
+    def __init__(self, depth, mb_id):
+        self.depth = depth
+        self.aw = depth.bit_length() - 1
+        self.hd = depth // 2
+        self.mb_id = mb_id
+        self.mem = {}
+        self.vecs = []
+        self.pipe = [None, None]  # functional reads of the last two cycles
+        self.mb_prev = None  # raw word read by MBIST in the last cycle
+
+    def bank_addr(self, half, addr):
+        h = half | (addr >> (self.aw - 1))
+        return h, h * self.hd + (addr & (self.hd - 1))
+
+    def cycle(self, rst_n=1, rd=0, ra=0, rh=0, wr=0, wa=0, wh=0, wd=0, inj=0, scan=0,
+              mb_en=0, mbid=0, mba=0, mbwe=0, mbwd=0):
+        assert not (rh and ra >> (self.aw - 1)) and not (wh and wa >> (self.aw - 1)), \
+            "half 1 with an address past the half is illegal"
+        sel = mb_en and mbid == self.mb_id
+        msel = mba >> (self.aw - 1) if sel else None  # the half MBIST takes
+        hr, bar = self.bank_addr(rh, ra)
+        hw, baw = self.bank_addr(wh, wa)
+        assert not (rd and wr and hr == hw), "a read and a write of one half are illegal"
         exp = dict(rv=0, rdat=0, ce=0, ue=0, ea=0, care_rd=0)
-        r2 = pipe[1]
+        r2 = self.pipe[1]
         if r2 is not None:
             a, code = r2
             dd, ce, ue = secded_dec(code)
             exp.update(rv=1, rdat=dd, ce=ce, ue=ue, ea=a, care_rd=1)
-        exp["injd"] = int(bool(wr and inj and not scan and not sel))
-        exp["mbr"] = mb_prev if mb_prev is not None else 0
-        # edge
+        w_ok = wr and not scan and msel != hw
+        exp["injd"] = int(bool(w_ok and inj))
+        exp["mbr"] = self.mb_prev if self.mb_prev is not None else 0
         new_rd = None
-        mb_prev = None
+        self.mb_prev = None
         if rst_n == 0:
-            pipe[0] = pipe[1] = None
+            self.pipe = [None, None]
         else:
             if sel:
                 if mbwe:
-                    mem[mba] = mbwd
+                    self.mem[mba] = mbwd
                 else:
-                    mb_prev = mem[mba]
-            elif not scan:
-                if wr:
-                    code = secded_enc(wd)
-                    if inj & 2:
-                        code ^= 3
-                    elif inj & 1:
-                        code ^= 1
-                    mem[wa] = code
-                elif rd:
-                    new_rd = (ra, mem[ra])
-            pipe[1] = pipe[0]
-            pipe[0] = new_rd
-        vecs.append(dict(rst_n=rst_n, rd=rd, ra=ra, wr=wr, wa=wa, wd=wd, inj=inj, scan=scan,
-                         mb_en=mb_en, mbid=mbid, mba=mba, mbwe=mbwe, mbwd=mbwd, **exp))
+                    self.mb_prev = self.mem[mba]
+            if w_ok:
+                code = secded_enc(wd)
+                if inj & 2:
+                    code ^= 3
+                elif inj & 1:
+                    code ^= 1
+                self.mem[baw] = code
+            if rd and not scan and msel != hr:
+                new_rd = (bar, self.mem[bar])
+            self.pipe = [new_rd, self.pipe[0]]
+        self.vecs.append(dict(rst_n=rst_n, rd=rd, ra=ra, rh=rh, wr=wr, wa=wa, wh=wh, wd=wd,
+                              inj=inj, scan=scan, mb_en=mb_en, mbid=mbid, mba=mba, mbwe=mbwe,
+                              mbwd=mbwd, **exp))
+
+
+def gen_kbank(rng, depth, mb_id):
+    km = KbankModel(depth, mb_id)
+    aw = km.aw
+    vecs = km.vecs
+
+    def cycle(**kw):
+        km.cycle(**kw)
 
     for _ in range(4):
         cycle(rst_n=0)
@@ -177,12 +211,97 @@ def gen_kbank(rng, depth, mb_id):
     return vecs, aw
 
 
+def gen_kbank_halves(rng, depth, mb_id):
+    """Prefetch traffic on the two halves, ECC in both, MBIST of both."""
+    km = KbankModel(depth, mb_id)
+    hd = km.hd
+    for _ in range(4):
+        km.cycle(rst_n=0)
+    written = [set(), set()]  # words written per half
+    # whole bank first: both halves through the address MSB, first and last words
+    for a in sorted({0, hd - 1, hd, depth - 1} | {int(x) for x in rng.integers(0, depth, 200)}):
+        km.cycle(wr=1, wa=a, wd=int(rng.integers(0, 65536)))
+        written[a // hd].add(a % hd)
+    for a in (0, hd - 1, hd, depth - 1):
+        km.cycle(rd=1, ra=a)
+    # passes: pass p reads half k (rd_half = k, address within the half) while the
+    # loader writes half 1 - k (wr_half = 1 - k) in the same cycles
+    k = 0
+    for p in range(8):
+        rdw = sorted(written[k])
+        if not rdw:
+            k ^= 1
+            continue
+        for _ in range(int(rng.integers(150, 400))):
+            r = rng.random()
+            v = {}
+            if r < 0.75:
+                v.update(rd=1, rh=k, ra=int(rng.choice(rdw)))
+            if rng.random() < 0.6:
+                a = int(rng.integers(0, hd))
+                q = rng.random()
+                inj = 1 if q < 0.08 else (int(rng.choice([2, 3])) if q < 0.14 else 0)
+                # the loader's half: wr_half = 1 - k with a word address, or the
+                # bank address form (wr_half = 0, MSB set) when it writes half 1
+                if k == 0 and rng.random() < 0.3:
+                    v.update(wr=1, wh=0, wa=hd + a)
+                else:
+                    v.update(wr=1, wh=1 - k, wa=a)
+                v.update(wd=int(rng.integers(0, 65536)), inj=inj)
+                written[1 - k].add(a)
+            km.cycle(**v)
+        # the pass may also read its half in the whole-bank form (rd_half = 0)
+        for a in rdw[:20]:
+            km.cycle(rd=1, rh=0, ra=k * hd + a)
+        k ^= 1
+    # every written word of both halves, read with rd_half and whole-bank addresses
+    for h in (0, 1):
+        for a in sorted(written[h]):
+            if rng.random() < 0.5:
+                km.cycle(rd=1, rh=h, ra=a)
+            else:
+                km.cycle(rd=1, rh=0, ra=h * hd + a)
+    # MBIST over both halves: raw writes (0..3 flipped bits) and reads at bank
+    # addresses; functional traffic on the half MBIST does not take goes on, the
+    # access to the MBIST half is lost
+    mb_addrs = sorted({0, hd - 1, hd, depth - 1} | {int(x) for x in rng.integers(0, depth, 300)})
+    for a in mb_addrs:
+        code = secded_enc(int(rng.integers(0, 65536)))
+        for b in rng.choice(CW, int(rng.choice([0, 0, 1, 2, 3])), replace=False):
+            code ^= 1 << int(b)
+        h = a // hd
+        other = 1 - h
+        fn = {}
+        if written[other] and rng.random() < 0.5:
+            fn = dict(rd=1, rh=other, ra=int(rng.choice(sorted(written[other]))))
+        elif rng.random() < 0.3:
+            w = int(rng.integers(0, hd))
+            fn = dict(wr=1, wh=other, wa=w, wd=int(rng.integers(0, 65536)))
+            written[other].add(w)
+        km.cycle(mb_en=1, mbid=mb_id, mba=a, mbwe=1, mbwd=code, **fn)
+        written[h].add(a % hd)
+    for a in mb_addrs:
+        fn = {}
+        if rng.random() < 0.3:
+            # a lost functional read of the MBIST half
+            fn = dict(rd=1, rh=0, ra=a)
+        km.cycle(mb_en=1, mbid=mb_id, mba=a, **fn)
+    km.cycle()
+    # functional decode of the raw MBIST codewords: ce/ue with {half, word}
+    for a in mb_addrs:
+        km.cycle(rd=1, rh=a // hd, ra=a % hd)
+    for _ in range(4):
+        km.cycle()
+    return km.vecs, km.aw
+
+
 def write_kbank(path, vecs):
     with open(path, "w") as fh:
         for v in vecs:
             fh.write(" ".join(f"{v[k]:x}" for k in (
-                "rst_n", "rd", "ra", "wr", "wa", "wd", "inj", "scan", "mb_en", "mbid", "mba",
-                "mbwe", "mbwd", "care_rd", "rv", "rdat", "ce", "ue", "ea", "injd", "mbr")) + "\n")
+                "rst_n", "rd", "ra", "rh", "wr", "wa", "wh", "wd", "inj", "scan", "mb_en", "mbid",
+                "mba", "mbwe", "mbwd", "care_rd", "rv", "rdat", "ce", "ue", "ea", "injd", "mbr"))
+                + "\n")
 
 
 # ------------------------------------------------------------------ lsn_kmem_loader
@@ -455,16 +574,18 @@ def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--config", choices=sorted(vbuild.CFG_DEFINE), required=True)
     ap.add_argument("--build", required=True)
-    ap.add_argument("--case", required=True, choices=["kbank", "loader", "loader_flush"])
+    ap.add_argument("--case", required=True,
+                    choices=["kbank", "kbank_halves", "loader", "loader_flush"])
     ap.add_argument("--seed", type=int, default=1)
     args = ap.parse_args()
     cfg = CFG[args.config]
     rng = np.random.default_rng([args.seed, len(args.case), ord(args.config[0])])
     os.makedirs(args.build, exist_ok=True)
     name = f"kmem_{args.case}"
-    if args.case == "kbank":
+    if args.case in ("kbank", "kbank_halves"):
         mb_id = 0x80 + 37
-        vecs, _ = gen_kbank(rng, cfg["KB_WORDS"], mb_id)
+        gen = gen_kbank if args.case == "kbank" else gen_kbank_halves
+        vecs, _ = gen(rng, cfg["KB_WORDS"], mb_id)
         vpath = os.path.join(args.build, "kbank_vectors.txt")
         write_kbank(vpath, vecs)
         sim = vbuild.build(args.config, args.build, "tb_kbank",
@@ -473,7 +594,8 @@ def main():
             print(f"TEST FAILED {name}: bench build failed")
             return 1
         rc, out = vbuild.run(sim, [f"+vectors={vpath}", f"+ncycles={len(vecs)}",
-                                   f"+name={name}"])
+                                   f"+name={name}"] +
+                             (["+halves"] if args.case == "kbank_halves" else []))
         sys.stdout.write(out[-8000:])
         ok = vbuild.verdict(rc, out) and f"TEST PASSED {name}" in out
     else:

@@ -2,7 +2,7 @@
 // tb_kbank: vector bench of lsn_kbank (the kernel memory page, section lsn_kbank).
 //
 // Reads one vector per cycle from +vectors (written by dv/unit/kmem/run_kmem.py
-// from its model): rst_n, rd_en/rd_addr, wr_en/wr_addr/wr_data, inj_ecc,
+// from its model): rst_n, rd_en/rd_addr/rd_half, wr_en/wr_addr/wr_half/wr_data, inj_ecc,
 // scan_en, the MBIST bus, and the outputs expected in that cycle: rd_valid
 // and, when valid, rd_data, ce_ev, ue_ev, err_addr; inj_done; mbist_rdata.
 // Inputs change after the falling edge and the outputs of the same cycle are
@@ -19,10 +19,12 @@ module tb_kbank;
   logic          rst_n = 1'b0;
   logic          rd_en = 1'b0;
   logic [AW-1:0] rd_addr = '0;
+  logic          rd_half = 1'b0;
   logic          rd_valid;
   logic [  15:0] rd_data;
   logic          wr_en = 1'b0;
   logic [AW-1:0] wr_addr = '0;
+  logic          wr_half = 1'b0;
   logic [  15:0] wr_data = '0;
   logic          ce_ev;
   logic          ue_ev;
@@ -44,10 +46,12 @@ module tb_kbank;
       .clk        (clk),
       .rst_n      (rst_n),
       .rd_en      (rd_en),
+      .rd_half    (rd_half),
       .rd_addr    (rd_addr),
       .rd_valid   (rd_valid),
       .rd_data    (rd_data),
       .wr_en      (wr_en),
+      .wr_half    (wr_half),
       .wr_addr    (wr_addr),
       .wr_data    (wr_data),
       .ce_ev      (ce_ev),
@@ -70,7 +74,11 @@ module tb_kbank;
   int fd, ncycles, cyc;
   int errors = 0;
   int n_rd = 0, n_ce = 0, n_ue = 0, n_mb = 0, n_inj = 0;
-  logic [31:0] v_rst, v_rd, v_ra, v_wr, v_wa, v_wd, v_inj, v_scan, v_mben, v_mbid, v_mba;
+  // +halves: per half (err_addr MSB, MBIST address MSB) and read-with-write counts
+  int n_ce_h[2] = '{0, 0}, n_ue_h[2] = '{0, 0}, n_mb_h[2] = '{0, 0}, n_both = 0;
+  logic prev_mb_half = 1'b0;
+  logic [31:0] v_rst, v_rd, v_ra, v_rh, v_wr, v_wa, v_wh, v_wd, v_inj, v_scan, v_mben, v_mbid,
+      v_mba;
   logic [31:0] v_mbwe, v_mbwd, e_care, e_rv, e_rd, e_ce, e_ue, e_ea, e_injd;
   logic [143:0] e_mbr;
 
@@ -89,12 +97,14 @@ module tb_kbank;
       @(negedge clk);
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               v_rst,
               v_rd,
               v_ra,
+              v_rh,
               v_wr,
               v_wa,
+              v_wh,
               v_wd,
               v_inj,
               v_scan,
@@ -111,15 +121,17 @@ module tb_kbank;
               e_ea,
               e_injd,
               e_mbr
-          ) != 21) begin
+          ) != 23) begin
         $display("TEST FAILED %s: vector file ends at cycle %0d", name, cyc);
         $finish;
       end
       rst_n       = v_rst[0];
       rd_en       = v_rd[0];
       rd_addr     = v_ra[AW-1:0];
+      rd_half     = v_rh[0];
       wr_en       = v_wr[0];
       wr_addr     = v_wa[AW-1:0];
+      wr_half     = v_wh[0];
       wr_data     = v_wd[15:0];
       inj_ecc     = v_inj[1:0];
       scan_en     = v_scan[0];
@@ -135,6 +147,8 @@ module tb_kbank;
           n_rd++;
           n_ce += int'(e_ce[0]);
           n_ue += int'(e_ue[0]);
+          n_ce_h[e_ea[AW-1]] += int'(e_ce[0]);
+          n_ue_h[e_ea[AW-1]] += int'(e_ue[0]);
           if (rd_data !== e_rd[15:0]) mismatch("rd_data", e_rd, rd_data);
           if (err_addr !== e_ea[AW-1:0]) mismatch("err_addr", e_ea, err_addr);
         end
@@ -143,12 +157,26 @@ module tb_kbank;
         if (inj_done !== e_injd[0]) mismatch("inj_done", e_injd, inj_done);
         if (mbist_rdata !== e_mbr) mismatch("mbist_rdata", e_mbr, mbist_rdata);
         n_mb += int'(e_mbr != 0);
+        n_mb_h[prev_mb_half] += int'(e_mbr != 0);
         n_inj += int'(e_injd[0]);
+        n_both += int'(rd_en && wr_en);
       end
+      prev_mb_half = mbist_addr[AW-1];
     end
     $fclose(fd);
     $display("%0d reads (%0d ce, %0d ue), %0d MBIST words, %0d injections", n_rd, n_ce, n_ue, n_mb,
              n_inj);
+    if ($test$plusargs("halves")) begin
+      $display("per half: ce %0d/%0d, ue %0d/%0d, MBIST reads %0d/%0d; %0d cycles with a read %s",
+               n_ce_h[0], n_ce_h[1], n_ue_h[0], n_ue_h[1], n_mb_h[0], n_mb_h[1], n_both,
+               "and a write");
+      if (n_ce_h[0] == 0 || n_ce_h[1] == 0 || n_ue_h[0] == 0 || n_ue_h[1] == 0 ||
+          n_mb_h[0] == 0 || n_mb_h[1] == 0 || n_both == 0) begin
+        errors++;
+        $display("a half without corrected or uncorrectable reads, MBIST reads, or no cycle %s",
+                 "with a read of one half and a write of the other");
+      end
+    end
     if (errors == 0 && n_ce > 0 && n_ue > 0 && n_mb > 0)
       $display("TEST PASSED %s (%0d cycles)", name, cyc);
     else $display("TEST FAILED %s: %0d mismatches", name, errors);
