@@ -9,6 +9,13 @@ Pure NumPy; independent of the RTL.
 Shapes: partials[j, m, y, x] is lane j (0..K-1), pass-local map m (0..Np'-1),
 conv row y (0..HCV-1), conv column x (0..WCV-1), int32 (modular).
 
+INT8 mode (PRE page, section INT8 mode; int8=True in the calls below):
+saturation to [-128, 127] before ReLU, INT8 segments (value with prefix p in
+byte p & 1 of word 1 + (p >> 1), a zero pad byte after an odd count), up to
+2M/K maps per pass, map o' = 2(16q + i) + t carried by set t of block i of
+the slices of slice group q (active iff 32q < Np'); handoffs(..., int8=True)
+gives (C, 16, 2 sets, 2 rows).
+
 Use from Python (import pre_ref) or write a case for a testbench:
     python3 dv/model/pre_ref.py --out build/pre/case0 --seed 1 --C 8 --K 8 \
         --np 16 --hcv 5 --wcv 7 --pool --ceil --shift 4 --relu
@@ -25,6 +32,8 @@ MPS = 16  # MAC blocks per slice = maps per group
 SEG = 16  # pixels per segment
 INT16_MIN = -32768
 INT16_MAX = 32767
+INT8_MIN = -128
+INT8_MAX = 127
 
 
 def wrap32(a):
@@ -42,8 +51,9 @@ def stored_size(hcv, wcv, pool, pool_ceil):
     return hcv // 2, wcv // 2
 
 
-def rescale(partials, bias, shift, relu):
-    """Cluster sum, bias, rounding shift, saturation, ReLU -> int16 map.
+def rescale(partials, bias, shift, relu, int8=False):
+    """Cluster sum, bias, rounding shift, saturation, ReLU -> int16 map
+    (values in [-128, 127] in INT8 mode).
 
     partials: (K, Np, HCV, WCV); bias: (Np,) int32.
     """
@@ -55,7 +65,10 @@ def rescale(partials, bias, shift, relu):
     else:
         t = a
     t = t >> shift  # arithmetic shift (floor)
-    t = np.clip(t, INT16_MIN, INT16_MAX)
+    if int8:
+        t = np.clip(t, INT8_MIN, INT8_MAX)
+    else:
+        t = np.clip(t, INT16_MIN, INT16_MAX)
     if relu:
         t = np.maximum(t, 0)
     return t.astype(np.int16)
@@ -74,17 +87,19 @@ def pool2x2(r, pool_ceil):
     return out.astype(np.int16)
 
 
-def stored_map(partials, bias, shift, relu, pool, pool_ceil):
+def stored_map(partials, bias, shift, relu, pool, pool_ceil, int8=False):
     """Stored output map (Np, HO, WO) int16."""
-    r = rescale(partials, bias, shift, relu)
+    r = rescale(partials, bias, shift, relu, int8)
     if pool:
         return pool2x2(r, pool_ceil)
     return r
 
 
-def encode_row(row_pixels):
+def encode_row(row_pixels, int8=False):
     """Encode one stored row (flat pixels i = x*Np + m) into 16-bit words:
-    per segment the mask, then its non-zero values in increasing bit order."""
+    per segment the mask, then its non-zero values in increasing bit order
+    (INT8: two bytes per word, low byte first, a zero pad byte when the count
+    is odd)."""
     flat = np.asarray(row_pixels, dtype=np.int64).reshape(-1)
     nseg = (flat.size + SEG - 1) // SEG
     padded = np.zeros(nseg * SEG, dtype=np.int64)
@@ -97,17 +112,51 @@ def encode_row(row_pixels):
         for b in nzb:
             mask |= 1 << int(b)
         words.append(mask)
-        words.extend(int(v) & 0xFFFF for v in seg[nzb])
+        if int8:
+            vals = [int(v) & 0xFF for v in seg[nzb]] + [0]
+            words.extend(vals[j] | vals[j + 1] << 8 for j in range(0, len(nzb), 2))
+        else:
+            words.extend(int(v) & 0xFFFF for v in seg[nzb])
     return words
 
 
-def encode_map(stored):
+def encode_map(stored, int8=False):
     """Word stream of a stored map (Np, HO, WO): rows top first."""
     np_, ho, wo = stored.shape
     words = []
     for y in range(ho):
-        words.extend(encode_row(stored[:, y, :].T.reshape(-1)))
+        words.extend(encode_row(stored[:, y, :].T.reshape(-1), int8))
     return words
+
+
+def decode_stream_int8(words, np_, ho, wo):
+    """Inverse of encode_map(int8=True); checks padding bits and pad bytes."""
+    out = np.zeros((np_, ho, wo), dtype=np.int16)
+    pos = 0
+    npix = np_ * wo
+    for y in range(ho):
+        flat = np.zeros(((npix + SEG - 1) // SEG) * SEG, dtype=np.int64)
+        for s in range(len(flat) // SEG):
+            mask = words[pos]
+            pos += 1
+            j = 0
+            for b in range(SEG):
+                if (mask >> b) & 1:
+                    i = s * SEG + b
+                    if i >= npix:
+                        raise ValueError("padding bit set in row %d" % y)
+                    v = (words[pos + (j >> 1)] >> (8 * (j & 1))) & 0xFF
+                    if v == 0:
+                        raise ValueError("zero value listed in row %d" % y)
+                    flat[i] = v - 0x100 if v & 0x80 else v
+                    j += 1
+            if j % 2 and words[pos + (j >> 1)] >> 8:
+                raise ValueError("non-zero pad byte in row %d" % y)
+            pos += (j + 1) // 2
+        out[:, y, :] = flat[:npix].reshape(wo, np_).T
+    if pos != len(words):
+        raise ValueError("%d words left over" % (len(words) - pos))
+    return out
 
 
 def decode_stream(words, np_, ho, wo):
@@ -136,9 +185,47 @@ def decode_stream(words, np_, ho, wo):
     return out
 
 
-def active_slices(C, K, np_):
-    """Slices active in the pass: group s >> log2(K) holds maps below Np'."""
-    return [((s // K) * MPS) < np_ for s in range(C)]
+def active_slices(C, K, np_, int8=False):
+    """Slices active in the pass: group s >> log2(K) holds maps below Np'
+    (INT8: 32 maps per slice group)."""
+    per = 2 * MPS if int8 else MPS
+    return [((s // K) * per) < np_ for s in range(C)]
+
+
+def int8_map(q, i, t):
+    """Pass-local INT8 map of set t of block i in slice group q."""
+    return 2 * (q * MPS + i) + t
+
+
+def handoffs_int8(partials, C, pool, nstr=None, rng=None):
+    """INT8 column hand-offs: (stripe, column, data) with data (C, 16, 2, 2) =
+    [slice, block, set, row]; map 2(16q + i) + t in set t of block i."""
+    k, np_, hcv, wcv = partials.shape
+    act = active_slices(C, k, np_, True)
+    if nstr is None:
+        nstr = (hcv + 1) // 2 if pool else hcv
+    cols = []
+    for s in range(nstr):
+        rows = (2 * s, 2 * s + 1) if pool else (s, None)
+        for x in range(wcv):
+            d = np.zeros((C, MPS, 2, 2), dtype=np.int64)
+            if rng is not None:
+                d[:] = rng.integers(-(1 << 31), 1 << 31, size=d.shape)
+            for sl in range(C):
+                if not act[sl]:
+                    d[sl] = 0
+                    continue
+                j, q = sl % k, sl // k
+                for i in range(MPS):
+                    for t in range(2):
+                        m = int8_map(q, i, t)
+                        if m >= np_:
+                            continue
+                        for r, y in enumerate(rows):
+                            if y is not None and y < hcv:
+                                d[sl, i, t, r] = partials[j, m, y, x]
+            cols.append((s, x, d))
+    return cols
 
 
 def handoffs(partials, C, pool, nstr=None, rng=None):
@@ -253,6 +340,13 @@ def selftest():
     exp = ("0080 0007 8111 0010 0014 000A 0011 1100 001A 001E 0081 0014 001B "
            "0011 0024 0028").split()
     assert got == exp, got
+    # the INT8 worked example of the PRE page (section INT8 mode)
+    got = ["%04X" % w for w in encode_map(st, int8=True)]
+    exp = "0080 0007 8111 1410 110A 1100 1E1A 0081 1B14 0011 2824".split()
+    assert got == exp, got
+    p8 = np.array([[[[200 << 2, -300 << 2, 127 << 2, -129 << 2]]]], dtype=np.int64)
+    assert rescale(p8, [0], 2, False, int8=True).tolist() == [[[[127, -128, 127, -128]]]][0]
+    assert rescale(p8, [0], 2, True, int8=True).tolist() == [[[[127, 0, 127, 0]]]][0]
     # rescale corners: modular sum, exact rounding, saturation, ReLU
     p = np.array([[[[0x7FFFFFFF]]], [[[1]]]], dtype=np.int64)  # wraps to -2^31
     assert rescale(p, [0], 0, False)[0, 0, 0] == INT16_MIN
@@ -279,6 +373,13 @@ def selftest():
                         pool, ceil)
         words = encode_map(st)
         assert (decode_stream(words, *st.shape) == st).all()
+        st8 = stored_map(part, bias, int(rng.integers(0, 32)), bool(rng.integers(0, 2)),
+                         pool, ceil, int8=True)
+        assert st8.min() >= INT8_MIN and st8.max() <= INT8_MAX
+        assert (decode_stream_int8(encode_map(st8, True), *st8.shape) == st8).all()
+    cols = handoffs_int8(np.ones((1, 3, 1, 1), dtype=np.int64), 2, False)
+    assert cols[0][2][0, 0, 0, 0] == 1 and cols[0][2][0, 0, 1, 0] == 1 \
+        and cols[0][2][0, 1, 0, 0] == 1 and cols[0][2][0, 1, 1, 0] == 0
     print("pre_ref selftest passed")
 
 

@@ -6,6 +6,11 @@ in gen_pre.py).
 
 Shapes: partials[j, m, y, x] = lane j, pass-local map m, conv row y, conv
 column x (int64 holding int32 values).
+
+INT8 mode (the PRE page, section INT8 mode): saturation to [-128, 127], then
+ReLU; G = ceil(Np'/16) unit groups per column row; INT8 segments (the value
+with prefix p in byte p & 1 of word 1 + (p >> 1), a zero pad byte when the
+count is odd).
 """
 import numpy as np
 
@@ -13,6 +18,8 @@ MPS = 16
 SEG = 16
 I16_MIN = -32768
 I16_MAX = 32767
+I8_MIN = -128
+I8_MAX = 127
 
 
 def to_s32(v):
@@ -21,29 +28,33 @@ def to_s32(v):
     return v - (1 << 32) if v & 0x80000000 else v
 
 
-def rescale_value(lanes, bias, shift, relu):
+def rescale_value(lanes, bias, shift, relu, int8=False):
     """One output value: modular cluster sum, modular bias add, exact rounding
-    add, arithmetic shift, saturation, ReLU (architecture page, section 4)."""
+    add, arithmetic shift, saturation (int16, or int8 in INT8 mode), ReLU
+    (architecture page, section 4)."""
     a = 0
     for p in lanes:
         a = to_s32(a + int(p))
     a = to_s32(a + int(bias))
     t = a + (1 << (shift - 1)) if shift > 0 else a  # exact, 33 bits
     t >>= shift  # Python >> on int is floor (arithmetic)
-    t = max(I16_MIN, min(I16_MAX, t))
+    if int8:
+        t = max(I8_MIN, min(I8_MAX, t))
+    else:
+        t = max(I16_MIN, min(I16_MAX, t))
     if relu:
         t = max(t, 0)
     return t
 
 
-def conv_map(partials, bias, shift, relu):
+def conv_map(partials, bias, shift, relu, int8=False):
     """Rescaled conv map (Np, HCV, WCV) as int64."""
     k, n, h, w = partials.shape
     out = np.zeros((n, h, w), dtype=np.int64)
     for m in range(n):
         for y in range(h):
             for x in range(w):
-                out[m, y, x] = rescale_value(partials[:, m, y, x], bias[m], shift, relu)
+                out[m, y, x] = rescale_value(partials[:, m, y, x], bias[m], shift, relu, int8)
     return out
 
 
@@ -72,9 +83,10 @@ def stored_map(conv, pool, ceil):
     return out
 
 
-def encode(stored):
+def encode(stored, int8=False):
     """Stream words of a stored map: row by row, pixel i = x*Np + m, segments
-    of 16 pixels, each mask followed by its non-zero values in bit order."""
+    of 16 pixels, each mask followed by its non-zero values in bit order
+    (INT8: the bytes two per word, low byte first, zero pad byte)."""
     n, ho, wo = stored.shape
     words = []
     for y in range(ho):
@@ -88,14 +100,21 @@ def encode(stored):
                 if v != 0:
                     mask |= 1 << b
             words.append(mask)
-            words.extend(v & 0xFFFF for v in seg if v != 0)
+            nz = [v for v in seg if v != 0]
+            if int8:
+                for p in range(0, len(nz), 2):
+                    hi = nz[p + 1] & 0xFF if p + 1 < len(nz) else 0
+                    words.append((nz[p] & 0xFF) | hi << 8)
+            else:
+                words.extend(v & 0xFFFF for v in nz)
     return words
 
 
 def units(np_, hcv, wcv, ho, wo, nstr, pool):
     """Units PRE issues, in order: (stripe, column, group q, row r). Columns
     that feed no stored pixel (stripe > HO-1, the dropped odd right column)
-    issue none."""
+    issue none. In INT8 mode q is the unit group g (G = ceil(Np'/16) as
+    well), so the list is the same in both modes."""
     q_n = (np_ + MPS - 1) // MPS
     out = []
     for s in range(nstr):
@@ -111,7 +130,8 @@ def units(np_, hcv, wcv, ho, wo, nstr, pool):
 
 def parity_events(np_, hcv, wcv, ho, wo, nstr, pool, bad):
     """Expected par_addr sequence: one event per unit whose valid maps hold a
-    bad entry, address = lowest bad entry of the unit."""
+    bad entry, address = lowest bad entry of the unit (INT8: the unit of
+    group g checks entries 16g .. 16g+15 below Np', as in INT16 mode)."""
     ev = []
     for (_, _, q, _) in units(np_, hcv, wcv, ho, wo, nstr, pool):
         hit = [m for m in range(MPS * q, min(MPS * q + MPS, np_)) if m in bad]

@@ -15,19 +15,27 @@
 // after the pass and in the cycle after flush. Abort passes (flush or reset
 // under traffic) compare the words sent before the abort as a prefix, allow
 // no credit_ret after a flush, and the next pass must be correct. Rate passes
-// print words/cycle and need RATE_MIN.
+// print words/cycle and need RATE_MIN (INT16) or RATE_MIN8 (INT8).
+// INT8 passes (field int8; the PRE page, section INT8 mode) set LC_INT8 and
+// hand both accumulator sets of every block (128 bits per block; in INT16
+// passes set 1 carries random data, which PRE ignores); a slice is active iff
+// 32q < Np'. Field khalf sets PC_KHALF; the bias beats name their bank.
 module tb_pre;
   `include "lsn_defs.vh"
 
   localparam int C = LSN_C;
   localparam int M = LSN_M;
-  localparam int NF = 23;  // fields per pass line (gen_pre.py FIELDS)
+  localparam int NF = 25;  // fields per pass line (gen_pre.py FIELDS)
   localparam int MAXP = 64;
   localparam int MAXB = 4096;
   localparam int MAXH = 8192;
   localparam int MAXW = 65536;
   localparam int MAXPAR = 8192;
   localparam real RATE_MIN = 7.9;  // target 8 words/cycle (the PRE page, Throughput)
+  // INT8: the write side's 6.4 words (12.8 bytes) per core cycle (requirements: eight
+  // 16-bit values per 400 MHz bus cycle), which the PRE page's INT8 rates exceed
+  localparam real RATE_MIN8 = 6.4;
+  localparam int HW = 16 * LSN_HAND_W;  // hand-off bits per slice
 
   // ---------------------------------------------------------------- clock, reset
   logic clk = 1'b0;
@@ -44,10 +52,11 @@ module tb_pre;
   logic              pre_pass_done;
   logic              pre_idle;
   logic [     C-1:0] hand_valid = '0;
-  logic [C*1024-1:0] hand_data;
+  logic [  C*HW-1:0] hand_data;
   logic [     C-1:0] credit_ret;
   logic              bias_valid = 1'b0;
-  logic [       6:0] bias_base = '0;
+  logic [       7:0] bias_base = '0;
+  logic              bias_bank = 1'b0;
   logic [       3:0] bias_be = '0;
   logic [     127:0] bias_data = '0;
   logic              wd_valid;
@@ -91,6 +100,7 @@ module tb_pre;
       .credit_ret   (credit_ret),
       .bias_valid   (bias_valid),
       .bias_base    (bias_base),
+      .bias_bank    (bias_bank),
       .bias_be      (bias_be),
       .bias_data    (bias_data),
       .wd_valid     (wd_valid),
@@ -121,11 +131,12 @@ module tb_pre;
   // ---------------------------------------------------------------- case data
   int             npass;
   int             pv         [  MAXP] [NF];
-  logic  [   6:0] b_base     [  MAXB];
+  logic  [   7:0] b_base     [  MAXB];
+  logic           b_bank     [  MAXB];
   logic  [   3:0] b_be       [  MAXB];
   logic  [ 127:0] b_data     [  MAXB];
   logic           b_inj      [  MAXB];
-  logic  [1023:0] hand_mem   [  MAXH];
+  logic  [HW-1:0] hand_mem   [  MAXH];
   logic  [  15:0] word_mem   [  MAXW];
   logic  [   7:0] par_mem    [MAXPAR];
   string          name;
@@ -192,13 +203,13 @@ module tb_pre;
             cred[s] > 0 &&
             ($urandom % 100) < cur_hand_pct) begin
           hv[s] = 1'b1;
-          hand_data[1024*s+:1024] <= hand_mem[cur_hoff+col_idx[s]*cur_nact+rank[s]];
+          hand_data[HW*s+:HW] <= hand_mem[cur_hoff+col_idx[s]*cur_nact+rank[s]];
           col_idx[s]++;
           cred[s]--;
           handed_total++;
         end else begin
           // garbage on idle slices: PRE must not take data without hand_valid
-          for (int k = 0; k < 32; k++) hand_data[1024*s+32*k+:32] <= $urandom;
+          for (int k = 0; k < HW / 32; k++) hand_data[HW*s+32*k+:32] <= $urandom;
         end
       end
       hand_valid <= hv;
@@ -315,7 +326,8 @@ module tb_pre;
     if (f[20] != 0) begin
       layer_cfg <= '0;
       layer_cfg[LC_CLOG2+:LC_CLOG2_W] <= f[0][LC_CLOG2_W-1:0];
-      layer_cfg[LC_NP_M1+:LC_NP_M1_W] <= 7'(f[1] - 1);
+      layer_cfg[LC_NP_M1+:LC_NP_M1_W] <= LC_NP_M1_W'(f[1] - 1);
+      layer_cfg[LC_INT8] <= f[23][0];
       layer_cfg[LC_NOUT_M1+:LC_NOUT_M1_W] <= 10'(f[1] - 1);
       layer_cfg[LC_SHIFT+:LC_SHIFT_W] <= f[2][4:0];
       layer_cfg[LC_RELU] <= f[3][0];
@@ -329,7 +341,8 @@ module tb_pre;
     end
     pass_cfg <= '0;
     pass_cfg[PC_IDX+:PC_IDX_W] <= 10'(pidx);
-    pass_cfg[PC_NP_M1+:PC_NP_M1_W] <= 7'(f[1] - 1);
+    pass_cfg[PC_NP_M1+:PC_NP_M1_W] <= PC_NP_M1_W'(f[1] - 1);
+    pass_cfg[PC_KHALF] <= f[24][0];
     pass_cfg[PC_OSEG+:PC_OSEG_W] <= 13'((f[9] * f[1] + 15) / 16);
     pass_cfg[PC_FIRST] <= (pidx == 0);
   endtask
@@ -340,7 +353,7 @@ module tb_pre;
 
   initial begin
     int fd, n;
-    int base, be, inj;
+    int base, be, inj, bank;
     logic [127:0] data;
     int pidx;
     if (!$value$plusargs("case_dir=%s", dir)) $fatal(1, "+case_dir=<folder> missing");
@@ -355,9 +368,10 @@ module tb_pre;
     if (fd == 0) $fatal(1, "cannot open bias.txt");
     n = 0;
     while ($fscanf(
-        fd, "%h %h %h %h\n", base, be, data, inj
-    ) == 4) begin
-      b_base[n] = 7'(base);
+        fd, "%h %h %h %h %h\n", base, be, data, inj, bank
+    ) == 5) begin
+      b_base[n] = 8'(base);
+      b_bank[n] = bank[0];
       b_be[n]   = 4'(be);
       b_data[n] = data;
       b_inj[n]  = inj[0];
@@ -397,7 +411,7 @@ module tb_pre;
       cur_poff = poff;
       n = 0;
       for (int s = 0; s < C; s++) begin
-        cur_act[s] = (16 * (s >> pv[p][0])) < pv[p][1];
+        cur_act[s] = ((pv[p][23] != 0 ? 32 : 16) * (s >> pv[p][0])) < pv[p][1];
         rank[s] = n;
         if (cur_act[s]) n++;
         cr_count[s] = 0;
@@ -444,6 +458,7 @@ module tb_pre;
           end else begin
             bias_valid <= 1'b1;
             bias_base <= b_base[boff+b];
+            bias_bank <= b_bank[boff+b];
             bias_be <= b_be[boff+b];
             bias_data <= b_data[boff+b];
             inj_par <= b_inj[boff+b];
@@ -553,8 +568,12 @@ module tb_pre;
               "PRE RATE %s: %0.3f words/cycle (%0d columns x %0d slices handed, %0d cycles %s)",
               name, rate, cur_ncols, cur_nact, t_lastb - first_hand + 1,
               "from first hand-off to last word");
-          if (rate < RATE_MIN)
-            err($sformatf("output rate %0.3f words/cycle below %0.1f", rate, RATE_MIN));
+          if (rate < (pv[p][21] == 2 ? RATE_MIN8 : RATE_MIN))
+            err($sformatf(
+                "output rate %0.3f words/cycle below %0.1f",
+                rate,
+                pv[p][21] == 2 ? RATE_MIN8 : RATE_MIN
+                ));
         end
         $display("pass %0d: %0d words, %0d columns, %0d par_ev, done at cycle %0d (%0d cycles)", p,
                  widx, cur_ncols, npar_seen, cyc, cyc - t0);

@@ -35,6 +35,12 @@
 //                 SEC-DED codewords (secded_ref.svh) of the handed data and
 //                 the bias banks as {even parity, value} of the entries
 //                 written.
+// INT8 passes (the PRE page, section INT8 mode, Storage and test): a hand-off
+// writes 16 words per slice (both sets); unit (g, r) reads RAMs (0, r, 2h),
+// (0, r, 2h+1), (1, r, 2h), (1, r, 2h+1) of its lanes (h = g & 1, slice group
+// g >> 1), so the first failing word of a corrupted lane is RAM 4r + 2h of set
+// 0. MBIST covers the set-1 RAMs (address bit 8) in both modes; after an INT8
+// pass their words are the codewords of set 1 of the handed data.
 // Every pass without an injection must raise no ECC event.
 // --------------------------------------------------------------------------
 `include "secded_ref.svh"
@@ -167,7 +173,7 @@ endtask
 task automatic ecc_after_pass(input int p);
   longint exp[$];
   int tq[$];
-  int k, q_n, r_n;
+  int k, q_n, r_n, i8;
   if (p != ecc_pass || !(scn_cb() || scn_ck())) begin
     if (ce_q.size() != 0 || ue_q.size() != 0)
       err($sformatf(
@@ -180,7 +186,8 @@ task automatic ecc_after_pass(input int p);
   if (n_ecc_done != n_done0 + 1)
     err($sformatf("%0d inj_ecc_done in the pass, expected one (ONCE)", n_ecc_done - n_done0));
   k   = 1 << pv[p][0];
-  q_n = (pv[p][1] + 15) / 16;
+  q_n = (pv[p][1] + 15) / 16;  // units per conv row: Q (INT16) or G (INT8)
+  i8  = pv[p][23];
   r_n = (pv[p][4] != 0 && pv[p][6] >= 2) ? 2 : 1;
   tq  = scn_ue() ? ue_t : ce_t;
   if (scn_cb()) begin
@@ -188,8 +195,10 @@ task automatic ecc_after_pass(input int p);
     for (int q = 0; q < q_n; q++)
     for (int r = 0; r < r_n; r++) begin
       int sf = -1;
-      for (int j = 0; j < k && sf < 0; j++) if (inj_slices[q*k+j]) sf = q * k + j;
-      if (sf >= 0) exp.push_back((longint'(sf) << 9) | (longint'(4 * r) << 5));
+      int sg = i8 != 0 ? q >> 1 : q;  // slice group of the unit
+      int ram = i8 != 0 ? 4 * r + 2 * (q & 1) : 4 * r;
+      for (int j = 0; j < k && sf < 0; j++) if (inj_slices[sg*k+j]) sf = sg * k + j;
+      if (sf >= 0) exp.push_back((longint'(sf) << 9) | (longint'(ram) << 5));
     end
     $display("%s: corrupted slices %b, K=%0d, Q=%0d, R=%0d: %0d events expected", name, inj_slices,
              k, q_n, r_n, exp.size());
@@ -272,9 +281,10 @@ task automatic mbist_idle_rw();
   mb_t q[$];
   logic [143:0] v;
   for (int s = 0; s < C; s++)
-    for (int r = 0; r < 2; r++)
-      for (int k = 0; k < 4; k++)
-        q.push_back('{MB_PRE + s, (r << 7) | (k << 5) | $urandom_range(0, 31), CBW, '0});
+    for (int t = 0; t < 2; t++)
+      for (int r = 0; r < 2; r++)
+        for (int k = 0; k < 4; k++)
+          q.push_back('{MB_PRE + s, (t << 8) | (r << 7) | (k << 5) | $urandom_range(0, 31), CBW, '0});
   for (int h = 0; h < 2; h++)
     q.push_back('{MB_PRE + 8, (h << 5) | $urandom_range(0, 31), h ? CK1W : CBW, '0});
   for (int b = 0; b < 16; b++) q.push_back('{MB_PRE + 9, (b << 7) | $urandom_range(0, 127), BIW, '0});
@@ -315,24 +325,28 @@ task automatic mbist_after_pass();
   n0 = (cur_ncols > 4) ? cur_ncols - 4 : 0;
   for (int n = n0; n < cur_ncols; n++)
     for (int s = 0; s < C; s++) begin
-      logic [1023:0] hd;
+      logic [HW-1:0] hd;
       if (!cur_act[s]) continue;
       hd = hand_mem[cur_hoff+n*cur_nact+rank[s]];
+      // set 1 only after an INT8 pass (INT16 passes do not write the set-1 RAMs)
+      for (int st = 0; st < (pv[0][23] != 0 ? 2 : 1); st++)
       for (int r = 0; r < 2; r++)
       for (int k = 0; k < 4; k++) begin
-        for (int t = 0; t < 4; t++) d[32*t+:32] = hd[64*(4*k+t)+32*r+:32];
+        for (int u = 0; u < 4; u++) d[32*u+:32] = hd[LSN_HAND_W*(4*k+u)+32*(2*st+r)+:32];
         cw = secded_ref_encode({128'b0, d}, 128);
-        mb_read(MB_PRE + s, (r << 7) | (k << 5) | (n % 4), v);
+        mb_read(MB_PRE + s, (st << 8) | (r << 7) | (k << 5) | (n % 4), v);
         nchk++;
         if (v !== {7'b0, cw[CBW-1:0]})
           err($sformatf(
-              "column buffer slice %0d row %0d quarter %0d buffer %0d (column %0d): %h, exp. %h",
+              "column buffer slice %0d set %0d row %0d quarter %0d buffer %0d (column %0d): %h, %s %h",
               s,
+              st,
               r,
               k,
               n % 4,
               n,
               v,
+              "exp.",
               cw[CBW-1:0]
               ));
       end
@@ -341,7 +355,8 @@ task automatic mbist_after_pass();
   for (int b = 0; b < pv[0][14]; b++)
     for (int j = 0; j < 4; j++) begin
       int e = int'(b_base[b]) + j;
-      if (b_be[b][j] && e < M) bexp[e] = {^b_data[b][32*j+:32] ^ b_inj[b], b_data[b][32*j+:32]};
+      if (b_be[b][j] && e < M && !b_bank[b])
+        bexp[e] = {^b_data[b][32*j+:32] ^ b_inj[b], b_data[b][32*j+:32]};
     end
   foreach (bexp[e]) begin
     mb_read(MB_PRE + 9, ((e % 16) << 7) | (e / 16), v);
