@@ -518,6 +518,80 @@ synchronous FIFO, the skid buffer, the slice controller's credit counter and
 the pulse synchronizer; the same properties run as bound SVA in the
 formal_* simulations.
 
+Unit tests of INT8 mode
+-----------------------
+
+Written from the stream format page (INT8 streams), the unpacker, IDP
+manager, MAC array, kernel memory (lsn_kbank, the two halves) and PRE pages
+(INT8 mode), independently of the RTL, in the existing unit benches (no new
+runner). Expected values: the INT8 encoder and decoder of
+``dv/model/stream_ref.py`` (pad-byte check and address) with the
+generators' own INT8 encoders as second opinion, ``dv/model/idp_ref.py``
+(sign-extended bytes), the MAC model of ``dv/unit/mac/run_mac.py`` (two
+accumulator sets, the halves of the bank word), the two-half bank model of
+``dv/unit/kmem/run_kmem.py`` and ``dv/unit/pre/pre_model.py`` cross-checked
+with ``dv/model/pre_ref.py`` in INT8 mode (the PRE page's INT8 worked
+example is in its self-test). The INT16 cases of these benches keep their
+stimulus (the INT8 cases are seeded after them); the MAC, bank and PRE
+benches take the new ports (``in_int8`` and the 128-bit hand-off,
+``rd_half``/``wr_half``, the 128-bit hand-off per block and ``bias_bank``),
+so their INT16 tests need the INT8 RTL as well.
+
+================================================  ===================================  =======
+feature or corner case                            test(s)                              status
+================================================  ===================================  =======
+INT8 rows: odd and even counts 0..16, lists       unpack_i8_rand1/2, _small, _groups,  written
+crossing beats, groups, shapes                    _counts (fc, dm)
+INT8 all-zero segments, rows and maps             unpack_i8_zero, idp_i8_zero          written
+non-zero pad byte in the same and in a later      unpack_i8_fmt_padbyte (fc, dm)       written
+beat, error address (pad byte), clean pass after
+INT8 padding bit, read past the stride            unpack_i8_fmt_pad, _fmt_stride       written
+INT8 flush under traffic, INT16 and INT8 passes   unpack_i8_flush, unpack_i8_mixed     written
+in turn
+unpacker INT8 beat rate (bound of the unpacker    unpack_i8_rate (fc, dm)              written
+page, as unpack_rate), random back-pressure
+IDP INT8 byte extraction, sign extension          idp_i8_basic, idp_i8_sign            written
+IDP INT8 borders, row pairs, groups, resident     idp_i8_borders, _pair, _groups       written
+IDP INT8 random layers, flush, reset, UE          idp_i8_rand1/2, idp_i8_abort1/2      written
+IDP INT8 cycles no more than the same layer in    idp_i8_rate, idp_i8_rate_g4 (fc)     written
+INT16 mode; bus rate >= 1/3 pixel per cycle
+MAC INT8 dual products, extremes (-128 x -128,    mac_i8_rand, mac_i8_rand2,           written
+-128 x 127), both sets and zero flags, 128-bit    mac_i8_ring (fc, dm)
+hand-off, hand-off and product in one cycle,
+flush, reset
+INT16 and INT8 layers in turn: set 1 of INT16     mac_i8_mixed, and every mac_* test   written
+hand-offs zero, prod1_s2 held in INT16 mode       (bench probe)
+operand isolation: op_a/op_b held without a       mac_isolation, and every mac_* test  written
+product on a non-zero bank word                   (bench probe)
+kernel bank used whole, MBIST of the address's    kmem_kbank (fc, dm)                  written
+half only
+bank halves: read of one half with a write of     kmem_kbank_halves (fc, dm)           written
+the other in one cycle, ECC single and double
+in both halves, error address {half, word},
+MBIST of both halves
+PRE INT8: two maps per block through the          pre_i8_k1, _k2 (fc, dm), pre_i8_k4,  written
+reduction, K = 1, 2, 4, 8, Np' up to 2M/K         pre_i8_k8 (fc)
+PRE INT8 shift, ReLU, saturation at -128 and 127  pre_i8_shift, _relu, _sat           written
+PRE INT8 pooling floor and ceil on odd sizes      pre_i8_pool_floor, _pool_ceil        written
+PRE INT8 biases of 2M maps, parity                pre_i8_bias, pre_i8_parity           written
+PRE INT8 encoder words (odd counts, pad bytes),   pre_i8_zero, _dense, _rand1/2        written
+zero and dense maps
+PRE INT8 write-side back-pressure, flush, reset   pre_i8_backpressure, _flush,         written
+                                                  _rand_abort1
+PRE INT16 and INT8 layers in turn                 pre_i8_mixed                         written
+PRE INT8 rate: 32 maps K = 8, 256 maps K = 1,     pre_i8_rate, pre_i8_rate256 (fc)     written
+at least the write side's 6.4 words per cycle
+PRE set-1 column buffers: SEC-DED injection and   pre_i8_ecc_cb_ce, _cb_ue, _ck_ce,    written
+addresses, MBIST (set bit 8), stored codewords    pre_i8_mbist, pre_mbist
+biases read from bank PC_KHALF, both modes        pre_khalf                            written
+================================================  ===================================  =======
+
+Before the INT8 RTL: the unpacker and IDP INT16 tests passed with the
+changed generators and benches on main (``unpack_rand1``, ``_fmt_pad``,
+``_rate``, ``idp_3x3``, ``idp_g3``, ``idp_rate``); their INT8 tests fail
+there, as INT8 streams are parsed as INT16 rows. The MAC, bank and PRE
+benches do not build on main (new ports).
+
 Measurements
 ------------
 
