@@ -11,7 +11,9 @@
 // Probes (signals the MAC page names): the multiplier operands op_a / op_b
 // equal in_value / in_weight in a cycle with a product on a non-zero bank word
 // and keep the previous cycle's value in every other cycle (operand
-// isolation); in INT16 mode the set-1 product register prod1_s2 holds still.
+// isolation); in INT16 mode the set-1 state holds still: the product register
+// prod1_s2, the accumulators acc2_q / acc3_q and the zero flags zf2_q / zf3_q
+// (register names of the MAC page).
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_mac;
@@ -65,6 +67,9 @@ module tb_mac;
   // falling edge, with that cycle's inputs applied), INT16 cycles in a row
   logic [15:0] prev_a, prev_b;
   logic [31:0] prev_p1;
+  logic [31:0] prev_acc2[7];
+  logic [31:0] prev_acc3[7];
+  logic [6:0] prev_zf2, prev_zf3;
   bit prev_ok = 0;
   int int16_run = 0;
 
@@ -148,10 +153,27 @@ module tb_mac;
         if (dut.prod1_s2 !== prev_p1)
           report($sformatf("INT16 mode: prod1_s2 changed from %08h to %08h", prev_p1, dut.prod1_s2
                  ));
+        if (dut.zf2_q !== prev_zf2 || dut.zf3_q !== prev_zf3)
+          report($sformatf(
+                 "INT16 mode: set-1 zero flags changed from %07b %07b to %07b %07b",
+                 prev_zf2,
+                 prev_zf3,
+                 dut.zf2_q,
+                 dut.zf3_q
+                 ));
+        for (int k = 0; k < 7; k++)
+        if (dut.acc2_q[k] !== prev_acc2[k] || dut.acc3_q[k] !== prev_acc3[k])
+          report($sformatf("INT16 mode: set-1 accumulator of slot %0d changed", k));
       end
       prev_a  = dut.op_a;
       prev_b  = dut.op_b;
       prev_p1 = dut.prod1_s2;
+      prev_zf2 = dut.zf2_q;
+      prev_zf3 = dut.zf3_q;
+      for (int k = 0; k < 7; k++) begin
+        prev_acc2[k] = dut.acc2_q[k];
+        prev_acc3[k] = dut.acc3_q[k];
+      end
       prev_ok = rst_n;
       int16_run = in_int8 ? 0 : int16_run + 1;
     end
