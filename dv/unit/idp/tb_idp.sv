@@ -755,8 +755,8 @@ module tb_idp;
                    real'(npix_got) / real'(done_cyc - first_pix_cyc));
           if (rate * 1000.0 < real'(cv("rate_min_x1000"))) fail("output rate below the target");
           if (cv("rate_cmp") != 0) begin
-            $display("IDP RATE compare: %0d cycles, the run before %0d cycles", done_cyc - start_cyc,
-                     last_meas);
+            $display("IDP RATE compare: %0d cycles, the run before %0d cycles",
+                     done_cyc - start_cyc, last_meas);
             if (last_meas < 0) fail("rate_cmp without a measured run before");
             else if (done_cyc - start_cyc > last_meas)
               fail($sformatf(

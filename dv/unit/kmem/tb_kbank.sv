@@ -77,8 +77,8 @@ module tb_kbank;
   // +halves: per half (err_addr MSB, MBIST address MSB) and read-with-write counts
   int n_ce_h[2] = '{0, 0}, n_ue_h[2] = '{0, 0}, n_mb_h[2] = '{0, 0}, n_both = 0;
   logic prev_mb_half = 1'b0;
-  logic [31:0] v_rst, v_rd, v_ra, v_rh, v_wr, v_wa, v_wh, v_wd, v_inj, v_scan, v_mben, v_mbid,
-      v_mba;
+  logic [31:0]
+      v_rst, v_rd, v_ra, v_rh, v_wr, v_wa, v_wh, v_wd, v_inj, v_scan, v_mben, v_mbid, v_mba;
   logic [31:0] v_mbwe, v_mbwd, e_care, e_rv, e_rd, e_ce, e_ue, e_ea, e_injd;
   logic [143:0] e_mbr;
 

@@ -165,16 +165,16 @@ module tb_mac;
         if (dut.acc2_q[k] !== prev_acc2[k] || dut.acc3_q[k] !== prev_acc3[k])
           report($sformatf("INT16 mode: set-1 accumulator of slot %0d changed", k));
       end
-      prev_a  = dut.op_a;
-      prev_b  = dut.op_b;
-      prev_p1 = dut.prod1_s2;
+      prev_a   = dut.op_a;
+      prev_b   = dut.op_b;
+      prev_p1  = dut.prod1_s2;
       prev_zf2 = dut.zf2_q;
       prev_zf3 = dut.zf3_q;
       for (int k = 0; k < 7; k++) begin
         prev_acc2[k] = dut.acc2_q[k];
         prev_acc3[k] = dut.acc3_q[k];
       end
-      prev_ok = rst_n;
+      prev_ok   = rst_n;
       int16_run = in_int8 ? 0 : int16_run + 1;
     end
     $fclose(fd);
