@@ -548,6 +548,7 @@ beat, error address (pad byte), clean pass after
 INT8 padding bit, read past the stride            unpack_i8_fmt_pad, _fmt_stride       written
 INT8 flush under traffic, INT16 and INT8 passes   unpack_i8_flush, unpack_i8_mixed     written
 in turn
+INT8 ring wrap, free-space stall, overflow        unpack_i8_wrap, _stall, _ovf         written
 unpacker INT8 beat rate (bound of the unpacker    unpack_i8_rate (fc, dm)              written
 page, as unpack_rate), random back-pressure
 IDP INT8 byte extraction, sign extension          idp_i8_basic, idp_i8_sign            written

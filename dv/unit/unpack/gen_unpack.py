@@ -547,17 +547,18 @@ def case_abort(rng, c, kind, int8=False):
     return out
 
 
-def big_map(rng, c, target_lines, density):
+def big_map(rng, c, target_lines, density, int8=False):
     n = 16
     w = 32
-    words_row = (w * n) // 16 + int(w * n * density)
+    # INT8: about half the value words of a row
+    words_row = (w * n) // 16 + int(w * n * density / (2 if int8 else 1))
     h = ceil_div(target_lines * LINE_WORDS, words_row) + 2
-    return rand_map(rng, h, w, n, density), n
+    return rand_map(rng, h, w, n, density, int8=int8), n
 
 
-def case_wrap(rng, c, slow):
-    m, cpg = big_map(rng, c, int(c["lines"] * (1.5 if not slow else 1.2)), 0.8)
-    mp = Map(m, cpg, c["bw"], c["lines"])
+def case_wrap(rng, c, slow, int8=False):
+    m, cpg = big_map(rng, c, int(c["lines"] * (1.5 if not slow else 1.2)), 0.8, int8)
+    mp = Map(m, cpg, c["bw"], c["lines"], int8)
     r, _ = window_rows(mp)
     ps = Pass(mp, rng)
     ps.pv, ps.pg = (90, 90) if not slow else (100, 100)
@@ -570,16 +571,16 @@ def case_wrap(rng, c, slow):
     return [ps]
 
 
-def case_ovf(rng, c):
-    m, cpg = big_map(rng, c, c["lines"] + 64, 0.9)
-    mp = Map(m, cpg, c["bw"], c["lines"])
+def case_ovf(rng, c, int8=False):
+    m, cpg = big_map(rng, c, c["lines"] + 64, 0.9, int8)
+    mp = Map(m, cpg, c["bw"], c["lines"], int8)
     ps = Pass(mp, rng)
     ps.pv, ps.pg = 100, 100
     blocked = mp.ring - 1  # tail 0: line ring-1 is never written
     g, wd = mp.blocked_chunk_word(blocked)
     ps.expect = (EX_OVF, ps.base + g * ps.stride + 2 * wd, blocked)
     ps.tail = (TL_FIXED, 0, 0, 0, 0, 0)
-    nxt = Pass(Map(rand_map(rng, 4, 5, 7, 0.5), 7, c["bw"], c["lines"]), rng)
+    nxt = Pass(Map(rand_map(rng, 4, 5, 7, 0.5, int8=int8), 7, c["bw"], c["lines"], int8), rng)
     return [ps, nxt]
 
 
@@ -639,6 +640,9 @@ CASES.update({
     "i8_flush": lambda r, c: case_abort(r, c, AB_FLUSH, int8=True),
     "i8_mixed": case_mixed,
     "i8_rate": lambda r, c: case_rate(r, c, int8=True),
+    "i8_wrap": lambda r, c: case_wrap(r, c, False, int8=True),
+    "i8_stall": lambda r, c: case_wrap(r, c, True, int8=True),
+    "i8_ovf": lambda r, c: case_ovf(r, c, int8=True),
 })
 SEED_ORDER += sorted(set(CASES) - set(SEED_ORDER))
 
