@@ -22,6 +22,8 @@ from dataclasses import dataclass, field, fields
 DESC_BYTES = 128
 MAGIC = 0x4C53
 VERSION = 0x01
+VERSION2 = 0x02  # a descriptor that uses INT8, WCOMP or KERNEL_BYTES
+VERSIONS = (VERSION, VERSION2)
 CRC_LEN = 0x6C
 
 DO_NEXT = 0x00
@@ -36,7 +38,9 @@ DO_KBASE = 0x28
 DO_OUT_BASE = 0x30
 DO_OUT_STRIDE = 0x38
 DO_OUT_CFG = 0x3C
-DO_RSVD_FIRST = 0x40
+DO_KBYTES = 0x40  # KERNEL_BYTES (VERSION 0x02); reserved, zero, in VERSION 0x01
+DO_RSVD_FIRST = 0x40  # VERSION 0x01: bytes 0x40-0x6B reserved
+DO_RSVD2_FIRST = 0x44  # VERSION 0x02: bytes 0x44-0x6B reserved
 DO_DESC_CRC = 0x6C
 DO_WB_STATUS = 0x70
 
@@ -47,10 +51,15 @@ DC_POOL = 3
 DC_POOL_CEIL = 4
 DC_CRC_CHECK = 5
 DC_NO_FENCE = 6
+DC_INT8 = 7  # VERSION 0x02
+DC_WCOMP = 8  # VERSION 0x02
 DC_TAG_LSB = 16
+CTRL_RSVD1_MASK = 0xFF80  # VERSION 0x01: CTRL bits 15:7 reserved
+CTRL_RSVD2_MASK = 0xFE00  # VERSION 0x02: CTRL bits 15:9 reserved
 
 DK_RSVD_MASK = 0xFF888888
-DO_RSVD_MASK = 0xE0CE0000
+DO_RSVD_MASK = 0xE0CE0000  # VERSION 0x01 (NP-1 in 16:10, bit 17 reserved)
+DO_RSVD2_MASK = 0xE0CC0000  # VERSION 0x02 (NP-1 in 17:10)
 
 ST_NONE = 0x00
 ST_OK = 0x01
@@ -61,6 +70,7 @@ ST_OUT_BOUND = 0x05
 ST_ABORTED = 0x06
 ST_FAULT = 0x07
 ST_DRAIN_TMO = 0x08
+ST_KFORMAT_ERR = 0x09
 
 ADDR_LIMIT = 1 << 40
 
@@ -76,8 +86,17 @@ RULES = [
     "IN_STRIDE_ALIGN", "OUT_STRIDE_ALIGN", "H_MAX", "W_MAX", "KH_MAX",
     "KW_MAX", "PAD_TOP", "PAD_BOTTOM", "PAD_LEFT", "PAD_RIGHT", "CLUSTER",
     "NP_LANES", "NP_NOUT", "HCV_MIN", "WCV_MIN", "GROUPS", "CAPACITY",
-    "IN_REGION", "KERNEL_REGION", "OUT_REGION",
+    "IN_REGION", "KERNEL_REGION", "OUT_REGION", "KBYTES_ZERO", "KBYTES_REGION",
 ]
+# Rule numbers (the descriptor page's column #): RULES.index(name) + 1. The rules
+# are checked in the page's table order, ORDER; rules 40 and 41 apply to VERSION
+# 0x02 only.
+ORDER = RULES[:21] + ["KBYTES_ZERO"] + RULES[21:38] + ["KBYTES_REGION", "OUT_REGION"]
+assert sorted(ORDER) == sorted(RULES)
+
+
+def rule_number(name):
+    return RULES.index(name) + 1
 
 
 def ceil_div(a, b):
@@ -118,6 +137,11 @@ class Desc:
     np: int = 1
     clog2: int = 0
     shift: int = 0
+    # VERSION 0x02 fields (packed in any version: a VERSION 0x01 image with one of
+    # them set is a negative test)
+    int8: int = 0
+    wcomp: int = 0
+    kbytes: int = 0
     # raw reserved contents, for negative tests (OR-ed into the packed word)
     rsvd_ctrl: int = 0
     rsvd_magic: int = 0
@@ -141,13 +165,17 @@ def pack(d, crc=None):
     crc=True: always computed; crc=False: d.desc_crc as given.
     Bytes 0x70-0x7F are zero. Fields are masked to their widths, so values
     out of range reach the image only through the rsvd_* members or sizes
-    that still fit their field (for example H = 1024).
+    that still fit their field (for example H = 1024). NP-1 takes 8 bits in a
+    VERSION 0x02 descriptor, 7 otherwise. INT8, WCOMP and KERNEL_BYTES are
+    packed whatever the version; rsvd_area is OR-ed over bytes 0x40-0x6B,
+    KERNEL_BYTES included.
     """
     ctrl = ((d.last & 1) << DC_LAST | (d.irq & 1) << DC_IRQ
             | (d.relu & 1) << DC_RELU | (d.pool & 1) << DC_POOL
             | (d.pool_ceil & 1) << DC_POOL_CEIL | (d.crc_check & 1) << DC_CRC_CHECK
             | (d.no_fence & 1) << DC_NO_FENCE | (d.tag & 0xFFFF) << DC_TAG_LSB
-            | (d.rsvd_ctrl & 0xFF80))
+            | (d.int8 & 1) << DC_INT8 | (d.wcomp & 1) << DC_WCOMP
+            | (d.rsvd_ctrl & CTRL_RSVD1_MASK))
     magic = (d.magic & 0xFFFF) | (d.version & 0xFF) << 16 | (d.rsvd_magic & 0xFF000000)
     shape = (((d.h - 1) & 0x3FF) | ((d.w - 1) & 0x3FF) << 10
              | ((d.nin - 1) & 0x3FF) << 20 | (d.rsvd_shape & 0xC0000000))
@@ -155,7 +183,8 @@ def pack(d, crc=None):
     kern = (((d.kh - 1) & 7) | ((d.kw - 1) & 7) << 4 | (d.pad_top & 7) << 8
             | (d.pad_bottom & 7) << 12 | (d.pad_left & 7) << 16
             | (d.pad_right & 7) << 20 | (d.rsvd_kernel & DK_RSVD_MASK))
-    ocfg = (((d.nout - 1) & 0x3FF) | ((d.np - 1) & 0x7F) << 10
+    npm = 0xFF if d.version == VERSION2 else 0x7F
+    ocfg = (((d.nout - 1) & 0x3FF) | ((d.np - 1) & npm) << 10
             | (d.clog2 & 3) << 20 | (d.shift & 31) << 24 | (d.rsvd_outcfg & DO_RSVD_MASK))
     img = bytearray(DESC_BYTES)
     struct.pack_into("<Q", img, DO_NEXT, d.next & 0xFFFFFFFFFFFFFFFF)
@@ -172,6 +201,8 @@ def pack(d, crc=None):
     struct.pack_into("<I", img, DO_OUT_CFG, ocfg)
     area = bytes(d.rsvd_area)[:CRC_LEN - DO_RSVD_FIRST]
     img[DO_RSVD_FIRST:DO_RSVD_FIRST + len(area)] = area
+    (kb,) = struct.unpack_from("<I", img, DO_KBYTES)
+    struct.pack_into("<I", img, DO_KBYTES, kb | (d.kbytes & 0xFFFFFFFF))
     if crc is True or (crc is None and d.crc_check):
         value = desc_crc(img)
     else:
@@ -186,7 +217,12 @@ def desc_crc(img):
 
 
 def unpack(img):
-    """Return a Desc from a 128-byte (or at least 0x70-byte) image."""
+    """Return a Desc from a 128-byte (or at least 0x70-byte) image.
+
+    The fields follow the image's VERSION: in a VERSION 0x02 image CTRL bits 7
+    and 8 are INT8 and WCOMP, NP-1 is OUT_CFG 17:10 and bytes 0x40-0x43 are
+    KERNEL_BYTES; in any other version they are reserved contents (rsvd_ctrl,
+    rsvd_outcfg, rsvd_area) and int8 = wcomp = kbytes = 0."""
     img = bytes(img)
     (nxt,) = struct.unpack_from("<Q", img, DO_NEXT)
     (ctrl, magic) = struct.unpack_from("<II", img, DO_CTRL)
@@ -195,12 +231,21 @@ def unpack(img):
     (kbase, out_base) = struct.unpack_from("<QQ", img, DO_KBASE)
     (out_stride, ocfg) = struct.unpack_from("<II", img, DO_OUT_STRIDE)
     (crc,) = struct.unpack_from("<I", img, DO_DESC_CRC)
+    v2 = (magic >> 16 & 0xFF) == VERSION2
+    area = bytearray(img[DO_RSVD_FIRST:CRC_LEN])
+    if v2:
+        (kbytes,) = struct.unpack_from("<I", img, DO_KBYTES)
+        area[0:4] = bytes(4)
+    else:
+        kbytes = 0
     return Desc(
         next=nxt, last=ctrl >> DC_LAST & 1, irq=ctrl >> DC_IRQ & 1,
         relu=ctrl >> DC_RELU & 1, pool=ctrl >> DC_POOL & 1,
         pool_ceil=ctrl >> DC_POOL_CEIL & 1, crc_check=ctrl >> DC_CRC_CHECK & 1,
         no_fence=ctrl >> DC_NO_FENCE & 1, tag=ctrl >> DC_TAG_LSB & 0xFFFF,
-        rsvd_ctrl=ctrl & 0xFF80,
+        rsvd_ctrl=ctrl & (CTRL_RSVD2_MASK if v2 else CTRL_RSVD1_MASK),
+        int8=(ctrl >> DC_INT8 & 1) if v2 else 0, wcomp=(ctrl >> DC_WCOMP & 1) if v2 else 0,
+        kbytes=kbytes,
         magic=magic & 0xFFFF, version=magic >> 16 & 0xFF, rsvd_magic=magic & 0xFF000000,
         in_base=in_base, in_stride=in_stride,
         h=(shape & 0x3FF) + 1, w=(shape >> 10 & 0x3FF) + 1, nin=(shape >> 20 & 0x3FF) + 1,
@@ -210,9 +255,10 @@ def unpack(img):
         pad_bottom=kern >> 12 & 7, pad_left=kern >> 16 & 7, pad_right=kern >> 20 & 7,
         rsvd_kernel=kern & DK_RSVD_MASK,
         kbase=kbase, out_base=out_base, out_stride=out_stride,
-        nout=(ocfg & 0x3FF) + 1, np=(ocfg >> 10 & 0x7F) + 1, clog2=ocfg >> 20 & 3,
-        shift=ocfg >> 24 & 31, rsvd_outcfg=ocfg & DO_RSVD_MASK,
-        rsvd_area=img[DO_RSVD_FIRST:CRC_LEN], desc_crc=crc)
+        nout=(ocfg & 0x3FF) + 1, np=(ocfg >> 10 & (0xFF if v2 else 0x7F)) + 1,
+        clog2=ocfg >> 20 & 3, shift=ocfg >> 24 & 31,
+        rsvd_outcfg=ocfg & (DO_RSVD2_MASK if v2 else DO_RSVD_MASK),
+        rsvd_area=bytes(area), desc_crc=crc)
 
 
 # ---------------------------------------------------------------- derived sizes
@@ -242,9 +288,18 @@ def np_of_pass(d, p):
     return min(d.np, d.nout - p * d.np)
 
 
-def kbytes_of_pass(d, p):
+def rbytes_of_pass(d, p):
+    """Bytes of one dense weight row: Np' int16 (INT16) or Np' bytes (INT8) padded
+    to 16 bytes."""
     npp = np_of_pass(d, p)
-    return ceil_div(npp, 4) * 16 + d.nin * d.kh * d.kw * ceil_div(npp, 8) * 16
+    return ceil_div(npp, 16) * 16 if d.int8 else ceil_div(npp, 8) * 16
+
+
+def kbytes_of_pass(d, p):
+    """KBYTES(p) of the dense blob (INT16 or INT8). For a WCOMP layer this is the
+    size the pass expands to, not its size in the compressed blob."""
+    npp = np_of_pass(d, p)
+    return ceil_div(npp, 4) * 16 + d.nin * d.kh * d.kw * rbytes_of_pass(d, p)
 
 
 def blob_bytes(d):
@@ -261,20 +316,23 @@ def validate(img, cfg=FRONT_CAMERA, fetch_err=False):
     img = bytes(img)
     d = unpack(img)
     (nxt,) = struct.unpack_from("<Q", img, DO_NEXT)
+    v2 = d.version == VERSION2
+    area_first = DO_RSVD2_FIRST if v2 else DO_RSVD_FIRST
+    np_max = (2 if d.int8 else 1) * cfg["M"] // (1 << d.clog2)
     k = 1 << d.clog2
     hcv, wcv, _, _ = conv_sizes(d)
     min_cv = 2 if (d.pool and not d.pool_ceil) else 1
     checks = [
         ("FETCH", fetch_err),
         ("MAGIC", d.magic != MAGIC),
-        ("VERSION", d.version != VERSION),
+        ("VERSION", d.version not in VERSIONS),
         ("RSVD_MAGIC", d.rsvd_magic != 0),
         ("RSVD_CTRL", d.rsvd_ctrl != 0),
         ("RSVD_SHAPE", d.rsvd_shape != 0),
         ("RSVD_GROUP", d.rsvd_group != 0),
         ("RSVD_KERNEL", d.rsvd_kernel != 0),
         ("RSVD_OUTCFG", d.rsvd_outcfg != 0),
-        ("RSVD_AREA", any(img[DO_RSVD_FIRST:CRC_LEN])),
+        ("RSVD_AREA", any(img[area_first:CRC_LEN])),
         ("CRC", d.crc_check and desc_crc(img) != d.desc_crc),
         ("NEXT_RANGE", not d.last and nxt >= ADDR_LIMIT),
         ("NEXT_ALIGN", not d.last and (nxt & 0x7F) != 0),
@@ -286,6 +344,7 @@ def validate(img, cfg=FRONT_CAMERA, fetch_err=False):
         ("OUT_BASE_ALIGN", (d.out_base & 0xF) != 0),
         ("IN_STRIDE_ALIGN", (d.in_stride & 0xF) != 0),
         ("OUT_STRIDE_ALIGN", (d.out_stride & 0xF) != 0),
+        ("KBYTES_ZERO", v2 and d.kbytes == 0),
         ("H_MAX", d.h > 512),
         ("W_MAX", d.w > 512),
         ("KH_MAX", d.kh > 7),
@@ -295,7 +354,7 @@ def validate(img, cfg=FRONT_CAMERA, fetch_err=False):
         ("PAD_LEFT", d.pad_left >= d.kw),
         ("PAD_RIGHT", d.pad_right >= d.kw),
         ("CLUSTER", k > cfg["C"]),
-        ("NP_LANES", d.np > cfg["M"] // k),
+        ("NP_LANES", d.np > np_max),
         ("NP_NOUT", d.np > d.nout),
         ("HCV_MIN", hcv < min_cv),
         ("WCV_MIN", wcv < min_cv),
@@ -303,10 +362,11 @@ def validate(img, cfg=FRONT_CAMERA, fetch_err=False):
         ("CAPACITY", ceil_div(d.nin, k) * d.kh * d.kw > cfg["KB_WORDS"]),
         # region rules: base + size > 2^40 in exact integer arithmetic
         ("IN_REGION", d.in_base + n_groups(d) * d.in_stride > ADDR_LIMIT),
-        ("KERNEL_REGION", d.kbase + blob_bytes(d) > ADDR_LIMIT),
+        ("KERNEL_REGION", not v2 and d.kbase + blob_bytes(d) > ADDR_LIMIT),
+        ("KBYTES_REGION", v2 and d.kbase + d.kbytes > ADDR_LIMIT),
         ("OUT_REGION", d.out_base + n_passes(d) * d.out_stride > ADDR_LIMIT),
     ]
-    assert [c[0] for c in checks] == RULES
+    assert [c[0] for c in checks] == ORDER
     for name, failed in checks:
         if failed:
             return ST_DESC_ERR, name
@@ -335,13 +395,23 @@ def layer_fields(d):
         "IN_BASE": d.in_base & (ADDR_LIMIT - 1), "IN_STR": d.in_stride,
         "KBASE": d.kbase & (ADDR_LIMIT - 1), "OUT_BASE": d.out_base & (ADDR_LIMIT - 1),
         "OUT_STR": d.out_stride, "TAG": d.tag,
-        # VERSION 0x02 fields: zero in a VERSION 0x01 descriptor
-        "INT8": 0, "WCOMP": 0, "KBYTES": 0,
+        # VERSION 0x02 fields: zero in a VERSION 0x01 descriptor (unpack gives zero)
+        "INT8": d.int8, "WCOMP": d.wcomp, "KBYTES": d.kbytes,
     }
 
 
-def pass_fields(d, resident=False):
-    """List of PC_* dicts, one per pass. resident: trk_resident after pass 0."""
+def prefetch(d, cfg):
+    """Next-pass prefetch (sequencer page, Kernel passes): the kernel of a pass fits
+    half a bank, ceil(NIN/K)*KH*KW <= KB_WORDS/2."""
+    return ceil_div(d.nin, 1 << d.clog2) * d.kh * d.kw <= cfg["KB_WORDS"] // 2
+
+
+def pass_fields(d, resident=False, cfg=None):
+    """List of PC_* dicts, one per pass. resident: trk_resident after pass 0.
+
+    cfg: the configuration, for PC_KHALF = p & 1 when the layer prefetches
+    (prefetch()); without cfg PC_KHALF is 0 (a sequencer without prefetch)."""
+    pf = cfg is not None and prefetch(d, cfg)
     _, _, _, wo = conv_sizes(d)
     out = []
     koff = 0
@@ -354,8 +424,34 @@ def pass_fields(d, resident=False):
             "OUT_BASE": (d.out_base + p * d.out_stride) & (ADDR_LIMIT - 1),
             "FIRST": int(p == 0), "LAST": int(p == n_passes(d) - 1),
             "RESID": int(p > 0 and bool(resident)),
-            "KHALF": 0,  # kernel-bank half: 0 without next-pass prefetch
+            "KHALF": (p & 1) if pf else 0,  # kernel-bank half the pass reads
         })
+        koff += kb
+    return out
+
+
+def kernel_passes(d, cfg, kends=None):
+    """The kernel-pass commands of a layer (sequencer page, Kernel passes), one dict
+    per pass k: NP_M1, HALF (k & 1 with prefetch, else 0), LAST, KOFF, KBYTES.
+
+    Dense layers: KOFF(k) and KBYTES(k) of the dense blob, KBYTES cut to
+    KERNEL_BYTES - KOFF (zero if negative) in VERSION 0x02. Compressed layers:
+    KOFF = 0 for k = 0, else kends[k-1] (the loader's end of part k-1; None when
+    not known), KBYTES = KERNEL_BYTES - KOFF (zero if negative)."""
+    pf = prefetch(d, cfg)
+    out = []
+    koff = 0
+    n = n_passes(d)
+    for k in range(n):
+        kb = kbytes_of_pass(d, k)
+        if d.wcomp:
+            ko = 0 if k == 0 else (None if kends is None else kends[k - 1])
+            kk = None if ko is None else max(0, d.kbytes - ko)
+        else:
+            ko = koff
+            kk = kb if d.kbytes == 0 else max(0, min(kb, d.kbytes - koff))
+        out.append({"NP_M1": np_of_pass(d, k) - 1, "HALF": (k & 1) if pf else 0,
+                    "LAST": int(k == n - 1), "KOFF": ko, "KBYTES": kk})
         koff += kb
     return out
 

@@ -12,6 +12,11 @@
 //    of the layer tag (the vector files are generated that way);
 //  * wdma: random wb_ready, wb_done after a random delay, wd_idle, layer
 //    totals that change at every layer_start;
+//  * kernel-pass commands (kp_*; sequencer page, Kernel passes): checked at
+//    every kp_start against the vectors (region, Np'-1, half, last; for a
+//    WCOMP layer the region from kl_kend, the end of the previous part), the
+//    count per layer and, without prefetch, kp_start with every pass_start;
+//    kl_kend is driven by the kernel-loader model of tb_seq_kpass (else 0);
 //  * expectation data from tests/cases/seq/seq_*_<cfg>.txt, produced by
 //    tests/cases/seq/gen_seq_vectors.py from dv/model/desc_ref.py;
 //  * a scoreboard: layer_cfg at layer_start and pass_cfg at every pass_start
@@ -62,6 +67,12 @@ wire [127:0] wb_data;
 logic wb_done = 1'b0;
 wire wd_idle;
 logic [31:0] wd_out_bytes = '0, wd_out_crc = '0, kl_kernel_crc = '0;
+// kernel passes (sequencer page, Kernel passes and next-pass prefetch)
+wire kp_start;
+wire [31:0] kp_koff, kp_kbytes;
+wire [7:0] kp_np_m1;
+wire kp_half, kp_last;
+logic [31:0] kl_kend = '0;
 logic fault_abort = 1'b0;
 logic layer_err_ev = 1'b0;
 logic [7:0] layer_err_code = '0;
@@ -118,6 +129,13 @@ lsn_seq #(
     .layer_active    (layer_active),
     .flush           (flush),
     .kl_pass_done    (kl_pass_done),
+    .kp_start        (kp_start),
+    .kp_koff         (kp_koff),
+    .kp_kbytes       (kp_kbytes),
+    .kp_np_m1        (kp_np_m1),
+    .kp_half         (kp_half),
+    .kp_last         (kp_last),
+    .kl_kend         (kl_kend),
     .idp_pass_done   (idp_pass_done),
     .pre_pass_done   (pre_pass_done),
     .wd_pass_done    (wd_pass_done),
@@ -178,11 +196,23 @@ typedef struct {
   logic [1023:0] img;
   logic [LC_W-1:0] lc;
   int pc_base;
+  int kp_base;
 } dinfo_t;
+// expected kernel-pass command (K line of the vectors)
+typedef struct {
+  bit wcomp;
+  bit pf;
+  logic [7:0] np_m1;
+  bit half;
+  bit last;
+  logic [31:0] koff;
+  logic [31:0] kbytes;
+} kpinfo_t;
 dinfo_t dv[$];
 int chain_first[$];
 int chain_len[$];
 logic [PC_W-1:0] pcq[$];
+kpinfo_t kpq[$];
 int by_addr[logic [39:0]];
 int by_tag[logic [15:0]];
 logic [1023:0] extra_img[logic [39:0]];  // images added by a test
@@ -217,6 +247,7 @@ task automatic load_vectors(input string kind);
       end
       d.lc = '0;
       d.pc_base = pcq.size();
+      d.kp_base = kpq.size();
       by_addr[d.addr] = dv.size();
       by_tag[d.tag] = dv.size();
       dv.push_back(d);
@@ -228,6 +259,18 @@ task automatic load_vectors(input string kind);
       logic [PC_W-1:0] pc;
       void'($fscanf(fd, "%h", pc));
       pcq.push_back(pc);
+    end else if (tok == "K") begin
+      kpinfo_t k;
+      int wc, pf, hf, ls;
+      void'($fscanf(fd, "%d %d %h %d %d %h %h", wc, pf, k.np_m1, hf, ls, k.koff, k.kbytes));
+      k.wcomp = (wc != 0);
+      k.pf = (pf != 0);
+      k.half = (hf != 0);
+      k.last = (ls != 0);
+      kpq.push_back(k);
+    end else begin
+      $display("TEST FAILED %s: unparsed token '%s' in %s", NAME, tok, fn);
+      $finish;
     end
   end
   $fclose(fd);
@@ -494,6 +537,120 @@ always @(posedge clk) begin
       n_passes_checked++;
     end
     cur_pass++;
+  end
+end
+
+// Kernel-pass commands: every kp_start against the vectors of the running layer
+// (tag of layer_cfg). A WCOMP part k > 0 starts at kl_kend (the loader's end of
+// part k-1) and runs to KERNEL_BYTES.
+int kp_k = 0;  // kernel passes started in the running layer
+int kp_pass = 0;  // passes started in the running layer
+int n_kp_checked = 0;
+longint kp_t[$];  // cycles of the kernel-pass starts of the running layer
+longint ps_t[$];  // cycles of the pass starts of the running layer
+always @(posedge clk) begin
+  if (!rst_n) begin
+    kp_k = 0;
+    kp_pass = 0;
+  end else begin
+    if (layer_start) begin
+      kp_k = 0;
+      kp_pass = 0;
+      kp_t.delete();
+      ps_t.delete();
+    end
+    if (pass_start) begin
+      ps_t.push_back(cyc);
+      kp_pass++;
+    end
+    if (kp_start) begin
+      logic [15:0] t;
+      t = layer_cfg[LC_TAG+:16];
+      kp_t.push_back(cyc);
+      if (!by_tag.exists(t)) fail($sformatf("kp_start with unknown tag 0x%04h", t));
+      else begin
+        int idx;
+        idx = by_tag[t];
+        if (kp_k >= dv[idx].npass)
+          fail($sformatf(
+               "kp_start %0d of a %0d-pass layer (0x%010h)", kp_k, dv[idx].npass, dv[idx].addr));
+        else begin
+          kpinfo_t e;
+          logic [31:0] eko, ekb, kbv;
+          e   = kpq[dv[idx].kp_base+kp_k];
+          eko = e.koff;
+          ekb = e.kbytes;
+          if (e.wcomp) begin
+            kbv = layer_cfg[LC_KBYTES+:32];
+            eko = (kp_k == 0) ? 32'h0 : kl_kend;
+            ekb = (kbv > eko) ? kbv - eko : 32'h0;
+          end
+          if (kp_koff !== eko || kp_kbytes !== ekb || kp_np_m1 !== e.np_m1 ||
+              kp_half !== e.half || kp_last !== e.last)
+            fail($sformatf(
+                 "kernel pass %0d of 0x%010h: koff %h kbytes %h np-1 %0d half %b last %b, expected %h %h %0d %b %b",
+                 kp_k,
+                 dv[idx].addr,
+                 kp_koff,
+                 kp_kbytes,
+                 kp_np_m1,
+                 kp_half,
+                 kp_last,
+                 eko,
+                 ekb,
+                 e.np_m1,
+                 e.half,
+                 e.last
+                 ));
+          // kernel pass 0 with pass 0; without prefetch every kernel pass with its pass;
+          // with prefetch kernel pass k with pass k or while pass k-1 runs
+          if (kp_k == 0 || !e.pf) begin
+            if (!pass_start || kp_pass != kp_k + 1)
+              fail($sformatf(
+                   "kernel pass %0d of 0x%010h not in the cycle of pass_start %0d",
+                   kp_k,
+                   dv[idx].addr,
+                   kp_k
+                   ));
+          end else if (!(pass_start && kp_pass == kp_k + 1) && kp_pass != kp_k)
+            fail($sformatf(
+                 "kernel pass %0d of 0x%010h during pass %0d", kp_k, dv[idx].addr, kp_pass - 1));
+          n_kp_checked++;
+        end
+      end
+      kp_k++;
+    end else if (pass_start && rst_n) begin
+      // a pass that starts without its kernel pass: prefetched, or an error
+      logic [15:0] t;
+      t = layer_cfg[LC_TAG+:16];
+      if (by_tag.exists(t)) begin
+        int idx;
+        idx = by_tag[t];
+        if (kp_pass - 1 < dv[idx].npass && kp_pass - 1 < kpq.size() - dv[idx].kp_base) begin
+          if (!kpq[dv[idx].kp_base+kp_pass-1].pf || kp_pass == 1)
+            fail($sformatf(
+                 "pass %0d of 0x%010h started without its kernel pass", kp_pass - 1, dv[idx].addr));
+          else if (kp_k != kp_pass)
+            fail($sformatf(
+                 "pass %0d of 0x%010h started, %0d kernel passes started",
+                 kp_pass - 1,
+                 dv[idx].addr,
+                 kp_k
+                 ));
+        end
+      end
+    end
+  end
+end
+
+// every kernel pass of a layer that ended OK was started
+always @(posedge clk) begin
+  if (rst_n && last_ev && last_status[7:0] == LSN_ST_OK && by_tag.exists(last_status[31:16])) begin
+    int idx;
+    idx = by_tag[last_status[31:16]];
+    if (kp_k != dv[idx].npass)
+      fail($sformatf(
+           "layer 0x%010h ended with %0d kernel passes of %0d", dv[idx].addr, kp_k, dv[idx].npass));
   end
 end
 

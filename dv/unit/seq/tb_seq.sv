@@ -20,7 +20,7 @@ module tb_seq;
     case (c)
       "abort", "bad_desc", "chain", "chain_active", "drain_tmo", "fence", "fetch_err",
       "jobq", "layer_err", "parity", "qch_hold", "stale_done", "end_in", "end_kernel", "end_out",
-      "mbist":
+      "mbist", "bad_v2", "chain_v2", "end_kbytes", "kpass":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -45,6 +45,7 @@ module tb_seq;
   `include "tb_seq_stale_done.svh"
   `include "tb_seq_end.svh"
   `include "tb_seq_mbist.svh"
+  `include "tb_seq_kpass.svh"
 
   // Each test runs in an initial block of its own, as in a bench of its own, so
   // that its statements draw from the random number generator they drew from
@@ -68,6 +69,10 @@ module tb_seq;
   initial if (test_case == "end_kernel") test_end("kernel", 32'h5E90_0011);
   initial if (test_case == "end_out") test_end("out", 32'h5E90_0012);
   initial if (test_case == "mbist") test_mbist();
+  initial if (test_case == "bad_v2") test_bad_desc("bad2", 32'h5E90_0022);
+  initial if (test_case == "chain_v2") test_chain("good2", 32'h5E90_0021);
+  initial if (test_case == "end_kbytes") test_end("kbytes", 32'h5E90_0013);
+  initial if (test_case == "kpass") test_kpass();
 
   initial
     if (!is_test(test_case)) begin

@@ -10,13 +10,22 @@
 // events, the end of the chain (no further layer), and that the next queued
 // chain runs normally.
 //
-// Test body of tb_seq (tb_seq.sv, +test=bad_desc), included after seq_env.svh;
-// test_bad_desc() holds the statements of the test.
+// tb_seq_bad_v2 runs the same statements on seq_bad2_<cfg>.txt: one chain per
+// rule for a VERSION 0x02 descriptor (INT8, WCOMP, KERNEL_BYTES in use):
+// the reserved masks of VERSION 0x02 (CTRL 15:9, OUT_CFG 0xE0CC0000, bytes
+// 0x44-0x6B), KBYTES_ZERO, NP_LANES against 2*M/K with INT8 and M/K without,
+// KBYTES_REGION, and KERNEL_REGION of a VERSION 0x01 descriptor; and VERSION
+// 0x01 descriptors that use a VERSION 0x02 field (CTRL bit 7 or 8: RSVD_CTRL;
+// KERNEL_BYTES: RSVD_AREA; OUT_CFG bit 17: RSVD_OUTCFG). Its valid layers mix
+// both versions.
+//
+// Test body of tb_seq (tb_seq.sv, +test=bad_desc and +test=bad_v2), included
+// after seq_env.svh; test_bad_desc() holds the statements of the test.
 // ----------------------------------------------------------------------------
 
-task automatic test_bad_desc();
-  void'($urandom(32'h5E90_0002));
-  load_vectors("bad");
+task automatic test_bad_desc(input string kind = "bad", input int unsigned seed = 32'h5E90_0002);
+  void'($urandom(seed));
+  load_vectors(kind);
   do_reset();
   for (int ci = 0; ci < chain_first.size(); ci += 2) begin
     lat_max = $urandom_range(1, 40);

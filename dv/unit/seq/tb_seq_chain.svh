@@ -10,14 +10,21 @@
 // and the irq_* events at every end, chains in push order, and that the
 // fetch addresses are the chain heads and NEXT pointers, 128-byte aligned.
 //
-// Test body of tb_seq (tb_seq.sv, +test=chain), included after seq_env.svh;
-// test_chain() holds the statements of the test.
+// tb_seq_chain_v2 runs the same statements on seq_good2_<cfg>.txt: chains that
+// mix VERSION 0x01 and VERSION 0x02 layers (INT8 with up to 2*M/K maps per
+// pass and the 8-bit NP-1, WCOMP, KERNEL_BYTES equal to the dense blob,
+// shorter, or any non-zero value), so that layer_cfg carries LC_INT8,
+// LC_WCOMP, LC_KBYTES and pass_cfg the INT8 dense pass sizes (descriptor page,
+// INT8 and compressed weights; sequencer page, Pass loop).
+//
+// Test body of tb_seq (tb_seq.sv, +test=chain and +test=chain_v2), included
+// after seq_env.svh; test_chain() holds the statements of the test.
 // ----------------------------------------------------------------------------
 
-task automatic test_chain();
+task automatic test_chain(input string kind = "good", input int unsigned seed = 32'h5E90_0001);
   int ci;
-  void'($urandom(32'h5E90_0001));
-  load_vectors("good");
+  void'($urandom(seed));
+  load_vectors(kind);
   do_reset();
   ci = 0;
   while (ci < chain_first.size()) begin

@@ -18,7 +18,15 @@
 // number (white-box: u_valid.rule) against desc_ref.py, irq_* events, the end
 // of each chain, the count of descriptor errors.
 //
-// Test bodies of tb_seq (tb_seq.sv, +test=end_in, end_kernel, end_out),
+// tb_seq_end_kbytes: rule KBYTES_REGION of VERSION 0x02 descriptors on both
+// sides of 2^40 (seq_end_kbytes_<cfg>.txt, gen_seq_vectors.py kbytes_chains):
+// the blob ending 16 bytes below, at and past 2^40, KERNEL_BYTES of 2^32-16
+// and 2^32-1, a 16-byte blob at the top base, and a VERSION 0x02 layer whose
+// dense KBLOB would pass 2^40 (valid) followed by the same fields in VERSION
+// 0x01 (KERNEL_REGION).
+//
+// Test bodies of tb_seq (tb_seq.sv, +test=end_in, end_kernel, end_out,
+// end_kbytes),
 // included after seq_env.svh; test_end() holds the statements.
 // ----------------------------------------------------------------------------
 

@@ -1,6 +1,12 @@
 #!/usr/bin/env python3
 """Descriptor chains and expected sequencer outputs for the lsn_seq unit tests.
 
+Files per configuration <cfg> (fc, dm): seq_good (valid VERSION 0x01 chains),
+seq_bad (one chain per rule), seq_end_in/kernel/out (region rules around 2^40),
+seq_good2 (valid chains of VERSION 0x01 and 0x02 layers: INT8, WCOMP,
+KERNEL_BYTES), seq_bad2 (one chain per rule and VERSION 0x02 variant),
+seq_end_kbytes (rule KBYTES_REGION around 2^40).
+
 Uses the descriptor reference model (dv/model/desc_ref.py) to build random
 valid chains and one chain per validation rule of the descriptor page, and
 writes, per configuration, a text file that the SystemVerilog tests read:
@@ -9,6 +15,12 @@ writes, per configuration, a text file that the SystemVerilog tests read:
     D <addr> <ferr> <status> <rule#> <npass> <tag> <ctrl> <w0> .. <w31>
     L <layer_cfg bus, hex>                  only for status OK
     P <pass_cfg bus, hex>                   npass lines, only for status OK
+    K <wcomp> <pf> <np_m1> <half> <last> <koff> <kbytes>
+                                            npass lines, only for status OK: the
+                                            kernel-pass commands (desc_ref.
+                                            kernel_passes); for wcomp = 1 koff
+                                            and kbytes are 0 (the bench derives
+                                            them from the loader's part ends)
 
 addr, words and buses in hex; ferr = 1: the fetch returns SLVERR. The
 trk_resident level a test drives for a layer is bit 0 of its LAYER_TAG (tags
@@ -29,8 +41,12 @@ OUT = os.path.dirname(os.path.abspath(__file__))
 
 
 class Gen:
-    def __init__(self, cfg, seed):
+    def __init__(self, cfg, seed, v2=False):
+        """v2: good() draws VERSION 0x02 descriptors (INT8, WCOMP, KERNEL_BYTES) for
+        three in four layers; without it every descriptor is VERSION 0x01 and the
+        draws are those of the VERSION 0x01 vector files."""
         self.cfg = cfg
+        self.v2 = v2
         self.rng = random.Random(seed)
         self.tags = set()
         self.addrs = set()
@@ -49,10 +65,13 @@ class Gen:
                 self.addrs.add(a)
                 return a
 
-    def good(self, big_passes=False):
+    def good(self, big_passes=False, ver=None):
+        """A valid descriptor. ver: 1 or 2 forces the version (v2 mode only)."""
         r = self.rng
         c = self.cfg
         while True:
+            v2 = self.v2 and (ver == 2 or (ver is None and r.random() < 0.75))
+            int8 = int(v2 and r.random() < 0.5)
             kh, kw = r.randint(1, 7), r.randint(1, 7)
             clog2 = r.randint(0, min(3, c["C"].bit_length() - 1))
             k = 1 << clog2
@@ -71,15 +90,34 @@ class Gen:
             if r.random() < 0.5:
                 d.nin = r.randint(1, 64)
             d.nout = r.randint(1, 1024) if r.random() < 0.2 else r.randint(1, 96)
-            npmax = min(c["M"] // k, d.nout)
+            lanes = (2 if int8 else 1) * c["M"] // k
+            if v2 and r.random() < 0.3:
+                d.nout = r.randint(lanes // 2, 1024)  # the 8-bit NP-1 field
+            npmax = min(lanes, d.nout)
             if big_passes:
                 d.np = max(1, d.nout // 64)
                 d.nout = d.np * 64 - r.randint(0, d.np - 1)
-                npmax = min(c["M"] // k, d.nout)
+                npmax = min(lanes, d.nout)
                 d.np = min(d.np, npmax)
             else:
                 lo = max(1, -(-d.nout // 8))
                 d.np = r.randint(min(lo, npmax), npmax)
+                if v2 and r.random() < 0.3:
+                    d.np = npmax
+            if v2:
+                d.version = dr.VERSION2
+                d.int8 = int8
+                d.wcomp = int(r.random() < 0.5)
+                dense = dr.blob_bytes(d)
+                q = r.random()
+                if q < 0.6 or dense == 0:
+                    d.kbytes = dense
+                elif q < 0.8:
+                    d.kbytes = r.randint(1, dense)  # a compressed blob is shorter
+                else:
+                    d.kbytes = r.randrange(1, 1 << 32)
+                if d.kbase + d.kbytes > dr.ADDR_LIMIT:
+                    d.kbase = (r.randrange(0, dr.ADDR_LIMIT - d.kbytes)) & ~0xF
             st, _ = dr.validate(dr.pack(d), c)
             if st == dr.ST_OK:
                 return d
@@ -95,11 +133,21 @@ class Gen:
                 d.next = self.rng.randrange(0, 1 << 64)  # not used with LAST
         return addrs
 
-    def bad(self, rule):
-        """A descriptor whose first failing rule is `rule` (retry until so)."""
+    def bad(self, rule, variant=None):
+        """A descriptor whose first failing rule is `rule` (retry until so).
+
+        In v2 mode the bad descriptor is a VERSION 0x02 one, except for
+        KERNEL_REGION (VERSION 0x01 only) and the variants "v1int8", "v1wcomp",
+        "v1kbytes", "v1np8": a VERSION 0x01 descriptor that uses a field of
+        VERSION 0x02 (CTRL bit 7 or 8, KERNEL_BYTES, OUT_CFG bit 17). Variants of
+        NP_LANES in VERSION 0x02: "int8" (NP > 2*M/K) and "int16" (NP > M/K up
+        to the 8-bit field)."""
         r = self.rng
+        ver = None
+        if self.v2:
+            ver = 1 if (rule == "KERNEL_REGION" or (variant or "").startswith("v1")) else 2
         for _ in range(2000):
-            d = self.good()
+            d = self.good(ver=ver)
             d.tag = self.tag()
             d.last = r.randint(0, 1)
             d.next = self.addr()
@@ -110,23 +158,35 @@ class Gen:
             elif rule == "MAGIC":
                 d.magic = r.choice([0, 0x4C52, 0xFFFF, 0x534C])
             elif rule == "VERSION":
-                d.version = r.choice([0, 2, 0xFF])
+                d.version = r.choice([0, 3, 0xFF])
             elif rule == "RSVD_MAGIC":
                 d.rsvd_magic = 1 << r.randint(24, 31)
+            elif rule == "RSVD_CTRL" and variant == "v1int8":
+                d.int8 = 1
+            elif rule == "RSVD_CTRL" and variant == "v1wcomp":
+                d.wcomp = 1
             elif rule == "RSVD_CTRL":
-                d.rsvd_ctrl = 1 << r.randint(7, 15)
+                d.rsvd_ctrl = 1 << r.randint(9 if d.version == dr.VERSION2 else 7, 15)
             elif rule == "RSVD_SHAPE":
                 d.rsvd_shape = 1 << r.randint(30, 31)
             elif rule == "RSVD_GROUP":
                 d.rsvd_group = 1 << r.randint(7, 31)
             elif rule == "RSVD_KERNEL":
                 d.rsvd_kernel = 1 << r.choice([b for b in range(32) if dr.DK_RSVD_MASK >> b & 1])
+            elif rule == "RSVD_OUTCFG" and variant == "v1np8":
+                d.rsvd_outcfg = 1 << 17  # NP-1 bit 7: reserved in VERSION 0x01
             elif rule == "RSVD_OUTCFG":
-                d.rsvd_outcfg = 1 << r.choice([b for b in range(32) if dr.DO_RSVD_MASK >> b & 1])
+                m = dr.DO_RSVD2_MASK if d.version == dr.VERSION2 else dr.DO_RSVD_MASK
+                d.rsvd_outcfg = 1 << r.choice([b for b in range(32) if m >> b & 1])
+            elif rule == "RSVD_AREA" and variant == "v1kbytes":
+                d.kbytes = r.choice([1 << r.randint(0, 31), r.randrange(1, 1 << 32)])
             elif rule == "RSVD_AREA":
                 a = bytearray(0x2C)
-                a[r.randrange(0x2C)] = 1 << r.randint(0, 7)
+                lo = 4 if d.version == dr.VERSION2 else 0
+                a[r.randrange(lo, 0x2C)] = 1 << r.randint(0, 7)
                 d.rsvd_area = bytes(a)
+            elif rule == "KBYTES_ZERO":
+                d.kbytes = 0
             elif rule == "CRC":
                 d.crc_check = 1
                 crc = False
@@ -167,9 +227,17 @@ class Gen:
                 if self.cfg["C"] >= 8:
                     return None  # K <= 8 by the field width: unreachable
                 d.clog2 = r.randint(self.cfg["C"].bit_length(), 3)
+            elif rule == "NP_LANES" and variant in ("int8", "int16"):
+                d.int8 = int(variant == "int8")
+                lo = 1 if variant == "int8" else 0
+                d.clog2 = r.randint(lo, self.cfg["C"].bit_length() - 1)
+                d.nout = 1024
+                lanes = (1 + d.int8) * self.cfg["M"] // (1 << d.clog2)
+                d.np = r.choice([lanes + 1, r.randint(lanes + 1, 256)])
             elif rule == "NP_LANES":
                 d.clog2 = r.randint(1, self.cfg["C"].bit_length() - 1)
                 d.nout = 1024
+                d.int8 = 0
                 d.np = r.randint(self.cfg["M"] // (1 << d.clog2) + 1, 128)
             elif rule == "NP_NOUT":
                 d.clog2 = 0
@@ -186,6 +254,16 @@ class Gen:
             elif rule == "GROUPS":
                 d.cpg = r.randint(1, 16)
                 d.nin = r.randint(8 * d.cpg + 1, 1024)
+            elif rule == "KBYTES_REGION":
+                # the blob ends 16..1024 bytes past 2^40, or KERNEL_BYTES = 2^32-1
+                if r.random() < 0.3:
+                    d.kbytes = (1 << 32) - 1
+                    d.kbase = dr.ADDR_LIMIT - 16 * r.randint(1, 1 << 20)
+                else:
+                    d.kbytes = r.randrange(1, 1 << 32)
+                    d.kbase = (dr.ADDR_LIMIT - d.kbytes + 16 * r.randint(1, 64)) & ~0xF
+                    if d.kbase >= dr.ADDR_LIMIT:
+                        continue
             elif rule in ("IN_REGION", "KERNEL_REGION", "OUT_REGION"):
                 # the region ends 16..1024 bytes past 2^40 (its base stays below 2^40)
                 if rule == "IN_REGION":
@@ -219,11 +297,14 @@ def region_size(d, rule):
         return dr.n_groups(d) * d.in_stride
     if rule == "KERNEL_REGION":
         return dr.blob_bytes(d)
+    if rule == "KBYTES_REGION":
+        return d.kbytes
     return dr.n_passes(d) * d.out_stride
 
 
 def set_region_base(d, rule, base):
-    f = {"IN_REGION": "in_base", "KERNEL_REGION": "kbase", "OUT_REGION": "out_base"}[rule]
+    f = {"IN_REGION": "in_base", "KERNEL_REGION": "kbase", "OUT_REGION": "out_base",
+         "KBYTES_REGION": "kbase"}[rule]
     setattr(d, f, base)
 
 
@@ -246,6 +327,69 @@ def region_desc(g, rule, end, tweak=None):
         if end > dr.ADDR_LIMIT and got == rule:
             return d
     raise RuntimeError("no descriptor with %s ending at %#x" % (rule, end))
+
+
+def kbytes_desc(g, end, kbytes=None):
+    """A valid VERSION 0x02 descriptor (rules 1-36) whose blob [KERNEL_BASE,
+    KERNEL_BASE + KERNEL_BYTES) ends at byte `end`; kbytes: the size (else random,
+    a multiple of 16 so that the base is aligned)."""
+    rule = "KBYTES_REGION"
+    for _ in range(4000):
+        d = g.good(ver=2)
+        d.kbytes = kbytes if kbytes is not None else g.rng.randrange(1, 1 << 28) << 4
+        base = end - d.kbytes
+        if base < 0 or base >= dr.ADDR_LIMIT or base % 16 != 0:
+            continue
+        d.kbase = base
+        st, got = dr.validate(dr.pack(d), g.cfg)
+        if (end <= dr.ADDR_LIMIT and st == dr.ST_OK) or (end > dr.ADDR_LIMIT and got == rule):
+            return d
+    raise RuntimeError("no VERSION 0x02 descriptor with its blob ending at %#x" % end)
+
+
+def kbytes_chains(g):
+    """Chains around the 2^40 boundary of rule KBYTES_REGION (VERSION 0x02): the
+    blob ending 16 bytes below, exactly at and 16 bytes past 2^40; KERNEL_BYTES =
+    2^32-16 at the boundary and past it; the largest KERNEL_BYTES at the top base
+    (a 40-bit sum would wrap below the base); a blob of 16 bytes at the top base
+    (valid); a VERSION 0x02 layer whose dense KBLOB would pass 2^40 while
+    KERNEL_BYTES does not (valid: KBLOB is not checked in VERSION 0x02), then the
+    same fields as VERSION 0x01 (KERNEL_REGION fails). Each chain ends at its first
+    bad descriptor; the valid one after it never runs."""
+    top = dr.ADDR_LIMIT
+    chains = [[kbytes_desc(g, top - 16), kbytes_desc(g, top), kbytes_desc(g, top + 16),
+               g.good()]]
+    big = (1 << 32) - 16
+    chains.append([kbytes_desc(g, top, big), kbytes_desc(g, top + 16, big), g.good()])
+    d = kbytes_desc(g, top, (1 << 32) - 1 - 15)
+    d.kbytes = (1 << 32) - 1
+    d.kbase = top - 16
+    assert dr.validate(dr.pack(d), g.cfg)[1] == "KBYTES_REGION"
+    chains.append([d, g.good()])
+    a = kbytes_desc(g, top, 16)
+    # dense blob past 2^40 with a small KERNEL_BYTES: many channels and maps
+    for _ in range(4000):
+        b = g.good(ver=2)
+        c = g.cfg
+        b.clog2 = min(3, c["C"].bit_length() - 1)
+        k = 1 << b.clog2
+        b.kh = b.kw = 7
+        b.pad_top = b.pad_bottom = b.pad_left = b.pad_right = 3
+        b.nin = (c["KB_WORDS"] // 49) * k
+        b.cpg = -(-b.nin // 8) if -(-b.nin // 128) > 8 else 128
+        b.int8 = 0
+        b.np = c["M"] // k
+        b.nout = 1024
+        b.kbytes = 4096
+        b.kbase = top - 4096 - 16 * g.rng.randint(0, 255)
+        if dr.validate(dr.pack(b), g.cfg)[0] == dr.ST_OK and b.kbase + dr.blob_bytes(b) > top:
+            break
+    else:
+        raise RuntimeError("no large dense blob")
+    v1 = b.copy(version=dr.VERSION, int8=0, wcomp=0, kbytes=0)
+    assert dr.validate(dr.pack(v1), g.cfg)[1] == "KERNEL_REGION"
+    chains.append([a, b, v1, g.good()])
+    return chains
 
 
 def region_chains(g, region):
@@ -381,8 +525,13 @@ def emit_chain(fh, cfg, descs, addrs, ferrs=None):
         if st == dr.ST_OK:
             lc = dr.bus_value(dr.layer_fields(u), dr.LC_LAYOUT)
             fh.write("L %x\n" % lc)
-            for pc in dr.pass_fields(u, resident=bool(u.tag & 1)):
+            for pc in dr.pass_fields(u, resident=bool(u.tag & 1), cfg=cfg):
                 fh.write("P %x\n" % dr.bus_value(pc, dr.PC_LAYOUT))
+            pf = int(dr.prefetch(u, cfg))
+            for kp in dr.kernel_passes(u, cfg):
+                fh.write("K %d %d %x %d %d %x %x\n" % (
+                    u.wcomp, pf, kp["NP_M1"], kp["HALF"], kp["LAST"], kp["KOFF"] or 0,
+                    kp["KBYTES"] or 0))
 
 
 def main():
@@ -397,36 +546,67 @@ def main():
                 emit_chain(fh, cfg, descs, addrs)
         # one chain per validation rule: good prefix, the bad one, a good one after
         with open(os.path.join(OUT, "seq_bad_%s.txt" % name), "w") as fh:
-            for rule in dr.RULES:
-                res = g.bad(rule)
-                if res is None:
-                    continue
-                bd, bimg, ferr = res
-                pre = [g.good() for _ in range(g.rng.randint(0, 2))]
-                post = g.good()
-                addrs = g.chain_links(pre + [post])
-                baddr = g.addr()
-                # rebuild: pre..., bad, post
-                if pre:
-                    pre[-1].last = 0
-                    pre[-1].next = baddr
-                # the bad one links to post when its NEXT is legal
-                if rule not in ("NEXT_RANGE", "NEXT_ALIGN") and not (bimg[8] & 1):
-                    bd.next = addrs[-1]
-                bimg = dr.pack(bd, crc=(False if rule == "CRC" else None))
-                st, got = dr.validate(bimg, cfg, fetch_err=ferr)
-                assert got == rule, (rule, got)
-                descs = pre + [bimg, post]
-                alist = addrs[:-1] + [baddr, addrs[-1]]
-                ferrs = [False] * len(pre) + [ferr, False]
-                emit_chain(fh, cfg, descs, alist, ferrs)
+            for rule in V1_RULES:
+                bad_chain(fh, g, cfg, rule)
         # chains around the 2^40 boundary of each region rule
         for region in REGIONS:
             with open(os.path.join(OUT, "seq_end_%s_%s.txt" % (region, name)), "w") as fh:
                 for descs in region_chains(g, region):
                     addrs = g.chain_links(descs)
                     emit_chain(fh, cfg, descs, addrs)
+        # VERSION 0x02: valid chains mixing both versions, one chain per rule and
+        # variant, the KBYTES_REGION boundary
+        g2 = Gen(cfg, 0x5E2 + (1 if name == "dm" else 0), v2=True)
+        with open(os.path.join(OUT, "seq_good2_%s.txt" % name), "w") as fh:
+            for ci in range(24):
+                n = g2.rng.randint(1, 5)
+                descs = [g2.good(big_passes=(ci == 3 and i == 0), ver=(2 if ci == 3 else None))
+                         for i in range(n)]
+                addrs = g2.chain_links(descs)
+                emit_chain(fh, cfg, descs, addrs)
+        with open(os.path.join(OUT, "seq_bad2_%s.txt" % name), "w") as fh:
+            for rule, variant in V2_CASES:
+                bad_chain(fh, g2, cfg, rule, variant)
+        with open(os.path.join(OUT, "seq_end_kbytes_%s.txt" % name), "w") as fh:
+            for descs in kbytes_chains(g2):
+                addrs = g2.chain_links(descs)
+                emit_chain(fh, cfg, descs, addrs)
     return 0
+
+
+# VERSION 0x01 files: the rules of a VERSION 0x01 descriptor, in number order
+V1_RULES = [r for r in dr.RULES if r not in ("KBYTES_ZERO", "KBYTES_REGION")]
+# VERSION 0x02 file: every rule (KERNEL_REGION with a VERSION 0x01 descriptor), and
+# the variants of gen.bad()
+V2_CASES = ([(r, None) for r in dr.ORDER if r != "NP_LANES"]
+            + [("NP_LANES", "int8"), ("NP_LANES", "int16"), ("RSVD_CTRL", "v1int8"),
+               ("RSVD_CTRL", "v1wcomp"), ("RSVD_AREA", "v1kbytes"), ("RSVD_OUTCFG", "v1np8")])
+
+
+def bad_chain(fh, g, cfg, rule, variant=None):
+    """One chain: 0..2 valid layers, the descriptor failing `rule`, a valid one."""
+    res = g.bad(rule, variant)
+    if res is None:
+        return
+    bd, bimg, ferr = res
+    pre = [g.good() for _ in range(g.rng.randint(0, 2))]
+    post = g.good()
+    addrs = g.chain_links(pre + [post])
+    baddr = g.addr()
+    # rebuild: pre..., bad, post
+    if pre:
+        pre[-1].last = 0
+        pre[-1].next = baddr
+    # the bad one links to post when its NEXT is legal
+    if rule not in ("NEXT_RANGE", "NEXT_ALIGN") and not (bimg[8] & 1):
+        bd.next = addrs[-1]
+    bimg = dr.pack(bd, crc=(False if rule == "CRC" else None))
+    st, got = dr.validate(bimg, cfg, fetch_err=ferr)
+    assert got == rule, (rule, variant, got)
+    descs = pre + [bimg, post]
+    alist = addrs[:-1] + [baddr, addrs[-1]]
+    ferrs = [False] * len(pre) + [ferr, False]
+    emit_chain(fh, cfg, descs, alist, ferrs)
 
 
 if __name__ == "__main__":
