@@ -13,6 +13,9 @@ Cases:
   loader       lsn_kmem_loader with random layers and passes: every kw and bias
                write, kl_pass_done timing, kl_kernel_crc against zlib.crc32.
   loader_flush the same with flush and layer_start in the middle of passes.
+  kload_int8, kload_wcomp, kload_pf, kload_err, kload_rate
+               INT8 and compressed blobs, next-pass prefetch, format errors and the
+               expansion rate (model and cases in kload_ref.py).
 The bench writes what it saw to a log; this script compares it.
 """
 import argparse
@@ -24,6 +27,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "lib"))
 import vbuild  # noqa: E402
+import kload_ref  # noqa: E402
 
 # the benches compile with the file lists of units 7, 8 and 9, as the slice array does
 UNIT_LISTS = ["rtl/kmem/kmem.f", "rtl/mac/mac.f", "rtl/ctrl/ctrl.f"]
@@ -451,17 +455,52 @@ def check_image(tag, lay, P, got, C):
     return errs
 
 
+KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate"]
+
+
+def run_kload(args, cfg, rng, name):
+    """INT8, compressed and prefetch loads of lsn_kmem_loader (kload_ref.py)."""
+    case = args.case[len("kload_"):]
+    st = kload_ref.gen_kload(case, cfg, rng)
+    spath = os.path.join(args.build, f"{args.case}_stim.txt")
+    lpath = os.path.join(args.build, f"{args.case}_log.txt")
+    with open(spath, "w") as fh:
+        fh.write(st.text())
+    sim = vbuild.build(args.config, args.build, "tb_kmem_loader",
+                       UNIT_LISTS + ["dv/sva/lsn_kmem_loader_chk.sv",
+                                     "dv/unit/kmem/tb_kmem_loader.sv"])
+    if sim is None:
+        print(f"TEST FAILED {name}: bench build failed")
+        return 1
+    rc, out = vbuild.run(sim, [f"+stim={spath}", f"+log={lpath}", f"+name={name}"])
+    sys.stdout.write(out[-6000:])
+    ok = vbuild.verdict(rc, out)
+    if ok:
+        errs, stats = kload_ref.check_kload(lpath, st, cfg, case)
+        for line in stats:
+            print(line)
+        for e in errs[:30]:
+            print("mismatch: " + e)
+        ok = not errs
+        print(f"{len(st.plan)} layers, {sum(len(p['kps']) for p in st.plan)} kernel passes")
+    print(f"TEST {'PASSED' if ok else 'FAILED'} {name}")
+    return 0 if ok else 1
+
+
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     ap.add_argument("--config", choices=sorted(vbuild.CFG_DEFINE), required=True)
     ap.add_argument("--build", required=True)
-    ap.add_argument("--case", required=True, choices=["kbank", "loader", "loader_flush"])
+    ap.add_argument("--case", required=True, choices=["kbank", "loader", "loader_flush"] +
+                    ["kload_" + c for c in KLOAD_CASES])
     ap.add_argument("--seed", type=int, default=1)
     args = ap.parse_args()
     cfg = CFG[args.config]
     rng = np.random.default_rng([args.seed, len(args.case), ord(args.config[0])])
     os.makedirs(args.build, exist_ok=True)
     name = f"kmem_{args.case}"
+    if args.case.startswith("kload_"):
+        return run_kload(args, cfg, rng, name)
     if args.case == "kbank":
         mb_id = 0x80 + 37
         vecs, _ = gen_kbank(rng, cfg["KB_WORDS"], mb_id)

@@ -1,14 +1,25 @@
 // ----------------------------------------------------------------------------
 // tb_kmem_loader: stimulus bench of lsn_kmem_loader (the kernel memory page).
 //
-// Reads +stim (written by dv/unit/kmem/run_kmem.py): layers (L), passes (P)
-// with their kernel-blob beats and the idle gaps before each beat, and an
-// optional flush at a beat index. Drives layer_start, pass_start and the kd
-// stream (valid held until ready), and writes every kw and bias write, the
-// last-beat cycle, the kl_pass_done rise and kl_kernel_crc to +log for the
-// script's comparison. Checks in the bench: kd_ready high and stall_kernel
-// equal to !kd_valid while a pass loads, kl_idle low while loading and high
-// when kl_pass_done rises, no write and no kl_pass_done after a flush.
+// Reads +stim (written by dv/unit/kmem/run_kmem.py). Two record sets:
+//  * L (layer) and P (a pass with its kernel-blob beats, the idle gaps before
+//    each beat, an optional flush at a beat index): layer_start, then per P a
+//    pass_start with its kernel pass (kp_start in the same cycle, half 0) and
+//    the kd stream (valid held until ready, kd_gen of the kernel pass). Logs
+//    every kw and bias write, the last-beat cycle, the kl_pass_done rise and
+//    kl_kernel_crc. Bench checks: kd_ready high and stall_kernel equal to
+//    !kd_valid while a pass loads, kl_idle low while loading and high when
+//    kl_pass_done rises, no write and no kl_pass_done after a flush.
+//  * L2 (layer with INT8, WCOMP, KERNEL_BYTES and KERNEL_BASE; the kernel
+//    memory page, INT8 and compressed blobs), C (one command cycle: pass_start
+//    and/or kp_start with their fields), S .. s (a kernel stream: b items are
+//    beats offered in order, each with its gap, generation (current or the
+//    previous one: a stale beat), kd_last and data; c items are commands
+//    issued between beats; the beats left are dropped at kd_stop or kf_ev, or
+//    when a beat is not taken within 300 cycles), WT (idle cycles), WD (wait
+//    for kl_idle), FL (flush). Logs, besides the writes (with kw_half and
+//    bias_bank), every command, beat taken, kd_stop, kf_ev with kf_addr,
+//    change of kl_pass_done and kl_kend, and the CRC at each WD.
 // Inputs change after the falling edge; outputs are sampled 1 ns later.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
@@ -29,6 +40,17 @@ module tb_kmem_loader;
   logic [     PC_W-1:0] pass_cfg = '0;
   logic                 layer_start = 1'b0;
   logic                 pass_start = 1'b0;
+  logic                 kp_start = 1'b0;
+  logic [          7:0] kp_np_m1 = '0;
+  logic                 kp_half = 1'b0;
+  logic                 kp_last = 1'b0;
+  logic                 kd_gen = 1'b0;
+  logic                 kd_stop;
+  logic                 kw_half;
+  logic                 bias_bank;
+  logic [         31:0] kl_kend;
+  logic                 kf_ev;
+  logic [         39:0] kf_addr;
   logic                 kd_valid = 1'b0;
   logic                 kd_ready;
   logic [       DW-1:0] kd_data = '0;
@@ -39,7 +61,7 @@ module tb_kmem_loader;
   logic [LSN_KB_AW-1:0] kw_addr;
   logic [        255:0] kw_data;
   logic                 bias_valid;
-  logic [          6:0] bias_base;
+  logic [          7:0] bias_base;
   logic [          3:0] bias_be;
   logic [        127:0] bias_data;
   logic                 kl_pass_done;
@@ -58,23 +80,34 @@ module tb_kmem_loader;
       .pass_cfg     (pass_cfg),
       .layer_start  (layer_start),
       .pass_start   (pass_start),
+      .kp_start     (kp_start),
+      .kp_np_m1     (kp_np_m1),
+      .kp_half      (kp_half),
+      .kp_last      (kp_last),
       .kd_valid     (kd_valid),
       .kd_ready     (kd_ready),
       .kd_data      (kd_data),
       .kd_last      (kd_last),
+      .kd_gen       (kd_gen),
+      .kd_stop      (kd_stop),
       .kw_valid     (kw_valid),
       .kw_slice     (kw_slice),
       .kw_be        (kw_be),
       .kw_addr      (kw_addr),
+      .kw_half      (kw_half),
       .kw_data      (kw_data),
       .bias_valid   (bias_valid),
       .bias_base    (bias_base),
       .bias_be      (bias_be),
+      .bias_bank    (bias_bank),
       .bias_data    (bias_data),
       .kl_pass_done (kl_pass_done),
+      .kl_kend      (kl_kend),
       .kl_kernel_crc(kl_kernel_crc),
       .kl_idle      (kl_idle),
-      .stall_kernel (stall_kernel)
+      .stall_kernel (stall_kernel),
+      .kf_ev        (kf_ev),
+      .kf_addr      (kf_addr)
   );
 
   always #5 clk = ~clk;
@@ -90,6 +123,12 @@ module tb_kmem_loader;
   bit s_done;  // kl_pass_done, kl_idle, kl_kernel_crc of the sampled cycle
   bit s_idle;
   logic [31:0] s_crc;
+  bit newfmt = 0;  // an L2 record was read: log the new records
+  bit gen = 0;  // generation of the current kernel pass (flips at kp_start)
+  bit s_stop;  // kd_stop, kf_ev of the sampled cycle
+  bit s_kf;
+  logic prev_done = 1'b0;
+  logic [31:0] prev_kend = '0;
 
   task automatic bench_err(input string msg);
     errors++;
@@ -104,13 +143,27 @@ module tb_kmem_loader;
     s_done = kl_pass_done;
     s_idle = kl_idle;
     s_crc = kl_kernel_crc;
+    s_stop = kd_stop;
+    s_kf = kf_ev;
     if (quiet) begin
       if (kw_valid || bias_valid || kl_pass_done) quiet_viol++;
     end else begin
       if (kw_valid)
-        $fdisplay(fl, "W %0d %0d %04h %h %064h", cyc, kw_slice, kw_be, kw_addr, kw_data);
-      if (bias_valid) $fdisplay(fl, "B %0d %0d %h %032h", cyc, bias_base, bias_be, bias_data);
+        $fdisplay(
+            fl, "W %0d %0d %04h %h %064h %0d", cyc, kw_slice, kw_be, kw_addr, kw_data, kw_half
+        );
+      if (bias_valid)
+        $fdisplay(fl, "B %0d %0d %h %032h %0d", cyc, bias_base, bias_be, bias_data, bias_bank);
     end
+    if (newfmt) begin
+      if (hs) $fdisplay(fl, "T %0d %0d", cyc, kd_gen == gen);
+      if (kd_stop) $fdisplay(fl, "KS %0d", cyc);
+      if (kf_ev) $fdisplay(fl, "KF %0d %010h", cyc, kf_addr);
+      if (kl_pass_done !== prev_done) $fdisplay(fl, "DL %0d %0d", cyc, kl_pass_done);
+      if (kl_kend !== prev_kend) $fdisplay(fl, "KE %0d %h", cyc, kl_kend);
+    end
+    prev_done = kl_pass_done;
+    prev_kend = kl_kend;
     if (loading) begin
       if (!kd_ready) bench_err("kd_ready low while the pass loads (the kernel memory page)");
       if (stall_kernel !== !kd_valid) bench_err("stall_kernel differs from !kd_valid");
@@ -119,6 +172,91 @@ module tb_kmem_loader;
     end
     @(negedge clk);
     cyc++;
+  endtask
+
+  // C <ps> <kp> <idx> <np_m1> <first> <last> <khalf> <kp_np_m1> <kp_half> <kp_last>:
+  // one cycle with pass_start and/or kp_start
+  task automatic command();
+    int unsigned c_ps, c_kp, c_idx, c_np, c_first, c_last, c_khalf, c_knp, c_khf, c_kl;
+    void'($fscanf(
+        fs,
+        "%h %h %h %h %h %h %h %h %h %h",
+        c_ps,
+        c_kp,
+        c_idx,
+        c_np,
+        c_first,
+        c_last,
+        c_khalf,
+        c_knp,
+        c_khf,
+        c_kl
+    ));
+    if (c_ps != 0) begin
+      pass_cfg = '0;
+      pass_cfg[PC_IDX+:PC_IDX_W] = c_idx;
+      pass_cfg[PC_NP_M1+:PC_NP_M1_W] = c_np;
+      pass_cfg[PC_FIRST] = c_first[0];
+      pass_cfg[PC_LAST] = c_last[0];
+      pass_cfg[PC_KHALF] = c_khalf[0];
+      pass_start = 1'b1;
+    end
+    if (c_kp != 0) begin
+      kp_start = 1'b1;
+      kp_np_m1 = c_knp[7:0];
+      kp_half = c_khf[0];
+      kp_last = c_kl[0];
+      gen = !gen;
+    end
+    kd_valid = 1'b0;
+    $fdisplay(fl, "C %0d %0d %0d", cyc, c_ps, c_kp);
+    step();
+    pass_start = 1'b0;
+    kp_start   = 1'b0;
+  endtask
+
+  // S, then b <gap> <stale> <last> <data> and c <command> items, then s
+  task automatic stream();
+    string it;
+    int unsigned b_gap, b_stale, b_last;
+    logic [DW-1:0] b_data;
+    bit dropping;
+    int t;
+    dropping = 1'b0;
+    forever begin
+      void'($fscanf(fs, "%s", it));
+      if (it == "s") break;
+      if (it == "c") begin
+        command();
+        continue;
+      end
+      void'($fscanf(fs, "%h %h %h %h", b_gap, b_stale, b_last, b_data));
+      if (dropping) continue;
+      repeat (b_gap) begin
+        step();
+        if (s_stop || s_kf) dropping = 1'b1;
+      end
+      if (dropping) continue;
+      kd_valid = 1'b1;
+      kd_data = b_data;
+      kd_last = b_last[0];
+      kd_gen = b_stale[0] ? !gen : gen;
+      t = 0;
+      do begin
+        step();
+        t++;
+        if (s_stop || s_kf) dropping = 1'b1;
+      end while (!hs && !dropping && t < 300);
+      if (!hs && !dropping) begin
+        $fdisplay(fl, "NT %0d", cyc - 1);
+        dropping = 1'b1;
+      end
+      kd_valid = 1'b0;
+      kd_last  = 1'b0;
+      kd_data  = {DW{1'bx}};
+      kd_gen   = gen;
+    end
+    kd_valid = 1'b0;
   endtask
 
   int unsigned f_nin, f_kh, f_kw, f_khkw, f_l, f_nout, f_np;
@@ -144,6 +282,81 @@ module tb_kmem_loader;
         break;
       end
       if (tok == "E") break;
+      if (tok == "L2") begin
+        int unsigned f_i8, f_wc, f_kb;
+        logic [39:0] f_kbase;
+        void'($fscanf(
+            fs,
+            "%h %h %h %h %h %h %h %h %h %h %h",
+            f_nin,
+            f_kh,
+            f_kw,
+            f_khkw,
+            f_l,
+            f_nout,
+            f_np,
+            f_i8,
+            f_wc,
+            f_kb,
+            f_kbase
+        ));
+        newfmt = 1'b1;
+        layer_cfg = '0;
+        layer_cfg[LC_NIN_M1+:LC_NIN_M1_W] = f_nin;
+        layer_cfg[LC_CPG_M1+:LC_CPG_M1_W] = (f_nin > 127) ? 127 : f_nin;
+        layer_cfg[LC_KH_M1+:LC_KH_M1_W] = f_kh;
+        layer_cfg[LC_KW_M1+:LC_KW_M1_W] = f_kw;
+        layer_cfg[LC_KHKW+:LC_KHKW_W] = f_khkw;
+        layer_cfg[LC_CLOG2+:LC_CLOG2_W] = f_l;
+        layer_cfg[LC_NOUT_M1+:LC_NOUT_M1_W] = f_nout;
+        layer_cfg[LC_NP_M1+:LC_NP_M1_W] = f_np;
+        layer_cfg[LC_H_M1+:LC_H_M1_W] = 15;
+        layer_cfg[LC_W_M1+:LC_W_M1_W] = 15;
+        layer_cfg[LC_INT8] = f_i8[0];
+        layer_cfg[LC_WCOMP] = f_wc[0];
+        layer_cfg[LC_KBYTES+:LC_KBYTES_W] = f_kb;
+        layer_cfg[LC_KBASE+:LC_KBASE_W] = f_kbase;
+        layer_start = 1'b1;
+        $fdisplay(fl, "LS %0d", cyc);
+        step();
+        layer_start = 1'b0;
+        step();
+        continue;
+      end
+      if (tok == "C") begin
+        command();
+        continue;
+      end
+      if (tok == "S") begin
+        stream();
+        continue;
+      end
+      if (tok == "WT") begin
+        void'($fscanf(fs, "%d", t));
+        repeat (t) step();
+        continue;
+      end
+      if (tok == "WD") begin
+        t = 0;
+        do begin
+          step();
+          t++;
+        end while (!(s_idle && !kw_valid && !bias_valid) && t < 20000);
+        if (t >= 20000) bench_err("kl_idle never came (WD)");
+        step();
+        $fdisplay(fl, "CRC %0d %08h", cyc - 1, s_crc);
+        continue;
+      end
+      if (tok == "FL") begin
+        flush = 1'b1;
+        gen = 1'b0;
+        kd_gen = 1'b0;
+        $fdisplay(fl, "FL %0d", cyc);
+        step();
+        flush = 1'b0;
+        step();
+        continue;
+      end
       if (tok == "L") begin
         void'($fscanf(fs, "%h %h %h %h %h %h %h", f_nin, f_kh, f_kw, f_khkw, f_l, f_nout, f_np));
         layer_cfg = '0;
@@ -184,9 +397,16 @@ module tb_kmem_loader;
         pass_cfg[PC_LAST] = p_last[0];
         step();
         pass_start = 1'b1;
+        kp_start = 1'b1;
+        kp_np_m1 = p_np[7:0];
+        kp_half = 1'b0;
+        kp_last = p_last[0];
+        gen = !gen;
+        kd_gen = gen;
         $fdisplay(fl, "PS %0d", cyc);
         step();
         pass_start = 1'b0;
+        kp_start = 1'b0;
         loading = 1'b1;
         lastbeat = -1;
         for (int i = 0; i < int'(p_nb); i++) begin
@@ -195,6 +415,8 @@ module tb_kmem_loader;
             // flush instead of this beat; skip the rest of the pass
             loading = 1'b0;
             flush   = 1'b1;
+            gen     = 1'b0;
+            kd_gen  = 1'b0;
             step();  // a beat taken in the cycle before still writes in this one
             $fdisplay(fl, "FL %0d %0d", cyc - 1, i);
             flush = 1'b0;

@@ -13,6 +13,13 @@
 //    region, IDs distinct among outstanding bursts, len <= 15, no 4 KB
 //    crossing. Off by default: stray R beats (an ID with no outstanding
 //    burst) and an inverted r_last on chosen beats (tb_rdma_protocol).
+//  * Kernel passes (read DMA page, Kernel client): kp_start with kp_koff and
+//    kp_kbytes starts the kernel region (set_pass gives it with every
+//    pass_start, start_kpass alone); kd_gen of every kernel beat against the
+//    generation counted by kp_start (cleared by flush); kd_stop from the
+//    kernel consumer after k_stop_after beats (kd_ready low from then on):
+//    no kd_valid from the next cycle until a kp_start, at most two kernel ARs
+//    after a stop or a kp_start that drops a region, never delivered.
 //  * Clients: descriptor requester (128-byte fetches), kernel consumer,
 //    unpacker-like input consumer (registered in_sel with random switching,
 //    also driving rsv_grp; in_grp_done after in_end or early), each checking
@@ -69,6 +76,11 @@ wire kd_valid;
 logic kd_ready = 1'b0;
 wire [DW-1:0] kd_data;
 wire kd_last;
+logic kp_start = 1'b0;
+logic [31:0] kp_koff = '0;
+logic [31:0] kp_kbytes = '0;
+logic kd_stop = 1'b0;
+wire kd_gen;
 logic [2:0] in_sel = '0;
 wire in_valid;
 wire [7:0] in_avail;  // rdma: group g has a head beat
@@ -98,6 +110,9 @@ lsn_rdma #(
     .layer_cfg    (layer_cfg),
     .pass_cfg     (pass_cfg),
     .pass_start   (pass_start),
+    .kp_start     (kp_start),
+    .kp_koff      (kp_koff),
+    .kp_kbytes    (kp_kbytes),
     .axi_timeout  (axi_timeout),
     .ar_valid     (ar_valid),
     .ar_ready     (ar_ready),
@@ -122,6 +137,8 @@ lsn_rdma #(
     .kd_ready     (kd_ready),
     .kd_data      (kd_data),
     .kd_last      (kd_last),
+    .kd_gen       (kd_gen),
+    .kd_stop      (kd_stop),
     .in_sel       (in_sel),
     .in_avail     (in_avail),
     .rsv_grp      (in_sel),         // the slot is kept for the group being read
@@ -277,6 +294,19 @@ bit grp_pulse_q[8];  // in_grp_done driven, not yet sampled
 bit after_flush = 1'b0;
 longint flush_cyc = -100;
 int n_rd_beats[NCL];  // client beats delivered (for reports)
+// kernel passes
+bit k_preset = 1'b0;  // the next kp_start's region was set by set_pass
+bit k_gen_exp = 1'b0;  // generation of the kernel beats
+int k_stop_after = -1;  // >= 0: the consumer takes this many beats, then kd_stop
+int k_taken = 0;  // kernel beats taken since the last kp_start
+bit k_stop_sent = 1'b0;
+bit k_stopped = 1'b0;  // kd_stop sampled: nothing more of this region
+longint k_stop_cyc = -1;
+longint k_old_lo = -1;  // region dropped by a stop or a kp_start (beat addresses)
+longint k_old_hi = -2;
+int k_extra_ar = 0;  // ARs in the dropped region after the stop or start
+int n_kstop = 0;
+int n_kpass = 0;
 
 // memory model state, per ID
 bit m_busy[16];
@@ -404,6 +434,9 @@ function automatic void set_pass(int idx, longint koff, longint kbytes, bit resi
   exp_bursts[1].delete();
   exp_beats[1].delete();
   add_region(1, cfg_kbase + koff, kbytes);
+  kp_koff   = koff[31:0];
+  kp_kbytes = kbytes[31:0];
+  k_preset  = 1'b1;
   if (!resid) begin
     for (int g = 0; g < 8; g++) begin
       exp_bursts[2+g].delete();
@@ -425,12 +458,32 @@ function automatic void set_pass(int idx, longint koff, longint kbytes, bit resi
   end
 endfunction
 
-task automatic pulse_pass_start();
+// with_kp: the kernel pass starts with the pass (no prefetch); without it the
+// pass starts alone, as with a prefetched kernel
+task automatic pulse_pass_start(bit with_kp = 1'b1);
   @(negedge clk);
   pass_start  = 1'b1;
+  kp_start    = with_kp;
   after_flush = 1'b0;
   @(negedge clk);
   pass_start = 1'b0;
+  kp_start   = 1'b0;
+endtask
+
+// a kernel pass alone (a prefetch): region KBASE + koff, kbytes bytes; stop:
+// the consumer stops it with kd_stop after that many beats (-1: never)
+task automatic start_kpass(longint koff, longint kbytes, int stop);
+  @(negedge clk);
+  kp_koff = koff[31:0];
+  kp_kbytes = kbytes[31:0];
+  k_preset = 1'b0;
+  k_stop_after = -1;
+  kp_start = 1'b1;
+  after_flush = 1'b0;
+  last_start_cyc = cyc + 2;
+  @(negedge clk);
+  kp_start = 1'b0;
+  k_stop_after = stop;
 endtask
 
 // all kernel and group beats of the pass delivered (or dropped)
@@ -525,8 +578,12 @@ function automatic void model_reset();
   n_rd_beat = 0;
   foreach (grp_pulse_q[k]) grp_pulse_q[k] = 1'b0;
   ar_ready <= 1'b0;
-  r_valid <= 1'b0;
+  r_valid  <= 1'b0;
   kd_ready <= 1'b0;
+  kd_stop  <= 1'b0;
+  k_gen_exp = 1'b0;
+  k_stop_after = -1;
+  k_stopped = 1'b0;
   in_ready <= 1'b0;
   dsc_ready <= 1'b0;
   dsc_req_valid <= 1'b0;
@@ -546,10 +603,20 @@ task automatic on_ar();
   if (((a & 4095) + (len + 1) * BB) > 4096)
     fail($sformatf("AR %010h len %0d crosses 4 KB", a, len));
   c = client_of(a);
-  if (c < 0) fail($sformatf("AR %010h len %0d outside every client region", a, len));
+  if (c < 0 && !(k_extra_ar < 2 && a >= k_old_lo && a <= k_old_hi))
+    fail($sformatf("AR %010h len %0d outside every client region", a, len));
   if (after_flush) begin
     flush_extra_ar++;
     if (flush_extra_ar > 2) fail($sformatf("AR %010h issued after flush (%0d)", a, flush_extra_ar));
+  end else if (c < 0 && k_extra_ar < 2 && a >= k_old_lo && a <= k_old_hi) begin
+    // kernel AR of a region dropped by kd_stop or kp_start, issued before the
+    // stop reached the AR stage: its data are dropped
+    k_extra_ar++;
+    c = -2;
+  end else if (c == 1 && k_stopped) begin
+    k_extra_ar++;
+    if (k_extra_ar > 2)
+      fail($sformatf("AR %010h: kernel client issued %0d ARs after kd_stop", a, k_extra_ar));
   end else if (c >= 2 && grp_stopped[c-2]) begin
     grp_extra_ar[c-2]++;
     if (verbose)
@@ -690,8 +757,11 @@ task automatic check_beat(int c, logic [DW-1:0] d, bit last, string nm);
   // a head-buffer RAM double error may be delivered in the cycle of its event:
   // the beat of a candidate row is taken as the corrupted one and checked
   // against the event's row by the test (hbr_bad_addr)
-  if (d !== beat_data(b.addr) && inj_hbr && inj_ecc_double && hbr_bad_addr < 0 &&
-      hbr_cand_beat(b.addr))
+  if (d !== beat_data(
+          b.addr
+      ) && inj_hbr && inj_ecc_double && hbr_bad_addr < 0 && hbr_cand_beat(
+          b.addr
+      ))
     hbr_bad_addr = b.addr;
   else if (d !== beat_data(b.addr) && !(inj_row >= 0 && b.addr == inj_beat_addr && inj_ecc_double))
     fail($sformatf("%s beat at %010h: data %h expected %h", nm, b.addr, d, beat_data(b.addr)));
@@ -844,9 +914,47 @@ task automatic clients();
   end
   // kernel
   if (kd_valid && kd_ready) begin
-    if (!(grace && exp_beats[1].size() == 0)) check_beat(1, kd_data, kd_last, "kernel");
+    if (!(grace && exp_beats[1].size() == 0)) begin
+      check_beat(1, kd_data, kd_last, "kernel");
+      if (kd_gen !== k_gen_exp)
+        fail($sformatf(
+             "kernel beat with kd_gen %0b, the kernel pass's generation is %0b", kd_gen, k_gen_exp
+             ));
+      k_taken++;
+    end
   end else if (kd_valid && exp_beats[1].size() == 0 && !grace) begin
-    fail("kd_valid with no kernel beat expected");
+    fail($sformatf(
+         "kd_valid with no kernel beat expected%s",
+         k_stopped ? " (the region was stopped by kd_stop)" : ""
+         ));
+  end
+  if (kd_stop) begin
+    k_old_lo = cl_lo[1];
+    k_old_hi = cl_hi[1];
+    exp_beats[1].delete();
+    exp_bursts[1].delete();
+    k_stopped  = 1'b1;
+    k_stop_cyc = cyc;
+    k_extra_ar = 0;
+    n_kstop++;
+  end
+  if (kp_start) begin
+    if (!k_preset) begin
+      if (!k_stopped) begin
+        k_old_lo   = cl_lo[1];
+        k_old_hi   = cl_hi[1];
+        k_extra_ar = 0;
+      end
+      exp_beats[1].delete();
+      exp_bursts[1].delete();
+      add_region(1, cfg_kbase + longint'(kp_koff), longint'(kp_kbytes));
+    end
+    k_preset = 1'b0;
+    k_gen_exp = !k_gen_exp;
+    k_taken = 0;
+    k_stop_sent = 1'b0;
+    k_stopped = 1'b0;
+    n_kpass++;
   end
   // input groups; in_avail[g] is the in_valid that in_sel = g shows
   if (in_avail[g] !== in_valid) fail($sformatf("in_avail[%0d] differs from in_valid", g));
@@ -888,6 +996,9 @@ task automatic clients();
     for (int k = 0; k < 8; k++) grp_stopped[k] = 1'b1;
     after_flush = 1'b1;
     flush_extra_ar = 0;
+    k_gen_exp = 1'b0;
+    k_stop_after = -1;
+    k_stopped = 1'b0;
     flush_cyc = cyc;
     dsc_budget = 0;
     dsc_req_v = 1'b0;
@@ -932,8 +1043,16 @@ task automatic drive_clients();
       ) <= sel_switch_pct)) begin
     in_sel <= 3'(cand[$urandom_range(0, cand.size()-1)]);
   end
-  in_ready  <= ($urandom_range(1, 100) <= in_ready_pct);
-  kd_ready  <= ($urandom_range(1, 100) <= kd_ready_pct);
+  in_ready <= ($urandom_range(1, 100) <= in_ready_pct);
+  // the kernel consumer takes k_stop_after beats, then stops the region
+  if (k_stop_after >= 0 && k_taken >= k_stop_after) begin
+    kd_ready <= 1'b0;
+    kd_stop  <= !k_stop_sent && !k_stopped;
+    if (!k_stop_sent && !k_stopped) k_stop_sent = 1'b1;
+  end else begin
+    kd_ready <= ($urandom_range(1, 100) <= kd_ready_pct);
+    kd_stop  <= 1'b0;
+  end
   dsc_ready <= ($urandom_range(1, 100) <= dsc_ready_pct);
   if (!dsc_req_v && dsc_budget > 0 && !grace && $urandom_range(1, 100) <= dsc_req_pct) begin
     dsc_req_v = 1'b1;

@@ -12,7 +12,7 @@
 module tb_rdma;
   localparam string CASES = {
     "stream restream starve errors timeout ecc flush reset util protocol util_groups ",
-    "hbr_ecc mbist"
+    "hbr_ecc mbist kstream"
   };
 
   // +test=<case>, or "" without it
@@ -41,6 +41,7 @@ module tb_rdma;
   `include "tb_rdma_util_groups.svh"
   `include "tb_rdma_hbr_ecc.svh"
   `include "tb_rdma_mbist.svh"
+  `include "tb_rdma_kstream.svh"
 
   initial begin
     case (test_case)
@@ -57,6 +58,7 @@ module tb_rdma;
       "util_groups": test_util_groups();
       "hbr_ecc": test_hbr_ecc();
       "mbist": test_mbist();
+      "kstream": test_kstream();
       default: begin
         NAME = "tb_rdma";
         $display("TEST FAILED %s: %s; +test=<case> with a case of: %s", NAME,

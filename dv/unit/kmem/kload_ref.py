@@ -1,0 +1,730 @@
+"""Kernel-loader model for the INT8, compressed-weight and prefetch cases of lsn_kmem_loader.
+
+Written from the kernel memory page (Blob format; INT8 and compressed blobs; lsn_kmem_loader:
+kernel passes, done levels, beats taken, kd_stop, byte offset, CRC, format errors) and
+the descriptor page (INT8 and compressed weights), independently of the RTL. The blobs
+come from tests/cases/lsn_wcomp.py. run_kmem.py calls gen_kload() for the stimulus
+(records L2, C, S..s, WT, WD, FL of tb_kmem_loader.sv) and check_kload() on the bench log.
+
+Cases:
+  int8   dense INT8 layers, every K, Np' 1..2M/K, kernel sizes, random kd gaps;
+         one kernel pass per pass (kp_start with pass_start, half 0)
+  wcomp  compressed INT16 and INT8 layers at 0%, 25%, 50% and 100% weight density,
+         INT16 passes with an odd chunk count, padding entries not zero, stale beats
+         (the previous kernel pass's generation) after kp_start; the stream runs to
+         KERNEL_BYTES and must stop at each part's end (kd_stop)
+  pf     next-pass prefetch: kernel pass k+1 loaded into half (k+1) & 1 while pass k
+         runs, pass_start alone before, during and after the prefetch load, dense and
+         compressed, both modes
+  err    one format error per layer: PADB, PADV, PADW (compressed), PAST and SHORT
+         (dense INT16, dense INT8 and compressed), each with its address; the layer
+         is flushed after the error and the next one loads normally
+  rate   compressed passes at 0%, 25%, 50% and 100% density with kd_valid always high:
+         load cycles at most max(chunks, beats) + RATE_SLACK (one beat per cycle in,
+         one chunk per cycle out)
+"""
+import os
+import sys
+import zlib
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..",
+                                "tests", "cases"))
+import lsn_wcomp as wc  # noqa: E402
+
+RATE_SLACK = 24  # cycles of pipeline (multiplies, header, extract, output) per kernel pass
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+# ------------------------------------------------------------------ layers and blobs
+class KLayer:
+    """One layer of a case: shape, mode, blob and its place in memory."""
+
+    def __init__(self, rng, cfg, nin, kh, kw, clog2, np_, nout, int8, wcomp, density=0.5,
+                 junk_pad=False, kbase=None):
+        self.cfg = cfg
+        self.nin, self.kh, self.kw, self.clog2 = nin, kh, kw, clog2
+        self.np, self.nout, self.int8, self.wcomp = np_, nout, int8, wcomp
+        self.npass = ceil_div(nout, np_)
+        self.kbase = kbase if kbase is not None else int(rng.integers(0, 1 << 30)) << 4
+        self.bias, self.w, self.pads = [], [], []
+        self.parts, self.dense_parts = [], []
+        for p in range(self.npass):
+            npp = min(np_, nout - p * np_)
+            b = rng.integers(-2**31, 2**31, npp)
+            w = wc.sparse_weights(rng, (npp, nin, kh, kw), density, int8)
+            rw = wc.row_weights(npp, int8)
+            pad = None
+            if junk_pad:
+                lo, hi = (-128, 128) if int8 else (-32768, 32768)
+                pad = rng.integers(lo, hi, nin * kh * kw * rw)
+                pad = np.where(rng.random(pad.size) < density, pad, 0)
+            self.bias.append(b)
+            self.w.append(w)
+            self.pads.append(pad)
+            self.parts.append(bytearray(wc.pass_part(b, w, int8, wcomp, pad)))
+            self.dense_parts.append(wc.pass_part(b, w, int8, False, pad))
+        self.relayout()
+        self.kbytes = len(self.blob)  # KERNEL_BYTES
+        self.tail = bytes(rng.integers(0, 256, 4096, dtype=np.uint8))  # memory after the blob
+
+    def relayout(self):
+        self.offs = []
+        blob = bytearray()
+        for part in self.parts:
+            self.offs.append(len(blob))
+            blob += part
+        self.blob = bytes(blob)
+
+    def npp(self, p):
+        return min(self.np, self.nout - p * self.np)
+
+    def chunks(self, p):
+        """Bias chunks and weight chunks of pass p (kernel memory page)."""
+        npp = self.npp(p)
+        per_tap = ceil_div(npp, 16) if self.int8 else ceil_div(npp, 8)
+        return ceil_div(npp, 4), self.nin * self.kh * self.kw * per_tap
+
+    def mem(self, lo, hi):
+        """Bytes [lo, hi) of memory from KERNEL_BASE: the blob, then other data."""
+        data = self.blob + self.tail
+        assert hi <= len(data)
+        return data[lo:hi]
+
+    def lrec(self):
+        return (f"L2 {self.nin - 1:x} {self.kh - 1:x} {self.kw - 1:x} {self.kh * self.kw:x} "
+                f"{self.clog2:x} {self.nout - 1:x} {self.np - 1:x} {int(self.int8):x} "
+                f"{int(self.wcomp):x} {self.kbytes & 0xFFFFFFFF:x} {self.kbase:x}")
+
+    def region(self, k):
+        """Kernel-client region of kernel pass k as the sequencer gives it (sequencer
+        page, Kernel passes): dense KOFF(k), KBYTES(k) cut to KERNEL_BYTES - KOFF;
+        compressed from the part's first byte to KERNEL_BYTES."""
+        koff = self.offs[k]
+        if self.wcomp:
+            return koff, max(0, self.kbytes - koff)
+        dense = wc.dense_pass_bytes(self.npp(k), self.nin, self.kh, self.kw, self.int8)
+        return koff, max(0, min(dense, self.kbytes - koff))
+
+
+def expected_writes(lay, k, half):
+    """Bank and bias writes of kernel pass k in order (kernel memory page, Placement
+    and INT8 and compressed blobs): from the dense form of the part."""
+    L = lay.clog2
+    K = 1 << L
+    npp = lay.npp(k)
+    khkw = lay.kh * lay.kw
+    dense = lay.dense_parts[k]
+    nbc, _ = lay.chunks(k)
+    ev = []
+    for t in range(nbc):
+        chunk = int.from_bytes(dense[16 * t:16 * t + 16], "little")
+        be = sum(1 << j for j in range(4) if 4 * t + j < npp)
+        ev.append(("B", 4 * t, be, chunk, half))
+    off = 16 * nbc
+    per_tap = ceil_div(npp, 16) if lay.int8 else ceil_div(npp, 8)
+    for c in range(lay.nin):
+        for p in range(khkw):
+            for t in range(per_tap):
+                chunk = int.from_bytes(dense[off:off + 16], "little")
+                off += 16
+                if lay.int8:
+                    mask = sum(1 << j for j in range(8) if 16 * t + 2 * j < npp)
+                else:
+                    mask = sum(1 << j for j in range(8) if 8 * t + j < npp)
+                ev.append(("W", ((t >> 1) << L) | (c & (K - 1)), mask << (8 * (t & 1)),
+                           (c >> L) * khkw + p, (chunk << 128) | chunk, half))
+    assert off == len(dense)
+    return ev
+
+
+def check_image(tag, lay, k, got, half):
+    """The placement rule of the descriptor and kernel memory pages on the image of the
+    observed writes: weight (o', c, ky, kx) in MAC block j (INT16 j = o', INT8 j = o' >> 1,
+    byte o' & 1 of the word) of slice (j >> 4)*K + c mod K, block j & 15, address
+    (c >> L)*kh*kw + ky*kw + kx, half kp_half; bias of o' at entry o' of bank kp_half."""
+    L = lay.clog2
+    K = 1 << L
+    img, bimg = {}, {}
+    errs = []
+    for g in got:
+        if g[0] == "W":
+            sl, be, ad, d, hf = g[1], g[2], g[3], g[4], g[5]
+            if hf != half:
+                errs.append(f"{tag}: kw_half {hf}, kp_half {half}")
+                return errs
+            for i in range(16):
+                if be >> i & 1:
+                    img[(sl, i, ad)] = (d >> (16 * i)) & 0xFFFF
+        else:
+            base, be, d, bk = g[1], g[2], g[3], g[4]
+            if bk != half:
+                errs.append(f"{tag}: bias_bank {bk}, kp_half {half}")
+                return errs
+            for j in range(4):
+                if be >> j & 1:
+                    v = (d >> (32 * j)) & 0xFFFFFFFF
+                    bimg[base + j] = v - 2**32 if v >= 2**31 else v
+    w = lay.w[k]
+    npp = lay.npp(k)
+    for o in range(npp):
+        if bimg.get(o) != int(lay.bias[k][o]):
+            errs.append(f"{tag}: bias {o} = {bimg.get(o)}, expected {int(lay.bias[k][o])}")
+            return errs
+        j = o >> 1 if lay.int8 else o
+        for c in range(lay.nin):
+            for ky in range(lay.kh):
+                for kx in range(lay.kw):
+                    key = ((j >> 4) * K + (c % K), j & 15,
+                           (c >> L) * lay.kh * lay.kw + ky * lay.kw + kx)
+                    word = img.get(key)
+                    if word is None:
+                        v = None
+                    elif lay.int8:
+                        v = (word >> (8 * (o & 1))) & 0xFF
+                        v = v - 256 if v >= 128 else v
+                    else:
+                        v = word - 65536 if word >= 32768 else word
+                    if v != int(w[o, c, ky, kx]):
+                        errs.append(f"{tag}: weight o={o} c={c} ky={ky} kx={kx} at {key}: {v}, "
+                                    f"expected {int(w[o, c, ky, kx])}")
+                        return errs
+    if len(bimg) != npp:
+        errs.append(f"{tag}: {len(bimg)} biases written, Np' = {npp}")
+    return errs
+
+
+# ------------------------------------------------------------------ stimulus
+class Stim:
+    """Records of the bench's stimulus file, and what each kernel pass expects."""
+
+    def __init__(self, cfg, rng):
+        self.cfg = cfg
+        self.rng = rng
+        self.bpb = cfg["AXI_DW"] // 8
+        self.lines = []
+        self.plan = []  # one entry per layer: dict(lay, kps=[...], err=None)
+
+    def layer(self, lay, err=None):
+        self.lines.append(lay.lrec())
+        self.plan.append(dict(lay=lay, kps=[], err=err, flushed=False))
+
+    def cmd(self, ps, kp, lay=None, p=0, k=0, half=0, phalf=0, inner=False):
+        pre = "c" if inner else "C"
+        npp_p = lay.npp(p) if (lay and ps) else 1
+        npp_k = lay.npp(k) if (lay and kp) else 1
+        last_p = int(lay is not None and p == lay.npass - 1)
+        last_k = int(lay is not None and k == lay.npass - 1)
+        self.lines.append(f"{pre} {ps:x} {kp:x} {p:x} {npp_p - 1:x} {int(p == 0):x} {last_p:x} "
+                          f"{phalf:x} {npp_k - 1:x} {half:x} {last_k:x}")
+
+    def stream(self, lay, k, gap_pct=0.0, stale=0, extra_after=None, inner_cmds=None):
+        """The beats of kernel pass k's region; stale beats (of the previous
+        generation, to be taken and dropped) first. inner_cmds: {beat index: (ps, kp,
+        p, k, half, phalf)} commands issued before that beat."""
+        koff, kb = lay.region(k)
+        lo = koff // self.bpb * self.bpb
+        hi = ceil_div(koff + kb, self.bpb) * self.bpb
+        self.lines.append("S")
+        rng = self.rng
+        for _ in range(stale):
+            data = int(rng.integers(0, 1 << 62))
+            self.lines.append(f"b {int(rng.integers(0, 3)):x} 1 0 {data:x}")
+        nb = (hi - lo) // self.bpb
+        for i in range(nb):
+            if inner_cmds and i in inner_cmds:
+                ps, kp, p, kk, half, phalf = inner_cmds[i]
+                self.cmd(ps, kp, lay, p, kk, half, phalf, inner=True)
+            beat = int.from_bytes(lay.mem(lo + i * self.bpb, lo + (i + 1) * self.bpb), "little")
+            gap = int(rng.integers(1, 5)) if rng.random() < gap_pct else 0
+            self.lines.append(f"b {gap:x} 0 {int(i == nb - 1):x} {beat:x}")
+        self.lines.append("s")
+
+    def kpass(self, lay, k, half):
+        self.plan[-1]["kps"].append(dict(k=k, half=half))
+
+    def text(self):
+        return "\n".join(self.lines + ["E"]) + "\n"
+
+
+def random_shape(rng, cfg, int8, small=False):
+    C, KBW = cfg["C"], cfg["KB_WORDS"]
+    M = 16 * C
+    while True:
+        clog2 = int(rng.integers(0, C.bit_length()))
+        K = 1 << clog2
+        kh, kw = int(rng.integers(1, 8)), int(rng.integers(1, 8))
+        nin = int(rng.integers(1, 8 if small else 24))
+        if ceil_div(nin, K) * kh * kw > KBW:
+            continue
+        npm = (2 if int8 else 1) * M // K
+        np_ = int(rng.integers(1, npm + 1)) if rng.random() < 0.7 else npm
+        nout = int(rng.integers(np_, 2 * np_ + 1))
+        return dict(nin=nin, kh=kh, kw=kw, clog2=clog2, np_=np_, nout=nout)
+
+
+def plain_layer(st, lay, gap_pct=0.3, stale_max=0, passes=None):
+    """Passes without prefetch: kp_start with each pass_start, half 0."""
+    st.layer(lay)
+    for p in range(lay.npass if passes is None else passes):
+        st.cmd(1, 1, lay, p, p, 0, 0)
+        st.kpass(lay, p, 0)
+        st.stream(lay, p, gap_pct, stale=int(st.rng.integers(0, stale_max + 1)) if p else 0)
+        st.lines.append("WD")
+
+
+def gen_kload(case, cfg, rng):
+    st = Stim(cfg, rng)
+    C = cfg["C"]
+    if case == "int8":
+        # every K, small and large Np' (2M/K included), one layer each
+        for clog2 in range(C.bit_length()):
+            for big in (False, True):
+                sh = random_shape(rng, cfg, True, small=not big)
+                sh["clog2"] = clog2
+                K = 1 << clog2
+                while ceil_div(sh["nin"], K) * sh["kh"] * sh["kw"] > cfg["KB_WORDS"]:
+                    sh["nin"] = max(1, sh["nin"] // 2)
+                npm = 2 * 16 * C // K
+                sh["np_"] = npm if big else int(rng.integers(1, npm + 1))
+                sh["nout"] = sh["np_"] + int(rng.integers(0, sh["np_"] + 1))
+                lay = KLayer(rng, cfg, **sh, int8=True, wcomp=False, density=0.8,
+                             junk_pad=bool(rng.random() < 0.5))
+                plain_layer(st, lay, gap_pct=float(rng.choice([0.0, 0.2, 0.6])),
+                            passes=min(lay.npass, 2))
+    elif case == "wcomp":
+        for int8 in (False, True):
+            for dens in (0.0, 0.25, 0.5, 1.0):
+                sh = random_shape(rng, cfg, int8, small=True)
+                lay = KLayer(rng, cfg, **sh, int8=int8, wcomp=True, density=dens,
+                             junk_pad=bool(rng.random() < 0.5))
+                plain_layer(st, lay, gap_pct=float(rng.choice([0.0, 0.3])), stale_max=3,
+                            passes=min(lay.npass, 3))
+        # INT16 with an odd chunk count: Np' <= 8 per tap row (one chunk), NIN*KH*KW odd
+        for dens in (0.25, 1.0):
+            lay = KLayer(rng, cfg, nin=3, kh=3, kw=1, clog2=0, np_=5, nout=13, int8=False,
+                         wcomp=True, density=dens)
+            assert lay.chunks(0)[1] % 2 == 1
+            plain_layer(st, lay, gap_pct=0.2, stale_max=2)
+        # a segment of all-zero weights between full ones; an all-zero pass
+        lay = KLayer(rng, cfg, nin=4, kh=3, kw=3, clog2=0, np_=16, nout=32, int8=False,
+                     wcomp=True, density=0.0)
+        plain_layer(st, lay, gap_pct=0.0)
+    elif case == "pf":
+        for int8 in (False, True):
+            for wcomp in (False, True):
+                sh = random_shape(rng, cfg, int8, small=True)
+                sh["nout"] = 3 * sh["np_"] + int(rng.integers(0, sh["np_"]))
+                while ceil_div(sh["nin"], 1 << sh["clog2"]) * sh["kh"] * sh["kw"] > \
+                        cfg["KB_WORDS"] // 2:
+                    sh["nin"] = max(1, sh["nin"] // 2)
+                lay = KLayer(rng, cfg, **sh, int8=int8, wcomp=wcomp,
+                             density=float(rng.choice([0.25, 0.5])))
+                st.layer(lay)
+                # pass 0 with its kernel pass; then kernel pass k+1 while pass k runs
+                st.cmd(1, 1, lay, 0, 0, 0, 0)
+                st.kpass(lay, 0, 0)
+                st.stream(lay, 0, 0.2)
+                st.lines.append("WD")
+                for k in range(1, lay.npass):
+                    order = int(rng.integers(0, 3))
+                    st.cmd(0, 1, lay, k - 1, k, k & 1, (k - 1) & 1)
+                    st.kpass(lay, k, k & 1)
+                    nb = max(1, (ceil_div(lay.region(k)[1], st.bpb)))
+                    if order == 0:
+                        # the prefetch completes, then pass k starts (kernel already loaded)
+                        st.stream(lay, k, 0.2, stale=int(rng.integers(0, 3)))
+                        st.lines.append("WD")
+                        st.lines.append("WT 3")
+                        st.cmd(1, 0, lay, k, k, k & 1, k & 1)
+                        st.lines.append("WT 5")
+                    elif order == 1:
+                        # pass k starts while its kernel still loads
+                        st.stream(lay, k, 0.3, inner_cmds={nb // 2: (1, 0, k, k, k & 1, k & 1)})
+                        st.lines.append("WD")
+                    else:
+                        # the prefetch completes, pass k starts much later
+                        st.stream(lay, k, 0.0)
+                        st.lines.append("WD")
+                        st.lines.append("WT 40")
+                        st.cmd(1, 0, lay, k, k, k & 1, k & 1)
+                        st.lines.append("WT 2")
+    elif case == "err":
+        kinds = ["PADB", "PADV", "PADW", "PAST_D16", "PAST_D8", "PAST_W", "SHORT_D16",
+                 "SHORT_D8", "SHORT_W", "PAST_ODD"]
+        for kind in kinds:
+            lay, info = error_layer(rng, cfg, kind)
+            st.layer(lay, err=info)
+            for p in range(lay.npass):
+                st.cmd(1, 1, lay, p, p, 0, 0)
+                st.kpass(lay, p, 0)
+                st.stream(lay, p, 0.2)
+                st.lines.append("WD")
+                if p >= info["pass"]:
+                    break
+            st.lines.append("FL")
+            st.plan[-1]["flushed"] = True
+            # the next layer loads normally after the flush
+            sh = random_shape(rng, cfg, False, small=True)
+            good = KLayer(rng, cfg, **sh, int8=bool(rng.random() < 0.5), wcomp=True,
+                          density=0.5)
+            plain_layer(st, good, 0.2, passes=1)
+    elif case == "rate":
+        for int8 in (False, True):
+            for dens in (0.0, 0.25, 0.5, 1.0):
+                lay = KLayer(rng, cfg, nin=16, kh=3, kw=3, clog2=0, np_=16 * C,
+                             nout=16 * C, int8=int8, wcomp=True, density=dens)
+                st.layer(lay)
+                st.cmd(1, 1, lay, 0, 0, 0, 0)
+                st.kpass(lay, 0, 0)
+                st.stream(lay, 0, 0.0)
+                st.lines.append("WD")
+                st.plan[-1]["rate"] = True
+    else:
+        raise ValueError(case)
+    return st
+
+
+def error_layer(rng, cfg, kind):
+    """A layer whose blob breaks one rule of the kernel memory page (Format errors).
+    Returns (layer, info): info = dict(kind, pass, off) with off the byte offset of
+    kf_addr (from KERNEL_BASE)."""
+    C = cfg["C"]
+    for _ in range(200):
+        if kind == "PADB":
+            # INT16, odd chunk count: a map bit 15:8 of the last segment
+            lay = KLayer(rng, cfg, nin=3, kh=1, kw=3, clog2=0, np_=7, nout=14, int8=False,
+                         wcomp=True, density=0.5)
+            p = int(rng.integers(0, lay.npass))
+            part = lay.parts[p]
+            nbb = ceil_div(lay.npp(p), 4) * 16
+            words = wc.compress_words(wc.dense_sequence(lay.w[p], False), False)
+            # the last segment's map word: walk the segments
+            pos, last = 0, 0
+            while pos < len(words):
+                last = pos
+                pos += 1 + bin(words[pos]).count("1")
+            bit = int(rng.integers(8, 16))
+            words[last] |= 1 << bit
+            words.insert(last + 1 + bin(words[last] & ((1 << bit) - 1)).count("1"),
+                         int(rng.integers(1, 65536)))
+            lay.parts[p] = bytearray(part[:nbb] + wc.pad16(wc.words_to_bytes(words)))
+            lay.relayout()
+            lay.kbytes = len(lay.blob)
+            return lay, {"kind": kind, "pass": p, "off": lay.offs[p] + nbb + 2 * last}
+        if kind == "PADV":
+            lay = KLayer(rng, cfg, nin=4, kh=3, kw=3, clog2=0, np_=16, nout=40, int8=True,
+                         wcomp=True, density=0.5)
+            p = int(rng.integers(0, lay.npass))
+            nbb = ceil_div(lay.npp(p), 4) * 16
+            words = wc.compress_words(wc.dense_sequence(lay.w[p], True), True)
+            pos, cands = 0, []
+            while pos < len(words):
+                n = bin(words[pos]).count("1")
+                if n % 2 == 1:
+                    cands.append(pos + ceil_div(n, 2))  # the segment's last value word
+                pos += 1 + ceil_div(n, 2)
+            if not cands:
+                continue
+            wi = int(rng.choice(cands))
+            words[wi] |= int(rng.integers(1, 256)) << 8
+            lay.parts[p] = bytearray(lay.parts[p][:nbb] + wc.pad16(wc.words_to_bytes(words)))
+            lay.relayout()
+            lay.kbytes = len(lay.blob)
+            return lay, {"kind": kind, "pass": p, "off": lay.offs[p] + nbb + 2 * wi}
+        if kind == "PADW":
+            int8 = bool(rng.random() < 0.5)
+            lay = KLayer(rng, cfg, nin=int(rng.integers(1, 6)), kh=3, kw=3, clog2=0,
+                         np_=int(rng.integers(1, 24)), nout=40, int8=int8, wcomp=True,
+                         density=0.5)
+            p = int(rng.integers(0, lay.npass))
+            nbb = ceil_div(lay.npp(p), 4) * 16
+            words = wc.compress_words(wc.dense_sequence(lay.w[p], int8), int8)
+            npad = ceil_div(len(words), 8) * 8 - len(words)
+            if npad == 0:
+                continue
+            body = bytearray(wc.pad16(wc.words_to_bytes(words)))
+            first = int(rng.integers(0, npad))
+            for i in range(first, npad):
+                if i == first or rng.random() < 0.5:
+                    v = int(rng.integers(1, 65536))
+                    body[2 * (len(words) + i)] = v & 0xFF
+                    body[2 * (len(words) + i) + 1] = v >> 8
+            lay.parts[p] = bytearray(lay.parts[p][:nbb] + body)
+            lay.relayout()
+            lay.kbytes = len(lay.blob)
+            return lay, {"kind": kind, "pass": p,
+                         "off": lay.offs[p] + nbb + 2 * (len(words) + first)}
+        if kind.startswith("PAST") or kind.startswith("SHORT"):
+            int8 = kind.endswith("D8") or (kind.endswith("W") and rng.random() < 0.5)
+            wcomp = kind.endswith("W") or kind == "PAST_ODD"
+            sh = random_shape(rng, cfg, int8, small=True)
+            sh["nout"] = 2 * sh["np_"] + int(rng.integers(0, sh["np_"]))
+            lay = KLayer(rng, cfg, **sh, int8=int8, wcomp=wcomp, density=0.5)
+            total = len(lay.blob)
+            if kind.startswith("PAST"):
+                # KERNEL_BYTES ends inside a pass (16-byte multiple, or not with PAST_ODD)
+                p = int(rng.integers(0, lay.npass))
+                lo, hi = lay.offs[p], lay.offs[p] + len(lay.parts[p])
+                if hi - lo < 48:
+                    continue
+                kb = 16 * int(rng.integers(lo // 16 + 1, hi // 16))
+                if kind == "PAST_ODD":
+                    kb += int(rng.integers(1, 16))
+                lay.kbytes = kb
+                bound = kb // 16 * 16
+                return lay, {"kind": kind, "pass": p, "off": bound}
+            # SHORT: KERNEL_BYTES past the blob's end
+            lay.kbytes = total + 16 * int(rng.integers(1, 8))
+            return lay, {"kind": kind, "pass": lay.npass - 1, "off": total}
+    raise RuntimeError("no layer for " + kind)
+
+
+# ------------------------------------------------------------------ checker
+def parse_log(path):
+    recs = []
+    with open(path) as fh:
+        for ln in fh:
+            t = ln.split()
+            if t:
+                recs.append(t)
+    return recs
+
+
+def check_kload(log_path, st, cfg, case):
+    """Compare the bench log with the plan: writes (content, order, half), beats
+    taken, kd_stop, CRC and kl_kend at each kernel pass's end, done-level timing, format
+    errors with their address, and (rate) load cycles."""
+    errs = []
+    bpb = cfg["AXI_DW"] // 8
+    recs = parse_log(log_path)
+    for r in recs:
+        if r[0] == "ERR":
+            errs.append("bench: " + " ".join(r[1:]))
+    # split the log by layer (LS records)
+    layers = []
+    for r in recs:
+        if r[0] == "LS":
+            layers.append([])
+        elif r[0] in ("END",):
+            continue
+        elif layers:
+            layers[-1].append(r)
+    if len(layers) != len(st.plan):
+        errs.append(f"{len(layers)} layers in the log, {len(st.plan)} planned")
+        return errs, []
+    stats = []
+    for li, (plan, lrecs) in enumerate(zip(st.plan, layers)):
+        lay = plan["lay"]
+        tag = f"layer {li}"
+        e, s = check_layer(tag, lay, plan, lrecs, bpb, case)
+        errs += e
+        stats += s
+        if len(errs) > 20:
+            break
+    return errs, stats
+
+
+def check_layer(tag, lay, plan, lrecs, bpb, case):
+    errs = []
+    stats = []
+    writes = [r for r in lrecs if r[0] in ("W", "B")]
+    got = []
+    for r in writes:
+        if r[0] == "W":
+            got.append(("W", int(r[1]), int(r[2]), int(r[3], 16), int(r[4], 16), int(r[5], 16),
+                        int(r[6])))
+        else:
+            got.append(("B", int(r[1]), int(r[2]), int(r[3], 16), int(r[4], 16), int(r[5])))
+    cmds = [(int(r[1]), int(r[2]), int(r[3])) for r in lrecs if r[0] == "C"]
+    kp_cycles = [c for c, ps, kp in cmds if kp]
+    ps_cycles = [c for c, ps, kp in cmds if ps]
+    kf = [r for r in lrecs if r[0] == "KF"]
+    ks = [int(r[1]) for r in lrecs if r[0] == "KS"]
+    nt = [r for r in lrecs if r[0] == "NT"]
+    taken = [(int(r[1]), int(r[2])) for r in lrecs if r[0] == "T"]
+    crcs = [(int(r[1]), int(r[2], 16)) for r in lrecs if r[0] == "CRC"]
+    kes = [(int(r[1]), int(r[2], 16)) for r in lrecs if r[0] == "KE"]
+    dls = [(int(r[1]), int(r[2])) for r in lrecs if r[0] == "DL"]
+    err = plan["err"]
+    kps = plan["kps"]
+    if len(kp_cycles) != len(kps):
+        errs.append(f"{tag}: {len(kp_cycles)} kp_start logged, {len(kps)} planned")
+        return errs, stats
+    pos = 0
+    crc = 0
+    kend = 0
+    load_end = []  # cycle after the last write of each kernel pass
+    for i, kp in enumerate(kps):
+        k, half = kp["k"], kp["half"]
+        ktag = f"{tag} ({'INT8' if lay.int8 else 'INT16'}{' WCOMP' if lay.wcomp else ''}) " \
+               f"kernel pass {k}"
+        exp = [(e[0],) + e[1:] for e in expected_writes(lay, k, half)]
+        t0 = kp_cycles[i]
+        t1 = kp_cycles[i + 1] if i + 1 < len(kps) else 1 << 62
+        mine = [g for g in got if t0 < g[1] < t1]
+        if err is not None and k == err["pass"] and err["kind"] not in ("SHORT_D16", "SHORT_D8",
+                                                                          "SHORT_W"):
+            # writes before the error: a prefix of the expected ones; then kf_ev
+            for j, g in enumerate(mine):
+                if j >= len(exp) or not match(g, exp[j]):
+                    errs.append(f"{ktag}: write {j} {fmt_got(g)} after or beyond the "
+                                f"expected ones before {err['kind']}")
+                    break
+            break
+        if len(mine) != len(exp):
+            errs.append(f"{ktag}: {len(mine)} writes, expected {len(exp)}")
+        for j, (g, e) in enumerate(zip(mine, exp)):
+            if not match(g, e):
+                errs.append(f"{ktag}: write {j} (cycle {g[1]}): {fmt_got(g)}, expected "
+                            f"{fmt_exp(e)}")
+                break
+        errs += check_image(ktag, lay, k, [(g[0],) + g[2:] for g in mine], half)
+        if mine:
+            load_end.append((t0, max(g[1] for g in mine) + 1, i))
+        # bytes: the part, exactly
+        part = lay.parts[k]
+        crc = zlib.crc32(bytes(part), crc)
+        kend = lay.offs[k] + len(part)
+        tk = [t for t in taken if t0 <= t[0] < t1]
+        cur = [t for t in tk if t[1] == 1]
+        nbeats = len(part) // bpb
+        if len(cur) != nbeats:
+            errs.append(f"{ktag}: {len(cur)} beats of the kernel pass taken, the part has "
+                        f"{nbeats}")
+        # kd_stop: compressed parts that end before the region's last beat
+        koff, kb = lay.region(k)
+        region_beats = ceil_div(koff + kb, bpb) - koff // bpb
+        my_ks = [c for c in ks if t0 < c < t1]
+        want_stop = region_beats > nbeats
+        if want_stop and len(my_ks) != 1:
+            errs.append(f"{ktag}: {len(my_ks)} kd_stop pulses, expected 1 (the part ends "
+                        f"at beat {nbeats} of {region_beats})")
+        if not want_stop and my_ks:
+            errs.append(f"{ktag}: kd_stop at the region's end")
+        if want_stop and my_ks and cur and my_ks[0] <= cur[-1][0]:
+            errs.append(f"{ktag}: kd_stop in cycle {my_ks[0]} before the part's last beat "
+                        f"({cur[-1][0]})")
+        # kl_kend once the pass is loaded
+        after = [v for c, v in kes if c <= (load_end[-1][1] if mine else t0) + 2]
+        kv = after[-1] if after else 0
+        if kv != kend:
+            errs.append(f"{ktag}: kl_kend {kv:#x} after the pass, the part ends at {kend:#x}")
+        # rate
+        if plan.get("rate") and mine:
+            nbc, nwc = lay.chunks(k)
+            cyc = load_end[-1][1] - t0
+            bound = max(nbc + nwc, nbeats) + RATE_SLACK
+            stats.append(f"{ktag}: {nbc + nwc} chunks, {nbeats} beats, load {cyc} cycles "
+                         f"(bound {bound})")
+            if cyc > bound:
+                errs.append(f"{ktag}: load took {cyc} cycles, bound max(chunks, beats) + "
+                            f"{RATE_SLACK} = {bound}")
+    # stale beats: taken (T with gen 0) is fine, never written: covered by the write counts
+    if nt and err is None:
+        errs.append(f"{tag}: a beat was never taken (cycle {nt[0][1]}) and no kd_stop came")
+    # CRC at the end of the last kernel pass waited for (no error)
+    if err is None and crcs:
+        if crcs[-1][1] != crc:
+            errs.append(f"{tag}: kl_kernel_crc {crcs[-1][1]:08x}, zlib.crc32 of the parts "
+                        f"{crc:08x}")
+    # format errors
+    if err is None and kf:
+        errs.append(f"{tag}: kf_ev {' '.join(kf[0][1:])} on a valid blob")
+    if err is not None:
+        if len(kf) != 1:
+            errs.append(f"{tag}: {len(kf)} kf_ev for {err['kind']}, expected one")
+        else:
+            a = int(kf[0][2], 16)
+            if a != lay.kbase + err["off"]:
+                errs.append(f"{tag}: {err['kind']} kf_addr {a:#x}, expected KERNEL_BASE + "
+                            f"{err['off']:#x} = {lay.kbase + err['off']:#x}")
+            stats.append(f"{tag}: {err['kind']} at KERNEL_BASE + {err['off']:#x}: kf_ev "
+                         f"cycle {kf[0][1]}")
+            after_w = [g for g in got if g[1] > int(kf[0][1]) + 1]
+            if after_w:
+                errs.append(f"{tag}: write in cycle {after_w[0][1]} after kf_ev")
+    # done levels (no error): the level of the running pass, from the commands and
+    # the observed ends of the loads
+    if err is None:
+        errs += check_done(tag, cmds, load_end, dls, kps)
+    return errs, stats
+
+
+def check_done(tag, cmds, load_end, dls, kps):
+    """kl_pass_done as the kernel memory page defines it (done levels): a kernel
+    pass started with a pass_start is the running pass's (level low from the next
+    cycle); one started alone is the next pass's; a pass_start alone makes the
+    prefetched kernel the running one (its done flag, or the load in progress); the end
+    of a load (the cycle after its last write) sets its pass's flag."""
+    errs = []
+    if not dls:
+        return [f"{tag}: kl_pass_done never changed"]
+    t_end = max([c for c, _ in dls] + [c for c, _, _ in cmds] + [e for _, e, _ in load_end]) + 1
+    t_start = min(c for c, _, _ in cmds)
+    ends = {e: i for _, e, i in load_end}
+    cur = nxt = 0
+    tgt = None  # load in progress: "cur" or "nxt"
+    events = {c: (ps, kp) for c, ps, kp in cmds}
+    # observed level per cycle
+    obs = {}
+    lvl = None
+    di = 0
+    dls_sorted = sorted(dls)
+    # level before the first command: whatever; compare from the first command on
+    for c in range(t_start, t_end):
+        while di < len(dls_sorted) and dls_sorted[di][0] <= c:
+            lvl = dls_sorted[di][1]
+            di += 1
+        obs[c] = lvl
+    ki = 0
+    for c in range(t_start, t_end):
+        # level in cycle c: the state after the edges up to c
+        if c in ends and tgt is not None:
+            if tgt == "cur":
+                cur = 1
+            else:
+                nxt = 1
+            tgt = None
+        if c > t_start and obs.get(c) is not None and obs[c] != cur:
+            errs.append(f"{tag}: kl_pass_done {obs[c]} in cycle {c}, expected {cur}")
+            return errs
+        if c in events:
+            ps, kp = events[c]
+            if kp:
+                ki += 1
+                if ps:
+                    cur, tgt = 0, "cur"
+                else:
+                    nxt, tgt = 0, "nxt"
+            elif ps:
+                if tgt == "nxt":
+                    tgt = "cur"
+                    cur = 0
+                else:
+                    cur = nxt
+    return errs
+
+
+def match(g, e):
+    if g[0] != e[0]:
+        return False
+    if e[0] == "B":
+        return (g[2], g[3], g[4], g[5]) == (e[1], e[2], e[3], e[4])
+    return (g[2], g[3], g[4], g[5], g[6]) == (e[1], e[2], e[3], e[4], e[5])
+
+
+def fmt_got(g):
+    if g[0] == "B":
+        return f"B base {g[2]} be {g[3]:x} data {g[4]:032x} bank {g[5]}"
+    return f"W slice {g[2]} be {g[3]:04x} addr {g[4]} data {g[5]:064x} half {g[6]}"
+
+
+def fmt_exp(e):
+    if e[0] == "B":
+        return f"B base {e[1]} be {e[2]:x} data {e[3]:032x} bank {e[4]}"
+    return f"W slice {e[1]} be {e[2]:04x} addr {e[3]} data {e[4]:064x} half {e[5]}"
