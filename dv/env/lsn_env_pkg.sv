@@ -1,6 +1,7 @@
 // ----------------------------------------------------------------------------
 // lsn_env_pkg: the top-level verification environment of lsn_npu, one class
-// per file: lsn_layer_cfg, lsn_chain_seq, lsn_mem_builder, lsn_scoreboard,
+// per file: lsn_layer_cfg, lsn_chain_seq, lsn_mem_builder (and
+// lsn_wcomp_builder, its compressed-weight encoder), lsn_scoreboard,
 // lsn_coverage, lsn_env. The LSN_* localparams come from lsn_ref_pkg (which
 // includes lsn_defs.vh); this package adds the register map. Compile after
 // the agent and model packages with +incdir for rtl/include, dv/model and
@@ -17,6 +18,7 @@ package lsn_env_pkg;
   `include "lsn_layer_cfg.svh"
   `include "lsn_chain_seq.svh"
   `include "lsn_mem_builder.svh"
+  `include "lsn_wcomp_builder.svh"
   `include "lsn_scoreboard.svh"
   `include "lsn_resident.svh"
   `include "lsn_coverage.svh"

@@ -3,7 +3,8 @@
 // in tb_top by +test=<name>: directed, random, cover, abort, reset, perf,
 // mbist, drain_tmo, drain_release (lsn_test_drain_base holds the common part
 // of these two and of watchdog), errors, inj_kbank, inj_par, resident,
-// watchdog, qch.
+// watchdog, qch, kpath, kfmt and perf_kernel (lsn_test_kpath_base holds the
+// kernel-pass probe and the common part of these three).
 // ----------------------------------------------------------------------------
 package lsn_test_pkg;
   import lsn_ref_pkg::*;
@@ -28,4 +29,8 @@ package lsn_test_pkg;
   `include "lsn_test_resident.svh"
   `include "lsn_test_watchdog.svh"
   `include "lsn_test_qch.svh"
+  `include "lsn_test_kpath_base.svh"
+  `include "lsn_test_kpath.svh"
+  `include "lsn_test_kfmt.svh"
+  `include "lsn_test_perf_kernel.svh"
 endpackage

@@ -11,12 +11,14 @@
 // the qch test lowers it), scan inactive; the MBIST port is driven through
 // lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|reset|perf|mbist|drain_tmo|
-// drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch>,
+// drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch|kpath|kfmt|
+// perf_kernel>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
 // +dump=<file> (lsn_test_directed lists its memory-model plusargs).
 // The simulation ends with TEST PASSED <name> or TEST FAILED <name>: <why>.
 // ----------------------------------------------------------------------------
 `include "lsn_inj_probe.sv"  // slice-partition event counts of the injection tests
+`include "lsn_kload_probe.sv"  // kernel passes at the loader, for the kernel-path tests
 module tb_top;
   import lsn_env_pkg::*;
   import lsn_test_pkg::*;
@@ -184,6 +186,9 @@ module tb_top;
       "resident": begin lsn_test_resident x; x = new(env, name); t = x; end
       "watchdog": begin lsn_test_watchdog x; x = new(env, name); t = x; end
       "qch": begin lsn_test_qch x; x = new(env, name); t = x; end
+      "kpath": begin lsn_test_kpath x; x = new(env, name); t = x; end  // scenario from +name
+      "kfmt": begin lsn_test_kfmt x; x = new(env, name); t = x; end  // scenario from +name
+      "perf_kernel": begin lsn_test_perf_kernel x; x = new(env, name); t = x; end
       default: begin
         $display("TEST FAILED %s: unknown +test=%s", name, tname);
         $finish;

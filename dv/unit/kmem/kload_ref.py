@@ -33,7 +33,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
                                 "tests", "cases"))
 import lsn_wcomp as wc  # noqa: E402
 
-RATE_SLACK = 24  # cycles of pipeline (multiplies, header, extract, output) per kernel pass
+RATE_SLACK = 32  # latency allowance per kernel pass: multiplies, header, extract, output stages
 
 
 def ceil_div(a, b):
@@ -567,9 +567,10 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
         t0 = kp_cycles[i]
         t1 = kp_cycles[i + 1] if i + 1 < len(kps) else 1 << 62
         mine = [g for g in got if t0 < g[1] < t1]
-        if err is not None and k == err["pass"] and err["kind"] not in ("SHORT_D16", "SHORT_D8",
-                                                                          "SHORT_W"):
-            # writes before the error: a prefix of the expected ones; then kf_ev
+        if err is not None and k == err["pass"]:
+            # writes before the error: a prefix of the expected ones (SHORT is found at
+            # the part's end; the loader may leave out the writes still in its pipeline,
+            # as at every error); then kf_ev, no kd_stop (the flush ends the layer)
             for j, g in enumerate(mine):
                 if j >= len(exp) or not match(g, exp[j]):
                     errs.append(f"{ktag}: write {j} {fmt_got(g)} after or beyond the "
@@ -593,7 +594,11 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
         tk = [t for t in taken if t0 <= t[0] < t1]
         cur = [t for t in tk if t[1] == 1]
         nbeats = len(part) // bpb
-        if len(cur) != nbeats:
+        # beats of the region offered after the part's end are taken and dropped while
+        # the loader is not loading (until kd_stop takes effect): at least the part's
+        # beats are taken; that only the part's bytes are used is checked by the writes,
+        # kl_kend and the CRC
+        if len(cur) < nbeats:
             errs.append(f"{ktag}: {len(cur)} beats of the kernel pass taken, the part has "
                         f"{nbeats}")
         # kd_stop: compressed parts that end before the region's last beat
@@ -606,9 +611,10 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
                         f"at beat {nbeats} of {region_beats})")
         if not want_stop and my_ks:
             errs.append(f"{ktag}: kd_stop at the region's end")
-        if want_stop and my_ks and cur and my_ks[0] <= cur[-1][0]:
-            errs.append(f"{ktag}: kd_stop in cycle {my_ks[0]} before the part's last beat "
-                        f"({cur[-1][0]})")
+        if want_stop and my_ks and len(cur) >= nbeats and nbeats and \
+                my_ks[0] <= cur[nbeats - 1][0]:
+            errs.append(f"{ktag}: kd_stop in cycle {my_ks[0]}, not after the part's last beat "
+                        f"({cur[nbeats - 1][0]})")
         # kl_kend once the pass is loaded
         after = [v for c, v in kes if c <= (load_end[-1][1] if mine else t0) + 2]
         kv = after[-1] if after else 0

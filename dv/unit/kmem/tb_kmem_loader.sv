@@ -221,8 +221,10 @@ module tb_kmem_loader;
     int unsigned b_gap, b_stale, b_last;
     logic [DW-1:0] b_data;
     bit dropping;
+    bit held;
     int t;
     dropping = 1'b0;
+    held = 1'b0;
     forever begin
       void'($fscanf(fs, "%s", it));
       if (it == "s") break;
@@ -251,12 +253,18 @@ module tb_kmem_loader;
         $fdisplay(fl, "NT %0d", cyc - 1);
         dropping = 1'b1;
       end
+      if (!hs && s_kf) begin
+        // after a format error the read DMA keeps offering the beat until the
+        // flush (valid/ready rules): the beat stays on kd_* until FL
+        held = 1'b1;
+        continue;
+      end
       kd_valid = 1'b0;
       kd_last  = 1'b0;
       kd_data  = {DW{1'bx}};
       kd_gen   = gen;
     end
-    kd_valid = 1'b0;
+    if (!held) kd_valid = 1'b0;
   endtask
 
   int unsigned f_nin, f_kh, f_kw, f_khkw, f_l, f_nout, f_np;
@@ -354,6 +362,8 @@ module tb_kmem_loader;
         $fdisplay(fl, "FL %0d", cyc);
         step();
         flush = 1'b0;
+        kd_valid = 1'b0;
+        kd_last = 1'b0;
         step();
         continue;
       end
