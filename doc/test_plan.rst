@@ -469,6 +469,77 @@ error-source bits, so the probe saw no PRE_CE event; it carries all 25 now.
 Not run: the top-level tests in driver-monitor, ``top_mbist`` with the read
 DMA commit, and the other top-level tests on the merged tree.
 
+Tests of the kernel path of the next release
+--------------------------------------------
+
+Written from the descriptor page (INT8 and compressed weights, Validation),
+the kernel memory page (INT8 and compressed blobs, lsn_kmem_loader), the read
+DMA page (Kernel client) and the sequencer page (Kernel passes and next-pass
+prefetch), independently of the RTL. Expected values: ``dv/model/desc_ref.py``
+(VERSION 0x02 fields and rules, layer and pass buses, kernel-pass commands),
+``dv/unit/kmem/kload_ref.py`` with the encoder ``tests/cases/lsn_wcomp.py``
+(loader writes, CRC, part ends, format errors), the SystemVerilog model
+(``lsn_ref_kernel``: dense INT16, dense INT8 and compressed blobs, the format
+checks) and the Python golden path for the directed top-level cases.
+
+================================================  ===================================  =======
+feature or corner case                            test(s)                              status
+================================================  ===================================  =======
+VERSION 0x02 validation: a chain per rule and     tb_seq_bad_v2 (fc, dm)               written
+variant (reserved masks per version,
+KBYTES_ZERO, NP_LANES with and without INT8,
+KBYTES_REGION, VERSION 0x01 descriptors using
+INT8, WCOMP, KERNEL_BYTES or OUT_CFG bit 17)
+LC_INT8, LC_WCOMP, LC_KBYTES, 8-bit NP-1, INT8    tb_seq_chain_v2 (fc, dm)             written
+pass sizes, PC_KHALF, kernel-pass commands
+KBYTES_REGION on both sides of 2^40; dense KBLOB  tb_seq_end_kbytes (fc, dm)           written
+past 2^40 valid in VERSION 0x02
+kernel passes and prefetch: loader model of the   tb_seq_kpass (fc, dm)                written
+done levels, prefetch timing and half, WCOMP
+region from kl_kend, abort during a prefetch
+INT8 dense blob placement, K = 1..C, Np' to 2M/K  kmem_kload_int8 (fc, dm)             written
+WCOMP expansion at 0/25/50/100% weight density,   kmem_kload_wcomp (fc, dm)            written
+odd chunk count, stale beats, kd_stop, kl_kend,
+KERNEL_CRC of the parts
+prefetch into the other half, done levels over    kmem_kload_pf (fc, dm)               written
+pass_start before, during, after the load
+format errors PADB, PADV, PADW, PAST (dense       kmem_kload_err (fc, dm)              written
+INT16, dense INT8, compressed, KERNEL_BYTES not
+a multiple of 16), SHORT, with addresses
+expansion rate: one chunk per cycle out, one      kmem_kload_rate (fc, dm)             written
+beat per cycle in
+read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             written
+kd_stop, kd_gen, dropped regions, flush
+compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     written
+compressed weights, all-zero kernel               top_wcomp_i8, top_kzero (fc, dm)
+multi-pass layers with and without prefetch       top_kpass_pf, top_kpass_nopf,        written
+                                                  top_kpath_pf, top_kpath_nopf
+random compressed chains (INT8 and INT16, every   top_kpath_rand_s1, _s2 (fc, dm)      written
+density, prefetch eligible or not)
+abort during a prefetch, immediate restart        top_kpath_abort_pf (fc, dm)          written
+format errors through lsn_npu with capture        top_kfmt_padb, _padv, _padw, _past,  written
+                                                  _short (fc, dm)
+compressed load: <= 40% of the dense bytes and    top_perf_kernel (fc, make perf)      written
+<= 45% of the dense load's cycles; MAC-active
+>= 90% on a two-pass layer with prefetch
+================================================  ===================================  =======
+
+The kernel-loader cases drive the records of ``tb_kmem_loader.sv`` (layer with
+INT8, WCOMP, KERNEL_BYTES and KERNEL_BASE; command cycles with ``pass_start``
+and/or ``kp_start``; kernel streams offered beat by beat with ``kd_gen``,
+dropped at ``kd_stop`` or a format error) and compare the log in
+``kload_ref.py``: the writes of each kernel pass in order (slice, enables,
+address, ``kw_half``, data; biases with ``bias_bank``), the bank image by the
+placement rule, the beats of the part taken, ``kd_stop`` after a part that
+ends before its region, ``kl_kend`` at each part's end, zlib.crc32 of the
+parts, ``kl_pass_done`` cycle by cycle from the commands and the ends of the
+loads, ``kf_ev`` once with its address, and for the rate case the load cycles
+against max(chunks, beats) plus a latency allowance of 32 cycles. The
+top-level tests observe the loader through ``dv/tests/lsn_kload_probe.sv``
+(kernel-pass starts alone or with their pass, last writes, beats taken) for
+the prefetch checks and the load-cycle figure; every result comes from the
+scoreboard and the Python golden path.
+
 Partition boundary cells
 ------------------------
 
