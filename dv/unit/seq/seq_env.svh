@@ -546,8 +546,8 @@ end
 int kp_k = 0;  // kernel passes started in the running layer
 int kp_pass = 0;  // passes started in the running layer
 int n_kp_checked = 0;
-longint kp_t[$];  // cycles of the kernel-pass starts of the running layer
-longint ps_t[$];  // cycles of the pass starts of the running layer
+longint kpk_cyc[$];  // cycles of the kernel-pass starts of the running layer
+longint kps_cyc[$];  // cycles of the pass starts of the running layer
 always @(posedge clk) begin
   if (!rst_n) begin
     kp_k = 0;
@@ -556,17 +556,17 @@ always @(posedge clk) begin
     if (layer_start) begin
       kp_k = 0;
       kp_pass = 0;
-      kp_t.delete();
-      ps_t.delete();
+      kpk_cyc.delete();
+      kps_cyc.delete();
     end
     if (pass_start) begin
-      ps_t.push_back(cyc);
+      kps_cyc.push_back(cyc);
       kp_pass++;
     end
     if (kp_start) begin
       logic [15:0] t;
       t = layer_cfg[LC_TAG+:16];
-      kp_t.push_back(cyc);
+      kpk_cyc.push_back(cyc);
       if (!by_tag.exists(t)) fail($sformatf("kp_start with unknown tag 0x%04h", t));
       else begin
         int idx;
