@@ -18,7 +18,8 @@
 // WCOMP region from kl_kend): no kp_start while a kernel pass loads; with
 // prefetch the next kernel pass starts at most KP_LATE cycles after it may
 // (the running kernel loaded and counted, the previous command set up) and
-// it writes the half the running pass does not read; a pass that starts
+// it writes the half the running pass does not read (unless the pass ended
+// first, its four done levels high); a pass that starts
 // without a kernel pass had its kernel prefetched; mid-pass prefetches
 // happen. Then aborts (software and fault) while a prefetch loads, each
 // followed at once by the next queued chain, which must start again from
@@ -45,6 +46,7 @@ longint km_ps = -1;  // cycle of the last pass_start
 longint km_ok = -1;  // first cycle the prefetch of the next kernel pass may start
 bit km_pf = 1'b0;  // the running layer prefetches
 bit km_last = 1'b1;  // the running pass is the layer's last
+bit km_ended = 1'b0;  // the running pass's four done levels were high after the blank
 longint km_kpt = -1;  // cycle of the last kp_start
 
 // WCOMP part end: a random 16-byte multiple above the previous end, below
@@ -84,9 +86,12 @@ always @(posedge clk)
           km_kend_end <= next_kend(kl_kend, layer_cfg[LC_KBYTES+:32], kp_last ? 1 : 2);
         else km_kend_end <= kp_koff + kp_kbytes;
       end else if (pass_start) begin
-        // the prefetched kernel becomes the running pass's
-        if (left != 0 && tgt) tgt = 1'b0;
-        else cur = nxt;
+        // the prefetched kernel becomes the running pass's: its done flag, or the
+        // load in progress, which now counts for the running pass (not loaded yet)
+        if (left != 0 && tgt) begin
+          tgt = 1'b0;
+          cur = 1'b0;
+        end else cur = nxt;
         if (left == 0 && nxt) n_pf_none++;
         nxt = 1'b0;
       end
@@ -121,9 +126,10 @@ always @(posedge clk)
     if (pass_start) begin
       logic [15:0] t;
       t = layer_cfg[LC_TAG+:16];
-      km_ps   <= cyc;
-      km_ok   <= -1;
-      km_last <= pass_cfg[PC_LAST];
+      km_ps    <= cyc;
+      km_ok    <= -1;
+      km_ended <= 1'b0;
+      km_last  <= pass_cfg[PC_LAST];
       if (by_tag.exists(t)) km_pf <= kpq[dv[by_tag[t]].kp_base].pf;
     end
     if (kp_start) begin
@@ -139,8 +145,13 @@ always @(posedge clk)
       // the running pass's kernel pass is the last started: the next one is due
       longint may;
       if (km_ok < 0 && km_cur && cyc > km_ps + LSN_BND_DONE_LAT) km_ok <= cyc;
+      // the pass ends once its four levels are high: no prefetch is due then (the
+      // next kernel pass starts with the next pass_start)
+      if (cyc > km_ps + LSN_BND_DONE_LAT && km_cur && idp_pass_done && pre_pass_done &&
+          wd_pass_done)
+        km_ended <= 1'b1;
       may = (km_ok < 0) ? -1 : ((km_ok > km_kpt + KP_SETUP) ? km_ok : km_kpt + KP_SETUP);
-      if (may >= 0 && cyc == may + KP_LATE)
+      if (may >= 0 && cyc == may + KP_LATE && !km_ended)
         fail($sformatf(
              "no prefetch of kernel pass %0d by cycle %0d (running kernel loaded in %0d)",
              kp_k,
