@@ -307,6 +307,13 @@ longint k_old_hi = -2;
 int k_extra_ar = 0;  // ARs in the dropped region after the stop or start
 int n_kstop = 0;
 int n_kpass = 0;
+// the region a kp_start replaced: its beats may still show, with their old
+// generation, until the cycle after the kp_start (the client is cleared in the
+// cycle after it: read DMA page, kd_gen)
+beat_t k_old_beats[$];
+longint k_old_until = -1;
+bit k_old_gen = 1'b0;
+int n_kold = 0;
 
 // memory model state, per ID
 bit m_busy[16];
@@ -422,8 +429,10 @@ function automatic void set_layer(longint kbase, longint in_base, longint in_str
 endfunction
 
 // expectations and pass_cfg of a pass; the caller pulses pass_start
-function automatic void set_pass(int idx, longint koff, longint kbytes, bit resid,
-                                 int drop_pct = 0);
+// with_kernel = 0: a pass that starts without its kernel pass (prefetched): the
+// kernel region in progress is left as it is
+function automatic void set_pass(int idx, longint koff, longint kbytes, bit resid, int drop_pct = 0,
+                                 bit with_kernel = 1'b1);
   pass_cfg = '0;
   pass_cfg[PC_IDX+:PC_IDX_W] = 10'(idx);
   pass_cfg[PC_KOFF+:PC_KOFF_W] = koff[31:0];
@@ -431,12 +440,14 @@ function automatic void set_pass(int idx, longint koff, longint kbytes, bit resi
   pass_cfg[PC_FIRST] = (idx == 0);
   pass_cfg[PC_RESID] = resid;
   last_start_cyc = cyc + 2;  // rd_idle may stay high until the streams start
-  exp_bursts[1].delete();
-  exp_beats[1].delete();
-  add_region(1, cfg_kbase + koff, kbytes);
-  kp_koff   = koff[31:0];
-  kp_kbytes = kbytes[31:0];
-  k_preset  = 1'b1;
+  if (with_kernel) begin
+    exp_bursts[1].delete();
+    exp_beats[1].delete();
+    add_region(1, cfg_kbase + koff, kbytes);
+    kp_koff   = koff[31:0];
+    kp_kbytes = kbytes[31:0];
+    k_preset  = 1'b1;
+  end
   if (!resid) begin
     for (int g = 0; g < 8; g++) begin
       exp_bursts[2+g].delete();
@@ -913,7 +924,21 @@ task automatic clients();
     fail("dsc_valid with no descriptor beat expected");
   end
   // kernel
-  if (kd_valid && kd_ready) begin
+  if (kd_valid && kd_ready && cyc <= k_old_until && kd_gen === k_old_gen &&
+      k_old_beats.size() != 0) begin
+    beat_t b;
+    b = k_old_beats.pop_front();
+    n_kold++;
+    if (kd_data !== beat_data(b.addr))
+      fail($sformatf(
+           "kernel beat of the replaced region at %010h: data %h expected %h",
+           b.addr,
+           kd_data,
+           beat_data(
+               b.addr
+           )
+           ));
+  end else if (kd_valid && kd_ready) begin
     if (!(grace && exp_beats[1].size() == 0)) begin
       check_beat(1, kd_data, kd_last, "kernel");
       if (kd_gen !== k_gen_exp)
@@ -945,6 +970,9 @@ task automatic clients();
         k_old_hi   = cl_hi[1];
         k_extra_ar = 0;
       end
+      k_old_beats = exp_beats[1];
+      k_old_until = cyc + 1;
+      k_old_gen   = k_gen_exp;
       exp_beats[1].delete();
       exp_bursts[1].delete();
       add_region(1, cfg_kbase + longint'(kp_koff), longint'(kp_kbytes));
