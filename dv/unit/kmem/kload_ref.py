@@ -20,8 +20,8 @@ Cases:
          (dense INT16, dense INT8 and compressed), each with its address; the layer
          is flushed after the error and the next one loads normally
   rate   compressed passes at 0%, 25%, 50% and 100% density with kd_valid always high:
-         load cycles at most max(chunks, beats) + RATE_SLACK (one beat per cycle in,
-         one chunk per cycle out)
+         load cycles at most max(chunks, beats + END_SLACK) + RATE_SLACK (one chunk per
+         cycle out; one beat per cycle in but for the page's end-of-part allowance)
 """
 import os
 import sys
@@ -34,6 +34,8 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import lsn_wcomp as wc  # noqa: E402
 
 RATE_SLACK = 32  # latency allowance per kernel pass: multiplies, header, extract, output stages
+END_SLACK = 35  # the page's figure: near a part's end the look-ahead shrinks, at most about 35
+# cycles more than the beat count for a part (kernel memory page, Rates)
 
 
 def ceil_div(a, b):
@@ -585,8 +587,6 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
                             f"{fmt_exp(e)}")
                 break
         errs += check_image(ktag, lay, k, [(g[0],) + g[2:] for g in mine], half)
-        if mine:
-            load_end.append((t0, max(g[1] for g in mine) + 1, i))
         # bytes: the part, exactly
         part = lay.parts[k]
         crc = zlib.crc32(bytes(part), crc)
@@ -594,6 +594,14 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
         tk = [t for t in taken if t0 <= t[0] < t1]
         cur = [t for t in tk if t[1] == 1]
         nbeats = len(part) // bpb
+        # the end of the load sets its pass's done flag: the cycle after the last write;
+        # a compressed part in the later of that and the fourth cycle after the handshake
+        # of its last beat (kernel memory page, done levels)
+        if mine:
+            end = max(g[1] for g in mine) + 1
+            if lay.wcomp and len(cur) >= nbeats and nbeats:
+                end = max(end, cur[nbeats - 1][0] + 4)
+            load_end.append((t0, end, i))
         # beats of the region offered after the part's end are taken and dropped while
         # the loader is not loading (until kd_stop takes effect): at least the part's
         # beats are taken; that only the part's bytes are used is checked by the writes,
@@ -624,12 +632,12 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
         if plan.get("rate") and mine:
             nbc, nwc = lay.chunks(k)
             cyc = load_end[-1][1] - t0
-            bound = max(nbc + nwc, nbeats) + RATE_SLACK
+            bound = max(nbc + nwc, nbeats + END_SLACK) + RATE_SLACK
             stats.append(f"{ktag}: {nbc + nwc} chunks, {nbeats} beats, load {cyc} cycles "
                          f"(bound {bound})")
             if cyc > bound:
-                errs.append(f"{ktag}: load took {cyc} cycles, bound max(chunks, beats) + "
-                            f"{RATE_SLACK} = {bound}")
+                errs.append(f"{ktag}: load took {cyc} cycles, bound max(chunks, beats + "
+                            f"{END_SLACK}) + {RATE_SLACK} = {bound}")
     # stale beats: taken (T with gen 0) is fine, never written: covered by the write counts
     if nt and err is None:
         errs.append(f"{tag}: a beat was never taken (cycle {nt[0][1]}) and no kd_stop came")

@@ -307,13 +307,9 @@ longint k_old_hi = -2;
 int k_extra_ar = 0;  // ARs in the dropped region after the stop or start
 int n_kstop = 0;
 int n_kpass = 0;
-// the region a kp_start replaced: its beats may still show, with their old
-// generation, until the cycle after the kp_start (the client is cleared in the
-// cycle after it: read DMA page, kd_gen)
-beat_t k_old_beats[$];
-longint k_old_until = -1;
-bit k_old_gen = 1'b0;
-int n_kold = 0;
+// no kernel beat is shown from the kp_start cycle until the client's clear two
+// cycles later (read DMA page, kd_gen)
+longint k_quiet_until = -1;
 
 // memory model state, per ID
 bit m_busy[16];
@@ -924,21 +920,9 @@ task automatic clients();
     fail("dsc_valid with no descriptor beat expected");
   end
   // kernel
-  if (kd_valid && kd_ready && cyc <= k_old_until && kd_gen === k_old_gen &&
-      k_old_beats.size() != 0) begin
-    beat_t b;
-    b = k_old_beats.pop_front();
-    n_kold++;
-    if (kd_data !== beat_data(b.addr))
-      fail($sformatf(
-           "kernel beat of the replaced region at %010h: data %h expected %h",
-           b.addr,
-           kd_data,
-           beat_data(
-               b.addr
-           )
-           ));
-  end else if (kd_valid && kd_ready) begin
+  if (kd_valid && (kp_start || cyc <= k_quiet_until))
+    fail("kd_valid from a kp_start cycle until the kernel client's clear two cycles later");
+  if (kd_valid && kd_ready) begin
     if (!(grace && exp_beats[1].size() == 0)) begin
       check_beat(1, kd_data, kd_last, "kernel");
       if (kd_gen !== k_gen_exp)
@@ -970,14 +954,12 @@ task automatic clients();
         k_old_hi   = cl_hi[1];
         k_extra_ar = 0;
       end
-      k_old_beats = exp_beats[1];
-      k_old_until = cyc + 1;
-      k_old_gen   = k_gen_exp;
       exp_beats[1].delete();
       exp_bursts[1].delete();
       add_region(1, cfg_kbase + longint'(kp_koff), longint'(kp_kbytes));
     end
     k_preset = 1'b0;
+    k_quiet_until = cyc + 2;
     k_gen_exp = !k_gen_exp;
     k_taken = 0;
     k_stop_sent = 1'b0;

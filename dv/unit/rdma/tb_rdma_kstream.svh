@@ -19,9 +19,8 @@
 // no read past KERNEL_BYTES), beats exact and in order, kd_last on the
 // region's last beat, kd_gen flipped by every kp_start and cleared by flush,
 // no kd_valid from the cycle after kd_stop, at most two ARs after a stop or a
-// dropping start and none of their data delivered (a beat of the replaced
-// region is accepted with its old generation only up to the cycle after the
-// kp_start, where the page clears the client), rd_idle at the end.
+// dropping start and none of their data delivered, no kernel beat from a
+// kp_start cycle until the client's clear two cycles later, rd_idle at the end.
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=kstream.
 // ----------------------------------------------------------------------------
@@ -145,8 +144,7 @@ task automatic test_kstream();
     wait_cond_pass(300000, $sformatf("layer %0d groups", li));
     wait_idle(300000, $sformatf("layer %0d", li));
   end
-  $display("%s: %0d kernel passes, %0d kd_stop, %0d beats of a replaced region after its kp_start",
-           NAME, n_kpass, n_kstop, n_kold);
+  $display("%s: %0d kernel passes, %0d kd_stop", NAME, n_kpass, n_kstop);
   if (n_kstop < 10) fail($sformatf("only %0d kernel regions stopped by kd_stop", n_kstop));
   finish_test();
 endtask
