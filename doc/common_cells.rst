@@ -230,10 +230,23 @@ rdata[WIDTH], scan_en``, MBIST bus. ``en & we`` writes, ``en & ~we`` reads.
 lsn_ram_1r1w
 ~~~~~~~~~~~~
 
-``#(DEPTH, WIDTH, MB_ID)``: ``clk, rd_en, rd_addr[AW], rd_data[WIDTH],
-wr_en, wr_addr[AW], wr_data[WIDTH], scan_en``, MBIST bus. One read and one
-write per cycle. While selected by MBIST, a raw write uses the write port
-and a raw read the read port.
+``#(DEPTH, WIDTH, MB_ID, NCP)``: ``clk, rd_en[NCP], rd_addr[NCP*AW],
+rd_data[WIDTH], wr_en[NCP], wr_addr[NCP*AW], wr_data[NCP*WIDTH], scan_en``,
+MBIST bus. One read and one write per cycle. While selected by MBIST, a raw
+write uses the write port and a raw read the read port.
+
+Port copies: ``NCP`` (default 1, a power of two) equal copies of every port
+input, for a RAM whose tiles would otherwise all hang on one address or
+enable net: the user drives each copy from its own register (kept apart in
+synthesis), and copy k serves the addresses ``k*DEPTH/NCP`` to
+``(k+1)*DEPTH/NCP - 1``: with ``LSN_ASAP7`` it drives those tile rows only
+(the tile rows must be a multiple of ``NCP``), and the behavioural array
+takes each access from the copy that the upper address bits of copy 0
+select, so a copy that differs shows in simulation too. The MBIST
+multiplexer is repeated per copy. The bound checker checks the same-address
+rule on every copy and that the copies are equal (enables always, addresses
+while enabled). ``lsn_ram_1r1w_ecc`` passes ``NCP`` on, with one encoder
+per write copy; its read pipeline and ``inj_done`` follow copy 0.
 
 Technology mapping
 ~~~~~~~~~~~~~~~~~~
@@ -255,7 +268,7 @@ ones): ``fakeregfile_128x64``, ``fakeregfile_64x64``,
 ``fakeram7_2048x39`` for 4,096 x 137 (8 macros) and 4,096 x 22 (2),
 ``fakeram7_256x32`` for 1,024 x 137 (20) and 1,024 x 22 (4), and
 ``fakeregfile_128x64`` for 256 x 137 (6) and 4,096-entry tracker words
-(32). The simulation models of these macros are in ``rtl/common/asap7``
+(32, driven by 8 port copies of four tiles each). The simulation models of these macros are in ``rtl/common/asap7``
 (written for this project; a read returns the stored word one cycle later,
 a write stores the whole word, the output holds otherwise).
 
@@ -302,9 +315,10 @@ ECC RAM wrappers
 addr[AW], wdata[DATA_W], rvalid, rdata[DATA_W], ce, ue, raddr[AW],
 inj_ecc[1:0], inj_done, scan_en``, MBIST bus.
 
-``lsn_ram_1r1w_ecc #(DEPTH, DATA_W, MB_ID)``: ``clk, rst_n, rd_en,
-rd_addr[AW], rvalid, rdata[DATA_W], ce, ue, raddr[AW], wr_en, wr_addr[AW],
-wdata[DATA_W], inj_ecc[1:0], inj_done, scan_en``, MBIST bus.
+``lsn_ram_1r1w_ecc #(DEPTH, DATA_W, MB_ID, NCP)``: ``clk, rst_n,
+rd_en[NCP], rd_addr[NCP*AW], rvalid, rdata[DATA_W], ce, ue, raddr[AW],
+wr_en[NCP], wr_addr[NCP*AW], wdata[NCP*DATA_W], inj_ecc[1:0], inj_done,
+scan_en``, MBIST bus (port copies as for ``lsn_ram_1r1w``).
 
 Composition: ``lsn_secded_enc`` on the write data, the raw RAM of width
 DATA_W + CHK_W with the same MB_ID, a codeword register, ``lsn_secded_dec``.

@@ -575,17 +575,20 @@ their timing.
   lsn_ram_1p     #(DEPTH, WIDTH, MB_ID) (clk, en, we, addr, wdata, rdata, scan_en,
                                          mbist_en, mbist_id, mbist_addr, mbist_we,
                                          mbist_wdata, mbist_rdata)
-  lsn_ram_1r1w   #(DEPTH, WIDTH, MB_ID) (clk, rd_en, rd_addr, rd_data, wr_en, wr_addr,
-                                         wr_data, scan_en, mbist_*)
+  lsn_ram_1r1w   #(DEPTH, WIDTH, MB_ID, NCP) (clk, rd_en, rd_addr, rd_data, wr_en,
+                                              wr_addr, wr_data, scan_en, mbist_*)
+                 // NCP (default 1) equal copies of every port input (common
+                 // cells page, lsn_ram_1r1w)
   lsn_secded_enc #(DATA_W) (data[DATA_W], code[DATA_W+CHK_W])   // code = {check, data}
   lsn_secded_dec #(DATA_W) (code, data, syndrome, ce, ue)       // combinational
   lsn_ram_1p_ecc #(DEPTH, DATA_W, MB_ID) (clk, rst_n, en, we, addr, wdata,
                                           rvalid, rdata, ce, ue, raddr,
                                           inj_ecc[1:0], inj_done, scan_en, mbist_*)
                  // rvalid, rdata (corrected), ce, ue and raddr two cycles after a read
-  lsn_ram_1r1w_ecc #(DEPTH, DATA_W, MB_ID) (clk, rst_n, rd_en, rd_addr, rvalid, rdata,
-                                            ce, ue, raddr, wr_en, wr_addr, wdata,
-                                            inj_ecc[1:0], inj_done, scan_en, mbist_*)
+  lsn_ram_1r1w_ecc #(DEPTH, DATA_W, MB_ID, NCP) (clk, rst_n, rd_en, rd_addr, rvalid,
+                                                 rdata, ce, ue, raddr, wr_en, wr_addr,
+                                                 wdata, inj_ecc[1:0], inj_done,
+                                                 scan_en, mbist_*)
   lsn_crc32      #(DATA_W) (clk, rst_n, init, en, data[DATA_W], be[DATA_W/8], crc[32])
                  // bytes in ascending order, byte k = data[8k+7:8k]; be holds
                  // contiguous ones from bit 0; crc equals zlib.crc32 of every byte

@@ -26,7 +26,12 @@ Storage
 The write port takes ``trk_wr_*`` every cycle it is valid (no back-pressure)
 into a write register (enable, address, line); the RAM writes the entry in
 the next cycle. Reads go through a read register the same way (below), so
-reads and writes reach the RAM in the order the tracker took them.
+reads and writes reach the RAM in the order the tracker took them. The read
+and write registers have 8 identical copies (``NCP`` = 8 of the RAM
+wrapper, common cells page): with the platform's macros the RAM is 32
+``fakeregfile_128x64`` tiles, and each copy drives the four tiles of one
+eighth of the entries, so no register drives the address or enable pins of
+all 32.
 ROWS equals the largest H, so no entry of a map is overwritten within a
 layer and every start stays valid for resident passes.
 

@@ -1,27 +1,42 @@
 // lsn_ram_1r1w_chk: bound checker of lsn_ram_1r1w.
 // A functional read of the address written in the same cycle returns
 // undefined data; no unit may issue one (MBIST and scan cycles excluded).
+// With NCP port copies the rule holds for every copy, and the copies are
+// equal (the wrapper's contract: copy k serves its share of the addresses).
 // The RAM has no reset: the check runs at every clock edge.
 module lsn_ram_1r1w_chk #(
-    parameter int AW = 8
+    parameter int AW  = 8,
+    parameter int NCP = 1
 ) (
-    input logic          clk,
-    input logic          rd_en,
-    input logic [AW-1:0] rd_addr,
-    input logic          wr_en,
-    input logic [AW-1:0] wr_addr,
-    input logic          scan_en,
-    input logic          mb_sel
+    input logic              clk,
+    input logic [   NCP-1:0] rd_en,
+    input logic [NCP*AW-1:0] rd_addr,
+    input logic [   NCP-1:0] wr_en,
+    input logic [NCP*AW-1:0] wr_addr,
+    input logic              scan_en,
+    input logic              mb_sel
 );
 
-  a_same_addr :
-  assert property (@(posedge clk) !(rd_en && wr_en && !scan_en && !mb_sel && rd_addr == wr_addr))
-  else $error("lsn_ram_1r1w: read and write of the same address in one cycle");
+  for (genvar k = 0; k < NCP; k++) begin : g_k
+    a_same_addr :
+    assert property (@(posedge clk) !(rd_en[k] && wr_en[k] && !scan_en && !mb_sel &&
+                                      rd_addr[k*AW+:AW] == wr_addr[k*AW+:AW]))
+    else $error("lsn_ram_1r1w: read and write of the same address in one cycle");
+
+    if (k > 0) begin : g_eq
+      a_copies_equal :
+      assert property (@(posedge clk) rd_en[k] == rd_en[0] && wr_en[k] == wr_en[0] &&
+                       (!rd_en[0] || rd_addr[k*AW+:AW] == rd_addr[AW-1:0]) &&
+                       (!wr_en[0] || wr_addr[k*AW+:AW] == wr_addr[AW-1:0]))
+      else $error("lsn_ram_1r1w: port copy %0d differs from copy 0", k);
+    end
+  end
 
 endmodule
 
 bind lsn_ram_1r1w lsn_ram_1r1w_chk #(
-    .AW(AW)
+    .AW (AW),
+    .NCP(NCP)
 ) u_lsn_ram_1r1w_chk (
     .clk    (clk),
     .rd_en  (rd_en),

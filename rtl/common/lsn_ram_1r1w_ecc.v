@@ -13,39 +13,42 @@
 //           (inj_ecc[1] set); inj_done is high in that cycle.
 // Test:     scan_en suppresses accesses; MBIST (mbist_id == MB_ID) reaches
 //           the raw codeword and raises no rvalid.
+// Copies:   NCP equal copies of the port inputs, one encoder per write copy
+//           (lsn_ram_1r1w, Copies); the read pipeline follows copy 0.
 // ----------------------------------------------------------------------------
 module lsn_ram_1r1w_ecc #(
     parameter integer DEPTH  = 256,
     parameter integer DATA_W = 128,
-    parameter integer MB_ID  = 0
+    parameter integer MB_ID  = 0,
+    parameter integer NCP    = 1    // port copies (a power of two)
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    // read port
-    input  wire                     rd_en,
-    input  wire [$clog2(DEPTH)-1:0] rd_addr,
+    input  wire                         clk,
+    input  wire                         rst_n,
+    // read port (NCP copies)
+    input  wire [              NCP-1:0] rd_en,
+    input  wire [NCP*$clog2(DEPTH)-1:0] rd_addr,
     // read result, two cycles after the read
-    output wire                     rvalid,
-    output wire [       DATA_W-1:0] rdata,
-    output wire                     ce,
-    output wire                     ue,
-    output wire [$clog2(DEPTH)-1:0] raddr,
-    // write port
-    input  wire                     wr_en,
-    input  wire [$clog2(DEPTH)-1:0] wr_addr,
-    input  wire [       DATA_W-1:0] wdata,
+    output wire                         rvalid,
+    output wire [           DATA_W-1:0] rdata,
+    output wire                         ce,
+    output wire                         ue,
+    output wire [    $clog2(DEPTH)-1:0] raddr,
+    // write port (NCP copies)
+    input  wire [              NCP-1:0] wr_en,
+    input  wire [NCP*$clog2(DEPTH)-1:0] wr_addr,
+    input  wire [       NCP*DATA_W-1:0] wdata,
     // error injection
-    input  wire [              1:0] inj_ecc,
-    output wire                     inj_done,
+    input  wire [                  1:0] inj_ecc,
+    output wire                         inj_done,
     // test
-    input  wire                     scan_en,
+    input  wire                         scan_en,
     // MBIST bus
-    input  wire                     mbist_en,
-    input  wire [              7:0] mbist_id,
-    input  wire [             15:0] mbist_addr,
-    input  wire                     mbist_we,
-    input  wire [            143:0] mbist_wdata,
-    output wire [            143:0] mbist_rdata
+    input  wire                         mbist_en,
+    input  wire [                  7:0] mbist_id,
+    input  wire [                 15:0] mbist_addr,
+    input  wire                         mbist_we,
+    input  wire [                143:0] mbist_wdata,
+    output wire [                143:0] mbist_rdata
 );
 
   `include "lsn_defs.vh"
@@ -63,44 +66,52 @@ module lsn_ram_1r1w_ecc #(
 
   localparam [LSN_MB_ID_W-1:0] MY_ID = MB_ID[LSN_MB_ID_W-1:0];
 
-  wire              mb_sel;  // MBIST owns the RAM this cycle
-  wire              rd_fn;  // functional read
-  wire              wr_fn;  // functional write
-  wire [CODE_W-1:0] code_enc;
-  wire [CODE_W-1:0] inj_mask;
-  wire [CODE_W-1:0] code_wr;
-  wire [CODE_W-1:0] code_rd;
-  reg               rd_s1;  // a read is in the SRAM stage
-  reg  [    AW-1:0] raddr_s1;
-  reg               rvalid_s2;  // the decode stage holds a read
-  reg  [    AW-1:0] raddr_s2;
-  reg  [CODE_W-1:0] code_s2;
-  wire              dec_ce;
-  wire              dec_ue;
-  wire [ CHK_W-1:0] unused_syndrome;  // the wrapper reports ce/ue only
+  wire                  mb_sel;  // MBIST owns the RAM this cycle
+  wire                  rd_fn;  // functional read
+  wire                  wr_fn;  // functional write
+  wire [    CODE_W-1:0] inj_mask;
+  wire [NCP*CODE_W-1:0] code_wr;
+  wire [    CODE_W-1:0] code_rd;
+  reg                   rd_s1;  // a read is in the SRAM stage
+  reg  [        AW-1:0] raddr_s1;
+  reg                   rvalid_s2;  // the decode stage holds a read
+  reg  [        AW-1:0] raddr_s2;
+  reg  [    CODE_W-1:0] code_s2;
+  wire                  dec_ce;
+  wire                  dec_ue;
+  wire [     CHK_W-1:0] unused_syndrome;  // the wrapper reports ce/ue only
 
   assign mb_sel = mbist_en & (mbist_id == MY_ID);
-  assign rd_fn  = rd_en & ~scan_en & ~mb_sel;
-  assign wr_fn  = wr_en & ~scan_en & ~mb_sel;
+  assign rd_fn = rd_en[0] & ~scan_en & ~mb_sel;
+  assign wr_fn = wr_en[0] & ~scan_en & ~mb_sel;
 
   // ---------------------------------------------------------------- write path
-  lsn_secded_enc #(
-      .DATA_W(DATA_W)
-  ) u_enc (
-      .data(wdata),
-      .code(code_enc)
-  );
-
   assign inj_mask = inj_ecc[1] ? {{(CODE_W - 2) {1'b0}}, 2'b11} :
       inj_ecc[0] ? {{(CODE_W - 1) {1'b0}}, 1'b1} : {CODE_W{1'b0}};
-  assign code_wr = code_enc ^ inj_mask;
   assign inj_done = wr_fn & (|inj_ecc);
+
+  genvar gk;
+  generate
+    for (gk = 0; gk < NCP; gk = gk + 1) begin : g_k
+      wire [CODE_W-1:0] code_enc;
+
+      lsn_secded_enc #(
+          .DATA_W(DATA_W)
+      ) u_enc (
+          .data(wdata[gk*DATA_W+:DATA_W]),
+          .code(code_enc)
+      );
+
+      assign code_wr[gk*CODE_W+:CODE_W] = code_enc ^ inj_mask;
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- RAM
   lsn_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(CODE_W),
-      .MB_ID(MB_ID)
+      .MB_ID(MB_ID),
+      .NCP  (NCP)
   ) u_ram (
       .clk        (clk),
       .rd_en      (rd_en),
@@ -131,7 +142,7 @@ module lsn_ram_1r1w_ecc #(
 
   always @(posedge clk) begin
     if (rd_fn) begin
-      raddr_s1 <= rd_addr;
+      raddr_s1 <= rd_addr[AW-1:0];
     end
     if (rd_s1) begin
       raddr_s2 <= raddr_s1;

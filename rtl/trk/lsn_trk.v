@@ -72,6 +72,7 @@ module lsn_trk #(
   localparam integer DEPTH = ROWS * LSN_MAX_GROUPS;
   localparam integer EA_W = $clog2(DEPTH);  // entry address
   localparam integer ROW_W = 10;  // keep_row, started count
+  localparam integer RAM_CP = 8;  // RAM port register copies (32 macro tiles)
 
   generate
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
@@ -120,15 +121,18 @@ module lsn_trk #(
   // write reaches the RAM after it, and a read never meets the write of its
   // entry in the same cycle (the idp does not read an entry in the cycle it
   // is written, and a tail lookup only follows the entry's write).
+  // The port registers have RAM_CP identical copies, each driving the macro
+  // tiles of one eighth of the entries (lsn_ram_1r1w, Copies), so that no
+  // register drives all 32 tiles; they are kept apart in synthesis.
   wire issue;  // tail lookup this cycle
   wire id_rd;  // idp read accepted this cycle
   wire rd_en_d;
   wire [EA_W-1:0] rd_addr_d;
-  reg rd_en_q;
-  reg [EA_W-1:0] rd_addr_q;
-  reg wr_en_q;
-  reg [EA_W-1:0] wr_addr_q;
-  reg [LA_W-1:0] wr_data_q;
+  wire [RAM_CP-1:0] rd_en_q;  // RAM port registers, RAM_CP copies
+  wire [RAM_CP*EA_W-1:0] rd_addr_q;
+  wire [RAM_CP-1:0] wr_en_q;
+  wire [RAM_CP*EA_W-1:0] wr_addr_q;
+  wire [RAM_CP*LA_W-1:0] wr_data_q;
   wire ram_rvalid;
   wire [LA_W-1:0] ram_rdata;
   wire ram_ce;
@@ -148,30 +152,52 @@ module lsn_trk #(
   assign rd_en_d   = issue | id_rd;
   assign rd_addr_d = issue ? {keep_q[8:0], 3'd0} : {rd_row, rd_grp};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_en_q <= 1'b0;
-      wr_en_q <= 1'b0;
-    end else begin
-      rd_en_q <= rd_en_d;
-      wr_en_q <= trk_wr_valid;
-    end
-  end
+  // keep: identical copies, one per group of tiles, each in its own block;
+  // synthesis must not merge them
+  genvar gk;
+  generate
+    for (gk = 0; gk < RAM_CP; gk = gk + 1) begin : g_port
+      reg            rd_en_k_q;
+      reg            wr_en_k_q;
+      reg [EA_W-1:0] rd_addr_k_q;
+      reg [EA_W-1:0] wr_addr_k_q;
+      reg [LA_W-1:0] wr_data_k_q;
 
-  always @(posedge clk) begin
-    if (rd_en_d) begin
-      rd_addr_q <= rd_addr_d;
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rd_en_k_q <= 1'b0;
+          wr_en_k_q <= 1'b0;
+        end else begin
+          rd_en_k_q <= rd_en_d;
+          wr_en_k_q <= trk_wr_valid;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rd_en_d) begin
+          rd_addr_k_q <= rd_addr_d;
+        end
+        if (trk_wr_valid) begin
+          wr_addr_k_q <= {trk_wr_row, trk_wr_grp};
+          wr_data_k_q <= trk_wr_line;
+        end
+      end
+
+      assign rd_en_q[gk]              = rd_en_k_q;
+      assign wr_en_q[gk]              = wr_en_k_q;
+      assign rd_addr_q[gk*EA_W+:EA_W] = rd_addr_k_q;
+      assign wr_addr_q[gk*EA_W+:EA_W] = wr_addr_k_q;
+      assign wr_data_q[gk*LA_W+:LA_W] = wr_data_k_q;
     end
-    if (trk_wr_valid) begin
-      wr_addr_q <= {trk_wr_row, trk_wr_grp};
-      wr_data_q <= trk_wr_line;
-    end
-  end
+  endgenerate
 
   lsn_ram_1r1w_ecc #(
       .DEPTH (DEPTH),
       .DATA_W(LA_W),
-      .MB_ID (LSN_MB_ID_TRK)
+      .MB_ID (LSN_MB_ID_TRK),
+      .NCP   (RAM_CP)
   ) u_ram (
       .clk        (clk),
       .rst_n      (rst_n),
