@@ -2,7 +2,8 @@
 // A functional read of the address written in the same cycle returns
 // undefined data; no unit may issue one (MBIST and scan cycles excluded).
 // With NCP port copies the rule holds for every copy, and the copies are
-// equal (the wrapper's contract: copy k serves its share of the addresses).
+// equal (the wrapper's contract: copy k serves its share of the addresses)
+// from the first cycle with every enable low (after the users' reset).
 // The RAM has no reset: the check runs at every clock edge.
 module lsn_ram_1r1w_chk #(
     parameter int AW  = 8,
@@ -24,8 +25,17 @@ module lsn_ram_1r1w_chk #(
     else $error("lsn_ram_1r1w: read and write of the same address in one cycle");
 
     if (k > 0) begin : g_eq
+      // The copies are flops that may start unequal (no reset seen yet):
+      // the check is armed once every enable has been low in one cycle,
+      // which the users' reset gives.
+      logic armed = 1'b0;
+      always @(posedge clk) begin
+        if (rd_en == '0 && wr_en == '0) armed <= 1'b1;
+      end
+
       a_copies_equal :
-      assert property (@(posedge clk) rd_en[k] == rd_en[0] && wr_en[k] == wr_en[0] &&
+      assert property (@(posedge clk) disable iff (!armed)
+                       rd_en[k] == rd_en[0] && wr_en[k] == wr_en[0] &&
                        (!rd_en[0] || rd_addr[k*AW+:AW] == rd_addr[AW-1:0]) &&
                        (!wr_en[0] || wr_addr[k*AW+:AW] == wr_addr[AW-1:0]))
       else $error("lsn_ram_1r1w: port copy %0d differs from copy 0", k);
