@@ -525,6 +525,34 @@ clock, WC libraries only; outside the make target): the output ports met
 bank macro's write-data pin at -52.5 ps, an internal path that the flow's
 repair after the clock tree had not yet worked on in that database.
 
+Third layout: ``make pnr PART=lsn_part_macgrp PNR_CFG=dm PNR_CORES=3``
+(``nice -n 5``) on a clone of commit b8e2557 (source hash
+``1ce8ce024b7a``: the port delays referred to a reference flop of the
+partition, partitions page, Layout budgets), started at 16:51 UTC on
+2026-12-19, one layout on the machine with other engineers' simulations and
+lint beside it (load average 19 at the start, 25 to 32 during synthesis and
+floorplan). The SDC chose ``g_blk[0].u_mac.hand_row0_q[0]`` (the hand-off
+flop of ``hand_data[0]``, on the group's gated clock) as the reference flop.
+Figures of the flow's logs and metrics as the steps ended:
+
+* Synthesis: 22,567 cells (``synth_stat.txt``; the tree has changed since
+  the earlier runs' 22,799); Yosys 12 min 50 s wall (110 s of CPU).
+* Floorplan (``2_1_floorplan.json``): die 151.4 x 151.4 um, 22,929
+  standard cells (3,087 um2) and 16 macros (5,618 um2), utilization 0.402;
+  setup worst slack +324.4 ps at WC (ideal clocks, no wire), hold worst
+  -61.5 ps before any repair; 2 min 47 s.
+* Macro placement 7 min 48 s; tapcells and power grid 32 s; global
+  placement (``3_3_place_gp.json``) 17 min 26 s: 24,001 standard cells,
+  utilization 0.402; setup worst slack +99.5 ps at WC (placement
+  parasitics, ideal clocks; an accumulator of MAC block 3,
+  ``acc0_q[6][30]``), hold worst -43.7 ps (BC, output ports: the outputs
+  must hold 0.05 of the period after the edge and a flop's clock-to-output
+  at BC is about 56 ps with its wire). Outside the make target, on
+  ``3_3_place_gp.odb``: outputs +393.1 ps of setup at WC, inputs +253.2 ps
+  (a kernel-bank macro's ``ce_in``), input hold met at both corners.
+* Resizing 2 min 42 s, detailed placement 2 min 35 s (no violation; setup
+  +101.6 ps at WC, hold -43.7 ps).
+
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
 the BC corner then times the macros with that view was not checked.
