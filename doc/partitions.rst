@@ -375,14 +375,19 @@ design (asap7, clock 310 ps, the budgets of the table, both corners; OpenROAD
 0 (ideal) at both corners; after the flow's clock tree the input's launch
 and the output's capture move with the reference pin's propagated arrival
 at each corner (81.4 ps late and 73.2 ps early at WC, 40.0 ps and 36.8 ps at
-BC), and the flow's ``write_sdc`` keeps ``-reference_pin`` in every stage's
-SDC. OpenSTA takes the reference pin's arrival of the same kind as the data
-path (late for setup, early for hold). For an input that is the
-conservative edge; for an output it is not: the output's capture edge is
-the late arrival in a setup check and the early one in a hold check, so an
-output check is optimistic by the reference pin's early-late spread at the
-corner (8.2 ps of the gcd tree at WC). The flop-to-flop checks inside the
-partition have the usual early and late edges.
+BC; in the MAC group's clock-tree database 459.4 and 426.6 ps at WC, 291.1
+and 270.1 ps at BC), and the flow's ``write_sdc`` keeps ``-reference_pin``
+in every stage's SDC. OpenSTA takes the reference pin's arrival of the same kind as the data
+path: the late arrival in a setup check and the early one in a hold check,
+for inputs and outputs alike. Taken alone an output check is then
+optimistic by the reference pin's early-late spread and an input check
+pessimistic by it (MAC group after the clock tree: 32.8 ps at WC, 21.0 ps
+at BC); across a boundary the two cancel, since the sender's output check
+and the receiver's input check use the same kind of reference arrival: the
+sender's flop launches late and the receiver's flop captures early (setup),
+or the other way round (hold), as in the assembled block's own check of the
+whole path. The flop-to-flop checks inside the partition have the usual
+early and late edges.
 
 Earlier budgets: the first MAC-group layout, timed with the budgets counted
 from the clock port, missed setup on its outputs by 58.7 ps after the clock

@@ -552,6 +552,18 @@ Figures of the flow's logs and metrics as the steps ended:
   (a kernel-bank macro's ``ce_in``), input hold met at both corners.
 * Resizing 2 min 42 s, detailed placement 2 min 35 s (no violation; setup
   +101.6 ps at WC, hold -43.7 ps).
+* Clock tree and repair (``4_1_cts.json``) 4 min 47 s: 25,466 standard
+  cells with 1,107 hold buffers (295 hold violations before the repair),
+  setup worst +93.2 ps, hold worst +0.007 ps, no setup buffer. Outside the
+  make target, on ``4_cts.odb`` with propagated clocks and placement
+  parasitics, per corner: WC setup +93.2 ps (the accumulator above),
+  outputs +326.6 ps, inputs +225.4 ps; WC hold +49.7 ps, outputs
+  +103.9 ps, inputs +158.8 ps; BC setup outputs +483.9 ps; BC hold outputs
+  +0.0 ps (``hand_data[82]``, repaired to the margin), inputs +117.3 ps.
+  The reference flop's clock arrives at 459.4 ps (late) and 426.6 ps
+  (early) at WC, 291.1 and 270.1 ps at BC: the budgets follow each corner's
+  tree, where the fixed 450 ps of the second layout failed BC hold by
+  102.7 ps.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
