@@ -564,6 +564,10 @@ Figures of the flow's logs and metrics as the steps ended:
   (early) at WC, 291.1 and 270.1 ps at BC: the budgets follow each corner's
   tree, where the fixed 450 ps of the second layout failed BC hold by
   102.7 ps.
+* Global route and its repair (``5_1_grt.json``) 22 min 36 s: wire
+  length 189,706 um, no overflow left, no antenna violation; no setup
+  violation to repair, 44 hold buffers; 25,510 standard cells; setup worst
+  +26.5 ps, hold worst +0.009 ps (global-route parasitics).
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
