@@ -557,6 +557,50 @@ clock, WC libraries only; outside the make target): the output ports met
 bank macro's write-data pin at -52.5 ps, an internal path that the flow's
 repair after the clock tree had not yet worked on in that database.
 
+Third layout: ``make pnr PART=lsn_part_macgrp PNR_CFG=dm PNR_CORES=3``
+(``nice -n 5``) on a clone of commit b8e2557 (source hash
+``1ce8ce024b7a``: the port delays referred to a reference flop of the
+partition, partitions page, Layout budgets), started at 16:51 UTC on
+2026-12-19, one layout on the machine with other engineers' simulations and
+lint beside it (load average 19 at the start, 25 to 32 during synthesis and
+floorplan). The SDC chose ``g_blk[0].u_mac.hand_row0_q[0]`` (the hand-off
+flop of ``hand_data[0]``, on the group's gated clock) as the reference flop.
+Figures of the flow's logs and metrics as the steps ended:
+
+* Synthesis: 22,567 cells (``synth_stat.txt``; the tree has changed since
+  the earlier runs' 22,799); Yosys 12 min 50 s wall (110 s of CPU).
+* Floorplan (``2_1_floorplan.json``): die 151.4 x 151.4 um, 22,929
+  standard cells (3,087 um2) and 16 macros (5,618 um2), utilization 0.402;
+  setup worst slack +324.4 ps at WC (ideal clocks, no wire), hold worst
+  -61.5 ps before any repair; 2 min 47 s.
+* Macro placement 7 min 48 s; tapcells and power grid 32 s; global
+  placement (``3_3_place_gp.json``) 17 min 26 s: 24,001 standard cells,
+  utilization 0.402; setup worst slack +99.5 ps at WC (placement
+  parasitics, ideal clocks; an accumulator of MAC block 3,
+  ``acc0_q[6][30]``), hold worst -43.7 ps (BC, output ports: the outputs
+  must hold 0.05 of the period after the edge and a flop's clock-to-output
+  at BC is about 56 ps with its wire). Outside the make target, on
+  ``3_3_place_gp.odb``: outputs +393.1 ps of setup at WC, inputs +253.2 ps
+  (a kernel-bank macro's ``ce_in``), input hold met at both corners.
+* Resizing 2 min 42 s, detailed placement 2 min 35 s (no violation; setup
+  +101.6 ps at WC, hold -43.7 ps).
+* Clock tree and repair (``4_1_cts.json``) 4 min 47 s: 25,466 standard
+  cells with 1,107 hold buffers (295 hold violations before the repair),
+  setup worst +93.2 ps, hold worst +0.007 ps, no setup buffer. Outside the
+  make target, on ``4_cts.odb`` with propagated clocks and placement
+  parasitics, per corner: WC setup +93.2 ps (the accumulator above),
+  outputs +326.6 ps, inputs +225.4 ps; WC hold +49.7 ps, outputs
+  +103.9 ps, inputs +158.8 ps; BC setup outputs +483.9 ps; BC hold outputs
+  +0.0 ps (``hand_data[82]``, repaired to the margin), inputs +117.3 ps.
+  The reference flop's clock arrives at 459.4 ps (late) and 426.6 ps
+  (early) at WC, 291.1 and 270.1 ps at BC: the budgets follow each corner's
+  tree, where the fixed 450 ps of the second layout failed BC hold by
+  102.7 ps.
+* Global route and its repair (``5_1_grt.json``) 22 min 36 s: wire
+  length 189,706 um, no overflow left, no antenna violation; no setup
+  violation to repair, 44 hold buffers; 25,510 standard cells; setup worst
+  +26.5 ps, hold worst +0.009 ps (global-route parasitics).
+
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
 the BC corner then times the macros with that view was not checked.
