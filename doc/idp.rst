@@ -8,6 +8,7 @@ III-B (row FSMs per vertical stripe, row-start pointers, find of the next
 non-zero position, zero padding at the borders). Files: ``lsn_idp.v`` (top:
 setup, stripes, row-start lookups, writer position), ``lsn_idp_rowfsm.v``
 (one row FSM: state, row starts, lane roles, writer relations, credits),
+``lsn_idp_lahead.v`` (the look-ahead of a fetch lane),
 ``lsn_idp_fetch.v`` (one fetch lane of a row FSM: request rules, look-ahead,
 line FIFO; two per row FSM), ``lsn_idp_rdport.v`` (the pixel-memory read
 port of a row FSM, shared by its two lanes), ``lsn_idp_fstage.v`` (stage F
@@ -143,8 +144,8 @@ a two-pixel EMIT waits for W1 only when h = 1 and p = 7. The pointer moves
 by 0, 1 or 2 words per EMIT (2 only with h = 1, two pixels and the pad
 skip), within the window's shift by one line as in INT16. LB and the fetch
 look-ahead's LA grow by the list length ceil(k/2) of a segment with k set
-bits instead of k (one more small add on the popcount register, in the
-cycle after the popcount in both places). The bit classification, E, L,
+bits instead of k (in LB one more carry on the popcount register in the
+cycle after the popcount; in the look-ahead ``nx`` holds the list length). The bit classification, E, L,
 the column ends, the group switches and the markers do not depend on the
 mode. The row FSMs read no pad byte: the unpacker has checked that it is
 zero.
@@ -264,18 +265,30 @@ straddle lines. The fetch never passes the row: line i is requested only
 when 8i < LB or 8i < LA. LB starts at the segment count and grows by the
 population count of each segment the FSM reads (a lower bound on the row
 length), so no line of another row or an unwritten line is read. LA is the
-same bound computed ahead of the FSM by a look-ahead in ``lsn_idp_fetch``:
-it watches the kept answers, which arrive in line order, and reads the
-segments of the row from them, one every 2 cycles (stage 1: the answer that
-holds word ``pos`` gives that segment's population count k; stage 2:
-``pos += 1 + k`` and ``LA += k``, one add each). It starts at ``pos = 0``,
-``LA`` = segment count, with every lane restart from line 0 (launch, or a
-restart for a cursor still on line 0), and stops after the last
-segment (LA is then the row length) or when the line of ``pos`` passed in a
-stage-2 cycle (LA keeps its last value). It only reads words below LA, so LA
-stays a lower bound and keeps every rule above; on a dense row it lets the
-fetch run up to the credit limit instead of about two lines ahead of the
-FSM. Writer rules and credits are unchanged.
+same bound computed ahead of the FSM by a look-ahead (``lsn_idp_lahead``,
+one per fetch lane): it watches the kept answers, which arrive in line
+order, at most one per cycle, and reads all the segments of the row that
+start in an answer line in one cycle. Stage A, the answer's cycle,
+registers for each word j of the line ``nx[j] = j + 1 + v[j]`` (v the
+population count, or ceil of half of it in INT8 layers: the list length).
+Stage B, the next cycle, walks the line from the word of the next unread
+segment ``pos`` (when ``pos`` is in that line) through the chain of
+``nx`` (one-hot AND-OR levels, as in the unpacker's segment parse), up to
+the line's last segment or the row's last one, and sets ``pos`` to the
+word after it and ``left`` (segments not read) accordingly; the row end is
+found by comparing ``left`` with 1..8 from flops, and ``left - k`` is
+formed for every k in parallel. ``LA = pos + left`` (every unread segment
+is at least one word) is registered one cycle later, so it lags the walk
+and stays a lower bound. It starts at ``pos = 0``, ``left`` = segment
+count, with every lane restart from line 0 (launch, or a restart for a
+cursor still on line 0), and stops after the last segment (LA is then the
+row length); an answer line past the line of ``pos`` (not possible with
+answers in line order) also stops it, LA keeping its last value. As every
+answer line is walked in the cycle after it arrives, the look-ahead never
+falls behind the answers, in INT16 and INT8 layers alike. It only reads
+words below LA, so LA stays a lower bound and keeps every rule above; on a
+dense row it lets the fetch run up to the credit limit instead of about two
+lines ahead of the FSM. Writer rules and credits are unchanged.
 
 Timing of stage F: the flow synthesizes each module on its own (the
 synthesis page keeps the hierarchy), so a signal that enters a module late is
@@ -370,7 +383,8 @@ FIFOs (one per lane, each ``LBD`` x 128 = 384 bits, 768 bits per row FSM),
 the saved cursors (8 x 83 bits), the pixel FIFO (4 x 56 bits) and the row
 starts (8 x 15 bits); in the top the trk tag FIFO (4 x 6 bits). The window
 (two lines, read at any word pair) and the next window (two lines, copied
-whole at a switch) are read in parallel (flops). The lines
+whole at a switch) are read in parallel (flops), as is the look-ahead's
+stage-A register (8 x 5 bits per lane). The lines
 come from the pixel memory already corrected (its SEC-DED); the IDP has no
 RAM of its own, and the safety unit has no IDP error source, injection kind
 or MBIST ID.

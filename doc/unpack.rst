@@ -221,12 +221,24 @@ a read-DMA model with random ``in_valid`` gaps and ``in_end`` at the stride,
 a pixel-memory model with random grants and a tracker/idp model moving
 ``tail_line``/``stripe_bot_row``; they compare the line writes, row starts,
 ``wr_*`` and ``in_grp_done`` with ``pm_image``, inject padding bits and short
-strides, force overflow, and flush and restart under traffic. INT8 streams
-are the test writers' to add from this page and the stream format page
-(INT8 maps at the densities above, odd counts at every position of a beat,
-lists that cross a beat, non-zero pad bytes in the same and a later beat). The bound
-checker ``dv/sva/lsn_unpack_chk.sv`` asserts request hold, never writing
-``tail_line - 1``, consecutive line addresses, pulse widths and one-hot
-``in_grp_done``; for INT8 layers, that the owed pad-byte flag is only set
-with owed words, that the layer mode does not change during a pass, and
-that every reported pad-byte address is odd.
+strides, force overflow, and flush and restart under traffic.
+
+INT8 parse (this tree): the unit tests of the list passed in both
+configurations (``python3 dv/run_tests.py -k '^unpack_'``, 34 of 34). The
+INT8 cases that the test writers wrote from this page and the stream format
+page (``unpack_i8_*``: random maps, small and wide rows, groups, all odd and
+even counts, zero data, padding bits, non-zero pad bytes in the same and in a
+later beat with their addresses, a short stride, flush, INT16 and INT8 layers
+in turn, the beat rate) were run from a scratch copy of their branch's
+benches on this RTL, in the build folder: 24 of 24 passed, and the 34 INT16
+cases passed with their changed generator. No synthesis of the unpacker was
+run on this tree: the added S2 logic (the pad-byte flags of the chain, one
+more AND-OR select per flag, the owed-list check) is parallel to the padding
+check of the same stage, and the error address is formed one cycle later.
+
+The bound checker ``dv/sva/lsn_unpack_chk.sv`` asserts request hold, never
+writing ``tail_line - 1``, consecutive line addresses, pulse widths and
+one-hot ``in_grp_done``; and that the owed pad-byte flag is set only with
+owed words in an INT8 layer, that the layer mode does not change during a
+pass, and that an odd error address (only a pad byte has one) comes only
+in an INT8 layer.

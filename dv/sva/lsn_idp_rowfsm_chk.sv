@@ -18,6 +18,10 @@
 // line of the row; groups take turns in order within a column. A stripe launch
 // starts every cursor at word 0; after an uncorrectable answer the rest of
 // that row is unknown and its checks stop until the next launch.
+// INT8 (IDP manager page, INT8 values): a segment's list is ceil(k/2) words
+// in the parse above; the byte half h of the cursor is zero in INT16 layers
+// and at every LOAD; every value of an INT8 EMIT is sign-extended from its
+// low byte; the layer mode does not change while the FSM runs.
 module lsn_idp_rowfsm_chk #(
     parameter int NGRP = 8,
     parameter int NF_W = 15,
@@ -34,6 +38,12 @@ module lsn_idp_rowfsm_chk #(
     input logic            do_cend,
     input logic            sw,
     input logic [     2:0] ngrp_m1,
+    // INT8 values
+    input logic            int8,
+    input logic            w_h,            // cursor byte half
+    input logic [     1:0] co_pv,          // pixels of the EMIT
+    input logic [    15:0] co_v0,
+    input logic [    15:0] co_v1,
     // stage F find state
     input logic            running,
     input logic [    15:0] w_mask,
@@ -87,6 +97,28 @@ module lsn_idp_rowfsm_chk #(
   a_no_pop_in_restart :
   assert property (@(posedge clk) disable iff (!rst_n) (hd_pop & (restart | {2{clr}})) == 2'b00)
   else $error("lsn_idp_rowfsm: FIFO head of a lane taken in its restart");
+
+  // ------------------------------------------------------------ INT8 values
+  a_h_int16 :
+  assert property (@(posedge clk) disable iff (!rst_n) running && !int8 |-> !w_h)
+  else $error("lsn_idp_rowfsm: byte half set in an INT16 layer");
+
+  a_h_load :
+  assert property (@(posedge clk) disable iff (!rst_n) do_load |-> !w_h)
+  else $error("lsn_idp_rowfsm: LOAD with the value pointer inside a word");
+
+  a_int8_sext :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_emit && int8 |-> (co_v0[15:8] == {8{co_v0[7]}}) &&
+                          (!co_pv[1] || (co_v1[15:8] == {8{co_v1[7]}})))
+  else $error("lsn_idp_rowfsm: INT8 value not sign-extended (%h %h)", co_v0, co_v1);
+
+  a_int8_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(running) |-> $stable(int8))
+  else $error("lsn_idp_rowfsm: layer mode changed while the FSM runs");
+
+  c_int8_half_emit :
+  cover property (@(posedge clk) disable iff (!rst_n) do_emit && int8 && w_h && co_pv[1]);
 
   // ------------------------------------------------------------ find state
   // Independent of lsn_idp_find2: lowest set bits by two's-complement.
@@ -192,6 +224,7 @@ module lsn_idp_rowfsm_chk #(
             for (int k = 0; k < 8; k++) begin
               if (k0 != 0 && (p >> 3) == arr[l]) begin
                 c  = $countones(ans_data[16*(p&7)+:16]);
+                if (int8) c = (c + 1) / 2;  // two values per word
                 n  = n + c;
                 p  = p + 1 + c;
                 k0 = k0 - 1;
@@ -290,6 +323,11 @@ bind lsn_idp_rowfsm lsn_idp_rowfsm_chk #(
     .do_cend      (u_fstage.do_cend),
     .sw           (u_fstage.sw),
     .ngrp_m1      (ngrp_m1),
+    .int8         (int8),
+    .w_h          (u_fstage.w_h),
+    .co_pv        (fs_pv),
+    .co_v0        (fs_v0),
+    .co_v1        (fs_v1),
     .running      (running),
     .w_mask       (u_fstage.w_mask),
     .w_l          (u_fstage.w_l),

@@ -137,6 +137,7 @@ module lsn_idp (
   reg [        2:0] nr_m1_q;  // stripe rows - 1
   reg [        9:0] x_last_q;  // W-1+PAD_RIGHT
   reg               pool_q;
+  reg               int8_q;  // INT8 layer: the row FSMs take bytes apart
   reg [        9:0] nstr_m1_q;
   reg [       12:0] segf_q;
   reg [       12:0] segl_q;
@@ -152,6 +153,7 @@ module lsn_idp (
       nr_m1_q   <= layer_cfg[LC_KH_M1+:LC_KH_M1_W] + {2'b00, layer_cfg[LC_POOL]};
       x_last_q  <= layer_cfg[LC_W_M1+:LC_W_M1_W] + {7'd0, layer_cfg[LC_PADR+:LC_PADR_W]};
       pool_q    <= layer_cfg[LC_POOL];
+      int8_q    <= layer_cfg[LC_INT8];
       nstr_m1_q <= layer_cfg[LC_NSTR_M1+:LC_NSTR_M1_W];
       segf_q    <= layer_cfg[LC_SEGF+:LC_SEGF_W];
       segl_q    <= layer_cfg[LC_SEGL+:LC_SEGL_W];
@@ -430,6 +432,7 @@ module lsn_idp (
           .pad        (pad_q[gi]),
           .row_y      (row_y_q[gi*10+:10]),
           .ngrp_m1    (ngrp_m1_q),
+          .int8       (int8_q),
           .n_full     (cpg_q),
           .n_last     (cpgl_q),
           .seg_full   (segf_q),

@@ -28,6 +28,7 @@ module lsn_idp_fetch #(
     input  wire            rst_n,
     // control from the row FSM (all from flops or shallow decodes)
     input  wire            clr,            // flush or pass start
+    input  wire            int8,           // INT8 layer: a list is ceil(k/2) words
     input  wire            restart,        // new cursor: fetch from line nf_init
     input  wire            restart_issue,  // the new cursor may fetch in the restart cycle
     input  wire [NF_W-1:0] nf_init,        // line index of the cursor's window line W0
@@ -64,7 +65,6 @@ module lsn_idp_fetch #(
   localparam integer LINE_W = 128;
   localparam integer LWORDS = 8;
   localparam integer WC_W = ((NF_W > LA_W) ? NF_W : LA_W) + 1;  // writer compare
-  localparam integer LL_W = ((NF_W > LB_W - 3) ? NF_W : LB_W - 3) + 1;  // look-ahead line
   localparam integer LC_W2 = ((LB_W > NF_W + 3) ? LB_W : NF_W + 3) + 1;  // row-end compare
 
   generate
@@ -83,16 +83,10 @@ module lsn_idp_fetch #(
   reg  [     LA_W-1:0] wdist_q;  // wr_line - s_line, one cycle old
   reg                  wdist_ok_q;  // wdist_q belongs to the current s_line
 
-  // look-ahead on the answers: the segment at word la_pos_q of the row is
-  // the next one not yet read; la_lb_q = segments + popcounts read so far
-  reg                  la_on_q;  // looking for more segments
-  reg                  la_wait_q;  // waiting for the line of la_pos_q
-  reg                  la_lbv_q;  // la_lb_q is a bound of the active row
-  reg  [     LB_W-1:0] la_pos_q;
-  reg  [     LB_W-1:0] la_left_q;  // segments not yet read by the look-ahead
-  reg  [     LB_W-1:0] la_lb_q;
-  reg  [          4:0] la_pop_q;  // popcount of the segment just read
-  reg  [     NF_W-1:0] arr_q;  // line index of the next kept answer
+  // look-ahead on the answers (lsn_idp_lahead): la_lb_q is a lower bound on
+  // the row length while la_lbv_q (both flop outputs of the look-ahead)
+  wire                 la_lbv_q;
+  wire [     LB_W-1:0] la_lb_q;
 
   wire                 drop_all;
   wire [     NF_W-1:0] nf_cur;  // line index a request of this cycle asks for
@@ -170,76 +164,24 @@ module lsn_idp_fetch #(
   assign ue_ev = ans_kept & pm_rd_ue & ~drop_all;
 
   // ------------------------------------------------------------ look-ahead
-  // Answers arrive in line order. Stage 1: the answer holding word la_pos_q
-  // gives that segment's popcount; stage 2: la_pos_q += 1 + popcount and
-  // la_lb_q += popcount (one add each). A segment whose line passed during
-  // stage 2 is missed: the look-ahead stops and keeps its last bound. Only
-  // words of the row at or below the bound are read, so the bound never
-  // passes the row end. It starts with a cursor that fetches from line 0.
-  wire [LL_W-1:0] la_line;
-  wire [LL_W-1:0] arr_line;
-  wire            la_hit;
-  wire            la_miss;
-  wire            la_step;
-  wire [    15:0] la_word;
-
-  function [4:0] la_popcount;
-    input [15:0] w;
-    integer k;
-    begin
-      la_popcount = 5'd0;
-      for (k = 0; k < 16; k = k + 1) la_popcount = la_popcount + {4'd0, w[k]};
-    end
-  endfunction
-
-  assign la_line  = {{(LL_W - LB_W + 3) {1'b0}}, la_pos_q[LB_W-1:3]};
-  assign arr_line = {{(LL_W - NF_W) {1'b0}}, arr_q};
-  assign la_word  = pm_rd_data[{la_pos_q[2:0], 4'b0000}+:16];
-  assign la_hit   = la_on_q & la_wait_q & fifo_wr & (arr_line == la_line);
-  assign la_miss  = la_on_q & la_wait_q & fifo_wr & (arr_line > la_line);
-  assign la_step  = la_on_q & ~la_wait_q;
-
-  // restart and clr take priority over the answer-driven updates, so the
-  // answer's own condition (ans_kept, before the drop) is enough below them
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      la_on_q   <= 1'b0;
-      la_wait_q <= 1'b0;
-      la_lbv_q  <= 1'b0;
-      arr_q     <= {NF_W{1'b0}};
-    end else if (clr) begin
-      la_on_q   <= 1'b0;
-      la_wait_q <= 1'b0;
-      la_lbv_q  <= 1'b0;
-      arr_q     <= {NF_W{1'b0}};
-    end else if (restart) begin
-      la_on_q   <= (nf_init == {NF_W{1'b0}}) & (segs_init != {LB_W{1'b0}});
-      la_wait_q <= 1'b1;
-      la_lbv_q  <= (nf_init == {NF_W{1'b0}});
-      arr_q     <= nf_init;
-    end else begin
-      if (ans_kept & ~pm_rd_ue) arr_q <= arr_q + 1'b1;
-      if (la_miss) la_on_q <= 1'b0;
-      if (la_hit) la_wait_q <= 1'b0;
-      if (la_step) begin
-        la_wait_q <= 1'b1;
-        if (la_left_q == {{(LB_W - 1) {1'b0}}, 1'b1}) la_on_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (restart) begin
-      la_pos_q  <= {LB_W{1'b0}};
-      la_left_q <= segs_init;
-      la_lb_q   <= segs_init;
-    end else if (la_step) begin
-      la_pos_q  <= la_pos_q + {{(LB_W - 5) {1'b0}}, la_pop_q} + 1'b1;
-      la_left_q <= la_left_q - 1'b1;
-      la_lb_q   <= la_lb_q + {{(LB_W - 5) {1'b0}}, la_pop_q};
-    end
-    if (la_hit) la_pop_q <= la_popcount(la_word);
-  end
+  // One line per cycle, the answers in line order (lsn_idp_lahead); it starts
+  // with a cursor that fetches from line 0.
+  lsn_idp_lahead #(
+      .NF_W(NF_W),
+      .LB_W(LB_W)
+  ) u_lahead (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (clr),
+      .restart  (restart),
+      .nf_init  (nf_init),
+      .segs_init(segs_init),
+      .int8     (int8),
+      .ans      (fifo_wr),
+      .ans_data (pm_rd_data),
+      .lb_valid (la_lbv_q),
+      .lb       (la_lb_q)
+  );
 
   lsn_sync_fifo #(
       .WIDTH(LINE_W),

@@ -1,15 +1,17 @@
 // ----------------------------------------------------------------------------
 // lsn_idp_fstage: stage F of a row FSM (the decode loop).
 //
-// Function: the cursors of the FSM's groups, the two-line window W0/W1 and
-//           one action per cycle: EMIT (the two lowest eligible bits), LOAD
-//           (next segment, skipping the zero segments of W0) or COLUMN END
-//           (marker, next column or group). The find state of the active
-//           cursor is a register: the action is decided from flops, and the
-//           find state of each possible next cursor (after EMIT, LOAD, column
-//           end, group switch) is computed in the same cycle and selected by
-//           the action. The window fills from the active lane's FIFO head; a
+// Function: the cursors of the FSM's groups and one action per cycle: EMIT
+//           (the two lowest eligible bits), LOAD (next segment, skipping the
+//           zero segments of W0) or COLUMN END (marker, next column or
+//           group). The find state of the active cursor is a register: the
+//           action is decided from flops, and the find state of each
+//           possible next cursor (after EMIT, LOAD, column end, group switch)
+//           is computed in the same cycle and selected by the action. The
+//           window (lsn_idp_window) fills from the active lane's FIFO head; a
 //           group switch copies the next window (lsn_idp_nxwin) into it.
+//           INT8: the value pointer is the byte 2p + h; an EMIT that ends a
+//           segment rounds it up to a word (the pad byte of an odd count).
 // Latency:  one action per cycle; an EMIT leaves for the channel pipeline in
 //           its cycle. After a group switch the lane that was active
 //           restarts one cycle later (nx_restart, nx_lw, nx_lb from flops).
@@ -29,6 +31,7 @@ module lsn_idp_fstage #(
     input  wire            running,     // state RUN
     input  wire            credit,      // a pixel-FIFO entry is free for this cycle
     // layer constants
+    input  wire            int8,        // INT8 layer: values are bytes
     input  wire [     2:0] ngrp_m1,
     input  wire [     7:0] n_full,      // CPG
     input  wire [     7:0] n_last,      // CPGL
@@ -96,6 +99,7 @@ module lsn_idp_fstage #(
   // working cursor of the active group
   reg  [NF_W-1:0] w_lw;
   reg  [     2:0] w_p;
+  reg             w_h;  // INT8: the next value is the high byte of word w_p
   reg  [    15:0] w_mask;
   reg  [SG_W-1:0] w_segs;
   reg  [ E_W-1:0] w_e;
@@ -110,20 +114,19 @@ module lsn_idp_fstage #(
   reg             f_has1_q;
   reg             f_has3_q;
   // saved cursors
-  reg  [NF_W-1:0] c_lw                                                    [0:NGRP-1];
-  reg  [     2:0] c_p                                                     [0:NGRP-1];
-  reg  [    15:0] c_mask                                                  [0:NGRP-1];
-  reg  [SG_W-1:0] c_segs                                                  [0:NGRP-1];
-  reg  [ E_W-1:0] c_e                                                     [0:NGRP-1];
-  reg  [ E_W-1:0] c_l                                                     [0:NGRP-1];
-  reg  [LB_W-1:0] c_lb                                                    [0:NGRP-1];
-  // window {W1, W0}
-  reg  [   127:0] w0_q;
-  reg  [   127:0] w1_q;
-  reg  [     7:0] z0_q;
-  reg  [     7:0] z1_q;
-  reg             w0v_q;
-  reg             w1v_q;
+  reg  [NF_W-1:0] c_lw                                                      [0:NGRP-1];
+  reg  [     2:0] c_p                                                       [0:NGRP-1];
+  reg             c_h                                                       [0:NGRP-1];
+  reg  [    15:0] c_mask                                                    [0:NGRP-1];
+  reg  [SG_W-1:0] c_segs                                                    [0:NGRP-1];
+  reg  [ E_W-1:0] c_e                                                       [0:NGRP-1];
+  reg  [ E_W-1:0] c_l                                                       [0:NGRP-1];
+  reg  [LB_W-1:0] c_lb                                                      [0:NGRP-1];
+  // window {W1, W0} (lsn_idp_window)
+  wire [   127:0] w0_q;
+  wire [     7:0] z0_q;
+  wire            w0v_q;
+  wire            w1v_q;
 
   wire            last_grp;
   wire [     2:0] g_next;
@@ -196,7 +199,8 @@ module lsn_idp_fstage #(
   assign segs_zero      = (w_segs == {SG_W{1'b0}});
   assign mask_zero      = (w_mask == 16'h0000);
   assign l_le16         = ($signed(w_l) <= $signed(SIXTEEN));
-  assign two_ok         = w1v_q | (w_p != 3'd7);
+  // two values need word p+1 unless they are the two bytes of word p (INT8)
+  assign two_ok         = w1v_q | (w_p != 3'd7) | (int8 & ~w_h);
   assign take2          = f_has1_q & two_ok;
   assign left0          = take2 ? ~f_has3_q : ~f_has1_q;
   // once nothing is eligible, the mask left is mask_hi
@@ -221,11 +225,23 @@ module lsn_idp_fstage #(
   assign sw = cend & ~all_done_after & (ngrp_m1 != 3'd0);
 
   // ------------------------------------------------------------ EMIT
+  // INT8: the byte pointer 2p + h moves by the pixels sent; an EMIT that
+  // leaves the mask empty (nothing eligible left, no bit of a later column:
+  // from flops) rounds it up to the next word, past the pad byte of an odd
+  // count, so that a LOAD always starts on a word.
   wire [15:0] mask_em;
   wire [ 3:0] p_em;
+  wire        h_em;
+  wire        seg_end_em;
+  wire [ 1:0] bsum;  // h + pixels sent
+  wire [ 3:0] adv8;  // words advanced in INT8 mode
 
-  assign mask_em = w_mask & ~f_b0_q & ~(take2 ? f_b1_q : 16'h0000);
-  assign p_em    = {1'b0, w_p} + (take2 ? 4'd2 : 4'd1);
+  assign mask_em    = w_mask & ~f_b0_q & ~(take2 ? f_b1_q : 16'h0000);
+  assign seg_end_em = left0 & ~mhi;
+  assign bsum       = {1'b0, w_h} + (take2 ? 2'd2 : 2'd1);
+  assign adv8       = {3'd0, bsum[1]} + {3'd0, seg_end_em & bsum[0]};
+  assign p_em       = {1'b0, w_p} + (int8 ? adv8 : (take2 ? 4'd2 : 4'd1));
+  assign h_em       = int8 & bsum[0] & ~seg_end_em;
 
   // ------------------------------------------------------------ LOAD
   // Words p .. lim_end-1 of W0 (at most segs of them) are segments; the zero
@@ -410,6 +426,7 @@ module lsn_idp_fstage #(
 
   // ------------------------------------------------------------ next cursor
   reg  [     3:0] p_new;
+  reg             h_d;
   reg  [    15:0] mask_d;
   reg  [SG_W-1:0] segs_d;
   reg  [ E_W-1:0] e_d;
@@ -425,6 +442,7 @@ module lsn_idp_fstage #(
 
   always @(*) begin : p_next_cursor
     p_new  = {1'b0, w_p};
+    h_d    = w_h;
     mask_d = w_mask;
     segs_d = w_segs;
     e_d    = w_e;
@@ -432,10 +450,12 @@ module lsn_idp_fstage #(
     lbp_d  = 5'd0;
     if (do_emit) begin
       p_new  = p_em;
+      h_d    = h_em;
       mask_d = mask_em;
     end
     if (do_load) begin
       p_new  = p_ld;
+      h_d    = 1'b0;
       mask_d = ld_word;
       segs_d = w_segs - {{(SG_W - 4) {1'b0}}, ld_take};
       e_d    = w_e + skip16;
@@ -452,7 +472,10 @@ module lsn_idp_fstage #(
   assign shift = p_new[3];
   assign p_d   = p_new[2:0];
   assign lw_d  = w_lw + {{(NF_W - 1) {1'b0}}, shift};
-  assign lb_d  = w_lb + {{(LB_W - 5) {1'b0}}, lbp_q};
+  // LB grows by the list length of the segment loaded last: pc (INT16) or
+  // ceil(pc/2) = (pc >> 1) + pc[0] (INT8), pc[0] as the carry of the add
+  wire [4:0] lbp_v = int8 ? {1'b0, lbp_q[4:1]} : lbp_q;
+  assign lb_d = w_lb + {{(LB_W - 5) {1'b0}}, lbp_v} + {{(LB_W - 1) {1'b0}}, int8 & lbp_q[0]};
 
   // ------------------------------------------------------------ groups
   always @(posedge clk or negedge rst_n) begin
@@ -485,6 +508,7 @@ module lsn_idp_fstage #(
     if (launch_go) begin
       w_lw   <= {NF_W{1'b0}};
       w_p    <= 3'd0;
+      w_h    <= 1'b0;
       w_mask <= 16'h0000;
       w_segs <= seg0;
       w_e    <= E_INIT;
@@ -493,6 +517,7 @@ module lsn_idp_fstage #(
       for (g = 0; g < NGRP; g = g + 1) begin
         c_lw[g]   <= {NF_W{1'b0}};
         c_p[g]    <= 3'd0;
+        c_h[g]    <= 1'b0;
         c_mask[g] <= 16'h0000;
         c_segs[g] <= (g[2:0] == ngrp_m1) ? seg_last : seg_full;
         c_e[g]    <= E_INIT;
@@ -502,6 +527,7 @@ module lsn_idp_fstage #(
     end else if (sw) begin
       c_lw[g_q]   <= lw_d;
       c_p[g_q]    <= p_d;
+      c_h[g_q]    <= h_d;
       c_mask[g_q] <= mask_hi;
       c_segs[g_q] <= w_segs;
       c_e[g_q]    <= e_cend;
@@ -509,6 +535,7 @@ module lsn_idp_fstage #(
       c_lb[g_q]   <= lb_d;
       w_lw        <= c_lw[g_next];
       w_p         <= c_p[g_next];
+      w_h         <= c_h[g_next];
       w_mask      <= c_mask[g_next];
       w_segs      <= c_segs[g_next];
       w_e         <= c_e[g_next];
@@ -517,6 +544,7 @@ module lsn_idp_fstage #(
     end else if (running) begin
       w_lw   <= lw_d;
       w_p    <= p_d;
+      w_h    <= h_d;
       w_mask <= mask_d;
       w_segs <= segs_d;
       w_e    <= e_d;
@@ -538,66 +566,34 @@ module lsn_idp_fstage #(
   end
 
   // ------------------------------------------------------------ window
-  // A line leaves the active lane's FIFO head when a window slot is free at
-  // the start of the cycle; it goes to W0 if W0 is empty after this cycle's
-  // shift, else to W1. A launch or clr empties the window (the lanes restart
-  // with the launch). A switch copies the next window (the next cursor's
-  // lines lw, lw+1) into it: the switch only selects register inputs and
-  // pops no FIFO; the line the active lane's head gave in that cycle is
-  // dropped with its lane (restarted next).
-  wire aft_w0v;  // after the shift, before the fill
-  wire aft_w1v;
-  wire fill0;
-  wire fill1;
-  assign hd_pop  = hd_valid & ~(w0v_q & w1v_q) & ~launch_go & ~clr;
-  assign aft_w0v = shift ? w1v_q : w0v_q;
-  assign aft_w1v = shift ? 1'b0 : w1v_q;
-  assign fill0   = hd_pop & ~aft_w0v;
-  assign fill1   = hd_pop & aft_w0v;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w0v_q <= 1'b0;
-      w1v_q <= 1'b0;
-    end else if (clr || launch_go) begin
-      w0v_q <= 1'b0;
-      w1v_q <= 1'b0;
-    end else if (sw) begin
-      w0v_q <= an0_valid;
-      w1v_q <= an1_valid;
-    end else begin
-      w0v_q <= aft_w0v | fill0;
-      w1v_q <= aft_w1v | fill1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sw) begin
-      w0_q <= an0_data;
-      z0_q <= an0_zero;
-    end else if (fill0) begin
-      w0_q <= hd_data;
-      z0_q <= hd_zero;
-    end else if (shift) begin
-      w0_q <= w1_q;
-      z0_q <= z1_q;
-    end
-    if (sw) begin
-      w1_q <= an1_data;
-      z1_q <= an1_zero;
-    end else if (fill1) begin
-      w1_q <= hd_data;
-      z1_q <= hd_zero;
-    end
-  end
-
+  lsn_idp_window u_window (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (clr),
+      .launch_go(launch_go),
+      .sw       (sw),
+      .shift    (shift),
+      .int8     (int8),
+      .p        (w_p),
+      .h        (w_h),
+      .hd_valid (hd_valid),
+      .hd_data  (hd_data),
+      .hd_zero  (hd_zero),
+      .hd_pop   (hd_pop),
+      .an0_valid(an0_valid),
+      .an1_valid(an1_valid),
+      .an0_data (an0_data),
+      .an1_data (an1_data),
+      .an0_zero (an0_zero),
+      .an1_zero (an1_zero),
+      .w0_valid (w0v_q),
+      .w1_valid (w1v_q),
+      .w0       (w0_q),
+      .z0       (z0_q),
+      .v0       (co_v0),
+      .v1       (co_v1)
+  );
   // ------------------------------------------------------------ outputs
-  wire [255:0] win;
-  wire [  3:0] p1;
-
-  assign win = {w1_q, w0_q};
-  assign p1 = {1'b0, w_p} + 4'd1;
-
   assign nx_restart = sw_q;
   assign nx_lw = nx_lw_q;
   assign nx_lb = nx_lb_q;
@@ -613,8 +609,6 @@ module lsn_idp_fstage #(
   assign co_eor = cend & all_done_after;
   assign co_b0 = enc16(f_b0_q);
   assign co_b1 = enc16(f_b1_q);
-  assign co_v0 = win[{1'b0, w_p}*16+:16];
-  assign co_v1 = win[p1*16+:16];
   assign co_e = w_e;
 
   assign row_end = cend & all_done_after;

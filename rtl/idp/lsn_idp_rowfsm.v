@@ -31,6 +31,7 @@ module lsn_idp_rowfsm #(
     input  wire [        9:0] row_y,        // input row
     // layer constants
     input  wire [        2:0] ngrp_m1,
+    input  wire               int8,         // INT8 layer: values are bytes
     input  wire [        7:0] n_full,       // CPG
     input  wire [        7:0] n_last,       // CPGL
     input  wire [       12:0] seg_full,     // segments per row, groups 0..NGRP-2
@@ -196,6 +197,7 @@ module lsn_idp_rowfsm #(
           .clk          (clk),
           .rst_n        (rst_n),
           .clr          (clr),
+          .int8         (int8),
           .restart      (ln_restart[li]),
           .restart_issue(ln_restart_issue[li]),
           .nf_init      (nf_init),
@@ -313,6 +315,7 @@ module lsn_idp_rowfsm #(
       .launch_go (launch_go),
       .running   (running),
       .credit    (credit),
+      .int8      (int8),
       .ngrp_m1   (ngrp_m1),
       .n_full    (n_full),
       .n_last    (n_last),
