@@ -473,6 +473,24 @@ cycles; the read target names the 128-channel layer). top_perf@fc
 write-beat utilization 99.63%, the figures of the tree before. The top-level directed 3x3, random seed 1 and 2, cover
 and resident tests passed on driver-monitor.
 
+INT8 values and the line look-ahead (this tree): the unit tests that the
+test writers wrote from this page for INT8 (``idp_i8_*``: byte extraction,
+sign extension at the byte extremes, borders, row pairs, groups, zero data,
+random layers, aborts, and the cycles of an INT8 layer against the same
+layer in INT16 mode) and the INT16 list with their changed generator were
+run from a scratch copy of their branch's benches on this RTL, in the build
+folder, with the checkers below: 94 of 94 passed (72 INT16 and 22 INT8
+runs, both configurations). With the earlier look-ahead (one segment per two
+cycles) idp_i8_rate failed: the 1x1, 128-channel full-density layer took
+9,399 cycles in INT8 mode against 9,287 in INT16 mode, since an INT8
+segment of 9 words lets answer lines pass the look-ahead, which then
+stopped; with the line-per-cycle look-ahead both took 9,287 cycles, and
+idp_rate measured 2.930 and 2.853 pixels per cycle (2.906 and 2.830 before).
+No synthesis of the IDP was run on this tree: the look-ahead's stage B (a
+chain of eight one-hot AND-OR levels on registered offsets, a one-hot select
+and a 4:1 choice of precomputed line numbers) and stage A (a popcount and a
+5-bit add per word of the answer) have no figure yet.
+
 ``dv/sva/lsn_idp_chk.sv`` asserts bus stability, one ``px_eoc`` per column
 in increasing order, ``px_eos`` only with ``px_eoc`` and only on the last
 column, held pixel-memory and trk requests, lookups in (row, group) order
