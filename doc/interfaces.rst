@@ -413,19 +413,23 @@ pointer, never computed with a modulo operator.
 lsn_kbank (kmem) and lsn_mac (mac)
 ----------------------------------
 
-lsn_kbank: one bank per MAC block, lsn_ram_1p_ecc of KB_WORDS x 16::
+lsn_kbank: one bank per MAC block, two halves of KB_WORDS/2 x 16, each an
+lsn_ram_1p_ecc (kmem page)::
 
-  input  rd_en / [KB_AW-1:0] rd_addr     // data 2 cycles later
+  input  rd_en / rd_half / [KB_AW-1:0] rd_addr     // data 2 cycles later
   output [15:0] rd_data
-  input  wr_en / [KB_AW-1:0] wr_addr / [15:0] wr_data
+  input  wr_en / wr_half / [KB_AW-1:0] wr_addr / [15:0] wr_data
   output ce_ev, ue_ev
 
-lsn_mac: one 16x16 multiplier (two stages), 2*kw 32-bit accumulators::
+lsn_mac: one 16x16 multiplier (two stages), two sets of 2*kw 32-bit
+accumulators (set 1 in INT8 mode)::
 
-  input         in_mac / [15:0] in_value / [15:0] in_weight
-  input         in_orow / [2:0] in_slot / in_hand / [2:0] in_hand_slot
-  output        hand_valid
-  output [63:0] hand_data          // {row 1, row 0} of the handed-off column, int32 each
+  input          in_int8
+  input          in_mac / [15:0] in_value / [15:0] in_weight
+  input          in_orow / [2:0] in_slot / in_hand / [2:0] in_hand_slot
+  output         hand_valid
+  output [127:0] hand_data         // LSN_HAND_W: {set 1 row 1, set 1 row 0, set 0 row 1,
+                                   //  set 0 row 0} of the handed-off column, int32 each
 
 The slice delays the broadcast so that weight and value meet at the
 multiplier; a hand-off travels with the product stream, so it clears a slot
@@ -457,9 +461,10 @@ lsn_pre
 ::
 
   input  [C-1:0] hand_valid
-  input  [C*16*64-1:0] hand_data
+  input  [C*16*128-1:0] hand_data  // LSN_HAND_W per MAC block: {set 1 row 1, set 1 row 0,
+                                   //  set 0 row 1, set 0 row 0}; set 1 used in INT8 mode
   output [C-1:0] credit_ret
-  input  bias_valid / bias_base / bias_be / bias_data (from the loader)
+  input  bias_valid / bias_base / bias_bank / bias_be / bias_data (from the loader)
   output        wd_valid
   input         wd_ready
   output [127:0] wd_words          // up to 8 words, word 0 first
@@ -474,8 +479,10 @@ lsn_pre
   output        stall_output       // performance: a column waits for its partner lanes
   input  scan_en, MBIST bus (LSN_MB_ID_PRE + index, PRE page, Storage)
 
-``bias_data`` word j goes to entry ``bias_base + j``; ``par_addr`` is the
-entry index; words of ``wd_words`` beyond ``wd_count`` are undefined.
+``bias_data`` word j goes to entry ``bias_base + j`` of bank ``bias_bank``;
+``par_addr`` is the entry index; words of ``wd_words`` beyond ``wd_count``
+are undefined. In INT8 mode (``LC_INT8``) the words are INT8 segments (PRE
+page, INT8 mode).
 ``pre_pass_done`` rises the cycle after the ``wd_last`` bundle is accepted and
 every column of the pass has been consumed; ``pass_start`` and ``flush``
 clear it. ``credit_ret`` pulses for every active slice of a column in the

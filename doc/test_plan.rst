@@ -170,6 +170,24 @@ immediate restart
 Q-channel: idle accept (both register choices),   top_qch (fc, dm)                     runs
 qactive on APB, no AXI while accepted, exit,
 deny while running, accept after the chain
+INT8 models: SV reference model vs Python golden  ref_xcheck (i8_* cases, INT8 sweep)  runs
+path on INT8 layers (stream decode/encode, pad
+byte, int8 products, saturation to [-128, 127])
+INT8 3x3 layer end to end (32 maps, one pass)     top_i8_3x3 (fc, dm)                  written
+chain of three INT8 layers (INT8 streams between  top_i8_chain (fc, dm)                written
+layers, two passes, floor pooling, 1x1)
+INT8 7x7 padding at all four borders, ceil and    top_i8_pool7x7 (fc, dm)              written
+floor pooling on odd sizes
+INT8 cluster reduction, K = 2 with 2*M/K maps     top_i8_k2 (fc, dm)                   written
+INT8 cluster reduction, K = 8 with 2*M/K maps     top_i8_k8 (fc)                       written
+constrained-random INT8 chains, back-pressure,    top_i8_random_s1, top_i8_random_s2   written
+error responses
+every possible INT8 mode bin (mode, INT8 crosses  top_i8_cover (fc, dm)                written
+with kernel height, pooling, K, NP above M/K)
+INT8 stream errors at the top: non-zero pad byte  top_err_i8_padbyte, _padbit          written
+(its byte address), set padding bit
+INT8 bit in a VERSION 0x01 descriptor:            top_err_i8_version                   written
+RSVD_CTRL, descriptor address and tag captured
 ================================================  ===================================  =======
 
 Workloads and top-level corner cases
@@ -469,6 +487,77 @@ error-source bits, so the probe saw no PRE_CE event; it carries all 25 now.
 Not run: the top-level tests in driver-monitor, ``top_mbist`` with the read
 DMA commit, and the other top-level tests on the merged tree.
 
+Tests of the kernel path of the next release
+--------------------------------------------
+
+Written from the descriptor page (INT8 and compressed weights, Validation),
+the kernel memory page (INT8 and compressed blobs, lsn_kmem_loader), the read
+DMA page (Kernel client) and the sequencer page (Kernel passes and next-pass
+prefetch), independently of the RTL. Expected values: ``dv/model/desc_ref.py``
+(VERSION 0x02 fields and rules, layer and pass buses, kernel-pass commands),
+``dv/unit/kmem/kload_ref.py`` with the encoder ``tests/cases/lsn_wcomp.py``
+(loader writes, CRC, part ends, format errors), the SystemVerilog model
+(``lsn_ref_kernel``: dense INT16, dense INT8 and compressed blobs, the format
+checks) and the Python golden path for the directed top-level cases.
+
+================================================  ===================================  =======
+feature or corner case                            test(s)                              status
+================================================  ===================================  =======
+VERSION 0x02 validation: a chain per rule and     tb_seq_bad_v2 (fc, dm)               written
+variant (reserved masks per version,
+KBYTES_ZERO, NP_LANES with and without INT8,
+KBYTES_REGION, VERSION 0x01 descriptors using
+INT8, WCOMP, KERNEL_BYTES or OUT_CFG bit 17)
+LC_INT8, LC_WCOMP, LC_KBYTES, 8-bit NP-1, INT8    tb_seq_chain_v2 (fc, dm)             written
+pass sizes, PC_KHALF, kernel-pass commands
+KBYTES_REGION on both sides of 2^40; dense KBLOB  tb_seq_end_kbytes (fc, dm)           written
+past 2^40 valid in VERSION 0x02
+kernel passes and prefetch: loader model of the   tb_seq_kpass (fc, dm)                written
+done levels, prefetch timing and half, WCOMP
+region from kl_kend, abort during a prefetch
+INT8 dense blob placement, K = 1..C, Np' to 2M/K  kmem_kload_int8 (fc, dm)             written
+WCOMP expansion at 0/25/50/100% weight density,   kmem_kload_wcomp (fc, dm)            written
+odd chunk count, stale beats, kd_stop, kl_kend,
+KERNEL_CRC of the parts
+prefetch into the other half, done levels over    kmem_kload_pf (fc, dm)               written
+pass_start before, during, after the load
+format errors PADB, PADV, PADW, PAST (dense       kmem_kload_err (fc, dm)              written
+INT16, dense INT8, compressed, KERNEL_BYTES not
+a multiple of 16), SHORT, with addresses
+expansion rate: one chunk per cycle out, one      kmem_kload_rate (fc, dm)             written
+beat per cycle in
+read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             written
+kd_stop, kd_gen, dropped regions, flush
+compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     written
+compressed weights, all-zero kernel               top_wcomp_i8, top_kzero (fc, dm)
+multi-pass layers with and without prefetch       top_kpass_pf, top_kpass_nopf,        written
+                                                  top_kpath_pf, top_kpath_nopf
+random compressed chains (INT8 and INT16, every   top_kpath_rand_s1, _s2 (fc, dm)      written
+density, prefetch eligible or not)
+abort during a prefetch, immediate restart        top_kpath_abort_pf (fc, dm)          written
+format errors through lsn_npu with capture        top_kfmt_padb, _padv, _padw, _past,  written
+                                                  _short (fc, dm)
+compressed load: <= 40% of the dense bytes and    top_perf_kernel (fc, make perf)      written
+<= 45% of the dense load's cycles; MAC-active
+>= 90% on a two-pass layer with prefetch
+================================================  ===================================  =======
+
+The kernel-loader cases drive the records of ``tb_kmem_loader.sv`` (layer with
+INT8, WCOMP, KERNEL_BYTES and KERNEL_BASE; command cycles with ``pass_start``
+and/or ``kp_start``; kernel streams offered beat by beat with ``kd_gen``,
+dropped at ``kd_stop`` or a format error) and compare the log in
+``kload_ref.py``: the writes of each kernel pass in order (slice, enables,
+address, ``kw_half``, data; biases with ``bias_bank``), the bank image by the
+placement rule, the beats of the part taken, ``kd_stop`` after a part that
+ends before its region, ``kl_kend`` at each part's end, zlib.crc32 of the
+parts, ``kl_pass_done`` cycle by cycle from the commands and the ends of the
+loads, ``kf_ev`` once with its address, and for the rate case the load cycles
+against max(chunks, beats) plus a latency allowance of 32 cycles. The
+top-level tests observe the loader through ``dv/tests/lsn_kload_probe.sv``
+(kernel-pass starts alone or with their pass, last writes, beats taken) for
+the prefetch checks and the load-cycle figure; every result comes from the
+scoreboard and the Python golden path.
+
 Partition boundary cells
 ------------------------
 
@@ -518,6 +607,81 @@ synchronous FIFO, the skid buffer, the slice controller's credit counter and
 the pulse synchronizer; the same properties run as bound SVA in the
 formal_* simulations.
 
+Unit tests of INT8 mode
+-----------------------
+
+Written from the stream format page (INT8 streams), the unpacker, IDP
+manager, MAC array, kernel memory (lsn_kbank, the two halves) and PRE pages
+(INT8 mode), independently of the RTL, in the existing unit benches (no new
+runner). Expected values: the INT8 encoder and decoder of
+``dv/model/stream_ref.py`` (pad-byte check and address) with the
+generators' own INT8 encoders as second opinion, ``dv/model/idp_ref.py``
+(sign-extended bytes), the MAC model of ``dv/unit/mac/run_mac.py`` (two
+accumulator sets, the halves of the bank word), the two-half bank model of
+``dv/unit/kmem/run_kmem.py`` and ``dv/unit/pre/pre_model.py`` cross-checked
+with ``dv/model/pre_ref.py`` in INT8 mode (the PRE page's INT8 worked
+example is in its self-test). The INT16 cases of these benches keep their
+stimulus (the INT8 cases are seeded after them); the MAC, bank and PRE
+benches take the new ports (``in_int8`` and the 128-bit hand-off,
+``rd_half``/``wr_half``, the 128-bit hand-off per block and ``bias_bank``),
+so their INT16 tests need the INT8 RTL as well.
+
+================================================  ===================================  =======
+feature or corner case                            test(s)                              status
+================================================  ===================================  =======
+INT8 rows: odd and even counts 0..16, lists       unpack_i8_rand1/2, _small, _groups,  written
+crossing beats, groups, shapes                    _counts (fc, dm)
+INT8 all-zero segments, rows and maps             unpack_i8_zero, idp_i8_zero          written
+non-zero pad byte in the same and in a later      unpack_i8_fmt_padbyte (fc, dm)       written
+beat, error address (pad byte), clean pass after
+INT8 padding bit, read past the stride            unpack_i8_fmt_pad, _fmt_stride       written
+INT8 flush under traffic, INT16 and INT8 passes   unpack_i8_flush, unpack_i8_mixed     written
+in turn
+INT8 ring wrap, free-space stall, overflow        unpack_i8_wrap, _stall, _ovf         written
+unpacker INT8 beat rate (bound of the unpacker    unpack_i8_rate (fc, dm)              written
+page, as unpack_rate), random back-pressure
+IDP INT8 byte extraction, sign extension          idp_i8_basic, idp_i8_sign            written
+IDP INT8 borders, row pairs, groups, resident     idp_i8_borders, _pair, _groups       written
+IDP INT8 random layers, flush, reset, UE          idp_i8_rand1/2, idp_i8_abort1/2      written
+IDP INT8 cycles no more than the same layer in    idp_i8_rate, idp_i8_rate_g4 (fc)     written
+INT16 mode; bus rate >= 1/3 pixel per cycle
+MAC INT8 dual products, extremes (-128 x -128,    mac_i8_rand, mac_i8_rand2,           written
+-128 x 127), both sets and zero flags, 128-bit    mac_i8_ring (fc, dm)
+hand-off, hand-off and product in one cycle,
+flush, reset
+INT16 and INT8 layers in turn: set 1 of INT16     mac_i8_mixed, and every mac_* test   written
+hand-offs zero, prod1_s2 held in INT16 mode       (bench probe)
+operand isolation: op_a/op_b held without a       mac_isolation, and every mac_* test  written
+product on a non-zero bank word                   (bench probe)
+kernel bank used whole, MBIST of the address's    kmem_kbank (fc, dm)                  written
+half only
+bank halves: read of one half with a write of     kmem_kbank_halves (fc, dm)           written
+the other in one cycle, ECC single and double
+in both halves, error address {half, word},
+MBIST of both halves
+PRE INT8: two maps per block through the          pre_i8_k1, _k2 (fc, dm), pre_i8_k4,  written
+reduction, K = 1, 2, 4, 8, Np' up to 2M/K         pre_i8_k8 (fc)
+PRE INT8 shift, ReLU, saturation at -128 and 127  pre_i8_shift, _relu, _sat           written
+PRE INT8 pooling floor and ceil on odd sizes      pre_i8_pool_floor, _pool_ceil        written
+PRE INT8 biases of 2M maps, parity                pre_i8_bias, pre_i8_parity           written
+PRE INT8 encoder words (odd counts, pad bytes),   pre_i8_zero, _dense, _rand1/2        written
+zero and dense maps
+PRE INT8 write-side back-pressure, flush, reset   pre_i8_backpressure, _flush,         written
+                                                  _rand_abort1
+PRE INT16 and INT8 layers in turn                 pre_i8_mixed                         written
+PRE INT8 rate: 32 maps K = 8, 256 maps K = 1,     pre_i8_rate, pre_i8_rate256 (fc)     written
+at least the write side's 6.4 words per cycle
+PRE set-1 column buffers: SEC-DED injection and   pre_i8_ecc_cb_ce, _cb_ue, _ck_ce,    written
+addresses, MBIST (set bit 8), stored codewords    pre_i8_mbist, pre_mbist
+biases read from bank PC_KHALF, both modes        pre_khalf                            written
+================================================  ===================================  =======
+
+Before the INT8 RTL: the unpacker and IDP INT16 tests passed with the
+changed generators and benches on main (``unpack_rand1``, ``_fmt_pad``,
+``_rate``, ``idp_3x3``, ``idp_g3``, ``idp_rate``); their INT8 tests fail
+there, as INT8 streams are parsed as INT16 rows. The MAC, bank and PRE
+benches do not build on main (new ports).
+
 Measurements
 ------------
 
@@ -545,6 +709,16 @@ figure (``dv/tests/perf_table.py``). The 32x32 comparison alone takes 1.5
 million core cycles (the dense layer is 131,072 pixels of nine taps each),
 so top_perf_dens32 exceeds the three-minute aim of a test; its map is the
 one asked for and is not reduced.
+
+INT8 mode (``top_perf_i8``, front-camera, in ``make perf``): products per
+2*M x cycles after the initial load on the INT8 3x3, 128-in, 256-out layer
+(one pass of 2*M maps, K = 1, 50% density, 16x16; the layer's products from
+its own map, spread over the MAC_ACTIVE counts of the sampled window; target
+at least 95%); that layer's cycles against the same layer (same map,
+weights and biases) in INT16 mode, two passes of 128 maps (BUSY over each
+chain; target at most 55%); write-beat utilization on the INT8 1x1, 3-in,
+32-out layer (K = 8, 32x32, every output non-zero; target at least 90%).
+Written; not yet run against the INT8 RTL.
 
 Figures measured on the branch (front-camera, fixed seed 1, the tests
 named; the machine was shared, so the CPU seconds of each simulation are
@@ -639,7 +813,12 @@ keeps one name per bin: the coverpoints (padding per border), and every
 cross (kernel height and pooling, K and pass count, padding and pooling,
 density and kernel height). On driver-monitor (C = 2) K = 4 and K = 8 and
 their crosses with the pass count cannot exist (descriptor validation requires
-K <= C) and are reported as not possible, not as missed. The density bins
+K <= C) and are reported as not possible, not as missed. The INT8 mode bins
+(cp_mode crossed with kernel height, pooling and K; own counts ``mode_*``,
+and ``mode_np_wide`` for an INT8 layer with NP above M/K) are counted in
+every test and required only by top_i8_cover, which steers INT8 layers at
+them; the kernel-path bins (compressed weights, weight density, prefetch
+eligibility) are required only where a test sets ``kpath_bins``. The density bins
 count a chain's first layer only: a layer reading another layer's output
 has no chosen density. top_cover was run on both configurations (seed 1,
 through ``dv/run_tests.py``; seeds 2 and 3 by hand): 28 chains each, every

@@ -98,6 +98,7 @@ module lsn_npu (
   localparam integer KM_EA_W = 4 + LSN_KB_AW;  // {MAC block, kernel-bank word}
   localparam integer BIAS_EA_W = $clog2(LSN_C) + 4;  // bias-file entry
   localparam integer PRE_EA_W = $clog2(LSN_C) + 9;  // PRE SEC-DED {slice, unit, RAM, word}
+  localparam integer SLC_HW = 16 * LSN_HAND_W;  // column hand-off of one slice
 
   // ------------------------------------------------------------------ resets
   wire rst_bus_sync_n;
@@ -126,6 +127,15 @@ module lsn_npu (
   wire                       pre_layer_start;
   wire                       pre_pass_start;
   wire                       pre_flush;
+  wire                       pre_kp_start;
+  wire [                7:0] kp_np_m1;
+  wire                       kp_half;
+  wire                       kp_last;
+  wire                       kd_gen;
+  wire                       kd_stop;
+  wire [               31:0] kl_kend;
+  wire                       kf_ev;
+  wire [               39:0] kf_addr;
   wire [          LSN_C-1:0] slc_layer_start;
   wire [          LSN_C-1:0] slc_pass_start;
   wire [          LSN_C-1:0] slc_flush;
@@ -209,9 +219,10 @@ module lsn_npu (
   wire [       LSN_C*16-1:0] slc_kw_be;
   wire [LSN_C*LSN_KB_AW-1:0] slc_kw_addr;
   wire [      LSN_C*256-1:0] slc_kw_data;
+  wire [          LSN_C-1:0] slc_kwr_half;
   wire [          LSN_C-1:0] slc_kl_pass_done;
   wire [          LSN_C-1:0] slc_hand_valid;
-  wire [    LSN_C*16*64-1:0] slc_hand_data;
+  wire [   LSN_C*SLC_HW-1:0] slc_hand_data;
   wire [          LSN_C-1:0] slc_credit_ret;
   // PRE RAMs: SEC-DED events, injection and MBIST bus copy
   wire                       pre_ce_ev;
@@ -314,6 +325,10 @@ module lsn_npu (
       .pre_layer_start  (pre_layer_start),
       .pre_pass_start   (pre_pass_start),
       .pre_flush        (pre_flush),
+      .pre_kp_start     (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
       .slc_layer_start  (slc_layer_start),
       .slc_pass_start   (slc_pass_start),
       .slc_flush        (slc_flush),
@@ -348,6 +363,8 @@ module lsn_npu (
       .kd_ready         (kd_ready),
       .kd_data          (kd_data),
       .kd_last          (kd_last),
+      .kd_gen           (kd_gen),
+      .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
       .wd_words         (wd_words),
@@ -356,6 +373,9 @@ module lsn_npu (
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),
       .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .pre_idle         (pre_idle),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),
@@ -471,7 +491,8 @@ module lsn_npu (
           .C        (LSN_C),
           .KB_AW    (LSN_KB_AW),
           .SLICE_IDX(s),
-          .KM_EA_W  (KM_EA_W)
+          .KM_EA_W  (KM_EA_W),
+          .HW       (LSN_HAND_W)
       ) u_part_slice (
           .clk          (clk_core),
           .rst_n        (rst_core_sync_n),
@@ -488,10 +509,11 @@ module lsn_npu (
           .kw_be        (slc_kw_be[s*16+:16]),
           .kw_addr      (slc_kw_addr[s*LSN_KB_AW+:LSN_KB_AW]),
           .kw_data      (slc_kw_data[s*256+:256]),
+          .kwr_half     (slc_kwr_half[s]),
           .kl_pass_done (slc_kl_pass_done[s]),
           .credit_ret   (slc_credit_ret[s]),
           .hand_valid   (slc_hand_valid[s]),
-          .hand_data    (slc_hand_data[s*1024+:1024]),
+          .hand_data    (slc_hand_data[s*SLC_HW+:SLC_HW]),
           .cg_disable   (cg_disable),
           .scan_mode    (scan_mode),
           .km_ce_ev     (slc_km_ce_ev[s]),
@@ -535,10 +557,16 @@ module lsn_npu (
       .layer_start      (pre_layer_start),
       .pass_start       (pre_pass_start),
       .flush            (pre_flush),
+      .kp_start         (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
       .kd_valid         (kd_valid),
       .kd_ready         (kd_ready),
       .kd_data          (kd_data),
       .kd_last          (kd_last),
+      .kd_gen           (kd_gen),
+      .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
       .wd_words         (wd_words),
@@ -548,6 +576,7 @@ module lsn_npu (
       .slc_kw_slice     (slc_kw_slice),
       .slc_kw_be        (slc_kw_be),
       .slc_kw_addr      (slc_kw_addr),
+      .slc_kwr_half     (slc_kwr_half),
       .slc_kw_data      (slc_kw_data),
       .slc_kl_pass_done (slc_kl_pass_done),
       .slc_hand_valid   (slc_hand_valid),
@@ -556,6 +585,9 @@ module lsn_npu (
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),
       .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .pre_idle         (pre_idle),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),
