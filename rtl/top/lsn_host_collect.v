@@ -20,7 +20,7 @@ module lsn_host_collect #(
     parameter integer PM_EA_W   = $clog2(`LSN_PM_LINES),
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
     parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
     input  wire                 clk,
@@ -81,7 +81,7 @@ module lsn_host_collect #(
   localparam integer AW = 40;  // event address width
   localparam integer SIDX_W = 3;  // slice index field of the kernel-bank address
   localparam integer TRK_ENTRY_W = $clog2(LSN_TRK_ROWS * LSN_MAX_GROUPS);  // tracker entry
-  localparam integer BIAS_ENTRY_W = $clog2(LSN_C) + 4;  // bias-file entry
+  localparam integer BIAS_ENTRY_W = $clog2(LSN_C) + 5;  // bias-file entry (up to 2M per bank)
 
   generate
     if (C != LSN_C || C1_W != $clog2(LSN_C + 1) || C > (1 << SIDX_W)) begin : g_bad_param

@@ -96,7 +96,7 @@ module lsn_npu (
   localparam integer PM_EA_W = LSN_PM_LA_W;  // pixel-memory line
   localparam integer TRK_EA_W = $clog2(LSN_TRK_ROWS * LSN_MAX_GROUPS);  // tracker entry
   localparam integer KM_EA_W = 4 + LSN_KB_AW;  // {MAC block, kernel-bank word}
-  localparam integer BIAS_EA_W = $clog2(LSN_C) + 4;  // bias-file entry
+  localparam integer BIAS_EA_W = $clog2(LSN_C) + 5;  // bias-file entry (up to 2M per bank)
   localparam integer PRE_EA_W = $clog2(LSN_C) + 9;  // PRE SEC-DED {slice, unit, RAM, word}
 
   // ------------------------------------------------------------------ resets

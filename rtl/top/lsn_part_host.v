@@ -28,7 +28,7 @@ module lsn_part_host #(
     parameter integer PM_EA_W   = $clog2(`LSN_PM_LINES),
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
     parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
     // clocks and synchronized resets

@@ -26,7 +26,7 @@ module lsn_part_pre #(
     parameter integer KB_AW     = $clog2(`LSN_KB_WORDS),
     parameter integer C_W       = (C > 1) ? $clog2(C) : 1,
     // bias-file event address bits that cross: the entry index
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
     // PRE SEC-DED event address bits that cross: {slice, unit, RAM, word}
     parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
@@ -103,7 +103,7 @@ module lsn_part_pre #(
         KB_AW != LSN_KB_AW) begin : g_bad_param
       $error("lsn_part_pre: parameters differ from lsn_defs.vh");
     end
-    if (BIAS_EA_W != $clog2(LSN_C) + 4) begin : g_bad_ea
+    if (BIAS_EA_W != $clog2(LSN_C) + 5) begin : g_bad_ea
       $error("lsn_part_pre: the bias-file entry index differs from PRE's");
     end
     if (LSN_HAND_W != 128) begin : g_bad_hand
