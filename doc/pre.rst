@@ -702,3 +702,23 @@ check (``syn/elab.tcl``) of ``lsn_part_pre`` and the boundary check
 ``lsn_part_host`` passed on driver-monitor. Not run: synthesis (no cell or
 timing figure of the RAM-based PRE exists), the other top-level tests, and
 ``make elab`` on front-camera.
+
+What has been run on the INT8 PRE (commit 92e63b8, hand-off port of 128 bits
+per MAC block; the runs used copies of the tree in which the files of other
+units that had not yet caught up were adapted locally, as listed):
+``verilator --lint-only -Wall`` and slang on all 13 tops of ``make lint`` in
+both configurations, clean (``lsn_npu``'s hand-off wire widened locally to
+128 bits per block, set 1 zero, as the slice side does). The 61 existing PRE
+unit tests (``-k '^tb_pre|^pre_'``, both configurations) passed with the
+bench's ``hand_data`` adapted locally to 128 bits per block and random set-1
+words. The PRE unit tests of INT8 mode written from this page (``pre_i8_*``,
+``pre_khalf`` and the INT16 cases of the same bench; 109 tests, both
+configurations) passed with the kernel path's two-bank bias file connected
+(``req_grp`` the unit group, ``req_bank`` the pass's ``PC_KHALF``):
+``pre_i8_rate@fc`` (1x1, 32 maps, K = 8) and ``pre_i8_rate256@fc`` (256 maps,
+K = 1) 8.000 words per cycle, ``pre_rate@fc`` 8.000. Top level (driver-monitor,
+``python3 dv/run_tests.py``): top_3x3_directed and top_random_s1 passed;
+front-camera top_perf@fc passed with write-beat utilization 99.91%,
+MAC-active 99.91%, density ratio 31.33%, read utilization 91.72%. Not run:
+INT8 layers at the top level (the input side and the sequencer's INT8 paths
+are other units' work), synthesis, ``make elab``.
