@@ -96,13 +96,16 @@ module lsn_ctrl #(
   wire [            1:0] clog2 = layer_cfg[LC_CLOG2+:LC_CLOG2_W];
   wire [  LC_KHKW_W-1:0] khkw = layer_cfg[LC_KHKW+:LC_KHKW_W];
   wire [            3:0] kw = {1'b0, kw_m1} + 4'd1;
+  wire                   int8 = layer_cfg[LC_INT8];
+  // (Np' - 1) >> 4 in MAC blocks of 16 per slice: a block holds one map in
+  // INT16 mode and two in INT8 mode (maps 2b, 2b+1 in block b of the lane)
+  wire [            2:0] np_grp = int8 ? pass_cfg[PC_NP_M1+5+:3] : pass_cfg[PC_NP_M1+4+:3];
   wire                   q_over;  // no map of the pass in this slice
 
   // slice q of a lane (q = slice_idx >> CLUSTER_LOG2) holds maps 16q..16q+15
-  // of the pass; slice 0 (q = 0) holds map 0 of every pass
+  // of the pass (INT8: 32q..32q+31); slice 0 (q = 0) holds map 0 of every pass
   wire [            2:0] sidx3 = {{(3 - C_W) {1'b0}}, slice_idx};
   wire [            2:0] q_idx = sidx3 >> clog2;  // slice number within its lane
-  wire [            2:0] np_grp = pass_cfg[PC_NP_M1+4+:3];  // (Np' - 1) >> 4
 
   assign q_over = (q_idx > np_grp);
 
