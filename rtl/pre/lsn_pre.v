@@ -171,9 +171,13 @@ module lsn_pre #(
   reg khalf_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) khalf_q <= 1'b0;
-    else if (flush) khalf_q <= 1'b0;
-    else if (pass_start) khalf_q <= pass_cfg[PC_KHALF];
+    if (!rst_n) begin
+      khalf_q <= 1'b0;
+    end else if (flush) begin
+      khalf_q <= 1'b0;
+    end else if (pass_start) begin
+      khalf_q <= pass_cfg[PC_KHALF];
+    end
   end
 
   // ------------------------------------------------------------ s0: schedule, read
@@ -336,7 +340,7 @@ module lsn_pre #(
 
   lsn_pre_biasrf #(
       .M    (2 * LSN_M),
-      .GW   (QW + 1),
+      .GW   (GW),
       .DEPTH(BIAS_DEPTH),
       .LEAD (LV + 3)
   ) u_biasrf (
@@ -551,8 +555,5 @@ module lsn_pre #(
   wire unused_fifo = &{1'b0, ck_wr_ready};
   // the bias read has its own request line from s0
   wire unused_tag = &{1'b0, red_pre_valid, red_pre_tag};
-  // the present bias file holds M entries: groups g >= C of an INT8 pass
-  // need the 2M-entry file of the kernel path
-  wire unused_grp = &{1'b0, iss_g[GW-1]};
 
 endmodule
