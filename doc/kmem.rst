@@ -54,7 +54,11 @@ reads one half for the running pass while the loader writes the other.
   bank address (half ``mbist_addr[KB_AW-1]``, word ``mbist_addr[KB_AW-2:0]``):
   the bank passes ``mbist_en`` to half h only when ``mbist_addr[KB_AW-1]`` =
   h, and ``mbist_rdata`` is the OR of the halves' (each zero unless it was
-  read). The raw word is the 22-bit codeword as before, so the MBIST
+  read). While MBIST selects the bank (``mbist_en`` and ``mbist_id`` =
+  ``MB_ID``) both halves ignore the functional port, as the single RAM did:
+  no functional read or write takes place in either half in that cycle (no
+  ``rd_valid`` two cycles later), and only the addressed half makes the raw
+  access. The raw word is the 22-bit codeword as before, so the MBIST
   address map and data of a bank are unchanged (registers page).
 * The slice sets ``MB_ID = LSN_MB_ID_KB + 16*SLICE_IDX + i``.
 * Macros (``LSN_ASAP7``): a half is 512 x 22 bits on driver-monitor (two
