@@ -127,6 +127,15 @@ module lsn_npu (
   wire                       pre_layer_start;
   wire                       pre_pass_start;
   wire                       pre_flush;
+  wire                       pre_kp_start;
+  wire [                7:0] kp_np_m1;
+  wire                       kp_half;
+  wire                       kp_last;
+  wire                       kd_gen;
+  wire                       kd_stop;
+  wire [               31:0] kl_kend;
+  wire                       kf_ev;
+  wire [               39:0] kf_addr;
   wire [          LSN_C-1:0] slc_layer_start;
   wire [          LSN_C-1:0] slc_pass_start;
   wire [          LSN_C-1:0] slc_flush;
@@ -214,7 +223,6 @@ module lsn_npu (
   wire [          LSN_C-1:0] slc_kl_pass_done;
   wire [          LSN_C-1:0] slc_hand_valid;
   wire [   LSN_C*SLC_HW-1:0] slc_hand_data;
-  wire [    LSN_C*16*64-1:0] slc_hand_set0;
   wire [          LSN_C-1:0] slc_credit_ret;
   // PRE RAMs: SEC-DED events, injection and MBIST bus copy
   wire                       pre_ce_ev;
@@ -317,6 +325,10 @@ module lsn_npu (
       .pre_layer_start  (pre_layer_start),
       .pre_pass_start   (pre_pass_start),
       .pre_flush        (pre_flush),
+      .pre_kp_start     (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
       .slc_layer_start  (slc_layer_start),
       .slc_pass_start   (slc_pass_start),
       .slc_flush        (slc_flush),
@@ -351,6 +363,8 @@ module lsn_npu (
       .kd_ready         (kd_ready),
       .kd_data          (kd_data),
       .kd_last          (kd_last),
+      .kd_gen           (kd_gen),
+      .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
       .wd_words         (wd_words),
@@ -359,6 +373,9 @@ module lsn_npu (
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),
       .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .pre_idle         (pre_idle),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),
@@ -523,23 +540,6 @@ module lsn_npu (
     end
   endgenerate
 
-  // The kernel loader does not drive the bank half of its writes yet: every
-  // beat goes to the bank used whole (kwr_half 0, the kernel memory page).
-  assign slc_kwr_half = {LSN_C{1'b0}};
-
-  // The PRE partition takes 64 bits per MAC block (set 0, the INT16 hand-off)
-  // until its port carries LSN_HAND_W per block: wires only; set 1 of each
-  // block is not read until then.
-  genvar hb;
-  generate
-    for (hb = 0; hb < LSN_C * 16; hb = hb + 1) begin : g_hand_set0
-      assign slc_hand_set0[64*hb+:64] = slc_hand_data[LSN_HAND_W*hb+:64];
-      // verilator lint_off UNUSEDSIGNAL
-      wire [LSN_HAND_W-65:0] unused_set1 = slc_hand_data[LSN_HAND_W*hb+64+:LSN_HAND_W-64];
-      // verilator lint_on UNUSEDSIGNAL
-    end
-  endgenerate
-
   // ------------------------------------------------------------------ PRE and kernel loader
   lsn_part_pre #(
       .LCW      (LC_W),
@@ -557,10 +557,16 @@ module lsn_npu (
       .layer_start      (pre_layer_start),
       .pass_start       (pre_pass_start),
       .flush            (pre_flush),
+      .kp_start         (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
       .kd_valid         (kd_valid),
       .kd_ready         (kd_ready),
       .kd_data          (kd_data),
       .kd_last          (kd_last),
+      .kd_gen           (kd_gen),
+      .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
       .wd_words         (wd_words),
@@ -570,14 +576,18 @@ module lsn_npu (
       .slc_kw_slice     (slc_kw_slice),
       .slc_kw_be        (slc_kw_be),
       .slc_kw_addr      (slc_kw_addr),
+      .slc_kwr_half     (slc_kwr_half),
       .slc_kw_data      (slc_kw_data),
       .slc_kl_pass_done (slc_kl_pass_done),
       .slc_hand_valid   (slc_hand_valid),
-      .slc_hand_data    (slc_hand_set0),
+      .slc_hand_data    (slc_hand_data),
       .slc_credit_ret   (slc_credit_ret),
       .kl_pass_done     (kl_pass_done),
       .pre_pass_done    (pre_pass_done),
       .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .pre_idle         (pre_idle),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),
