@@ -2,8 +2,8 @@ Partitions and registered boundaries
 ====================================
 
 The block is laid out in partitions (architecture section 12): the host
-side, the input side, per slice one slice-controller partition and four
-MAC-group partitions, and PRE with the kernel loader. This page fixes the
+side, the input side, per slice one slice-controller partition and
+``LSN_MG_NUM`` = 8 MAC-group partitions, and PRE with the kernel loader. This page fixes the
 partition wrappers, what crosses between them, the boundary cells that carry
 it, the latency each boundary adds and the timing budgets of the layout. It
 is the contract for ``rtl/top``; the unit pages and the interfaces page are
@@ -40,14 +40,14 @@ lsn_part_host     lsn_host_side (crossings, regs, qch, seq, rdma, wdma,
 lsn_part_input    unpack, pixmem, trk, idp, alloc, the group-stream receiver,
                   the lane senders
 lsn_part_slice    no layout and no logic of its own: one lsn_part_sctl and
-                  four lsn_part_macgrp of one slice, connected by wires;
+                  eight lsn_part_macgrp of one slice, connected by wires;
                   one instance per slice, parameter SLICE_IDX
 lsn_part_sctl     lsn_ctrl on its clock gate, the lane receiver, the
                   controller-parity injection filter, the hand-off credit
                   input, the combining of the slice's MAC groups; one module
                   for every slice: ``slice_idx`` is an input tied by
                   lsn_part_slice (and passed to lsn_ctrl)
-lsn_part_macgrp   four MAC blocks with their kernel banks, the group's copy
+lsn_part_macgrp   two MAC blocks with their kernel banks, the group's copy
                   registers of the broadcast and of the kernel-write bus, its
                   clock gate and kernel-bank injection filter; one module for
                   every group of every slice: ``slice_idx`` and ``grp_idx``
@@ -199,7 +199,7 @@ Kernel-write bus (loader -> slices)
 ``lsn_part_pre`` registers the kernel-write bus (``kw_valid``, ``kw_slice``,
 ``kw_be``, ``kw_addr``, ``kw_data``) and ``kl_pass_done`` once per slice, in
 the same stage, so a slice never sees the pass's kernels done before the
-last write. Each slice's copy goes to its four MAC groups (wires); a group
+last write. Each slice's copy goes to its eight MAC groups (wires); a group
 takes a beat for its slice with a byte enable of its blocks into its own
 copy register (the slice's former kernel-write register, same stage) and
 writes its banks from there. The column hand-off (``hand_valid``,
@@ -235,17 +235,17 @@ Events, injection, performance and MBIST
   Kernel banks: every MAC group has a filter with ``ONCE_TAKE`` = 1, fed with
   the request held at zero while ``once`` is high unless the group's tied
   slice index is 0 (likewise, one module for every group). Every group of a slice registers every kernel-write beat
-  of its slice (and writes the banks whose byte enable is set), so the four
+  of its slice (and writes the banks whose byte enable is set), so the eight
   groups of slice 0 see each beat in the same cycle; a group's done is a
   registered beat of its slice with a request, also when none of its own
-  banks is in the beat, so all four filters mask from the same cycle. So a
+  banks is in the beat, so all eight filters mask from the same cycle. So a
   ONCE request is consumed by exactly one slice on one beat (every bank that
   beat writes, as with one slice partition), and once. Slice 0 holds map 0
   of every pass, so its kernel banks are written in every pass (the pass's
   first weight beat, c = 0, ky = kx = 0, chunk 0, is slice 0's) and a ONCE
   kernel-bank request is always consumed by the next kernel load. A group's
   ``inj_done`` leaves its filter's flop and the slice controller ORs the
-  four and registers them: the kernel-bank ``inj_done`` reaches safety one
+  eight and registers them: the kernel-bank ``inj_done`` reaches safety one
   cycle later than with one slice partition; the filters mask the request
   from the cycle after the beat, so the later done adds no injection. The
   ONCE level and the requests leave safety's flops and reach every slice
@@ -259,7 +259,7 @@ Events, injection, performance and MBIST
   to match) and registers the result to the ``mbist_rdata`` port. The read
   latency at the ports is ``LSN_MBIST_RD_LAT`` cycles (integration page).
   In a slice the MAC groups take the slice's copy of the bus and send their
-  banks' raw read data unregistered; the slice controller ORs the four and
+  banks' raw read data unregistered; the slice controller ORs the eight and
   registers them in the cycle of the former slice partition's read-data
   flop, so the latency is unchanged.
 
@@ -270,15 +270,18 @@ The synthesis of the partitioned tree (synthesis page, driver-monitor) put a
 slice at about 98,000 cells: 16 MAC blocks of about 5,330 cells each, the
 controller about 1,800, the kernel banks' ECC, the copy registers and the
 kernel-write register the rest. A slice is therefore cut into a
-slice-controller partition (lsn_part_sctl) and ``LSN_MG_NUM`` = 4 MAC-group
-partitions (lsn_part_macgrp) of ``LSN_MG_BLKS`` = 4 MAC blocks each, one per
-broadcast copy register of the slice: about 4 x 5,330 + 3,000 = 24,000 cells
-and 16 kernel-bank macros (driver-monitor: four 256 x 32 macros per bank) per
-group, well under the 40,000-cell limit; eight blocks per group would be
-about 45,000. ``lsn_part_slice`` only connects them. The MAC block with
-INT8 mode and operand isolation synthesizes to 9,769 cells alone (synthesis
-page, MAC block alone), so a group of four is estimated at about 40,600
-cells, above the limit; the group has not been synthesized with it.
+slice-controller partition (lsn_part_sctl) and ``LSN_MG_NUM`` MAC-group
+partitions (lsn_part_macgrp) of ``LSN_MG_BLKS`` MAC blocks each, one per
+broadcast copy register of the slice. With the INT16 MAC block four blocks
+per group gave about 4 x 5,330 + 3,000 = 24,000 cells (22,799 measured, make
+pnr). The MAC block with INT8 mode and operand isolation synthesizes to
+9,769 cells alone (synthesis page, MAC block alone), so four blocks per
+group would be about 40,600 cells, above the 40,000-cell limit. The group
+is therefore ``LSN_MG_BLKS`` = 2 MAC blocks and a slice has ``LSN_MG_NUM``
+= 8 groups: about 2 x 9,769 + 1,500 = 21,000 cells and 8 kernel-bank macros
+(driver-monitor: two 256 x 32 macros per bank half) per group, an estimate
+from the unit figures; the two-block group has not been synthesized.
+``lsn_part_slice`` only connects them.
 
 * Broadcast: the controller's broadcast registers (``bc_*``) drive the
   partition outputs; each group's copy register (stage t1 of the slice's
@@ -288,7 +291,7 @@ cells, above the limit; the group has not been synthesized with it.
 * Hand-off: the MAC blocks' hand-off flops drive the group's
   ``hand_data``, ``LSN_HAND_W`` = 128 bits per block (mac page: {set 1 row
   1, set 1 row 0, set 0 row 1, set 0 row 0}); block j of group g is block
-  4g + j of the slice, in bits ``LSN_HAND_W*(4g+j)`` up of the slice's
+  2g + j of the slice, in bits ``LSN_HAND_W*(2g+j)`` up of the slice's
   ``hand_data`` (16 x 128 bits), and slice s is in bits
   ``16*LSN_HAND_W*s`` up of the bus to PRE. Group 0's block 0 drives the
   slice's ``hand_valid`` (every block hands off in the same cycle). ``credit_ret`` goes to the slice
@@ -297,19 +300,18 @@ cells, above the limit; the group has not been synthesized with it.
 * Layer mode and kernel half: a group keeps registered copies of the
   layer bus bit ``LC_INT8`` (loaded at ``layer_start`` and ``pass_start``)
   and of the pass bus bit ``PC_KHALF`` (loaded at ``pass_start``), like the
-  broadcast copy; the INT8 copy drives ``in_int8`` of its four MAC blocks,
-  the KHALF copy ``rd_half`` of its four banks. The kernel-write bus copy
-  carries ``kwr_half`` (kmem page) into the group's kernel-write register,
-  which drives the banks' ``wr_half``. In lsn_npu ``kwr_half`` of every
-  slice is tied to 0 until the PRE partition's kernel-write outputs carry
-  it.
+  broadcast copy; the INT8 copy drives ``in_int8`` of its MAC blocks, the
+  KHALF copy ``rd_half`` of its banks. The kernel-write bus copy carries
+  ``kwr_half`` (kmem page; from the PRE partition's per-slice kernel-write
+  copy) into the group's kernel-write register, which drives the banks'
+  ``wr_half``.
 * Per-instance ties: a group takes ``slice_idx`` and ``grp_idx`` as inputs
   (lsn_part_slice ties them), for the kernel-write select (``kw_slice``),
-  the used-block enables (block 4g + j of the slice is used when
-  ``16q + 4g + j <= NP_M1``, in INT8 mode when ``16q + 4g + j <= NP_M1 >>
-  1``: a block holds maps 2b and 2b+1 of its lane, b = 16q + 4g + j, so a
+  the used-block enables (block 2g + j of the slice is used when
+  ``16q + 2g + j <= NP_M1``, in INT8 mode when ``16q + 2g + j <= NP_M1 >>
+  1``: a block holds maps 2b and 2b+1 of its lane, b = 16q + 2g + j, so a
   lane uses ceil(Np'/2) blocks), its MBIST IDs (bank j answers to
-  ``LSN_MB_ID_KB + 16 * slice + 4g + j``: the group passes the bus to its
+  ``LSN_MB_ID_KB + 16 * slice + 2g + j``: the group passes the bus to its
   banks, which carry the IDs ``LSN_MB_ID_KB + j``, only when the upper ID
   bits name the group) and the ONCE select (slice 0). All groups of all slices are
   one module, laid out once. The slice controller takes ``slice_idx`` as a
@@ -357,7 +359,7 @@ outputs                           0.70     -0.05    a flop and its port
 lsn_part_macgrp ``mbist_rdata``   0.40     -0.05    macro clock-to-output
                                                     (about 0.22 ns) and the
                                                     read-select and OR gates
-lsn_part_sctl                     0.70     0.05     only an OR of four into
+lsn_part_sctl                     0.70     0.05     only an OR of eight into
 ``grp_mbist_rdata``                                 a flop follows
 ================================  =======  =======  ========================
 
@@ -424,9 +426,9 @@ LSN_BND_GRP_DEPTH      4      group-stream receiver FIFO per group, credits
 LSN_BND_LANE_DEPTH     4      lane receiver FIFO per slice, credits
 LSN_CP_NUM             6      copies of seq's three pulses, one per host-side
                               load group (LSN_CP_RDMA .. LSN_CP_SLC)
-LSN_MG_BLKS            4      MAC blocks (with kernel banks) per MAC group
-LSN_MG_NUM             4      MAC groups per slice (LSN_MPS / LSN_MG_BLKS)
-LSN_MG_W               2      MAC-group index width
+LSN_MG_BLKS            2      MAC blocks (with kernel banks) per MAC group
+LSN_MG_NUM             8      MAC groups per slice (LSN_MPS / LSN_MG_BLKS)
+LSN_MG_W               3      MAC-group index width
 =====================  =====  ===============================================
 
 Boundary cell ports

@@ -404,11 +404,13 @@ the slack falls by 211.5 ps; it stays below the +300 ps that architecture
 section 12 asks of a partition before placement. The second accumulator set
 (448 flops with their enables, four more 7:1 read multiplexers of 32 bits,
 one more 32-bit adder) and the hand-off and product registers of set 1 make
-most of the 4,443 added cells. The MAC group of four such blocks has not
-been synthesized; from these counts it would be about 4 x 9,769 plus the
-group's other cells (1,495 in the MAC-group synthesis of 22,799 cells, before
-the kernel banks' second ECC encoder and decoder per bank), about 40,600
-cells, above the 40,000-cell partition limit.
+most of the 4,443 added cells. From these counts a MAC group of four such
+blocks would be about 4 x 9,769 plus the group's other cells (1,495 in the
+MAC-group synthesis of 22,799 cells, before the kernel banks' second ECC
+encoder and decoder per bank), about 40,600 cells, above the 40,000-cell
+partition limit; the MAC group is therefore two blocks (partitions page,
+Slice: controller and MAC groups), about 21,000 cells by the same count.
+Neither group size has been synthesized with the INT8 MAC block.
 
 Layout (make pnr)
 -----------------

@@ -61,7 +61,7 @@ localparam integer LSN_CP_PRE  = 4;  // copy flop of the PRE partition
 localparam integer LSN_CP_SLC  = 5;  // copy flops of the slice partitions
 localparam integer LSN_CP_NUM  = 6;
 localparam integer LSN_MBIST_RD_LAT   = 4;   // MBIST port: read in cycle T, mbist_rdata in T+4
-localparam integer LSN_MG_BLKS        = 4;   // MAC blocks (with kernel banks) per MAC-group partition
+localparam integer LSN_MG_BLKS        = 2;   // MAC blocks (with kernel banks) per MAC-group partition
 localparam integer LSN_MG_NUM         = LSN_MPS / LSN_MG_BLKS;  // MAC groups per slice
 localparam integer LSN_MG_W           = $clog2(LSN_MG_NUM);     // MAC-group index width
 // MAC-block hand-off: two accumulator sets (set 1 used in INT8 mode) x two output rows x int32

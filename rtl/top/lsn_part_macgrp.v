@@ -20,13 +20,13 @@
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_macgrp #(
-    parameter integer NB      = 4,                          // LSN_MG_BLKS of lsn_defs.vh
+    parameter integer NB      = 2,                          // LSN_MG_BLKS of lsn_defs.vh
     parameter integer C       = `LSN_NUM_SLICES,
     parameter integer KB_AW   = $clog2(`LSN_KB_WORDS),
     parameter integer C_W     = (C > 1) ? $clog2(C) : 1,
-    parameter integer G_W     = 2,                          // group index width
+    parameter integer G_W     = 3,                          // group index width
     parameter integer NPM_W   = 8,                          // PC_NP_M1_W of lsn_defs.vh
-    parameter integer MG_EA_W = 2 + $clog2(`LSN_KB_WORDS),  // {block in group, word}
+    parameter integer MG_EA_W = 1 + $clog2(`LSN_KB_WORDS),  // {block in group, word}
     parameter integer HW      = 128                         // LSN_HAND_W of lsn_defs.vh
 ) (
     input  wire               clk,
@@ -85,18 +85,18 @@ module lsn_part_macgrp #(
   `include "lsn_defs.vh"
 
   localparam [3:0] DRAIN = 4'd8;  // cycles from a broadcast to a settled group
-  localparam integer BI_W = 2;  // block index within the group
+  localparam integer BI_W = (NB > 1) ? $clog2(NB) : 1;  // block index within the group
   localparam [7:0] MB_KB = LSN_MB_ID_KB[7:0];
 
   generate
-    if (NB != LSN_MG_BLKS || LSN_MG_NUM * NB != LSN_MPS || G_W != LSN_MG_W || NB != 4) begin
-      : g_bad_nb
-      $error("lsn_part_macgrp: NB, G_W differ from lsn_defs.vh or NB is not 4");
+    if (NB != LSN_MG_BLKS || LSN_MG_NUM * NB != LSN_MPS || G_W != LSN_MG_W || NB < 2 ||
+        NB != (1 << BI_W) || G_W + BI_W != 4) begin : g_bad_nb
+      $error("lsn_part_macgrp: NB, G_W differ from lsn_defs.vh or do not split 16 blocks");
     end
     if (C != LSN_C || C_W != LSN_C_W || KB_AW != LSN_KB_AW || NPM_W != PC_NP_M1_W) begin : g_bad_cfg
       $error("lsn_part_macgrp: C, C_W, KB_AW or NPM_W differ from lsn_defs.vh");
     end
-    if (MG_EA_W != BI_W + LSN_KB_AW || (LSN_MB_ID_KB % 4) != 0) begin : g_bad_ea
+    if (MG_EA_W != BI_W + LSN_KB_AW || (LSN_MB_ID_KB % NB) != 0) begin : g_bad_ea
       $error("lsn_part_macgrp: event address or MBIST ID base does not fit the group");
     end
     if (HW != LSN_HAND_W || NPM_W != 8) begin : g_bad_hw

@@ -24,11 +24,11 @@ module lsn_part_sctl #(
     parameter integer PCW = 140,  // PC_W of lsn_defs.vh
     parameter integer EW = 42,  // PXE_W of lsn_defs.vh
     parameter integer KB_AW = $clog2(`LSN_KB_WORDS),
-    parameter integer NG = 4,  // LSN_MG_NUM of lsn_defs.vh
+    parameter integer NG = 8,  // LSN_MG_NUM of lsn_defs.vh
     parameter integer C_W = (`LSN_NUM_SLICES > 1) ? $clog2(`LSN_NUM_SLICES) : 1,
     // event address bits: {group, block in group, word} and {block in group, word}
     parameter integer KM_EA_W = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer MG_EA_W = 2 + $clog2(`LSN_KB_WORDS)
+    parameter integer MG_EA_W = 1 + $clog2(`LSN_KB_WORDS)
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -84,15 +84,16 @@ module lsn_part_sctl #(
 );
   `include "lsn_defs.vh"
 
-  localparam integer GI_W = 2;  // group index width in the event address
+  localparam integer GI_W = $clog2(NG);  // group index width in the event address
 
   generate
     if (LCW != LC_W || PCW != PC_W || EW != PXE_W || KB_AW != LSN_KB_AW) begin : g_bad_param
       $error("lsn_part_sctl: parameters differ from lsn_defs.vh");
     end
-    if (NG != LSN_MG_NUM || NG != 4 || KM_EA_W != GI_W + MG_EA_W ||
-        MG_EA_W != 2 + LSN_KB_AW) begin : g_bad_ea
-      $error("lsn_part_sctl: the event address is {group[1:0], block[1:0], word}");
+    if (NG != LSN_MG_NUM || NG < 2 || KM_EA_W != GI_W + MG_EA_W || MG_EA_W != $clog2(
+            LSN_MG_BLKS
+        ) + LSN_KB_AW) begin : g_bad_ea
+      $error("lsn_part_sctl: the event address is {group, block in group, word}");
     end
     if (C_W != LSN_C_W) begin : g_bad_cw
       $error("lsn_part_sctl: C_W differs from lsn_defs.vh");

@@ -86,14 +86,14 @@ module lsn_part_slice #(
 
   localparam integer NG = LSN_MG_NUM;  // MAC groups
   localparam integer NB = LSN_MG_BLKS;  // MAC blocks per group
-  localparam integer MG_EA_W = 2 + KB_AW;  // group event address: {block, word}
+  localparam integer MG_EA_W = $clog2(NB) + KB_AW;  // group event address: {block, word}
 
   generate
     if (LCW != LC_W || PCW != PC_W || EW != PXE_W || C != LSN_C || KB_AW != LSN_KB_AW)
     begin : g_bad_param
       $error("lsn_part_slice: parameters differ from lsn_defs.vh");
     end
-    if (KM_EA_W != 4 + LSN_KB_AW || LSN_MPS != 16 || NG != 4) begin : g_bad_ea
+    if (KM_EA_W != 4 + LSN_KB_AW || LSN_MPS != 16 || NG * NB != LSN_MPS) begin : g_bad_ea
       $error("lsn_part_slice: the kernel-bank event address is {block[3:0], word}");
     end
     if (SLICE_IDX < 0 || SLICE_IDX >= C) begin : g_bad_idx
