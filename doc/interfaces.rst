@@ -119,9 +119,15 @@ lsn_seq: descriptor queue and layer sequencer
   output [NCP-1:0] layer_start_cp  // copies of the three pulses, one flop each per
   output [NCP-1:0] pass_start_cp   // load group (LSN_CP_*, partitions page)
   output [NCP-1:0] flush_cp
+  // kernel-pass command (sequencer page, Kernel passes): one per kernel pass
+  output [NCP-1:0] kp_start_cp     // pulse copies, one flop each per load group
+  output [31:0] kp_koff, kp_kbytes // region of the kernel pass in the blob (rdma)
+  output [7:0]  kp_np_m1           // Np' - 1 of the kernel pass (loader)
+  output        kp_half, kp_last   // half and bias bank written; last pass (loader)
+  input  [31:0] kl_kend            // loader: blob offset after its last part
   // pass completion (levels, cleared by pass_start; seq counts them from
   // LSN_BND_DONE_LAT cycles after its pass_start)
-  input         kl_pass_done       // kernels and biases of the pass loaded
+  input         kl_pass_done       // kernels and biases of the running pass loaded
   input         idp_pass_done      // all stripes decoded
   input         pre_pass_done      // last output word accepted by wdma
   input         wd_pass_done       // all bursts of the pass answered
@@ -139,7 +145,7 @@ lsn_seq: descriptor queue and layer sequencer
   input  [31:0] kl_kernel_crc
   // errors
   input         fault_abort        // uncorrectable fault from safety (pulse)
-  input         layer_err_ev       // format, overflow or bound error (pulse)
+  input         layer_err_ev       // format, overflow, kernel format or bound error (pulse)
   input  [7:0]  layer_err_code     // LSN_ST_*
   output        desc_err_ev        // validation failed
   output [39:0] desc_err_addr
@@ -172,8 +178,9 @@ lsn_rdma: read DMA
   input         flush
   input  [LC_W-1:0] layer_cfg
   input  [PC_W-1:0] pass_cfg
-  input         pass_start         // starts the kernel stream, and the input
-                                   // streams unless PC_RESID
+  input         pass_start         // starts the input streams unless PC_RESID
+  input         kp_start           // starts the kernel stream of one kernel pass
+  input  [31:0] kp_koff, kp_kbytes // its region: KBASE + kp_koff, kp_kbytes bytes
   input  [31:0] axi_timeout        // cycles; 0 disables
   // AXI read channels (core side of the crossing)
   output        ar_valid
@@ -190,11 +197,13 @@ lsn_rdma: read DMA
   // descriptor client (see lsn_seq)
   input dsc_req_valid / output dsc_req_ready / input [39:0] dsc_req_addr
   output dsc_valid / input dsc_ready / output dsc_data, dsc_last, dsc_err
-  // kernel stream: KBASE + PC_KOFF, PC_KBYTES bytes, in order
+  // kernel stream: KBASE + kp_koff, kp_kbytes bytes, in order
   output        kd_valid
   input         kd_ready
   output [AXI_DW-1:0] kd_data
   output        kd_last
+  output        kd_gen             // region generation (flips with each kp_start)
+  input         kd_stop            // pulse: drop the rest of the kernel region
   // input group streams: group g from IN_BASE + g*IN_STRIDE, up to IN_STRIDE bytes
   input  [2:0]  in_sel             // group delivered on in_valid/in_data
   output [7:0]  in_avail           // group g has a head beat (in_valid with in_sel = g)
@@ -214,8 +223,8 @@ lsn_rdma: read DMA
   MBIST bus, scan_en
 
 AxSIZE is the full beat, AxBURST INCR, LOCK 0, CACHE 4'b0010, PROT 3'b000, QOS
-0, driven by lsn_axi_cdc. ``pass_start`` drops any leftover data of the kernel
-and group clients it restarts; from the cycle after ``in_grp_done[g]``,
+0, driven by lsn_axi_cdc. ``kp_start`` and ``pass_start`` drop any leftover
+data of the kernel and group clients they restart; from the cycle after ``in_grp_done[g]``,
 ``in_valid`` is low while ``in_sel == g``; ``dsc_err`` is complete on the
 ``dsc_last`` beat. ``in_valid`` may fall without a transfer in the cycle
 ``in_sel`` changes (the head of the newly selected group is presented).
@@ -436,20 +445,26 @@ lsn_kmem_loader
 
 ::
 
-  input  kd_valid / output kd_ready / [AXI_DW-1:0] kd_data / kd_last
+  input  kp_start / [7:0] kp_np_m1 / kp_half / kp_last   // kernel-pass command
+  input  kd_valid / output kd_ready / [AXI_DW-1:0] kd_data / kd_last / kd_gen
+  output        kd_stop            // pulse: drop the rest of the kernel region
   output        kw_valid           // write beat to one slice's banks
   output [C_W-1:0] kw_slice
   output [15:0] kw_be              // MAC block enables within the slice
   output [KB_AW-1:0] kw_addr
-  output [16*16-1:0] kw_data       // weight for block i in bits 16i+15:16i
+  output        kw_half            // bank half written (kwr_half at the slices)
+  output [16*16-1:0] kw_data       // bank word for block i in bits 16i+15:16i
   output        bias_valid
-  output [6:0]  bias_base          // map index of the first bias
+  output [7:0]  bias_base          // map index of the first bias
   output [3:0]  bias_be
+  output        bias_bank          // bias bank written
   output [127:0] bias_data         // four int32
-  output        kl_pass_done
+  output        kl_pass_done       // kernel of the running pass loaded
+  output [31:0] kl_kend            // blob offset after the bytes taken
   output [31:0] kl_kernel_crc      // running over the layer's blob, all passes
   output        kl_idle
   output        stall_kernel       // performance
+  output kf_ev / [39:0] kf_addr    // kernel blob format error (layer error)
 
 lsn_pre
 -------

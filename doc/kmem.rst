@@ -176,9 +176,12 @@ States::
   pass's (``nxt_done`` cleared; ``cur_done`` unchanged). A ``pass_start``
   without ``kp_start`` moves the prefetched pass to the running one:
   ``cur_done <= nxt_done`` (or the load in progress now counts for the
-  running pass). The end of a kernel pass sets the flag of its pass, in the
-  cycle after the last ``kw_valid``/``bias_valid`` (the slices see the last
-  write before any read, as before). ``flush`` and ``layer_start`` clear
+  running pass). The end of a kernel pass sets the flag of its pass: for a
+  dense part in the cycle after its last ``kw_valid`` (the slices see the
+  last write before any read, as before); for a compressed part in the later
+  of that cycle and the fourth cycle after the handshake of the part's last
+  beat (its padding is parsed from the buffer in the cycle after that beat
+  is written and checked in the next). ``flush`` and ``layer_start`` clear
   both.
 * Beats taken: ``kd_ready`` only in BIAS, WGT and PAD, for a beat of the
   current generation (``kd_gen`` equal to the generation counted by
@@ -213,38 +216,40 @@ to the same L1 output stage and the same placement counters:
 
 * Word buffer: 32 words in flops (a circular buffer, beat-aligned writes at
   ``wp``), with pointers counted from the part's first word: ``wp`` (words
-  written), ``hp`` (next word the header stage parses), ``fp`` (words the
-  extract stage has finished, the free pointer). A beat is written when
-  ``wp - fp <= 32 - BW`` (BW = 8 or 4 words per beat).
-* No over-read: the remaining words of the part are at least ``MR`` =
-  8 x (bias chunks not yet parsed) + (segments not yet parsed), and the part
-  ends on a beat boundary, so a beat at ``wp`` lies inside the part when
-  ``wp - hp < MR``; with ``MR`` = 0 (every segment parsed) the part ends at
-  the next 8-word boundary above ``hp``. The loader takes a beat only then,
+  written) and ``hp`` (next word the header stage parses). A beat is written
+  when ``wp - hp <= 32 - BW`` (BW = 8 or 4 words per beat).
+* No over-read: the remaining words of the part from ``hp`` are at least
+  ``MR`` = 8 x (bias chunks not yet parsed) + (segment maps not yet
+  parsed), and the part ends on an 8-word boundary, so every word below
+  ``roundup8(hp + MR)`` is in the part (``MRX`` words from ``hp``). The
+  loader takes a beat only when H is starved (it needs words of its step
+  that are not buffered: those are in the part) or when ``wp - hp < MRX``,
   so it never takes a beat of the next pass: the CRC and ``kl_kend`` count
   the part exactly. ``MR`` starts at ``8*ceil(Np'/4) + NSEG`` (NSEG = TC in
-  INT8 mode, ceil(TC/2) in INT16 mode; TC by two registered multiplies,
-  NIN x KH*KW and x chunks per tap, after ``kp_start``; no beat is taken
+  INT8 mode, ceil(TC/2) in INT16 mode; TC by a registered multiply of
+  NIN*KH*KW by the chunks per tap, after ``kp_start``; no segment is parsed
   before it is set).
 * Stage H (header, one step per cycle): the step at ``hp`` is a bias chunk
-  (8 words), a segment half (INT16: step h = 0 then h = 1 of the segment at
-  ``hp``, only h = 0 for the last segment with TC odd), an INT8 segment, or
-  the padding step (words ``hp`` to the next multiple of 8). The step issues
-  when all its words are in the buffer (``wp - hp`` >= its length: 8 for a
-  bias chunk, ``1 + popcount(map)`` or ``1 + ceil(popcount(map)/2)`` for a
-  segment); the map is read from ``buf[hp]`` (a 32:1 word select), its
-  popcount and the length are formed and ``hp`` advances at the segment's
-  last step. Registered: {kind, hp, map, h, last}. A segment's words stay in
-  the buffer until its last step has left the extract stage.
-* Stage X (extract): INT16 half h: dense word i = map bit 8h+i ?
-  ``buf[hp + 1 + popcount(map[8h+i-1:0])]`` : 0; INT8: byte b = map bit b ?
-  byte ``v & 1`` of ``buf[hp + 1 + (v >> 1)]`` with ``v =
-  popcount(map[b-1:0])`` : 0; bias: ``buf[hp .. hp+7]``; padding: the zero
-  check. The chunk goes to L1 as a dense chunk would; PADB, PADV and PADW
-  are checked here. ``fp`` advances when a segment's (or bias chunk's, or
-  the padding's) last step leaves X.
-* End of the part: the padding step done (or no padding when the last
-  segment ends on an 8-word boundary) -> DONE, ``kd_stop``.
+  (8 words), an INT16 segment half (h = 0: the map and the values of map
+  bits 7:0, ``1 + popcount(map[7:0])`` words; h = 1: the values of bits
+  15:8, ``popcount(map[15:8])`` words, the map kept in a register from
+  h = 0; only h = 0 for the last segment with TC odd), an INT8 segment
+  (``1 + ceil(popcount(map)/2)`` words), or the padding step (words ``hp``
+  to the next multiple of 8). The step issues when all its words are
+  buffered; its words (at most 9) are copied into the X register and ``hp``
+  advances past them, so they are free at once.
+* Stage X (extract, from the copy): INT16 h = 0: dense word i = map bit i ?
+  word ``1 + popcount(map[i-1:0])`` : 0; h = 1: dense word i = map bit 8+i ?
+  word ``popcount(map[8+i-1:8])`` : 0; INT8: byte b = map bit b ? byte ``v &
+  1`` of word ``1 + (v >> 1)`` with ``v = popcount(map[b-1:0])`` : 0; bias:
+  words 0..7; padding: the zero check. The chunk goes to L1 (registered) as a
+  dense chunk would; PADB, PADV and PADW are found here and end the part at
+  once (the chunk of a failing step is not written).
+* End of the part: the padding step leaves X without error (a padding of
+  zero words when the last segment ends on an 8-word boundary) -> DONE,
+  ``kd_stop``. X holds the padding step one cycle after H parsed the last
+  segment step, so with the padding buffered the part ends in the cycle of
+  its last chunk.
 
 Rates: the expander writes one chunk per cycle, as the dense path, so a
 compressed pass takes as many write cycles as its dense form (TC weight
@@ -255,11 +260,13 @@ more; the rare beat of all-zero segments expands to up to 16 chunks and
 back-pressures the stream). With next-pass prefetch these cycles overlap the
 previous pass.
 
-Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount, a 5-bit
-add and a compare (the parse loop, one step per cycle: the next map
-depends on this step's length only); stage X is per output word a 4-bit
-prefix popcount, a 5-bit add and a 32:1 select; no search loop. The TC
-multiplies (10x6, then 16x5) are in their own stages. The counters for
+Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount
+(balanced, four adder levels), a 6-bit add and a compare (the parse loop,
+one step per cycle: the next map depends on this step's length only), and
+in parallel the 9-word copy (32:1 selects from ``hp``); stage X is per
+output word a prefix count of the map (the same balanced tree), a 4-bit add
+and a 9:1 select; no search loop. The multiplies (NIN x KH*KW at layer
+start, then x chunks per tap) are in their own stages. The counters for
 ``MR`` (21 bits), the offset (28 bits) and the pointers are single adds or
 decrements.
 

@@ -186,17 +186,28 @@ Kernel stream and word stream
 Both are valid/ready streams with one ``lsn_skid_buf`` at each end: the
 sender's skid buffer drives valid and payload from flops, the receiver's
 drives ready from a flop. Kernel stream: rdma -> skid (host) -> skid (PRE
-partition) -> loader; payload ``{kd_last, kd_data}``. Word stream: PRE ->
+partition) -> loader; payload ``{kd_gen, kd_last, kd_data}``. Word stream: PRE ->
 skid (PRE partition) -> skid (host) -> wdma; payload ``{wd_last, wd_count,
 wd_words}``. Each skid buffer is cleared by its partition's clear window.
 The order between ``pre_pass_done`` and the words is kept: wdma reports its
 pass done only after it has taken ``wd_last``.
 
+Kernel-pass command and replies (sequencer page, Kernel passes): the host
+side sends ``kp_start`` through one copy flop (``pre_kp_start``, in the same
+stage as ``pre_pass_start``, so the loader sees both pulses in one cycle when
+they come together) and ``kp_np_m1``, ``kp_half``, ``kp_last`` unregistered
+from seq's command registers (stable from ``kp_start`` to the next one).
+The loader's ``kl_kend`` and ``kd_stop`` leave the PRE partition from one
+flop each, like ``kl_pass_done``, and go to seq and rdma with no further
+flop; its format event ``kf_ev`` / ``kf_addr`` leaves from a flop and is
+registered once more on the host side, like the other datapath events.
+
 Kernel-write bus (loader -> slices)
 -----------------------------------
 
 ``lsn_part_pre`` registers the kernel-write bus (``kw_valid``, ``kw_slice``,
-``kw_be``, ``kw_addr``, ``kw_data``) and ``kl_pass_done`` once per slice, in
+``kw_be``, ``kw_addr``, ``kw_half`` as ``slc_kwr_half``, ``kw_data``) and
+``kl_pass_done`` once per slice, in
 the same stage, so a slice never sees the pass's kernels done before the
 last write. Each slice's copy goes to its four MAC groups (wires); a group
 takes a beat for its slice with a byte enable of its blocks into its own

@@ -39,6 +39,9 @@ module lsn_rdma_chk #(
     input logic            kd_ready,
     input logic [  DW-1:0] kd_data,
     input logic            kd_last,
+    input logic            kd_gen,
+    input logic            kd_stop,
+    input logic            kp_start,
     input logic [     2:0] in_sel,
     input logic [     7:0] in_avail,
     input logic            in_valid,
@@ -167,8 +170,17 @@ module lsn_rdma_chk #(
   a_kd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       (kd_valid && !kd_ready && !clr_d[1]) |=> kd_valid && $stable(
-      {kd_data, kd_last}
+      {kd_data, kd_last, kd_gen}
   ));
+
+  // the kernel region generation flips only in a cycle that shows no beat
+  // (the clear of a start), and a stop never meets a start
+  a_kd_gen_flip :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (kd_gen != $past(kd_gen)) |-> $past(!kd_valid));
+
+  a_kd_stop_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(kd_stop && kp_start));
 
   // the input head is that of group in_sel: stable while in_sel stays
   a_in_stable :
@@ -221,6 +233,9 @@ bind lsn_rdma lsn_rdma_chk #(
     .kd_ready (kd_ready),
     .kd_data  (kd_data),
     .kd_last  (kd_last),
+    .kd_gen   (kd_gen),
+    .kd_stop  (kd_stop),
+    .kp_start (kp_start),
     .in_sel   (in_sel),
     .in_avail (in_avail),
     .in_valid (in_valid),

@@ -8,12 +8,17 @@
 // time-out. Pass tracking follows the sequencer page (Pass-done sampling):
 // with pass_start in cycle T the four levels count only from
 // T + LSN_BND_DONE_LAT; before that they may be the previous pass's.
+// Kernel passes (sequencer page, Kernel passes): kp_start pulses only with a
+// pass_start or while a pass runs, at most one kernel pass ahead of the
+// passes; a kernel pass started ahead writes the half the running pass does
+// not read; the command is stable between two kp_start.
 // Bound to every lsn_seq instance at the end of this file; connects by name
 // to lsn_seq's ports and its job_cnt.
 // ----------------------------------------------------------------------------
 module lsn_seq_chk #(
     parameter integer LCW = 409,
-    parameter integer PCW = 140
+    parameter integer PCW = 140,
+    parameter integer NCP = 1
 ) (
     input wire           clk,
     input wire           rst_n,
@@ -50,7 +55,13 @@ module lsn_seq_chk #(
     input wire [   39:0] wb_addr,
     input wire [  127:0] wb_data,
     input wire           desc_err_ev,
-    input wire           desc_par_ev
+    input wire           desc_par_ev,
+    input wire [NCP-1:0] kp_start_cp,
+    input wire [   31:0] kp_koff,
+    input wire [   31:0] kp_kbytes,
+    input wire [    7:0] kp_np_m1,
+    input wire           kp_half,
+    input wire           kp_last
 );
 
   `include "lsn_defs.vh"
@@ -80,6 +91,36 @@ module lsn_seq_chk #(
       else if (blank_q != 5'd0) blank_q <= blank_q - 5'd1;
     end
   end
+
+  // kernel passes started ahead of the passes (0 or 1)
+  wire kp_start = kp_start_cp[0];
+  reg  kp_ahead_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kp_ahead_q <= 1'b0;
+    else if (flush || layer_start) kp_ahead_q <= 1'b0;
+    else if (kp_start && !pass_start) kp_ahead_q <= 1'b1;
+    else if (pass_start) kp_ahead_q <= 1'b0;
+  end
+
+  a_kp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) kp_start |=> !kp_start);
+  a_kp_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (kp_start_cp == {NCP{kp_start}}));
+  a_kp_when :
+  assert property (@(posedge clk) disable iff (!rst_n) kp_start |-> pass_start ||
+                   (pass_run_q && layer_active));
+  a_kp_one_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) kp_start |-> !kp_ahead_q);
+  a_kp_prefetched :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (pass_start && !kp_start) |-> kp_ahead_q);
+  a_kp_other_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (kp_start && !pass_start) |-> kp_half != pass_cfg[PC_KHALF]);
+  a_kp_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !kp_start |-> $stable({kp_koff, kp_kbytes, kp_np_m1, kp_half, kp_last}));
 
   // ------------------------------------------------------------ pulses
   a_flush_pulse :
@@ -184,5 +225,6 @@ endmodule
 
 bind lsn_seq lsn_seq_chk #(
     .LCW(LCW),
-    .PCW(PCW)
+    .PCW(PCW),
+    .NCP(NCP)
 ) u_lsn_seq_chk (.*);

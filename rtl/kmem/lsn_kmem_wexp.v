@@ -5,17 +5,22 @@
 //   (a 16-bit map and its non-zero entries: INT16 words, or INT8 bytes two
 //   per word with a zero pad byte) covering TC dense chunks, then zero
 //   padding to a multiple of 8 words. Beats are written into a 32-word
-//   circular buffer; stage H parses one step per cycle (bias chunk, INT16
-//   segment half, INT8 segment, padding) once all its words are buffered;
-//   stage X forms the dense chunk and checks the padding rules.
+//   circular buffer; stage H parses one step per cycle once all its words
+//   are buffered: a bias chunk (8 words), an INT16 segment half (half 0: the
+//   map and the values of map bits 7:0; half 1: the values of bits 15:8, the
+//   map kept from half 0), an INT8 segment, the padding; stage X forms the
+//   dense chunk and checks the padding rules. H copies the (at most 9) words
+//   of its step into the X register, so a step's words are free as soon as
+//   H has parsed it.
 // Flow: bt_room says a beat may be written: space for it, and the beat lies
 //   inside the part (H starved on its step, or fewer words buffered ahead of
 //   H than the part surely still holds), so no word of the next part is
 //   ever taken. No back-pressure on the chunk output.
 // Latency: a step issued by H in cycle n is in X in n+1 and gives ck_valid
-//   in n+2; ex_done pulses two cycles after H issued the padding step.
-// Errors: er_ev (pulse) with er_kind (PADB, PADV, PADW) and er_word, the
-//   word offset in the part of the offending word.
+//   in n+2; ex_done and er_ev come from X (cycle n+1, not registered), so
+//   the part ends in the cycle of its last chunk.
+// Errors: er_ev with er_kind (PADB, PADV, PADW) and er_word, the word
+//   offset in the part of the offending word.
 // ----------------------------------------------------------------------------
 module lsn_kmem_wexp #(
     parameter integer AXI_DW = 128
@@ -42,8 +47,8 @@ module lsn_kmem_wexp #(
     output wire              ex_idle,
     // format errors
     output wire              er_ev,
-    output wire [       1:0] er_kind,
-    output wire [      23:0] er_word
+    output reg  [       1:0] er_kind,
+    output reg  [      23:0] er_word
 );
 
   localparam integer BW = AXI_DW / 16;  // words per beat
@@ -72,12 +77,32 @@ module lsn_kmem_wexp #(
     end
   endgenerate
 
-  function [4:0] pop16;
+  // Prefix counts of a 16-bit map, balanced: p[i] (5 bits at 5i) = number of
+  // set bits below bit i, p[16] = all of them. Group counts of 4 bits, their
+  // prefix (two adds), then the count inside the group: four adder levels.
+  function [84:0] prefix16;
     input [15:0] m;
+    reg [2:0] g[0:3];
+    reg [4:0] gp[0:4];
+    reg [1:0] loc;
+    integer j;
     integer i;
+    integer k;
     begin
-      pop16 = 5'd0;
-      for (i = 0; i < 16; i = i + 1) pop16 = pop16 + {4'd0, m[i]};
+      for (j = 0; j < 4; j = j + 1) begin
+        g[j] = ({2'd0, m[4*j]} + {2'd0, m[4*j+1]}) + ({2'd0, m[4*j+2]} + {2'd0, m[4*j+3]});
+      end
+      gp[0] = 5'd0;
+      gp[1] = {2'd0, g[0]};
+      gp[2] = {2'd0, g[0]} + {2'd0, g[1]};
+      gp[3] = gp[2] + {2'd0, g[2]};
+      gp[4] = gp[2] + ({2'd0, g[2]} + {2'd0, g[3]});
+      for (i = 0; i < 16; i = i + 1) begin
+        loc = 2'd0;
+        for (k = 4 * (i / 4); k < i; k = k + 1) loc = loc + {1'b0, m[k]};
+        prefix16[5*i+:5] = gp[i/4] + {3'd0, loc};
+      end
+      prefix16[80+:5] = gp[4];
     end
   endfunction
 
@@ -85,10 +110,8 @@ module lsn_kmem_wexp #(
   reg     [15:0] buf_q                                             [0:NWB-1];
   reg     [ 5:0] wp_q;  // words written (mod 64)
   reg     [ 5:0] hp_q;  // next word H parses (mod 64)
-  reg     [ 5:0] fp_q;  // words X has finished (mod 64)
   reg     [23:0] hpa_q;  // hp as an offset in the part
   wire    [ 5:0] avail = wp_q - hp_q;  // words buffered ahead of H
-  wire    [ 5:0] used = wp_q - fp_q;
 
   integer        wi;
 
@@ -100,27 +123,26 @@ module lsn_kmem_wexp #(
     end
   end
 
-  // H -> X register (the step in X) and the words it frees when it ends
-  reg         x_v_q;
-  reg  [ 1:0] x_kind_q;
-  reg         x_h_q;
-  reg         x_half_q;
-  reg         x_end_q;  // last step of its words: free them after X
-  reg  [15:0] x_map_q;
-  reg  [ 4:0] x_base_q;
-  reg  [ 5:0] x_len_q;
-  reg  [23:0] x_hpa_q;
-  wire        x_free = x_v_q && x_end_q && !clr;
+  // H -> X register: the step and a copy of its words
+  localparam integer XW = 9;  // words of the longest step: a map and 8 values
+  reg        x_v_q;
+  reg [15:0] x_w_q                                              [0:XW-1];
+  reg [ 1:0] x_kind_q;
+  reg        x_h_q;
+  reg        x_half_q;
+  reg [15:0] x_map_q;
+  reg [ 5:0] x_len_q;
+  reg [23:0] x_hpa_q;
 
   // ------------------------------------------------------------ stage H
-  reg  [ 2:0] ph_q;
-  reg         h_q;  // INT16: second half of the segment at hp
-  reg  [ 6:0] bleft_q;  // bias chunks not yet parsed
-  reg  [19:0] cleft_q;  // weight chunks not yet parsed
-  reg         tcok_q;  // cleft_q is loaded
-  reg  [20:0] mr_q;  // words the part surely still holds from hp
-  reg         tcs_q;  // the cycle after start: TC is multiplied
-  reg  [19:0] tc_q;  // dense weight chunks of the part
+  reg [ 2:0] ph_q;
+  reg        h_q;  // INT16: second half of the segment at hp
+  reg [ 6:0] bleft_q;  // bias chunks not yet parsed
+  reg [19:0] cleft_q;  // weight chunks not yet parsed
+  reg        tcok_q;  // cleft_q is loaded
+  reg [20:0] mr_q;  // words the part surely still holds from hp
+  reg        tcs_q;  // the cycle after start: TC is multiplied
+  reg [19:0] tc_q;  // dense weight chunks of the part
 
   // TC = NIN*KH*KW * chunks per tap, in its own stage after start
   always @(posedge clk or negedge rst_n) begin
@@ -132,15 +154,23 @@ module lsn_kmem_wexp #(
     if (tcs_q) tc_q <= nk * {15'd0, cpt};
   end
 
+  // half 0 and INT8 steps read the map at hp; half 1 uses the map kept
+  reg [15:0] hmap_q;
   wire [15:0] hmap = buf_q[hp_q[4:0]];
-  wire [4:0] hpop = pop16(hmap);
-  wire [4:0] hpop_lo = pop16({8'd0, hmap[7:0]});
+  // H needs the whole count and the counts of each half
+  // verilator lint_off UNUSEDSIGNAL
+  wire [84:0] hpre = prefix16(h_q ? hmap_q : hmap);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [4:0] hpop = hpre[80+:5];
+  wire [4:0] hpop_lo = hpre[40+:5];
+  wire [4:0] hpop_hi = hpop - hpop_lo;
   wire last_chunk = (cleft_q == 20'd1);
   // INT16 with TC odd: the last segment covers one chunk (half 0 only)
   wire half_seg = !int8 && !h_q && last_chunk;
-  wire [5:0] pop_p1 = {1'b0, hpop} + 6'd1;
-  wire [ 5:0] seg_len = int8 ? {1'b0, pop_p1[5:1]} + 6'd1 :
-      half_seg ? {1'b0, hpop_lo} + 6'd1 : pop_p1;
+  // INT8: 1 + ceil(count/2) words
+  wire [4:0] half_up = {1'b0, hpop[4:1]} + {4'd0, hpop[0]};
+  wire [ 5:0] seg_len = int8 ? {1'b0, half_up} + 6'd1 :
+      h_q ? {1'b0, hpop_hi} : {1'b0, hpop_lo} + 6'd1;
   wire [5:0] pad_len = {3'd0, (3'd0 - hpa_q[2:0])};
   reg [5:0] need;
   reg h_go;
@@ -148,7 +178,7 @@ module lsn_kmem_wexp #(
   always @(*) begin
     case (ph_q)
       P_BIAS:  need = 6'd8;
-      P_SEG:   need = (avail == 6'd0) ? 6'd1 : seg_len;
+      P_SEG:   need = (avail == 6'd0 && !h_q) ? 6'd1 : seg_len;
       P_PAD:   need = pad_len;
       default: need = 6'd0;
     endcase
@@ -156,24 +186,24 @@ module lsn_kmem_wexp #(
            (avail >= need) && !clr && !start;
   end
 
-  // the step moves hp past its words: every bias and pad step, an INT8
-  // segment, the second half of an INT16 segment, or a half segment
-  wire seg_end = int8 || h_q || half_seg;
   // TC is loaded two cycles after start (tcs_q, then tc_q), before any
   // segment step: a part has at least one bias chunk of 8 words
   reg tc2_q;
   wire tc_ld = tc2_q && !tcok_q;
   wire [20:0] tc_segs = int8 ? {1'b0, tc_q} : {2'b0, tc_q[19:1]} + {20'd0, tc_q[0]};
   wire [20:0] mr_add = tc_ld ? tc_segs : 21'd0;
+  // a map word leaves MR when its segment's first step is parsed
   wire [20:0] mr_dec = (h_go && ph_q == P_BIAS) ? 21'd8 :
-      (h_go && ph_q == P_SEG && seg_end) ? 21'd1 : 21'd0;
+      (h_go && ph_q == P_SEG && !h_q) ? 21'd1 : 21'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tc2_q <= 1'b0;
     else tc2_q <= tcs_q && !clr && !start;
   end
-  wire       h_adv = h_go && (ph_q != P_SEG || seg_end);
-  wire [5:0] h_len = (ph_q == P_SEG) ? seg_len : need;
+
+  always @(posedge clk) begin
+    if (h_go && ph_q == P_SEG && !h_q) hmap_q <= hmap;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,7 +215,6 @@ module lsn_kmem_wexp #(
       mr_q    <= 21'd0;
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
-      fp_q    <= 6'd0;
       hpa_q   <= 24'd0;
     end else if (clr || start) begin
       ph_q    <= clr ? P_IDLE : P_BIAS;
@@ -196,16 +225,14 @@ module lsn_kmem_wexp #(
       mr_q    <= {11'd0, bias_n, 3'd0};
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
-      fp_q    <= 6'd0;
       hpa_q   <= 24'd0;
     end else begin
       if (bt_valid) wp_q <= wp_q + BW6;
-      if (x_free) fp_q <= fp_q + x_len_q;
-      if (h_adv) begin
-        hp_q  <= hp_q + h_len;
-        hpa_q <= hpa_q + {18'd0, h_len};
+      if (h_go) begin
+        hp_q  <= hp_q + need;
+        hpa_q <= hpa_q + {18'd0, need};
       end
-      // segments surely left: one word each (INT16: a segment per two chunks)
+      // words surely left: 8 per bias chunk, one per map not yet parsed
       mr_q <= mr_q + mr_add - mr_dec;
       if (tc_ld) begin
         tcok_q  <= 1'b1;
@@ -231,9 +258,15 @@ module lsn_kmem_wexp #(
 
   // a beat lies inside the part when H needs it, or when fewer words are
   // buffered ahead of H than the part surely still holds
-  wire starved = ((ph_q == P_BIAS) || (ph_q == P_SEG) || (ph_q == P_PAD)) && (avail < need);
-  assign bt_room = (used <= ROOM_MAX) && (ph_q != P_IDLE) && (ph_q != P_DONE) &&
-      (starved || ({15'd0, avail} < mr_q));
+  wire       starved = ((ph_q == P_BIAS) || (ph_q == P_SEG) || (ph_q == P_PAD)) && (avail < need);
+  // The part ends on an 8-word boundary at or above hp + MR, so the words
+  // up to that boundary (MRX from hp) are in the part; a beat at wp lies
+  // inside it when fewer than MRX words are buffered ahead of H.
+  wire [2:0] pad8 = 3'd0 - (hpa_q[2:0] + mr_q[2:0]);
+  wire [6:0] mrx_lo = {1'b0, mr_q[5:0]} + {4'd0, pad8};
+  wire       ahead_ok = (mr_q[20:6] != 15'd0) || ({1'b0, avail} < mrx_lo);
+  assign bt_room = (avail <= ROOM_MAX) && (ph_q != P_IDLE) && (ph_q != P_DONE) &&
+      (starved || ahead_ok);
   assign bt_starved = starved;
 
   // ------------------------------------------------------------ H -> X
@@ -246,15 +279,21 @@ module lsn_kmem_wexp #(
     end
   end
 
+  integer xi;
+
+  always @(posedge clk) begin
+    if (h_go) begin
+      for (xi = 0; xi < XW; xi = xi + 1) x_w_q[xi] <= buf_q[hp_q[4:0]+xi[4:0]];
+    end
+  end
+
   always @(posedge clk) begin
     if (h_go) begin
       x_kind_q <= (ph_q == P_BIAS) ? K_BIAS : (ph_q == P_SEG) ? K_SEG : K_PAD;
       x_h_q    <= h_q;
       x_half_q <= half_seg;
-      x_end_q  <= h_adv;
-      x_map_q  <= hmap;
-      x_base_q <= hp_q[4:0];
-      x_len_q  <= h_len;
+      x_map_q  <= h_q ? hmap_q : hmap;
+      x_len_q  <= need;
       x_hpa_q  <= hpa_q;
     end
   end
@@ -263,15 +302,14 @@ module lsn_kmem_wexp #(
   // ------------------------------------------------------------ stage X
   // INT16: the map half of this step and the values of half 0 before it
   wire    [  7:0] x_mh = x_h_q ? x_map_q[15:8] : x_map_q[7:0];
-  wire    [  4:0] x_pop_lo = pop16({8'd0, x_map_q[7:0]});
+  wire    [ 84:0] x_pre = prefix16(x_map_q);
   reg     [127:0] xd;
   reg     [  4:0] pre;
-  reg     [  4:0] idx;
+  reg     [  3:0] idx;
   reg     [ 15:0] wsel;
   reg             padw_bad;
   reg     [  2:0] padw_idx;
   integer         i;
-  integer         k;
 
   always @(*) begin
     xd = 128'd0;
@@ -279,30 +317,30 @@ module lsn_kmem_wexp #(
     padw_idx = 3'd0;
     case (x_kind_q)
       K_BIAS: begin
-        for (i = 0; i < 8; i = i + 1) xd[16*i+:16] = buf_q[x_base_q+i[4:0]];
+        for (i = 0; i < 8; i = i + 1) xd[16*i+:16] = x_w_q[i];
       end
       K_SEG: begin
         if (int8) begin
           for (i = 0; i < 16; i = i + 1) begin
-            pre = 5'd0;
-            for (k = 0; k < i; k = k + 1) pre = pre + {4'd0, x_map_q[k]};
-            idx = x_base_q + 5'd1 + {1'b0, pre[4:1]};
-            wsel = buf_q[idx];
+            pre = x_pre[5*i+:5];
+            idx = 4'd1 + pre[4:1];
+            wsel = x_w_q[idx];
             xd[8*i+:8] = x_map_q[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
           end
         end else begin
+          // half 0: the map in word 0, values from word 1; half 1: values
+          // from word 0, counted from bit 8
           for (i = 0; i < 8; i = i + 1) begin
-            pre = x_h_q ? x_pop_lo : 5'd0;
-            for (k = 0; k < i; k = k + 1) pre = pre + {4'd0, x_mh[k]};
-            idx = x_base_q + 5'd1 + pre;
-            xd[16*i+:16] = x_mh[i] ? buf_q[idx] : 16'd0;
+            pre = x_h_q ? x_pre[5*(8+i)+:5] - x_pre[40+:5] : x_pre[5*i+:5] + 5'd1;
+            idx = pre[3:0];
+            xd[16*i+:16] = x_mh[i] ? x_w_q[idx] : 16'd0;
           end
         end
       end
       default: begin
         // padding words: the lowest non-zero one is the error
         for (i = 6; i >= 0; i = i - 1) begin
-          if (i < x_len_q && buf_q[x_base_q+i[4:0]] != 16'd0) begin
+          if (i < x_len_q && x_w_q[i] != 16'd0) begin
             padw_bad = 1'b1;
             padw_idx = i[2:0];
           end
@@ -312,29 +350,22 @@ module lsn_kmem_wexp #(
   end
 
   // INT8: with an odd count the high byte of the last value word is zero
-  wire [  4:0] xpop = pop16(x_map_q);
-  wire [  4:0] xlast = x_base_q + 5'd1 + {1'b0, xpop[4:1]};
-  wire [  7:0] xlast_hi = buf_q[xlast][15:8];
+  wire [  4:0] xpop = x_pre[80+:5];
+  wire [  3:0] xlast = 4'd1 + xpop[4:1];
+  wire [  7:0] xlast_hi = x_w_q[xlast][15:8];
   wire         padv_bad = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
   wire         padb_bad = (x_kind_q == K_SEG) && x_half_q && (x_map_q[15:8] != 8'd0);
 
+  wire         x_bad = padb_bad || padv_bad || padw_bad;
   reg          ck_v_q;
   reg          ck_b_q;
   reg  [127:0] ck_d_q;
-  reg          done_q;
-  reg          er_q;
-  reg  [  1:0] er_kind_q;
-  reg  [ 23:0] er_word_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_v_q <= 1'b0;
-      done_q <= 1'b0;
-      er_q   <= 1'b0;
     end else begin
-      ck_v_q <= x_v_q && (x_kind_q != K_PAD) && !clr;
-      done_q <= x_v_q && (x_kind_q == K_PAD) && !padw_bad && !clr;
-      er_q   <= x_v_q && (padb_bad || padv_bad || padw_bad) && !clr;
+      ck_v_q <= x_v_q && (x_kind_q != K_PAD) && !x_bad && !clr;
     end
   end
 
@@ -343,27 +374,26 @@ module lsn_kmem_wexp #(
       ck_b_q <= (x_kind_q == K_BIAS);
       ck_d_q <= xd;
     end
-    if (x_v_q) begin
-      if (padb_bad) begin
-        er_kind_q <= E_PADB;
-        er_word_q <= x_hpa_q;
-      end else if (padv_bad) begin
-        er_kind_q <= E_PADV;
-        er_word_q <= x_hpa_q + 24'd1 + {20'd0, xpop[4:1]};
-      end else begin
-        er_kind_q <= E_PADW;
-        er_word_q <= x_hpa_q + {21'd0, padw_idx};
-      end
+  end
+
+  always @(*) begin
+    if (padb_bad) begin
+      er_kind = E_PADB;
+      er_word = x_hpa_q;
+    end else if (padv_bad) begin
+      er_kind = E_PADV;
+      er_word = x_hpa_q + 24'd1 + {20'd0, xpop[4:1]};
+    end else begin
+      er_kind = E_PADW;
+      er_word = x_hpa_q + {21'd0, padw_idx};
     end
   end
 
   assign ck_valid = ck_v_q;
   assign ck_bias  = ck_b_q;
   assign ck_data  = ck_d_q;
-  assign ex_done  = done_q;
-  assign ex_idle  = !x_v_q && !ck_v_q && !done_q && !er_q;
-  assign er_ev    = er_q;
-  assign er_kind  = er_kind_q;
-  assign er_word  = er_word_q;
+  assign ex_done  = x_v_q && (x_kind_q == K_PAD) && !padw_bad && !clr;
+  assign ex_idle  = !x_v_q && !ck_v_q;
+  assign er_ev    = x_v_q && x_bad && !clr;
 
 endmodule
