@@ -253,12 +253,16 @@ to the same L1 output stage and the same placement counters:
 
 Rates: the expander writes one chunk per cycle, as the dense path, so a
 compressed pass takes as many write cycles as its dense form (TC weight
-chunks plus the bias chunks) and reads fewer bytes; at one beat per cycle
-the input keeps up while a beat expands to at least one chunk (INT16: a
-beat of 8 words holds at most 8 values plus maps, about half a segment or
-more; the rare beat of all-zero segments expands to up to 16 chunks and
-back-pressures the stream). With next-pass prefetch these cycles overlap the
-previous pass.
+chunks plus the bias chunks) and reads fewer bytes; it takes one beat per
+cycle while the look-ahead allows it (``wp - hp < MRX``, or H starved),
+and a beat that expands to more than one chunk back-pressures the stream.
+Near the end of a part the look-ahead shrinks with ``MR``, which counts one
+word per remaining segment: once fewer segments remain than words are
+buffered, a beat is taken only when H needs it, so at full density (17-word
+INT16 segments, 9-word INT8 segments) about one beat every second cycle is
+taken over the last 32 segments of a part (at most about 35 cycles more
+than the beat count for a part). With next-pass prefetch these cycles
+overlap the previous pass.
 
 Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount
 (balanced, four adder levels), a 6-bit add and a compare (the parse loop,
