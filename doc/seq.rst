@@ -241,7 +241,12 @@ initialised with the pass loop at layer start and advanced at each
   level rose), ``kp_kbytes = LC_KBYTES - kp_koff`` (the rest of the blob;
   the loader stops the stream at the part's end). The subtract and the cut
   take one register stage each, in the cycles before ``kp_start`` (the
-  command registers hold the result from then on).
+  command registers hold the result from then on). The region pipeline is
+  three registers (offset; rest of the blob; bytes) and is valid after
+  three cycles with stable inputs; FENCE waits for it (``kp_rdy``) when the
+  kernel pass starts with the pass, so pass 0 of a layer starts up to three
+  cycles later than the pass setup alone would allow (later passes: the
+  pipeline runs during PSET).
 * Pass done: unchanged: PRUN ends when the four done levels are high
   (``kl_pass_done`` means the kernel of the running pass). The layer ends
   after the last pass as before; no kernel pass is started after the last
@@ -267,7 +272,8 @@ CHECK      validation runs; parity error -> abort (FAULT) with
            (write-back unless FETCH); pass -> LSTART
 LSTART     ``layer_start`` (one cycle); pass loop initialised
 PSET       pass setup P1..P6
-FENCE      pass 0 waits for ``wd_idle`` unless NO_FENCE; other passes go on
+FENCE      pass 0 waits for ``wd_idle`` unless NO_FENCE; every pass waits
+           for ``kp_rdy`` (section Kernel passes)
 PSTART     ``pass_start`` (one cycle)
 PRUN       wait for kl, idp, pre and wd pass done, all high in the same
            cycle; the done levels count only from ``LSN_BND_DONE_LAT``
