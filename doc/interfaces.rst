@@ -120,6 +120,7 @@ lsn_seq: descriptor queue and layer sequencer
   output [NCP-1:0] pass_start_cp   // load group (LSN_CP_*, partitions page)
   output [NCP-1:0] flush_cp
   // kernel-pass command (sequencer page, Kernel passes): one per kernel pass
+  output        kp_start           // pulse (a flop; its copies below)
   output [NCP-1:0] kp_start_cp     // pulse copies, one flop each per load group
   output [31:0] kp_koff, kp_kbytes // region of the kernel pass in the blob (rdma)
   output [7:0]  kp_np_m1           // Np' - 1 of the kernel pass (loader)

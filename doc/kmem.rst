@@ -280,7 +280,14 @@ Tests of these loads (``dv/unit/kmem``, from this page): dense INT8 passes
 its address, PAST and SHORT with dense and compressed blobs, ``kd_gen``
 stale beats and ``kd_stop``, the done levels over prefetch command orders,
 ``kw_half``/``bias_bank``; expected writes, CRC and ``kl_kend`` from a
-Python model of this page.
+Python model of this page. The bound checker ``lsn_kmem_loader_chk`` now
+checks: kd valid and payload (with ``kd_gen``) stable until taken, a beat
+used only while a part loads, ``kw_be`` within one half and ``kw_slice`` < C,
+``kw_addr`` within the half when ``kw_half`` is set, bias enables
+contiguous, one kind of write per cycle, writes only from a loading state,
+no write of the running pass's part once its level is high, ``kd_stop`` and
+``kf_ev`` single pulses. It no longer compares ``kd_last`` with a beat
+count: a part ends on its structure (and, compressed, its padding).
 
 Errors
 ------

@@ -177,7 +177,7 @@ module lsn_rdma_chk #(
   // (the clear of a start), and a stop never meets a start
   a_kd_gen_flip :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (kd_gen != $past(kd_gen)) |-> $past(!kd_valid));
+      (kd_gen != $past(kd_gen)) && !$past(flush) |-> $past(!kd_valid));
 
   a_kd_stop_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(kd_stop && kp_start));

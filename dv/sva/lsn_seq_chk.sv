@@ -56,6 +56,7 @@ module lsn_seq_chk #(
     input wire [  127:0] wb_data,
     input wire           desc_err_ev,
     input wire           desc_par_ev,
+    input wire           kp_start,
     input wire [NCP-1:0] kp_start_cp,
     input wire [   31:0] kp_koff,
     input wire [   31:0] kp_kbytes,
@@ -93,8 +94,7 @@ module lsn_seq_chk #(
   end
 
   // kernel passes started ahead of the passes (0 or 1)
-  wire kp_start = kp_start_cp[0];
-  reg  kp_ahead_q;
+  reg kp_ahead_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) kp_ahead_q <= 1'b0;

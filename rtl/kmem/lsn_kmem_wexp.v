@@ -1,26 +1,19 @@
 // ----------------------------------------------------------------------------
 // lsn_kmem_wexp: expander of a compressed (WCOMP) kernel-blob part.
 //
-// Function: a part is NB dense bias chunks (8 words each), then segments
-//   (a 16-bit map and its non-zero entries: INT16 words, or INT8 bytes two
-//   per word with a zero pad byte) covering TC dense chunks, then zero
-//   padding to a multiple of 8 words. Beats are written into a 32-word
-//   circular buffer; stage H parses one step per cycle once all its words
-//   are buffered: a bias chunk (8 words), an INT16 segment half (half 0: the
-//   map and the values of map bits 7:0; half 1: the values of bits 15:8, the
-//   map kept from half 0), an INT8 segment, the padding; stage X forms the
-//   dense chunk and checks the padding rules. H copies the (at most 9) words
-//   of its step into the X register, so a step's words are free as soon as
-//   H has parsed it.
-// Flow: bt_room says a beat may be written: space for it, and the beat lies
-//   inside the part (H starved on its step, or fewer words buffered ahead of
-//   H than the part surely still holds), so no word of the next part is
-//   ever taken. No back-pressure on the chunk output.
-// Latency: a step issued by H in cycle n is in X in n+1 and gives ck_valid
-//   in n+2; ex_done and er_ev come from X (cycle n+1, not registered), so
-//   the part ends in the cycle of its last chunk.
-// Errors: er_ev with er_kind (PADB, PADV, PADW) and er_word, the word
-//   offset in the part of the offending word.
+// Function: NB dense bias chunks, segments (a 16-bit map and its non-zero
+//   entries: INT16 words, or INT8 bytes two per word, zero pad byte) over TC
+//   dense chunks, zero padding to 8 words. Beats go into a 32-word circular
+//   buffer; stage H parses one step per cycle once its words are buffered
+//   (bias chunk; INT16 half 0: map and values of bits 7:0, half 1: values of
+//   bits 15:8; INT8 segment; padding) and copies them (at most 9) into the X
+//   register, freeing them; stage X forms the dense chunk, checks padding.
+// Flow: bt_room: space, and the beat lies inside the part (H starved on its
+//   step, or fewer words ahead of H than the part surely still holds), so no
+//   word of the next part is taken. No back-pressure on the chunk output.
+// Latency: H step in cycle n -> X in n+1 -> ck_valid in n+2; ex_done and
+//   er_ev come from X unregistered: the part ends with its last chunk.
+// Errors: er_ev, er_kind (PADB, PADV, PADW), er_word (word offset in part).
 // ----------------------------------------------------------------------------
 module lsn_kmem_wexp #(
     parameter integer AXI_DW = 128

@@ -508,8 +508,11 @@ module lsn_rdma #(
   assign mbist_rdata  = rob_mbist_rdata | hbr_mbist_rdata;
 
   // ---------------------------------------------------------------- client ports
-  // A client being cleared shows no beat in the clear cycle.
-  wire [ NCLI-1:0] hb_show = hb_valid & ~clr_q;
+  // A client being cleared shows no beat in the clear cycle. The kernel
+  // client shows none from kp_start until its clear either, so no beat of a
+  // region that a kp_start drops is delivered after that kp_start.
+  wire [ NCLI-1:0] kmask = {{(NCLI - CLI_KER - 1) {1'b0}}, kp_start | kstart_s1, {CLI_KER{1'b0}}};
+  wire [ NCLI-1:0] hb_show = hb_valid & ~clr_q & ~kmask;
   wire [CLI_W-1:0] sel_cli = {1'b0, in_sel} + CLI_GRP[CLI_W-1:0];
 
   assign dsc_valid = hb_show[CLI_DSC];

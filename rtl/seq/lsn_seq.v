@@ -72,7 +72,8 @@ module lsn_seq #(
     output reg  [   NCP-1:0] pass_start_cp,
     output reg  [   NCP-1:0] flush_cp,
     // kernel-pass command (read DMA kernel client, kernel loader)
-    output reg  [   NCP-1:0] kp_start_cp,       // pulse copies, as the others
+    output reg               kp_start,          // pulse: a kernel pass starts
+    output reg  [   NCP-1:0] kp_start_cp,       // its copies, as the others
     output wire [      31:0] kp_koff,
     output wire [      31:0] kp_kbytes,
     output wire [       7:0] kp_np_m1,
@@ -458,11 +459,13 @@ module lsn_seq #(
       pass_start_cp  <= {NCP{1'b0}};
       flush_cp       <= {NCP{1'b0}};
       kp_start_cp    <= {NCP{1'b0}};
+      kp_start       <= 1'b0;
     end else begin
       layer_start_cp <= {NCP{st_d == S_LSTART}};
       pass_start_cp  <= {NCP{st_d == S_PSTART}};
       flush_cp       <= {NCP{st_d == S_FLUSH}};
       kp_start_cp    <= {NCP{kp_go}};
+      kp_start       <= kp_go;
     end
   end
 

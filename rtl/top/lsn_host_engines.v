@@ -224,6 +224,7 @@ module lsn_host_engines #(
   wire          layer_start;
   wire          pass_start;
   wire          flush;
+  wire          kp_start;
   wire [  31:0] kp_koff;
   wire [  31:0] kp_kbytes;
 
@@ -273,6 +274,7 @@ module lsn_host_engines #(
       .layer_start_cp  (layer_start_cp),
       .pass_start_cp   (pass_start_cp),
       .flush_cp        (flush_cp),
+      .kp_start        (kp_start),
       .kp_start_cp     (kp_start_cp),
       .kp_koff         (kp_koff),
       .kp_kbytes       (kp_kbytes),
@@ -476,7 +478,7 @@ module lsn_host_engines #(
   assign mbist_rdata = rd_mbist_rdata | wr_mbist_rdata | sq_mbist_rdata;
   // seq's own ports and the copies without a load here (the host side takes
   // the others): bound checkers only
-  wire unused_ctl = ^{layer_start, pass_start, flush};
+  wire unused_ctl = ^{layer_start, pass_start, flush, kp_start};
 
   // ------------------------------------------------------------------ layer errors
   // A layer error ends the layer whatever ERR_ENABLE says (the layer cannot go

@@ -4,7 +4,8 @@
 // lsn_host_side (crossings, registers, Q-channel, sequencer, DMAs, safety),
 // the group-stream sender (lsn_bnd_grp_tx), the sending skid buffer of the
 // kernel stream and the receiving skid buffer of the word stream, one copy of
-// layer_start / pass_start / flush per receiving partition, the MBIST bus
+// layer_start / pass_start / flush per receiving partition (and of kp_start
+// for the PRE partition), the kernel loader's format event register, the MBIST bus
 // copies and read-data combiner (lsn_host_mbist), the collection of the
 // datapath partitions' events and performance bits (lsn_host_collect) and
 // their idle levels.

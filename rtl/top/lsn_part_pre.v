@@ -2,8 +2,10 @@
 // lsn_part_pre: the PRE partition (partitions page).
 //
 // lsn_pre and lsn_kmem_loader; the receiving skid buffer of the kernel
-// stream and the sending skid buffer of the word stream; one registered copy
-// of the kernel-write bus and of kl_pass_done per slice, in the same stage;
+// stream ({kd_gen, kd_last, kd_data}) and the sending skid buffer of the word
+// stream; one registered copy of the kernel-write bus (with its half) and of
+// kl_pass_done per slice, in the same stage; kl_kend, kd_stop and the kernel
+// format event from one flop each;
 // the injection filters of the bias parity and of PRE's SEC-DED RAMs.
 // Latency: kernel stream in -> loader one cycle (skid); PRE -> word stream
 // out one cycle (skid); loader kernel write -> slice one cycle; status
