@@ -126,8 +126,10 @@ end of the pass's part.
   bursts drained and dropped. A ``kp_start`` also drops whatever is left of
   the previous region (as every start does).
 * ``kd_gen``: a generation bit sent with every kernel beat, flipped in the
-  cycle the client is cleared by a ``kp_start`` (that cycle shows no beat);
-  cleared by ``flush``. Beats of a stopped region that had already left the
+  cycle the client is cleared by a ``kp_start``; cleared by ``flush``. No
+  kernel beat is shown from the ``kp_start`` cycle until that clear (two
+  cycles later), so no beat of a region that a ``kp_start`` drops leaves the
+  read DMA after that ``kp_start``. Beats of a stopped region that had already left the
   read DMA (partition boundary flops and skid buffers) keep the old
   generation, and the loader drops them; every beat of the new region
   carries the new one.
