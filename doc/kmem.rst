@@ -230,15 +230,22 @@ to the same L1 output stage and the same placement counters:
   NIN*KH*KW by the chunks per tap, after ``kp_start``; no segment is parsed
   before it is set).
 * Stage H (header, one step per cycle): the step at ``hp`` is a bias chunk
-  (8 words), an INT16 segment half (h = 0: the map and the values of map
-  bits 7:0, ``1 + popcount(map[7:0])`` words; h = 1: the values of bits
-  15:8, ``popcount(map[15:8])`` words, the map kept in a register from
-  h = 0; only h = 0 for the last segment with TC odd), an INT8 segment
-  (``1 + ceil(popcount(map)/2)`` words), or the padding step (words ``hp``
-  to the next multiple of 8). The step issues when all its words are
-  buffered; its words (at most 9) are copied into the X register and ``hp``
-  advances past them, so they are free at once.
-* Stage X (extract, from the copy): INT16 h = 0: dense word i = map bit i ?
+  (8 words); a whole INT16 segment (``1 + popcount(map)`` words, two chunks)
+  when its chunks are t (even) and t+1 of one tap (a *pair*: H keeps its own
+  copy of the chunk-in-tap counter; with an even number of chunks per tap
+  every segment pairs); otherwise an INT16 segment half (h = 0: the map and
+  the values of map bits 7:0, ``1 + popcount(map[7:0])`` words; h = 1: the
+  values of bits 15:8, ``popcount(map[15:8])`` words, the map kept in a
+  register from h = 0; only h = 0 for the last segment with TC odd); an
+  INT8 segment (``1 + ceil(popcount(map)/2)`` words); or the padding step
+  (words ``hp`` to the next multiple of 8). The step issues when all its
+  words are buffered; its words (at most 17) are copied into the X register
+  and ``hp`` advances past them, so they are free at once.
+* Stage X (extract, from the copy): INT16 pair: dense word i (0..15) = map
+  bit i ? word ``1 + popcount(map[i-1:0])`` : 0, chunk t in words 0..7 and
+  t+1 in 8..15, written as one kernel write of both block halves of the
+  slice (``kw_be`` = {mask of t+1, 8'hFF}, ``kw_data`` = {chunk t+1, chunk
+  t}); INT16 h = 0: dense word i = map bit i ?
   word ``1 + popcount(map[i-1:0])`` : 0; h = 1: dense word i = map bit 8+i ?
   word ``popcount(map[8+i-1:8])`` : 0; INT8: byte b = map bit b ? byte ``v &
   1`` of word ``1 + (v >> 1)`` with ``v = popcount(map[b-1:0])`` : 0; bias:
@@ -251,25 +258,32 @@ to the same L1 output stage and the same placement counters:
   segment step, so with the padding buffered the part ends in the cycle of
   its last chunk.
 
-Rates: the expander writes one chunk per cycle, as the dense path, so a
-compressed pass takes as many write cycles as its dense form (TC weight
-chunks plus the bias chunks) and reads fewer bytes; it takes one beat per
-cycle while the look-ahead allows it (``wp - hp < MRX``, or H starved),
-and a beat that expands to more than one chunk back-pressures the stream.
-Near the end of a part the look-ahead shrinks with ``MR``, which counts one
-word per remaining segment: once fewer segments remain than words are
-buffered, a beat is taken only when H needs it, so at full density (17-word
-INT16 segments, 9-word INT8 segments) about one beat every second cycle is
-taken over the last 32 segments of a part (at most about 35 cycles more
-than the beat count for a part). With next-pass prefetch these cycles
-overlap the previous pass.
+Rates: the expander writes up to two chunks per cycle: a pair (a
+compressed INT16 segment whose two chunks are t, even, and t+1 of one tap;
+every segment when ``ceil(Np'/8)`` is even) in one kernel write, otherwise
+one chunk (INT8, unpaired INT16, bias chunks).
+With pairs a compressed INT16 pass takes about half as many write cycles as
+its chunks, so at 25% weight density (a segment of 5 words, 2.5 words per
+chunk) the load takes about 0.5 cycles per chunk where the dense load takes
+1.25 (one chunk per beat at 0.8 beats per core cycle): about 40% of the
+dense cycles. INT8 and unpaired INT16 passes write one chunk per cycle
+(about 80% of the dense cycles at low density). The loader takes one beat
+per cycle while the look-ahead allows it (``wp - hp < MRX``, or H
+starved), and a beat that expands to more chunks than the write rate
+back-pressures the stream. Near the end of a part the look-ahead shrinks
+with ``MR``, which counts one word per remaining segment: once fewer
+segments remain than words are buffered, a beat is taken only when H needs
+it, so at full density (17-word INT16 segments, 9-word INT8 segments) about
+one beat every second cycle is taken over the last 32 segments of a part (at
+most about 35 cycles more than the beat count for a part). With next-pass
+prefetch these cycles overlap the previous pass.
 
 Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount
 (balanced, four adder levels), a 6-bit add and a compare (the parse loop,
 one step per cycle: the next map depends on this step's length only), and
-in parallel the 9-word copy (32:1 selects from ``hp``); stage X is per
-output word a prefix count of the map (the same balanced tree), a 4-bit add
-and a 9:1 select; no search loop. The multiplies (NIN x KH*KW at layer
+in parallel the 17-word copy (32:1 selects from ``hp``); stage X is per
+output word a prefix count of the map (the same balanced tree), a 5-bit add
+and a 17:1 select; no search loop. The multiplies (NIN x KH*KW at layer
 start, then x chunks per tap) are in their own stages. The counters for
 ``MR`` (21 bits), the offset (28 bits) and the pointers are single adds or
 decrements.

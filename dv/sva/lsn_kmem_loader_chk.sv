@@ -2,8 +2,9 @@
 // lsn_kmem_loader_chk: bound checker of lsn_kmem_loader.
 //
 // Checks: kd valid and payload stable until kd_ready; a beat is used only
-// while a part loads; a weight beat enables blocks of one half only,
-// contiguous from the half's first block, and addresses a slice below C;
+// while a part loads; a weight beat enables blocks of one half, contiguous
+// from the half's first block (or, a compressed pair, the low half whole and
+// the high half so), and addresses a slice below C;
 // with kw_half set the address is within the half; bias enables contiguous
 // from bit 0; weight and bias beats never share a cycle; a write comes only
 // from a loading state (one cycle later); kd_stop and kf_ev are single
@@ -56,11 +57,12 @@ module lsn_kmem_loader_chk #(
   a_use_loading :
   assert property (@(posedge clk) disable iff (!rst_n) kd_use |-> loading);
 
+  // one half, or a pair of chunks (compressed INT16): the low half whole
   a_kw_half :
   assert property (@(posedge clk) disable iff (!rst_n) kw_valid |->
       (kw_be[15:8] == 8'd0 && low_ones(
       kw_be[7:0]
-  )) || (kw_be[7:0] == 8'd0 && low_ones(
+  )) || ((kw_be[7:0] == 8'd0 || kw_be[7:0] == 8'hFF) && low_ones(
       kw_be[15:8]
   )));
 

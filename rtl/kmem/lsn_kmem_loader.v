@@ -176,7 +176,8 @@ module lsn_kmem_loader #(
   // compressed chunks from the expander
   wire               ex_valid;
   wire               ex_bias;
-  wire [CHUNK_W-1:0] ex_chunk;
+  wire               ex_pair;
+  wire [      255:0] ex_chunk;
   wire               ex_done;
   wire               ex_idle;
   wire               ex_er;
@@ -202,9 +203,12 @@ module lsn_kmem_loader #(
   endgenerate
 
   wire chunk_fire = wcomp_q ? ex_valid : dn_fire;
-  wire [CHUNK_W-1:0] chunk = wcomp_q ? ex_chunk : dn_chunk;
+  // a pair (compressed INT16: chunks t, t+1 of one tap) is one write
+  wire pair = wcomp_q && ex_pair;
+  wire [255:0] chunk = wcomp_q ? ex_chunk : {128'd0, dn_chunk};
   wire bias_last = (bch_q == bch_last_q);
-  wire wch_end = (wch_q == wch_last_q);
+  // the write ends the tap: its (last) chunk is the tap's last
+  wire wch_end = pair ? (wch_q + 1'b1 == wch_last_q) : (wch_q == wch_last_q);
   wire tap_end = (tap_q == tap_last_q);
   wire ch_end = (ch_q == cfg_nin_m1);
   wire lane_end = ((ch_q[2:0] & lane_mask) == lane_mask);
@@ -313,7 +317,7 @@ module lsn_kmem_loader #(
     end else if (chunk_fire && in_bias) begin
       bch_q <= bch_q + 1'b1;
     end else if (chunk_fire && in_wgt) begin
-      wch_q <= wch_end ? {WCH_W{1'b0}} : wch_q + 1'b1;
+      wch_q <= wch_end ? {WCH_W{1'b0}} : wch_q + (pair ? 4'd2 : 4'd1);
       if (wch_end) begin
         tap_q <= tap_end ? {TAP_W{1'b0}} : tap_q + 1'b1;
       end
@@ -344,6 +348,7 @@ module lsn_kmem_loader #(
       .bt_data   (kd_data),
       .ck_valid  (ex_valid),
       .ck_bias   (ex_bias),
+      .ck_pair   (ex_pair),
       .ck_data   (ex_chunk),
       .ex_done   (ex_done),
       .ex_idle   (ex_idle),
@@ -353,29 +358,30 @@ module lsn_kmem_loader #(
   );
 
   // the expander's chunk kind follows the same structure as the counters
-  wire               unused_ex = ^{ex_bias, ex_er_kind};
+  wire              unused_ex = ^{ex_bias, ex_er_kind};
 
   // ------------------------------------------------------------ output stage
-  reg                kw_valid_q;
-  reg  [    C_W-1:0] kw_slice_q;
-  reg  [       15:0] kw_be_q;
-  reg  [  KB_AW-1:0] kw_addr_q;
-  reg                bias_valid_q;
-  reg  [        7:0] bias_base_q;
-  reg  [        3:0] bias_be_q;
-  reg  [CHUNK_W-1:0] chunk_q;
+  reg               kw_valid_q;
+  reg  [   C_W-1:0] kw_slice_q;
+  reg  [      15:0] kw_be_q;
+  reg  [ KB_AW-1:0] kw_addr_q;
+  reg               bias_valid_q;
+  reg  [       7:0] bias_base_q;
+  reg  [       3:0] bias_be_q;
+  reg  [     255:0] chunk_q;
+  reg               pair_q;
 
-  wire [        7:0] wmask = wch_end ? wmask_last_q : 8'hFF;
-  wire [        3:0] bmask = bias_last ? bmask_last_q : 4'hF;
+  wire [       7:0] wmask = wch_end ? wmask_last_q : 8'hFF;
+  wire [       3:0] bmask = bias_last ? bmask_last_q : 4'hF;
   // slice and address are below C and KB_WORDS by the descriptor check
   // verilator lint_off UNUSEDSIGNAL
-  wire [        7:0] slice_full = {2'b00, wch_q[WCH_W-1:1], 3'b000} >> (3 - cfg_clog2);
-  wire [        7:0] slice_sel = slice_full | {5'd0, ch_q[2:0] & lane_mask};
-  wire [ BASE_W-1:0] addr_full = base_q + {{(BASE_W - TAP_W) {1'b0}}, tap_q};
+  wire [       7:0] slice_full = {2'b00, wch_q[WCH_W-1:1], 3'b000} >> (3 - cfg_clog2);
+  wire [       7:0] slice_sel = slice_full | {5'd0, ch_q[2:0] & lane_mask};
+  wire [BASE_W-1:0] addr_full = base_q + {{(BASE_W - TAP_W) {1'b0}}, tap_q};
   // verilator lint_on UNUSEDSIGNAL
-  wire               ok_now = chunk_fire & ~flush & ~layer_start & ~fmt_err & loading;
-  wire               wr_now = ok_now & in_wgt;
-  wire               bias_now = ok_now & in_bias;
+  wire              ok_now = chunk_fire & ~flush & ~layer_start & ~fmt_err & loading;
+  wire              wr_now = ok_now & in_wgt;
+  wire              bias_now = ok_now & in_bias;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,7 +396,8 @@ module lsn_kmem_loader #(
   always @(posedge clk) begin
     if (wr_now) begin
       kw_slice_q <= slice_sel[C_W-1:0];
-      kw_be_q    <= wch_q[0] ? {wmask, 8'd0} : {8'd0, wmask};
+      kw_be_q    <= pair ? {wmask, 8'hFF} : wch_q[0] ? {wmask, 8'd0} : {8'd0, wmask};
+      pair_q     <= pair;
       kw_addr_q  <= addr_full[KB_AW-1:0];
     end
     if (bias_now) begin
@@ -501,12 +508,12 @@ module lsn_kmem_loader #(
   assign kw_be = kw_be_q;
   assign kw_addr = kw_addr_q;
   assign kw_half = half_sel_q;
-  assign kw_data = {chunk_q, chunk_q};
+  assign kw_data = pair_q ? chunk_q : {chunk_q[127:0], chunk_q[127:0]};
   assign bias_valid = bias_valid_q;
   assign bias_base = bias_base_q;
   assign bias_be = bias_be_q;
   assign bias_bank = half_sel_q;
-  assign bias_data = chunk_q;
+  assign bias_data = chunk_q[127:0];
   assign kl_pass_done = cur_done_q;
   assign kl_kend = boff_b;
   assign kf_ev = kf_q;

@@ -5,9 +5,9 @@
 //   entries: INT16 words, or INT8 bytes two per word, zero pad byte) over TC
 //   dense chunks, zero padding to 8 words. Beats go into a 32-word circular
 //   buffer; stage H parses one step per cycle once its words are buffered
-//   (bias chunk; INT16 half 0: map and values of bits 7:0, half 1: values of
-//   bits 15:8; INT8 segment; padding) and copies them (at most 9) into the X
-//   register, freeing them; stage X forms the dense chunk, checks padding.
+//   (bias chunk; a whole INT16 segment, two chunks of one tap, when they
+//   pair; else INT16 half 0 / half 1; INT8 segment; padding) and copies them
+//   (at most 17) into the X register, freeing them; X forms the chunk(s).
 // Flow: bt_room: space, and the beat lies inside the part (H starved on its
 //   step, or fewer words ahead of H than the part surely still holds), so no
 //   word of the next part is taken. No back-pressure on the chunk output.
@@ -35,7 +35,8 @@ module lsn_kmem_wexp #(
     // dense chunks
     output wire              ck_valid,
     output wire              ck_bias,     // a bias chunk (else a weight chunk)
-    output wire [     127:0] ck_data,
+    output wire              ck_pair,     // two chunks of one tap: t (even), t+1
+    output wire [     255:0] ck_data,     // chunk t in 127:0, t+1 in 255:128
     output wire              ex_done,     // pulse: the part has been parsed
     output wire              ex_idle,
     // format errors
@@ -117,12 +118,13 @@ module lsn_kmem_wexp #(
   end
 
   // H -> X register: the step and a copy of its words
-  localparam integer XW = 9;  // words of the longest step: a map and 8 values
+  localparam integer XW = 17;  // words of the longest step: a map and 16 values
   reg        x_v_q;
   reg [15:0] x_w_q                                              [0:XW-1];
   reg [ 1:0] x_kind_q;
   reg        x_h_q;
   reg        x_half_q;
+  reg        x_full_q;  // a whole INT16 segment: two chunks
   reg [15:0] x_map_q;
   reg [ 5:0] x_len_q;
   reg [23:0] x_hpa_q;
@@ -158,11 +160,17 @@ module lsn_kmem_wexp #(
   wire [4:0] hpop_lo = hpre[40+:5];
   wire [4:0] hpop_hi = hpop - hpop_lo;
   wire last_chunk = (cleft_q == 20'd1);
+  // the weight chunk of the tap that the next step starts with (H's own
+  // copy of the placement counter): a segment whose chunks are t (even) and
+  // t+1 of one tap is one step and one kernel write
+  reg [3:0] hw_q;
+  wire [3:0] hw_last = cpt[3:0] - 4'd1;
+  wire pair_ok = !int8 && !h_q && !last_chunk && !hw_q[0] && (hw_q != hw_last);
   // INT16 with TC odd: the last segment covers one chunk (half 0 only)
   wire half_seg = !int8 && !h_q && last_chunk;
   // INT8: 1 + ceil(count/2) words
   wire [4:0] half_up = {1'b0, hpop[4:1]} + {4'd0, hpop[0]};
-  wire [ 5:0] seg_len = int8 ? {1'b0, half_up} + 6'd1 :
+  wire [ 5:0] seg_len = int8 ? {1'b0, half_up} + 6'd1 : pair_ok ? {1'b0, hpop} + 6'd1 :
       h_q ? {1'b0, hpop_hi} : {1'b0, hpop_lo} + 6'd1;
   wire [5:0] pad_len = {3'd0, (3'd0 - hpa_q[2:0])};
   reg [5:0] need;
@@ -196,6 +204,17 @@ module lsn_kmem_wexp #(
 
   always @(posedge clk) begin
     if (h_go && ph_q == P_SEG && !h_q) hmap_q <= hmap;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hw_q <= 4'd0;
+    end else if (clr || start) begin
+      hw_q <= 4'd0;
+    end else if (h_go && ph_q == P_SEG) begin
+      if (pair_ok) hw_q <= (hw_q + 4'd1 == hw_last) ? 4'd0 : hw_q + 4'd2;
+      else hw_q <= (hw_q == hw_last) ? 4'd0 : hw_q + 4'd1;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -238,9 +257,14 @@ module lsn_kmem_wexp #(
             if (bleft_q == 7'd1) ph_q <= P_SEG;
           end
           P_SEG: begin
-            cleft_q <= cleft_q - 20'd1;
-            h_q     <= !int8 && !h_q && !half_seg;
-            if (last_chunk) ph_q <= P_PAD;
+            if (pair_ok) begin
+              cleft_q <= cleft_q - 20'd2;
+              if (cleft_q == 20'd2) ph_q <= P_PAD;
+            end else begin
+              cleft_q <= cleft_q - 20'd1;
+              h_q     <= !int8 && !h_q && !half_seg;
+              if (last_chunk) ph_q <= P_PAD;
+            end
           end
           P_PAD:   ph_q <= P_DONE;
           default: ;
@@ -285,6 +309,7 @@ module lsn_kmem_wexp #(
       x_kind_q <= (ph_q == P_BIAS) ? K_BIAS : (ph_q == P_SEG) ? K_SEG : K_PAD;
       x_h_q    <= h_q;
       x_half_q <= half_seg;
+      x_full_q <= (ph_q == P_SEG) && pair_ok;
       x_map_q  <= h_q ? hmap_q : hmap;
       x_len_q  <= need;
       x_hpa_q  <= hpa_q;
@@ -296,7 +321,7 @@ module lsn_kmem_wexp #(
   // INT16: the map half of this step and the values of half 0 before it
   wire    [  7:0] x_mh = x_h_q ? x_map_q[15:8] : x_map_q[7:0];
   wire    [ 84:0] x_pre = prefix16(x_map_q);
-  reg     [127:0] xd;
+  reg     [255:0] xd;
   reg     [  4:0] pre;
   reg     [  3:0] idx;
   reg     [ 15:0] wsel;
@@ -305,7 +330,7 @@ module lsn_kmem_wexp #(
   integer         i;
 
   always @(*) begin
-    xd = 128'd0;
+    xd = 256'd0;
     padw_bad = 1'b0;
     padw_idx = 3'd0;
     case (x_kind_q)
@@ -317,8 +342,14 @@ module lsn_kmem_wexp #(
           for (i = 0; i < 16; i = i + 1) begin
             pre = x_pre[5*i+:5];
             idx = 4'd1 + pre[4:1];
-            wsel = x_w_q[idx];
+            wsel = x_w_q[{1'b0, idx}];
             xd[8*i+:8] = x_map_q[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
+          end
+        end else if (x_full_q) begin
+          // the whole segment: the map in word 0, values from word 1
+          for (i = 0; i < 16; i = i + 1) begin
+            pre = x_pre[5*i+:5] + 5'd1;
+            xd[16*i+:16] = x_map_q[i] ? x_w_q[pre] : 16'd0;
           end
         end else begin
           // half 0: the map in word 0, values from word 1; half 1: values
@@ -326,7 +357,7 @@ module lsn_kmem_wexp #(
           for (i = 0; i < 8; i = i + 1) begin
             pre = x_h_q ? x_pre[5*(8+i)+:5] - x_pre[40+:5] : x_pre[5*i+:5] + 5'd1;
             idx = pre[3:0];
-            xd[16*i+:16] = x_mh[i] ? x_w_q[idx] : 16'd0;
+            xd[16*i+:16] = x_mh[i] ? x_w_q[{1'b0, idx}] : 16'd0;
           end
         end
       end
@@ -345,14 +376,15 @@ module lsn_kmem_wexp #(
   // INT8: with an odd count the high byte of the last value word is zero
   wire [  4:0] xpop = x_pre[80+:5];
   wire [  3:0] xlast = 4'd1 + xpop[4:1];
-  wire [  7:0] xlast_hi = x_w_q[xlast][15:8];
+  wire [  7:0] xlast_hi = x_w_q[{1'b0, xlast}][15:8];
   wire         padv_bad = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
   wire         padb_bad = (x_kind_q == K_SEG) && x_half_q && (x_map_q[15:8] != 8'd0);
 
   wire         x_bad = padb_bad || padv_bad || padw_bad;
   reg          ck_v_q;
   reg          ck_b_q;
-  reg  [127:0] ck_d_q;
+  reg          ck_p_q;
+  reg  [255:0] ck_d_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -365,6 +397,7 @@ module lsn_kmem_wexp #(
   always @(posedge clk) begin
     if (x_v_q && x_kind_q != K_PAD) begin
       ck_b_q <= (x_kind_q == K_BIAS);
+      ck_p_q <= x_full_q && (x_kind_q == K_SEG);
       ck_d_q <= xd;
     end
   end
@@ -384,6 +417,7 @@ module lsn_kmem_wexp #(
 
   assign ck_valid = ck_v_q;
   assign ck_bias  = ck_b_q;
+  assign ck_pair  = ck_p_q;
   assign ck_data  = ck_d_q;
   assign ex_done  = x_v_q && (x_kind_q == K_PAD) && !padw_bad && !clr;
   assign ex_idle  = !x_v_q && !ck_v_q;
