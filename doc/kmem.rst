@@ -236,16 +236,23 @@ to the same L1 output stage and the same placement counters:
   every segment pairs); otherwise an INT16 segment half (h = 0: the map and
   the values of map bits 7:0, ``1 + popcount(map[7:0])`` words; h = 1: the
   values of bits 15:8, ``popcount(map[15:8])`` words, the map kept in a
-  register from h = 0; only h = 0 for the last segment with TC odd); an
-  INT8 segment (``1 + ceil(popcount(map)/2)`` words); or the padding step
-  (words ``hp`` to the next multiple of 8). The step issues when all its
-  words are buffered; its words (at most 17) are copied into the X register
-  and ``hp`` advances past them, so they are free at once.
+  register from h = 0; only h = 0 for the last segment with TC odd); two
+  INT8 segments when their chunks are t (even) and t+1 of one tap and both
+  are buffered (an INT8 pair), else one INT8 segment (``1 +
+  ceil(popcount(map)/2)`` words); or the padding step (words ``hp`` to the
+  next multiple of 8). For the INT8 pair the length of a segment starting
+  at any buffered word is formed when the word is written (a popcount per
+  written word, kept beside it), so H chains two lengths in a cycle (two
+  5-bit selects and adds). The step issues when all its words are
+  buffered; its words (at most 18) are copied into the X register and
+  ``hp`` advances past them, so they are free at once.
 * Stage X (extract, from the copy): INT16 pair: dense word i (0..15) = map
   bit i ? word ``1 + popcount(map[i-1:0])`` : 0, chunk t in words 0..7 and
   t+1 in 8..15, written as one kernel write of both block halves of the
   slice (``kw_be`` = {mask of t+1, 8'hFF}, ``kw_data`` = {chunk t+1, chunk
-  t}); INT16 h = 0: dense word i = map bit i ?
+  t}); INT8 pair: the first segment as below, the second from its map at
+  word ``la`` (the first segment's length), written the same way; INT16
+  h = 0: dense word i = map bit i ?
   word ``1 + popcount(map[i-1:0])`` : 0; h = 1: dense word i = map bit 8+i ?
   word ``popcount(map[8+i-1:8])`` : 0; INT8: byte b = map bit b ? byte ``v &
   1`` of word ``1 + (v >> 1)`` with ``v = popcount(map[b-1:0])`` : 0; bias:
@@ -259,15 +266,17 @@ to the same L1 output stage and the same placement counters:
   its last chunk.
 
 Rates: the expander writes up to two chunks per cycle: a pair (a
-compressed INT16 segment whose two chunks are t, even, and t+1 of one tap;
-every segment when ``ceil(Np'/8)`` is even) in one kernel write, otherwise
-one chunk (INT8, unpaired INT16, bias chunks).
+compressed INT16 segment whose two chunks are t, even, and t+1 of one tap,
+every segment when ``ceil(Np'/8)`` is even; or two INT8 segments of chunks
+t, t+1 of one tap, when ``ceil(Np'/16)`` is at least 2) in one kernel write,
+otherwise one chunk (unpaired chunks, bias chunks).
 With pairs a compressed INT16 pass takes about half as many write cycles as
 its chunks, so at 25% weight density (a segment of 5 words, 2.5 words per
 chunk) the load takes about 0.5 cycles per chunk where the dense load takes
 1.25 (one chunk per beat at 0.8 beats per core cycle): about 40% of the
-dense cycles. INT8 and unpaired INT16 passes write one chunk per cycle
-(about 80% of the dense cycles at low density). The loader takes one beat
+dense cycles; INT8 likewise (two 3-word segments per cycle at 25%).
+Passes whose chunks do not pair (one chunk per tap) write one chunk per
+cycle (about 80% of the dense cycles at low density). The loader takes one beat
 per cycle while the look-ahead allows it (``wp - hp < MRX``, or H
 starved), and a beat that expands to more chunks than the write rate
 back-pressures the stream. Near the end of a part the look-ahead shrinks
@@ -281,9 +290,11 @@ prefetch these cycles overlap the previous pass.
 Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount
 (balanced, four adder levels), a 6-bit add and a compare (the parse loop,
 one step per cycle: the next map depends on this step's length only), and
-in parallel the 17-word copy (32:1 selects from ``hp``); stage X is per
-output word a prefix count of the map (the same balanced tree), a 5-bit add
-and a 17:1 select; no search loop. The multiplies (NIN x KH*KW at layer
+in parallel the 18-word copy (32:1 selects from ``hp``); INT8 pairs use
+the stored lengths (two 32:1 selects of 5 bits and two 5-bit adds); stage X
+is per output word a prefix count of the map (the same balanced tree), a
+5-bit add and an 18:1 select (the second INT8 segment's map first through
+an 18:1 select); no search loop. The multiplies (NIN x KH*KW at layer
 start, then x chunks per tap) are in their own stages. The counters for
 ``MR`` (21 bits), the offset (28 bits) and the pointers are single adds or
 decrements.

@@ -101,30 +101,48 @@ module lsn_kmem_wexp #(
   endfunction
 
   // ------------------------------------------------------------ buffer
-  reg     [15:0] buf_q                                             [0:NWB-1];
-  reg     [ 5:0] wp_q;  // words written (mod 64)
-  reg     [ 5:0] hp_q;  // next word H parses (mod 64)
-  reg     [23:0] hpa_q;  // hp as an offset in the part
-  wire    [ 5:0] avail = wp_q - hp_q;  // words buffered ahead of H
+  reg     [    15:0] buf_q                                             [0:NWB-1];
+  reg     [     5:0] wp_q;  // words written (mod 64)
+  reg     [     5:0] hp_q;  // next word H parses (mod 64)
+  reg     [    23:0] hpa_q;  // hp as an offset in the part
+  wire    [     5:0] avail = wp_q - hp_q;  // words buffered ahead of H
 
-  integer        wi;
+  integer            wi;
+
+  // INT8: each word's segment length if it is a map (1 + ceil(count/2)),
+  // formed as it is written, so that H can chain two segments in a cycle
+  reg     [     4:0] len8_q                                            [0:NWB-1];
+  wire    [5*BW-1:0] wlen;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < BW; gl = gl + 1) begin : g_wlen
+      // verilator lint_off UNUSEDSIGNAL
+      wire [84:0] wpre = prefix16(bt_data[16*gl+:16]);
+      // verilator lint_on UNUSEDSIGNAL
+      wire [ 4:0] wpop = wpre[80+:5];
+      assign wlen[5*gl+:5] = {1'b0, wpop[4:1]} + {4'd0, wpop[0]} + 5'd1;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (bt_valid) begin
       for (wi = 0; wi < BW; wi = wi + 1) begin
-        buf_q[wp_q[4:0]+wi[4:0]] <= bt_data[16*wi+:16];
+        buf_q[wp_q[4:0]+wi[4:0]]  <= bt_data[16*wi+:16];
+        len8_q[wp_q[4:0]+wi[4:0]] <= wlen[5*wi+:5];
       end
     end
   end
 
   // H -> X register: the step and a copy of its words
-  localparam integer XW = 17;  // words of the longest step: a map and 16 values
+  localparam integer XW = 18;  // words of the longest step: two INT8 segments
   reg        x_v_q;
-  reg [15:0] x_w_q                                              [0:XW-1];
+  reg [15:0] x_w_q                                                                [0:XW-1];
   reg [ 1:0] x_kind_q;
   reg        x_h_q;
   reg        x_half_q;
-  reg        x_full_q;  // a whole INT16 segment: two chunks
+  reg        x_full_q;  // two chunks: a whole INT16 segment, or two INT8 segments
+  reg [ 4:0] x_la_q;  // INT8 pair: the words of the first segment
   reg [15:0] x_map_q;
   reg [ 5:0] x_len_q;
   reg [23:0] x_hpa_q;
@@ -166,11 +184,17 @@ module lsn_kmem_wexp #(
   reg [3:0] hw_q;
   wire [3:0] hw_last = cpt[3:0] - 4'd1;
   wire pair_ok = !int8 && !h_q && !last_chunk && !hw_q[0] && (hw_q != hw_last);
+  // INT8: two segments of the tap's chunks t (even), t+1 when both are buffered
+  wire [4:0] la8 = len8_q[hp_q[4:0]];
+  wire [4:0] hpb = hp_q[4:0] + la8;
+  wire [4:0] lb8 = len8_q[hpb];
+  wire [5:0] lab8 = {1'b0, la8} + {1'b0, lb8};
+  wire pair8 = int8 && !last_chunk && !hw_q[0] && (hw_q != hw_last) && (avail > {1'b0, la8}) &&
+      (avail >= lab8);
+  wire pair_go = pair_ok || pair8;
   // INT16 with TC odd: the last segment covers one chunk (half 0 only)
   wire half_seg = !int8 && !h_q && last_chunk;
-  // INT8: 1 + ceil(count/2) words
-  wire [4:0] half_up = {1'b0, hpop[4:1]} + {4'd0, hpop[0]};
-  wire [ 5:0] seg_len = int8 ? {1'b0, half_up} + 6'd1 : pair_ok ? {1'b0, hpop} + 6'd1 :
+  wire [ 5:0] seg_len = int8 ? (pair8 ? lab8 : {1'b0, la8}) : pair_ok ? {1'b0, hpop} + 6'd1 :
       h_q ? {1'b0, hpop_hi} : {1'b0, hpop_lo} + 6'd1;
   wire [5:0] pad_len = {3'd0, (3'd0 - hpa_q[2:0])};
   reg [5:0] need;
@@ -195,6 +219,7 @@ module lsn_kmem_wexp #(
   wire [20:0] mr_add = tc_ld ? tc_segs : 21'd0;
   // a map word leaves MR when its segment's first step is parsed
   wire [20:0] mr_dec = (h_go && ph_q == P_BIAS) ? 21'd8 :
+      (h_go && ph_q == P_SEG && pair8) ? 21'd2 :
       (h_go && ph_q == P_SEG && !h_q) ? 21'd1 : 21'd0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -212,7 +237,7 @@ module lsn_kmem_wexp #(
     end else if (clr || start) begin
       hw_q <= 4'd0;
     end else if (h_go && ph_q == P_SEG) begin
-      if (pair_ok) hw_q <= (hw_q + 4'd1 == hw_last) ? 4'd0 : hw_q + 4'd2;
+      if (pair_go) hw_q <= (hw_q + 4'd1 == hw_last) ? 4'd0 : hw_q + 4'd2;
       else hw_q <= (hw_q == hw_last) ? 4'd0 : hw_q + 4'd1;
     end
   end
@@ -257,7 +282,7 @@ module lsn_kmem_wexp #(
             if (bleft_q == 7'd1) ph_q <= P_SEG;
           end
           P_SEG: begin
-            if (pair_ok) begin
+            if (pair_go) begin
               cleft_q <= cleft_q - 20'd2;
               if (cleft_q == 20'd2) ph_q <= P_PAD;
             end else begin
@@ -309,7 +334,8 @@ module lsn_kmem_wexp #(
       x_kind_q <= (ph_q == P_BIAS) ? K_BIAS : (ph_q == P_SEG) ? K_SEG : K_PAD;
       x_h_q    <= h_q;
       x_half_q <= half_seg;
-      x_full_q <= (ph_q == P_SEG) && pair_ok;
+      x_full_q <= (ph_q == P_SEG) && pair_go;
+      x_la_q   <= la8;
       x_map_q  <= h_q ? hmap_q : hmap;
       x_len_q  <= need;
       x_hpa_q  <= hpa_q;
@@ -324,7 +350,11 @@ module lsn_kmem_wexp #(
   reg     [255:0] xd;
   reg     [  4:0] pre;
   reg     [  3:0] idx;
+  reg     [  4:0] idxb;
   reg     [ 15:0] wsel;
+  // INT8 pair: the second segment's map and its prefix counts
+  wire    [ 15:0] xb_map = x_w_q[x_la_q];
+  wire    [ 84:0] xb_pre = prefix16(xb_map);
   reg             padw_bad;
   reg     [  2:0] padw_idx;
   integer         i;
@@ -344,6 +374,15 @@ module lsn_kmem_wexp #(
             idx = 4'd1 + pre[4:1];
             wsel = x_w_q[{1'b0, idx}];
             xd[8*i+:8] = x_map_q[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
+          end
+          // a pair: the second segment's map at word la, its values after it
+          if (x_full_q) begin
+            for (i = 0; i < 16; i = i + 1) begin
+              pre = xb_pre[5*i+:5];
+              idxb = x_la_q + 5'd1 + {1'b0, pre[4:1]};
+              wsel = x_w_q[idxb];
+              xd[128+8*i+:8] = xb_map[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
+            end
           end
         end else if (x_full_q) begin
           // the whole segment: the map in word 0, values from word 1
@@ -377,7 +416,12 @@ module lsn_kmem_wexp #(
   wire [  4:0] xpop = x_pre[80+:5];
   wire [  3:0] xlast = 4'd1 + xpop[4:1];
   wire [  7:0] xlast_hi = x_w_q[{1'b0, xlast}][15:8];
-  wire         padv_bad = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
+  wire         padv_a = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
+  wire [  4:0] xbpop = xb_pre[80+:5];
+  wire [  4:0] xblast = x_la_q + 5'd1 + {1'b0, xbpop[4:1]};
+  wire [  7:0] xblast_hi = x_w_q[xblast][15:8];
+  wire         padv_b = (x_kind_q == K_SEG) && int8 && x_full_q && xbpop[0] && (xblast_hi != 8'd0);
+  wire         padv_bad = padv_a || padv_b;
   wire         padb_bad = (x_kind_q == K_SEG) && x_half_q && (x_map_q[15:8] != 8'd0);
 
   wire         x_bad = padb_bad || padv_bad || padw_bad;
@@ -406,9 +450,12 @@ module lsn_kmem_wexp #(
     if (padb_bad) begin
       er_kind = E_PADB;
       er_word = x_hpa_q;
-    end else if (padv_bad) begin
+    end else if (padv_a) begin
       er_kind = E_PADV;
       er_word = x_hpa_q + 24'd1 + {20'd0, xpop[4:1]};
+    end else if (padv_b) begin
+      er_kind = E_PADV;
+      er_word = x_hpa_q + {19'd0, xblast};
     end else begin
       er_kind = E_PADW;
       er_word = x_hpa_q + {21'd0, padw_idx};
