@@ -548,9 +548,9 @@ def case_abort(rng, c, kind, int8=False):
 
 
 def big_map(rng, c, target_lines, density, int8=False):
-    n = 16
+    # INT8 rows hold about half the value words: 64 channels keep H within 512
+    n = 64 if int8 else 16
     w = 32
-    # INT8: about half the value words of a row
     words_row = (w * n) // 16 + int(w * n * density / (2 if int8 else 1))
     h = ceil_div(target_lines * LINE_WORDS, words_row) + 2
     return rand_map(rng, h, w, n, density, int8=int8), n
