@@ -10,14 +10,15 @@ Cases:
                the bank used whole (rd_half = wr_half = 0): random reads and
                writes, latency 2, inj_ecc single and double with ce/ue and
                err_addr, MBIST raw reads and writes (decode of raw codewords with
-               0..3 flipped bits; MBIST takes only the half of its address, a
-               functional access of the other half goes on), a foreign MBIST id,
-               scan.
+               0..3 flipped bits; MBIST raw-accesses the half of its address
+               and, while it selects the bank, no functional access takes place
+               in either half), a foreign MBIST id, scan.
   kbank_halves lsn_kbank with prefetch traffic: reads of one half (rd_half) in the
                same cycles as writes of the other (wr_half, address within the
                half), the halves swapped pass after pass, whole-bank accesses in
                between, single and double ECC errors in both halves with their
-               bank error address {half, word}, MBIST of both halves.
+               bank error address {half, word}, MBIST of both halves with
+               functional requests of either half in the same cycles (lost).
   loader       lsn_kmem_loader with random layers and passes: every kw and bias
                write, kl_pass_done timing, kl_kernel_crc against zlib.crc32.
   loader_flush the same with flush and layer_start in the middle of passes.
@@ -80,8 +81,10 @@ def secded_dec(code):
 class KbankModel:
     """lsn_kbank as two halves (the kernel memory page, section lsn_kbank): the
     half of an access is half | addr[MSB], the word addr[MSB-1:0]; memory is
-    kept by bank address {half, word}. One cycle() call per clock: expected
-    outputs of the cycle, then the edge."""
+    kept by bank address {half, word}. While MBIST selects the bank, only the
+    half of the MBIST address makes the raw access and neither half takes a
+    functional access. One cycle() call per clock: expected outputs of the
+    cycle, then the edge."""
 
     def __init__(self, depth, mb_id):
         self.depth = depth
@@ -102,7 +105,9 @@ class KbankModel:
         assert not (rh and ra >> (self.aw - 1)) and not (wh and wa >> (self.aw - 1)), \
             "half 1 with an address past the half is illegal"
         sel = mb_en and mbid == self.mb_id
-        msel = mba >> (self.aw - 1) if sel else None  # the half MBIST takes
+        # while MBIST selects the bank both halves ignore the functional port
+        # (the kernel memory page, MBIST); the raw access goes to the MBIST
+        # address's half, which the memory model addresses directly
         hr, bar = self.bank_addr(rh, ra)
         hw, baw = self.bank_addr(wh, wa)
         assert not (rd and wr and hr == hw), "a read and a write of one half are illegal"
@@ -112,7 +117,7 @@ class KbankModel:
             a, code = r2
             dd, ce, ue = secded_dec(code)
             exp.update(rv=1, rdat=dd, ce=ce, ue=ue, ea=a, care_rd=1)
-        w_ok = wr and not scan and msel != hw
+        w_ok = wr and not scan and not sel
         exp["injd"] = int(bool(w_ok and inj))
         exp["mbr"] = self.mb_prev if self.mb_prev is not None else 0
         new_rd = None
@@ -132,7 +137,7 @@ class KbankModel:
                 elif inj & 1:
                     code ^= 1
                 self.mem[baw] = code
-            if rd and not scan and msel != hr:
+            if rd and not scan and not sel:
                 new_rd = (bar, self.mem[bar])
             self.pipe = [new_rd, self.pipe[0]]
         self.vecs.append(dict(rst_n=rst_n, rd=rd, ra=ra, rh=rh, wr=wr, wa=wa, wh=wh, wd=wd,
@@ -266,8 +271,7 @@ def gen_kbank_halves(rng, depth, mb_id):
             else:
                 km.cycle(rd=1, rh=0, ra=h * hd + a)
     # MBIST over both halves: raw writes (0..3 flipped bits) and reads at bank
-    # addresses; functional traffic on the half MBIST does not take goes on, the
-    # access to the MBIST half is lost
+    # addresses; functional requests of either half in the same cycles are lost
     mb_addrs = sorted({0, hd - 1, hd, depth - 1} | {int(x) for x in rng.integers(0, depth, 300)})
     for a in mb_addrs:
         code = secded_enc(int(rng.integers(0, 65536)))
@@ -284,6 +288,8 @@ def gen_kbank_halves(rng, depth, mb_id):
             written[other].add(w)
         km.cycle(mb_en=1, mbid=mb_id, mba=a, mbwe=1, mbwd=code, **fn)
         written[h].add(a % hd)
+        if fn.get("wr"):
+            written[other].discard(fn["wa"])  # the write is lost: the word may be unwritten
     for a in mb_addrs:
         fn = {}
         if rng.random() < 0.3:
