@@ -653,8 +653,8 @@ INT16 and INT8 layers in turn: set 1 of INT16     mac_i8_mixed, and every mac_* 
 hand-offs zero, prod1_s2 held in INT16 mode       (bench probe)
 operand isolation: op_a/op_b held without a       mac_isolation, and every mac_* test  written
 product on a non-zero bank word                   (bench probe)
-kernel bank used whole, MBIST of the address's    kmem_kbank (fc, dm)                  written
-half only
+kernel bank used whole; while MBIST selects the   kmem_kbank (fc, dm)                  written
+bank no functional access in either half
 bank halves: read of one half with a write of     kmem_kbank_halves (fc, dm)           written
 the other in one cycle, ECC single and double
 in both halves, error address {half, word},
@@ -676,11 +676,23 @@ addresses, MBIST (set bit 8), stored codewords    pre_i8_mbist, pre_mbist
 biases read from bank PC_KHALF, both modes        pre_khalf                            written
 ================================================  ===================================  =======
 
-Before the INT8 RTL: the unpacker and IDP INT16 tests passed with the
-changed generators and benches on main (``unpack_rand1``, ``_fmt_pad``,
-``_rate``, ``idp_3x3``, ``idp_g3``, ``idp_rate``); their INT8 tests fail
-there, as INT8 streams are parsed as INT16 rows. The MAC, bank and PRE
-benches do not build on main (new ports).
+Before the INT8 RTL, on main (477e16a with these tests): every INT16
+``unpack_*`` and ``idp_*`` test passed with the changed generators and
+benches (106 of 106, both configurations); the INT8 tests failed there, as
+INT8 streams are parsed as INT16 rows; the MAC, bank and PRE benches do not
+build on main (new ports). On the integration tree a573581 (the INT8
+unpacker, MAC, bank halves and PRE, not yet the INT8 row FSMs), both
+configurations: ``mac_*`` 16 of 16, ``pre_*`` (INT16 and INT8,
+``pre_khalf`` included) all passed, ``unpack_i8_*`` all passed (the wrap,
+stall and overflow cases after their map was cut to 512 rows), INT16
+``unpack_*`` and ``idp_*`` 106 of 106; ``kmem_kbank`` and
+``kmem_kbank_halves`` passed once the model followed the kernel memory
+page's MBIST rule (MBIST blocks the functional port of both halves);
+``idp_i8_*`` failed (22 of 22), that tree having no INT8 row FSMs.
+Figures of these runs: ``pre_i8_rate`` and ``pre_i8_rate256`` 8.000 words
+per cycle (bench hand-off model, no controller credit delay),
+``unpack_i8_rate`` 0.999, 0.952 and 0.993 beats per cycle on its three maps
+(each within the unpacker page's bound).
 
 Measurements
 ------------
