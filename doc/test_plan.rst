@@ -676,7 +676,7 @@ addresses, MBIST (set bit 8), stored codewords    pre_i8_mbist, pre_mbist
 biases read from bank PC_KHALF, both modes        pre_khalf                            written
 ================================================  ===================================  =======
 
-Before the INT8 RTL, on main (477e16a with these tests): every INT16
+Before the INT8 RTL, on main (c59260b with these tests): every INT16
 ``unpack_*`` and ``idp_*`` test passed with the changed generators and
 benches (106 of 106, both configurations); the INT8 tests failed there, as
 INT8 streams are parsed as INT16 rows; the MAC, bank and PRE benches do not
