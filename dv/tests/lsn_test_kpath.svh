@@ -7,7 +7,9 @@
 //   rand_s<n>  +chains random chains (default 8): compressed weights in three
 //              chains of four, weight density 0%, 25%, 50% and 100% in turn,
 //              INT8 or INT16 per chain, prefetch eligible or not, random AXI
-//              latency and back-pressure on every channel
+//              latency and back-pressure on every channel; every kernel-path
+//              cover bin (lsn_coverage: wcomp, weight density, prefetch, wcomp
+//              x passes) must be hit
 //   pf         multi-pass chains whose kernels fit half a bank (prefetch
 //              eligible), dense and compressed: every kernel pass starts once
 //              per pass, kernel pass 0 with pass 0, and some kernel passes
@@ -105,7 +107,8 @@ class lsn_test_kpath extends lsn_test_kpath_base;
       ch.wt_dens_pct = dens[c%4];
       ch.int8_sel = -1;
       ch.npass_max = 4;
-      ch.prefetch_elig = (c % 2 == 0) ? 1 : -1;
+      // prefetch eligible (several passes, kernel within half a bank) or not
+      ch.prefetch_elig = (c % 4 == 1 || (c % 4 == 3 && (c / 4) % 2 == 1)) ? 0 : 1;
       if (!ch.randomize() || !ch.build()) begin
         fail($sformatf("chain %0d could not be randomized", c));
         return;
@@ -119,6 +122,27 @@ class lsn_test_kpath extends lsn_test_kpath_base;
     end
     $display("[%s] %0d kernel passes prefetched in %0d chains with a prefetching layer", name,
              n_alone, n_pf_layers);
+    // the kernel-path bins of the coverage collector (lsn_coverage)
+    begin
+      string miss = "";
+      string b[$] = '{
+          "wcomp_0",
+          "wcomp_1",
+          "prefetch_0",
+          "prefetch_1",
+          "wt_density_0",
+          "wt_density_25",
+          "wt_density_50",
+          "wt_density_100",
+          "wcomp_pass_0_0",
+          "wcomp_pass_0_1",
+          "wcomp_pass_1_0",
+          "wcomp_pass_1_1"
+      };
+      foreach (b[i]) if (!env.cov.is_hit(b[i])) miss = {miss, " ", b[i]};
+      $display("[%s] kernel-path cover bins missed:%s", name, (miss == "") ? " none" : miss);
+      if (miss != "" && n_chains >= 8) fail($sformatf("kernel-path cover bins missed:%s", miss));
+    end
     if (n_pf_layers != 0 && n_alone == 0)
       fail("no kernel pass was prefetched in the chains with a prefetching layer");
   endtask
