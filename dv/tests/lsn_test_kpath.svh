@@ -125,7 +125,7 @@ class lsn_test_kpath extends lsn_test_kpath_base;
     // the kernel-path bins of the coverage collector (lsn_coverage)
     begin
       string miss = "";
-      string b[$] = '{
+      string b[$] = {
           "wcomp_0",
           "wcomp_1",
           "prefetch_0",
