@@ -201,7 +201,7 @@ class lsn_test_perf_kernel extends lsn_test_kpath_base;
     fork
       bus_probe();
     join_none
-    run_load();
     run_prefetch();
+    run_load();
   endtask
 endclass
