@@ -52,7 +52,8 @@ module tb_ctrl_array;
   logic [AW-1:0] kw_addr;
   logic [255:0] kw_data;
   logic bias_valid;
-  logic [6:0] bias_base;
+  logic [7:0] bias_base;
+  logic bias_bank;
   logic [3:0] bias_be;
   logic [127:0] bias_data;
   logic kl_pass_done;
@@ -95,6 +96,22 @@ module tb_ctrl_array;
   logic tx_idle;
   logic [C-1:0] ctrl_active;  // lsn_ctrl slice_active of each slice
 
+  // Kernel passes (kernel memory page): the bench starts each pass's kernel
+  // load with its pass_start, into the bank used whole (half 0), and marks
+  // its beats with the generation that the kp_start counts (the read DMA's
+  // kd_gen, cleared by flush).
+  logic kd_gen;
+  logic kd_stop;
+  logic kw_half;
+  logic [31:0] kl_kend;
+  logic kf_ev;
+  logic [39:0] kf_addr;
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) kd_gen <= 1'b0;
+    else if (flush) kd_gen <= 1'b0;
+    else if (pass_start) kd_gen <= !kd_gen;
+
   lsn_kmem_loader #(
       .LCW(LC_W),
       .PCW(PC_W)
@@ -106,23 +123,34 @@ module tb_ctrl_array;
       .pass_cfg     (pass_cfg),
       .layer_start  (layer_start),
       .pass_start   (pass_start),
+      .kp_start     (pass_start),
+      .kp_np_m1     (pass_cfg[PC_NP_M1+:PC_NP_M1_W]),
+      .kp_half      (1'b0),
+      .kp_last      (pass_cfg[PC_LAST]),
       .kd_valid     (kd_valid),
       .kd_ready     (kd_ready),
       .kd_data      (kd_data),
       .kd_last      (kd_last),
+      .kd_gen       (kd_gen),
+      .kd_stop      (kd_stop),
       .kw_valid     (kw_valid),
       .kw_slice     (kw_slice),
       .kw_be        (kw_be),
       .kw_addr      (kw_addr),
+      .kw_half      (kw_half),
       .kw_data      (kw_data),
       .bias_valid   (bias_valid),
       .bias_base    (bias_base),
       .bias_be      (bias_be),
+      .bias_bank    (bias_bank),
       .bias_data    (bias_data),
       .kl_pass_done (kl_pass_done),
+      .kl_kend      (kl_kend),
       .kl_kernel_crc(kl_kernel_crc),
       .kl_idle      (kl_idle),
-      .stall_kernel (stall_kernel)
+      .stall_kernel (stall_kernel),
+      .kf_ev        (kf_ev),
+      .kf_addr      (kf_addr)
   );
 
   lsn_alloc #(
