@@ -167,11 +167,12 @@ module lsn_rdma_chk #(
       {dsc_data, dsc_last, dsc_err}
   ));
 
+  // a kp_start drops the region: from its cycle no kernel beat is shown
   a_kd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (kd_valid && !kd_ready && !clr_d[1]) |=> kd_valid && $stable(
+      (kd_valid && !kd_ready && !clr_d[1]) |=> kp_start || (kd_valid && $stable(
       {kd_data, kd_last, kd_gen}
-  ));
+  )));
 
   // the kernel region generation flips only in a cycle that shows no beat
   // (the clear of a start), and a stop never meets a start
