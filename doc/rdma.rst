@@ -126,10 +126,16 @@ end of the pass's part.
   bursts drained and dropped. A ``kp_start`` also drops whatever is left of
   the previous region (as every start does).
 * ``kd_gen``: a generation bit sent with every kernel beat, flipped in the
-  cycle the client is cleared by a ``kp_start``; cleared by ``flush``. No
-  kernel beat is shown from the ``kp_start`` cycle until that clear (two
-  cycles later), so no beat of a region that a ``kp_start`` drops leaves the
-  read DMA after that ``kp_start``. Beats of a stopped region that had already left the
+  cycle the client is cleared by a ``kp_start``; cleared by ``flush``.
+* Kernel output register: the beat offered on ``kd_*`` is held in a
+  register with its generation (one cycle more than the other clients: a
+  kernel beat is valid at the earliest 6 cycles after its R handshake).
+  From a ``kp_start`` or ``kd_stop`` until the client's clear no beat of the
+  kernel FIFO enters it; a beat already offered when a region is dropped
+  stays offered until it is taken (valid/ready), carrying the dropped
+  region's generation (or, after a ``kd_stop``, the current one while no
+  pass loads), and the loader takes and drops it. So ``kd_valid`` never
+  falls without a transfer except at ``flush``. Beats of a stopped region that had already left the
   read DMA (partition boundary flops and skid buffers) keep the old
   generation, and the loader drops them; every beat of the new region
   carries the new one.

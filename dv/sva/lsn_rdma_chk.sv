@@ -167,18 +167,17 @@ module lsn_rdma_chk #(
       {dsc_data, dsc_last, dsc_err}
   ));
 
-  // a kp_start drops the region: from its cycle no kernel beat is shown
+  // the kernel beat is held in an output register: never withdrawn
   a_kd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (kd_valid && !kd_ready && !clr_d[1]) |=> kp_start || (kd_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (kd_valid && !kd_ready) |=> kd_valid && $stable(
       {kd_data, kd_last, kd_gen}
-  )));
+  ));
 
-  // the kernel region generation flips only in a cycle that shows no beat
-  // (the clear of a start), and a stop never meets a start
+  // the generation changes only with a new beat (the previous one taken)
   a_kd_gen_flip :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (kd_gen != $past(kd_gen)) && !$past(flush) |-> $past(!kd_valid));
+      (kd_gen != $past(kd_gen)) && !$past(flush) |-> $past(!kd_valid || kd_ready));
 
   a_kd_stop_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(kd_stop && kp_start));

@@ -507,29 +507,63 @@ module lsn_rdma #(
   assign inj_done     = rob_inj_done | hbr_inj_done;
   assign mbist_rdata  = rob_mbist_rdata | hbr_mbist_rdata;
 
+  // ---------------------------------------------------------------- kernel output register
+  // The beat offered on kd_* is held here with its region generation: a
+  // dropped region's beat already offered stays offered until taken
+  // (valid/ready), and the consumer drops it by its generation.
+  reg           kh_v_q;
+  reg           kh_last_q;
+  reg           kh_gen_q;
+  reg  [DW-1:0] kh_data_q;
+  wire          kh_load;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kh_v_q <= 1'b0;
+    end else if (flush) begin
+      kh_v_q <= 1'b0;
+    end else if (kh_load) begin
+      kh_v_q <= 1'b1;
+    end else if (kd_ready) begin
+      kh_v_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (kh_load) begin
+      kh_data_q <= hb_data[CLI_KER*DW+:DW];
+      kh_last_q <= hb_end[CLI_KER];
+      kh_gen_q  <= kgen_q;
+    end
+  end
+
   // ---------------------------------------------------------------- client ports
   // A client being cleared shows no beat in the clear cycle. The kernel
-  // client shows none from kp_start until its clear either, so no beat of a
-  // region that a kp_start drops is delivered after that kp_start.
-  wire [ NCLI-1:0] kmask = {{(NCLI - CLI_KER - 1) {1'b0}}, kp_start | kstart_s1, {CLI_KER{1'b0}}};
-  wire [ NCLI-1:0] hb_show = hb_valid & ~clr_q & ~kmask;
+  // client's FIFO shows none from kp_start or kd_stop until its clear either,
+  // so no beat of a dropped region enters the kernel output register then.
+  wire [NCLI-1:0] kmask = {
+    {(NCLI - CLI_KER - 1) {1'b0}}, kp_start | kstart_s1 | kd_stop, {CLI_KER{1'b0}}
+  };
+  wire [NCLI-1:0] hb_show = hb_valid & ~clr_q & ~kmask;
+
+  assign kh_load = hb_show[CLI_KER] & (~kh_v_q | kd_ready) & ~flush;
   wire [CLI_W-1:0] sel_cli = {1'b0, in_sel} + CLI_GRP[CLI_W-1:0];
 
   assign dsc_valid = hb_show[CLI_DSC];
   assign dsc_data  = hb_data[CLI_DSC*DW+:DW];
   assign dsc_last  = hb_end[CLI_DSC];
   assign dsc_err   = hb_err[CLI_DSC];
-  assign kd_valid  = hb_show[CLI_KER];
-  assign kd_data   = hb_data[CLI_KER*DW+:DW];
-  assign kd_last   = hb_end[CLI_KER];
-  assign kd_gen    = kgen_q;
+  assign kd_valid  = kh_v_q;
+  assign kd_data   = kh_data_q;
+  assign kd_last   = kh_last_q;
+  assign kd_gen    = kh_gen_q;
   assign in_avail  = hb_show[CLI_GRP+:NGRP];
   assign in_valid  = hb_show[sel_cli];
   assign in_data   = hb_data[sel_cli*DW+:DW];
   assign in_end    = hb_end[sel_cli];
 
   assign hb_ready[CLI_DSC] = dsc_ready & hb_show[CLI_DSC];
-  assign hb_ready[CLI_KER] = kd_ready & hb_show[CLI_KER];
+  assign hb_ready[CLI_KER] = kh_load;
   generate
     for (gg = 0; gg < NGRP; gg = gg + 1) begin : g_grp_ready
       assign hb_ready[CLI_GRP+gg] = in_ready & (in_sel == gg) & hb_show[CLI_GRP+gg];
@@ -545,7 +579,7 @@ module lsn_rdma #(
       rd_idle_q <= 1'b0;
       rd_beat_q <= 1'b0;
     end else begin
-      rd_idle_q <= (&free_mask) & ~ar_valid & ar_in_ready & ~(|st_busy) & dlv_idle &
+      rd_idle_q <= (&free_mask) & ~ar_valid & ar_in_ready & ~(|st_busy) & dlv_idle & ~kh_v_q &
                    stg_idle & ~gnt_pend & ~kstart_s1 & ~grun_q & ~(|clr_q);
       rd_beat_q <= r_valid & r_ready;
     end
