@@ -20,8 +20,9 @@ Cases:
          (dense INT16, dense INT8 and compressed), each with its address; the layer
          is flushed after the error and the next one loads normally
   rate   compressed passes at 0%, 25%, 50% and 100% density with kd_valid always high:
-         load cycles at most max(chunks, beats + END_SLACK) + RATE_SLACK (one chunk per
-         cycle out; one beat per cycle in but for the page's end-of-part allowance)
+         load cycles at most max(write steps, beats + END_SLACK) + RATE_SLACK (two chunks
+         of a pair or one chunk per cycle out; one beat per cycle in but for the page's
+         end-of-part allowance)
 """
 import os
 import sys
@@ -113,9 +114,34 @@ class KLayer:
         return koff, max(0, min(dense, self.kbytes - koff))
 
 
+M128 = (1 << 128) - 1
+
+
+def chunk_level(got):
+    """Observed writes as chunk writes: a kernel write whose enables cover both block
+    halves (a pair of chunks t, t+1 of one tap, written in one cycle by the expander:
+    kernel memory page, Stage X) is split into its low and its high chunk; each chunk
+    write keeps the half of kw_data its blocks read (blocks 0..7: bits 127:0, blocks
+    8..15: bits 255:128)."""
+    out = []
+    for g in got:
+        if g[0] != "W":
+            out.append(g)
+            continue
+        for h in (0, 1):
+            m = (g[3] >> (8 * h)) & 0xFF
+            if m:
+                out.append(("W", g[1], g[2], m << (8 * h), g[4], g[5] & (M128 << (128 * h)),
+                            g[6]))
+    return out
+
+
 def expected_writes(lay, k, half):
-    """Bank and bias writes of kernel pass k in order (kernel memory page, Placement
-    and INT8 and compressed blobs): from the dense form of the part."""
+    """Bank and bias writes of kernel pass k in order, as chunk writes (kernel memory
+    page, Placement and INT8 and compressed blobs): from the dense form of the part.
+    A weight chunk t goes to blocks 8*(t & 1).. of its slice with its data in the half
+    of kw_data those blocks read (the dense path sends {chunk, chunk}, the expander may
+    write chunks t and t+1 of one tap in one cycle; chunk_level() splits both alike)."""
     L = lay.clog2
     K = 1 << L
     npp = lay.npp(k)
@@ -139,9 +165,24 @@ def expected_writes(lay, k, half):
                 else:
                     mask = sum(1 << j for j in range(8) if 8 * t + j < npp)
                 ev.append(("W", ((t >> 1) << L) | (c & (K - 1)), mask << (8 * (t & 1)),
-                           (c >> L) * khkw + p, (chunk << 128) | chunk, half))
+                           (c >> L) * khkw + p, chunk << (128 * (t & 1)), half))
     assert off == len(dense)
     return ev
+
+
+def write_steps(lay, k):
+    """Kernel writes of pass k at the expander's rate (kernel memory page, Rates):
+    bias chunks one per cycle; weight chunks in pairs (t even, t+1) of one tap, INT16
+    when the chunks per tap are even (every segment pairs), INT8 two segments of one
+    tap; otherwise one chunk per cycle."""
+    nbc, nwc = lay.chunks(k)
+    npp = lay.npp(k)
+    taps = lay.nin * lay.kh * lay.kw
+    if lay.int8:
+        per_tap = ceil_div(npp, 16)
+        return nbc + taps * ceil_div(per_tap, 2)
+    per_tap = ceil_div(npp, 8)
+    return nbc + (nwc // 2 if per_tap % 2 == 0 else nwc)
 
 
 def check_image(tag, lay, k, got, half):
@@ -542,6 +583,7 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
                         int(r[6])))
         else:
             got.append(("B", int(r[1]), int(r[2]), int(r[3], 16), int(r[4], 16), int(r[5])))
+    got = chunk_level(got)
     cmds = [(int(r[1]), int(r[2]), int(r[3])) for r in lrecs if r[0] == "C"]
     kp_cycles = [c for c, ps, kp in cmds if kp]
     ps_cycles = [c for c, ps, kp in cmds if ps]
@@ -631,12 +673,13 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
         # rate
         if plan.get("rate") and mine:
             nbc, nwc = lay.chunks(k)
+            steps = write_steps(lay, k)
             cyc = load_end[-1][1] - t0
-            bound = max(nbc + nwc, nbeats + END_SLACK) + RATE_SLACK
-            stats.append(f"{ktag}: {nbc + nwc} chunks, {nbeats} beats, load {cyc} cycles "
-                         f"(bound {bound})")
+            bound = max(steps, nbeats + END_SLACK) + RATE_SLACK
+            stats.append(f"{ktag}: {nbc + nwc} chunks in {steps} write steps, {nbeats} beats, "
+                         f"load {cyc} cycles (bound {bound})")
             if cyc > bound:
-                errs.append(f"{ktag}: load took {cyc} cycles, bound max(chunks, beats + "
+                errs.append(f"{ktag}: load took {cyc} cycles, bound max(write steps, beats + "
                             f"{END_SLACK}) + {RATE_SLACK} = {bound}")
     # stale beats: taken (T with gen 0) is fine, never written: covered by the write counts
     if nt and err is None:
