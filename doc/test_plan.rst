@@ -503,41 +503,41 @@ checks) and the Python golden path for the directed top-level cases.
 ================================================  ===================================  =======
 feature or corner case                            test(s)                              status
 ================================================  ===================================  =======
-VERSION 0x02 validation: a chain per rule and     tb_seq_bad_v2 (fc, dm)               written
+VERSION 0x02 validation: a chain per rule and     tb_seq_bad_v2 (fc, dm)               runs
 variant (reserved masks per version,
 KBYTES_ZERO, NP_LANES with and without INT8,
 KBYTES_REGION, VERSION 0x01 descriptors using
 INT8, WCOMP, KERNEL_BYTES or OUT_CFG bit 17)
-LC_INT8, LC_WCOMP, LC_KBYTES, 8-bit NP-1, INT8    tb_seq_chain_v2 (fc, dm)             written
+LC_INT8, LC_WCOMP, LC_KBYTES, 8-bit NP-1, INT8    tb_seq_chain_v2 (fc, dm)             runs
 pass sizes, PC_KHALF, kernel-pass commands
-KBYTES_REGION on both sides of 2^40; dense KBLOB  tb_seq_end_kbytes (fc, dm)           written
+KBYTES_REGION on both sides of 2^40; dense KBLOB  tb_seq_end_kbytes (fc, dm)           runs
 past 2^40 valid in VERSION 0x02
-kernel passes and prefetch: loader model of the   tb_seq_kpass (fc, dm)                written
+kernel passes and prefetch: loader model of the   tb_seq_kpass (fc, dm)                runs
 done levels, prefetch timing and half, WCOMP
 region from kl_kend, abort during a prefetch
-INT8 dense blob placement, K = 1..C, Np' to 2M/K  kmem_kload_int8 (fc, dm)             written
-WCOMP expansion at 0/25/50/100% weight density,   kmem_kload_wcomp (fc, dm)            written
+INT8 dense blob placement, K = 1..C, Np' to 2M/K  kmem_kload_int8 (fc, dm)             runs
+WCOMP expansion at 0/25/50/100% weight density,   kmem_kload_wcomp (fc, dm)            runs
 odd chunk count, stale beats, kd_stop, kl_kend,
 KERNEL_CRC of the parts
-prefetch into the other half, done levels over    kmem_kload_pf (fc, dm)               written
+prefetch into the other half, done levels over    kmem_kload_pf (fc, dm)               runs
 pass_start before, during, after the load
-format errors PADB, PADV, PADW, PAST (dense       kmem_kload_err (fc, dm)              written
+format errors PADB, PADV, PADW, PAST (dense       kmem_kload_err (fc, dm)              runs
 INT16, dense INT8, compressed, KERNEL_BYTES not
 a multiple of 16), SHORT, with addresses
-expansion rate: one chunk per cycle out, one      kmem_kload_rate (fc, dm)             written
+expansion rate: one chunk per cycle out, one      kmem_kload_rate (fc, dm)             runs
 beat per cycle in
-read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             written
+read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             fails
 kd_stop, kd_gen, dropped regions, flush
-compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     written
+compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     fails
 compressed weights, all-zero kernel               top_wcomp_i8, top_kzero (fc, dm)
-multi-pass layers with and without prefetch       top_kpass_pf, top_kpass_nopf,        written
+multi-pass layers with and without prefetch       top_kpass_pf, top_kpass_nopf,        fails
                                                   top_kpath_pf, top_kpath_nopf
-random compressed chains (INT8 and INT16, every   top_kpath_rand_s1, _s2 (fc, dm)      written
+random compressed chains (INT8 and INT16, every   top_kpath_rand_s1, _s2 (fc, dm)      fails
 density, prefetch eligible or not)
-abort during a prefetch, immediate restart        top_kpath_abort_pf (fc, dm)          written
-format errors through lsn_npu with capture        top_kfmt_padb, _padv, _padw, _past,  written
+abort during a prefetch, immediate restart        top_kpath_abort_pf (fc, dm)          fails
+format errors through lsn_npu with capture        top_kfmt_padb, _padv, _padw, _past,  fails
                                                   _short (fc, dm)
-compressed load: <= 40% of the dense bytes and    top_perf_kernel (fc, make perf)      written
+compressed load: <= 40% of the dense bytes and    top_perf_kernel (fc, make perf)      fails
 <= 45% of the dense load's cycles; MAC-active
 >= 90% on a two-pass layer with prefetch
 ================================================  ===================================  =======
@@ -557,6 +557,38 @@ top-level tests observe the loader through ``dv/tests/lsn_kload_probe.sv``
 (kernel-pass starts alone or with their pass, last writes, beats taken) for
 the prefetch checks and the load-cycle figure; every result comes from the
 scoreboard and the Python golden path.
+
+What was run (on the integration tree ``int`` 6de691a with this branch's
+tests, commit be4964b, ``dv/run_tests.py -j 2``; front-camera and
+driver-monitor for the unit tests, front-camera for the top level):
+
+* Unit: every ``kmem_*``, ``tb_seq_*`` and ``tb_rdma_kstream`` run, 64 runs:
+  63 passed. ``tb_rdma_kstream@dm`` failed on the read DMA's bound checker
+  (``a_kd_stable``): a ``kp_start`` that drops a region whose beat was offered
+  and not taken, which the read DMA page allows (no kernel beat from the
+  ``kp_start`` until the clear); the checker change is a designer commit not
+  in that tree. On a merge of this branch with the kernel-path, validation and
+  environment branches of 18:00 the 88 ``kmem_``, ``tb_seq_`` and ``tb_rdma_``
+  runs gave the same verdicts. The compressed-load rate case measured the
+  pairs of the expander: 2,336 INT16 chunks in 1,184 write steps and 2,508
+  cycles at 100% weight density (2,480 beats), 1,189 cycles at 0%.
+* Top level, front-camera: top_wcomp_d50, top_wcomp_i8, top_kzero and
+  top_kfmt_past passed (both checks for the directed cases). Every
+  compressed layer with more than one pass (and every format error but
+  PAST) ended on the skid-buffer checker at the kernel stream's partition
+  boundary (``u_part_host.u_kd_skid`` or ``u_part_pre.u_kd_skid``,
+  ``a_in_hold``: valid or data changed before ready): top_wcomp_d0, _d25,
+  _d100, top_kpass_pf, top_kpass_nopf, top_kpath_rand_s1, _s2, top_kpath_pf,
+  top_kpath_nopf, top_kfmt_padb, _padv, _padw, _short. Next-pass prefetch is
+  built but off at the top of that tree (``lsn_host_engines`` PREFETCH = 0):
+  top_kpath_abort_pf found no prefetch to abort, and top_perf_kernel failed
+  its prefetch check. Its figures: MAC-active 91.39% over the two-pass
+  layer from the first product to the last (no prefetch; target at least
+  90%), compressed load 89,984 of the dense blob's 295,424 bytes read
+  (30.46%, target at most 40%) in 11,493 core cycles against the dense
+  load's 26,886 (42.75%, target at most 45%).
+* Not run: the top-level tests in driver-monitor (a run was started at the
+  end of the session), and every top-level test with prefetch on.
 
 Partition boundary cells
 ------------------------
