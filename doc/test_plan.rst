@@ -672,7 +672,8 @@ PRE INT16 and INT8 layers in turn                 pre_i8_mixed                  
 PRE INT8 rate: 32 maps K = 8, 256 maps K = 1,     pre_i8_rate, pre_i8_rate256 (fc)     written
 at least the write side's 6.4 words per cycle
 PRE set-1 column buffers: SEC-DED injection and   pre_i8_ecc_cb_ce, _cb_ue, _ck_ce,    written
-addresses, MBIST (set bit 8), stored codewords    pre_i8_mbist, pre_mbist
+addresses (a set-1 word: bit 4), MBIST (set bit    _cb_set1, pre_i8_mbist, pre_mbist
+8), stored codewords
 biases read from bank PC_KHALF, both modes        pre_khalf                            written
 ================================================  ===================================  =======
 

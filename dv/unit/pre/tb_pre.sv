@@ -159,6 +159,8 @@ module tb_pre;
   logic mon_on = 1'b0;  // monitor compares (off from an abort to the next pass)
   logic after_flush = 1'b0;  // no credit_ret allowed until the next pass
   int hand_limit = 1 << 30;  // columns a slice may hand in the pass (ECC cases)
+  int hand_lim_s[C];  // the same per slice (ECC case cb_set1)
+  initial for (int s = 0; s < C; s++) hand_lim_s[s] = 1 << 30;
   logic skip_words = 1'b0;  // the pass's words are not compared (uncorrectable case)
   logic skip_q;  // skip_words of the pass that just ended
 
@@ -200,6 +202,7 @@ module tb_pre;
       end
       for (int s = 0; s < C; s++) begin
         if (hand_go && cur_act[s] && col_idx[s] < cur_ncols && col_idx[s] < hand_limit &&
+            col_idx[s] < hand_lim_s[s] &&
             cred[s] > 0 &&
             ($urandom % 100) < cur_hand_pct) begin
           hv[s] = 1'b1;

@@ -41,6 +41,12 @@
 // g >> 1), so the first failing word of a corrupted lane is RAM 4r + 2h of set
 // 0. MBIST covers the set-1 RAMs (address bit 8) in both modes; after an INT8
 // pass their words are the codewords of set 1 of the handed data.
+//   cb_set1       INT8 pass 0 (K = 2): slice 0 hands column 0 while the other
+//                 slices wait; MBIST flips data bit 5 of the set-1 word of
+//                 RAM (1, 0, 0) (buffer 0) of slice 0, then the slices go on.
+//                 Expected: one PRE_CE, address 0x010 (slice 0, RAM 4r + k =
+//                 0, word 0 + 16 for set 1: the unit (g 0, r 0) finds it in
+//                 decoder order after the clean set-0 words), words exact.
 // Every pass without an injection must raise no ECC event.
 // --------------------------------------------------------------------------
 `include "secded_ref.svh"
@@ -106,6 +112,7 @@ int n_done0 = 0;
 
 task automatic ecc_before_hand(input int p);
   hand_limit = 1 << 30;
+  for (int s = 0; s < C; s++) hand_lim_s[s] = 1 << 30;
   skip_words = 1'b0;
   t_cr0 = -1;
   ce_q.delete();
@@ -124,10 +131,34 @@ task automatic ecc_before_hand(input int p);
     hand_limit = 1;
     skip_words = scn_ue();
   end
+  if (ecc_scn == "cb_set1") for (int s = 0; s < C; s++) hand_lim_s[s] = (s == 0) ? 1 : 0;
+endtask
+
+// cb_set1: a single-bit error in a set-1 column-buffer word, written by MBIST
+// between the hand-off of column 0 by slice 0 and the read of that column
+task automatic ecc_set1_flip(input int p);
+  int n;
+  logic [143:0] v;
+  n = 0;
+  while (col_idx[0] < 1) begin
+    @(negedge clk);
+    if (++n > 20000) begin
+      err("cb_set1: slice 0 did not hand column 0");
+      return;
+    end
+  end
+  repeat (3) @(negedge clk);
+  if (credit_ret != '0 || t_cr0 >= 0) err("cb_set1: column 0 read before the other slices");
+  mb_read(MB_PRE + 0, 16'h100, v);
+  mb_write(MB_PRE + 0, 16'h100, v ^ 144'h20);
+  $display("%s: pass %0d: set-1 word of slice 0, RAM (1,0,0), buffer 0: %h, data bit 5 flipped",
+           name, p, v);
+  for (int s = 0; s < C; s++) hand_lim_s[s] = 1 << 30;
 endtask
 
 task automatic ecc_during_pass(input int p);
   int n;
+  if (p == ecc_pass && ecc_scn == "cb_set1") ecc_set1_flip(p);
   if (p != ecc_pass || !scn_ck()) return;
   n = 0;
   while (t_cr0 < 0) begin
@@ -174,6 +205,14 @@ task automatic ecc_after_pass(input int p);
   longint exp[$];
   int tq[$];
   int k, q_n, r_n, i8;
+  if (p == ecc_pass && ecc_scn == "cb_set1") begin
+    exp.push_back(40'h010);
+    cmp_events("PRE_CE", ce_q, exp);
+    if (ue_q.size() != 0) err($sformatf("%0d PRE_UE events for a single-bit error", ue_q.size()));
+    $display("%s: pass %0d: %0d PRE_CE, %0d PRE_UE events checked", name, p, ce_q.size(),
+             ue_q.size());
+    return;
+  end
   if (p != ecc_pass || !(scn_cb() || scn_ck())) begin
     if (ce_q.size() != 0 || ue_q.size() != 0)
       err($sformatf(
@@ -235,7 +274,7 @@ task automatic ecc_after_pass(input int p);
 endtask
 
 task automatic ecc_final();
-  if (ecc_scn != "" && ecc_scn != "mbist" && !scn_cb() && !scn_ck())
+  if (ecc_scn != "" && ecc_scn != "mbist" && ecc_scn != "cb_set1" && !scn_cb() && !scn_ck())
     err($sformatf("unknown +ecc=%s", ecc_scn));
   if (inj_ecc != 2'b00) err("inj_ecc still set at the end");
 endtask
