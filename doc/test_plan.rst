@@ -690,10 +690,11 @@ stall and overflow cases after their map was cut to 512 rows), INT16
 ``kmem_kbank_halves`` passed once the model followed the kernel memory
 page's MBIST rule (MBIST blocks the functional port of both halves);
 ``idp_i8_*`` failed (22 of 22), that tree having no INT8 row FSMs.
-Figures of these runs: ``pre_i8_rate`` and ``pre_i8_rate256`` 8.000 words
-per cycle (bench hand-off model, no controller credit delay),
-``unpack_i8_rate`` 0.999, 0.952 and 0.993 beats per cycle on its three maps
-(each within the unpacker page's bound).
+Figures (``python3 dv/run_tests.py -k
+'^(mac_|kmem_kbank|unpack_i8|idp_i8|pre_)'`` on a573581): ``pre_i8_rate``
+and ``pre_i8_rate256`` 8.000 words per cycle (the bench's hand-off model has
+no controller credit delay), ``unpack_i8_rate`` 0.999, 0.952 and 0.993 beats
+per cycle on its three maps (each within the unpacker page's bound).
 
 Measurements
 ------------
