@@ -4,7 +4,8 @@
 // lsn_host_side (crossings, registers, Q-channel, sequencer, DMAs, safety),
 // the group-stream sender (lsn_bnd_grp_tx), the sending skid buffer of the
 // kernel stream and the receiving skid buffer of the word stream, one copy of
-// layer_start / pass_start / flush per receiving partition, the MBIST bus
+// layer_start / pass_start / flush per receiving partition (and of kp_start
+// for the PRE partition), the kernel loader's format event register, the MBIST bus
 // copies and read-data combiner (lsn_host_mbist), the collection of the
 // datapath partitions' events and performance bits (lsn_host_collect) and
 // their idle levels.
@@ -28,7 +29,7 @@ module lsn_part_host #(
     parameter integer PM_EA_W   = $clog2(`LSN_PM_LINES),
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
-    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 4,
+    parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
     parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
 ) (
     // clocks and synchronized resets
