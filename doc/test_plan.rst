@@ -629,72 +629,80 @@ so their INT16 tests need the INT8 RTL as well.
 ================================================  ===================================  =======
 feature or corner case                            test(s)                              status
 ================================================  ===================================  =======
-INT8 rows: odd and even counts 0..16, lists       unpack_i8_rand1/2, _small, _groups,  written
+INT8 rows: odd and even counts 0..16, lists       unpack_i8_rand1/2, _small, _groups,  runs
 crossing beats, groups, shapes                    _counts (fc, dm)
-INT8 all-zero segments, rows and maps             unpack_i8_zero, idp_i8_zero          written
-non-zero pad byte in the same and in a later      unpack_i8_fmt_padbyte (fc, dm)       written
+INT8 all-zero segments, rows and maps             unpack_i8_zero, idp_i8_zero          runs
+non-zero pad byte in the same and in a later      unpack_i8_fmt_padbyte (fc, dm)       runs
 beat, error address (pad byte), clean pass after
-INT8 padding bit, read past the stride            unpack_i8_fmt_pad, _fmt_stride       written
-INT8 flush under traffic, INT16 and INT8 passes   unpack_i8_flush, unpack_i8_mixed     written
+INT8 padding bit, read past the stride            unpack_i8_fmt_pad, _fmt_stride       runs
+INT8 flush under traffic, INT16 and INT8 passes   unpack_i8_flush, unpack_i8_mixed     runs
 in turn
-INT8 ring wrap, free-space stall, overflow        unpack_i8_wrap, _stall, _ovf         written
-unpacker INT8 beat rate (bound of the unpacker    unpack_i8_rate (fc, dm)              written
+INT8 ring wrap, free-space stall, overflow        unpack_i8_wrap, _stall, _ovf         runs
+unpacker INT8 beat rate (bound of the unpacker    unpack_i8_rate (fc, dm)              runs
 page, as unpack_rate), random back-pressure
-IDP INT8 byte extraction, sign extension          idp_i8_basic, idp_i8_sign            written
-IDP INT8 borders, row pairs, groups, resident     idp_i8_borders, _pair, _groups       written
-IDP INT8 random layers, flush, reset, UE          idp_i8_rand1/2, idp_i8_abort1/2      written
-IDP INT8 cycles no more than the same layer in    idp_i8_rate, idp_i8_rate_g4 (fc)     written
+IDP INT8 byte extraction, sign extension          idp_i8_basic, idp_i8_sign            runs
+IDP INT8 borders, row pairs, groups, resident     idp_i8_borders, _pair, _groups       runs
+IDP INT8 random layers, flush, reset, UE          idp_i8_rand1/2, idp_i8_abort1/2      runs
+IDP INT8 cycles no more than the same layer in    idp_i8_rate, idp_i8_rate_g4 (fc)     runs
 INT16 mode; bus rate >= 1/3 pixel per cycle
-MAC INT8 dual products, extremes (-128 x -128,    mac_i8_rand, mac_i8_rand2,           written
+MAC INT8 dual products, extremes (-128 x -128,    mac_i8_rand, mac_i8_rand2,           runs
 -128 x 127), both sets and zero flags, 128-bit    mac_i8_ring (fc, dm)
 hand-off, hand-off and product in one cycle,
 flush, reset
-INT16 and INT8 layers in turn: set 1 of INT16     mac_i8_mixed, and every mac_* test   written
+INT16 and INT8 layers in turn: set 1 of INT16     mac_i8_mixed, and every mac_* test   runs
 hand-offs zero, prod1_s2 held in INT16 mode       (bench probe)
-operand isolation: op_a/op_b held without a       mac_isolation, and every mac_* test  written
+operand isolation: op_a/op_b held without a       mac_isolation, and every mac_* test  runs
 product on a non-zero bank word                   (bench probe)
-kernel bank used whole; while MBIST selects the   kmem_kbank (fc, dm)                  written
+kernel bank used whole; while MBIST selects the   kmem_kbank (fc, dm)                  runs
 bank no functional access in either half
-bank halves: read of one half with a write of     kmem_kbank_halves (fc, dm)           written
+bank halves: read of one half with a write of     kmem_kbank_halves (fc, dm)           runs
 the other in one cycle, ECC single and double
 in both halves, error address {half, word},
 MBIST of both halves
-PRE INT8: two maps per block through the          pre_i8_k1, _k2 (fc, dm), pre_i8_k4,  written
+PRE INT8: two maps per block through the          pre_i8_k1, _k2 (fc, dm), pre_i8_k4,  runs
 reduction, K = 1, 2, 4, 8, Np' up to 2M/K         pre_i8_k8 (fc)
-PRE INT8 shift, ReLU, saturation at -128 and 127  pre_i8_shift, _relu, _sat           written
-PRE INT8 pooling floor and ceil on odd sizes      pre_i8_pool_floor, _pool_ceil        written
-PRE INT8 biases of 2M maps, parity                pre_i8_bias, pre_i8_parity           written
-PRE INT8 encoder words (odd counts, pad bytes),   pre_i8_zero, _dense, _rand1/2        written
+PRE INT8 shift, ReLU, saturation at -128 and 127  pre_i8_shift, _relu, _sat           runs
+PRE INT8 pooling floor and ceil on odd sizes      pre_i8_pool_floor, _pool_ceil        runs
+PRE INT8 biases of 2M maps, parity                pre_i8_bias, pre_i8_parity           runs
+PRE INT8 encoder words (odd counts, pad bytes),   pre_i8_zero, _dense, _rand1/2        runs
 zero and dense maps
-PRE INT8 write-side back-pressure, flush, reset   pre_i8_backpressure, _flush,         written
+PRE INT8 write-side back-pressure, flush, reset   pre_i8_backpressure, _flush,         runs
                                                   _rand_abort1
-PRE INT16 and INT8 layers in turn                 pre_i8_mixed                         written
-PRE INT8 rate: 32 maps K = 8, 256 maps K = 1,     pre_i8_rate, pre_i8_rate256 (fc)     written
+PRE INT16 and INT8 layers in turn                 pre_i8_mixed                         runs
+PRE INT8 rate: 32 maps K = 8, 256 maps K = 1,     pre_i8_rate, pre_i8_rate256 (fc)     runs
 at least the write side's 6.4 words per cycle
-PRE set-1 column buffers: SEC-DED injection and   pre_i8_ecc_cb_ce, _cb_ue, _ck_ce,    written
+PRE set-1 column buffers: SEC-DED injection and   pre_i8_ecc_cb_ce, _cb_ue, _ck_ce,    runs
 addresses (a set-1 word: bit 4), MBIST (set bit    _cb_set1, pre_i8_mbist, pre_mbist
 8), stored codewords
-biases read from bank PC_KHALF, both modes        pre_khalf                            written
+biases read from bank PC_KHALF, both modes        pre_khalf                            runs
 ================================================  ===================================  =======
 
-Before the INT8 RTL, on main (c59260b with these tests): every INT16
+Runs. On main (c59260b with these tests), before the INT8 RTL: every INT16
 ``unpack_*`` and ``idp_*`` test passed with the changed generators and
 benches (106 of 106, both configurations); the INT8 tests failed there, as
 INT8 streams are parsed as INT16 rows; the MAC, bank and PRE benches do not
-build on main (new ports). On the integration tree a573581 (the INT8
-unpacker, MAC, bank halves and PRE, not yet the INT8 row FSMs), both
-configurations: ``mac_*`` 16 of 16, ``pre_*`` (INT16 and INT8,
-``pre_khalf`` included) all passed, ``unpack_i8_*`` all passed (the wrap,
-stall and overflow cases after their map was cut to 512 rows), INT16
-``unpack_*`` and ``idp_*`` 106 of 106; ``kmem_kbank`` and
-``kmem_kbank_halves`` passed once the model followed the kernel memory
-page's MBIST rule (MBIST blocks the functional port of both halves);
-``idp_i8_*`` failed (22 of 22), that tree having no INT8 row FSMs.
-Figures (``python3 dv/run_tests.py -k
-'^(mac_|kmem_kbank|unpack_i8|idp_i8|pre_)'`` on a573581): ``pre_i8_rate``
-and ``pre_i8_rate256`` 8.000 words per cycle (the bench's hand-off model has
-no controller credit delay), ``unpack_i8_rate`` 0.999, 0.952 and 0.993 beats
-per cycle on its three maps (each within the unpacker page's bound).
+build on main (new ports). On the integration tree 6de691a with these tests
+(9ec2dc2), ``python3 dv/run_tests.py -j 2 -k
+'^(mac_|kmem_kbank|unpack_|idp_|pre_)'``, both configurations: 289 of 289
+passed (INT16 and INT8). Two test changes came from runs on the earlier
+integration tree a573581: the bank model now follows the kernel memory
+page's MBIST rule as clarified there (MBIST blocks the functional port of
+both halves), and the unpacker's INT8 wrap, stall and overflow maps were cut
+to at most 512 rows (the first map had 1,335 rows, past the 10-bit row
+field). The rest of the suite (top level, other units) was not run with
+these tests.
+
+Figures of the 9ec2dc2 run (front-camera unless named):
+``idp_i8_rate`` 3x3, 128 channels, 50%: 11,199 cycles in INT8 mode and
+11,199 for the same map in INT16 mode (2.928 pixels per cycle, required
+0.334); one row FSM, 1x1, 128 channels: full density 9,287 and 9,287 cycles
+(1.764 pixels per cycle), 50% 5,438 against 5,439 (1.509); ``idp_i8_rate_g4``
+(four groups) 11,229 against 11,437 (2.900). ``pre_i8_rate`` (32 maps, K = 8)
+and ``pre_i8_rate256`` (256 maps, K = 1) 8.000 words per cycle (required
+6.4; the bench's hand-off model has no controller credit delay).
+``unpack_i8_rate`` 0.999, 0.952 and 0.993 beats per cycle on its three maps,
+driver-monitor 1.000, 0.986 and 1.000, each within the unpacker page's
+bound.
 
 Measurements
 ------------
