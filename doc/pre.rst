@@ -99,7 +99,7 @@ Handshakes and rules:
   one per hand-off. ``credit_ret[s]`` pulses in the cycle after PRE read
   the last unit of a column from every active slice. A hand-off from an
   inactive slice or without a credit is ignored (and flagged by the checker).
-* Bias writes: an entry index ``bias_base + j`` of M or more is dropped. The
+* Bias writes: an entry index ``bias_base + j`` of 2M or more is dropped. The
   biases of a pass are written before its first hand-off (the loader
   finishes them before ``kl_pass_done``) and the next pass starts only after
   ``pre_pass_done``, so reads never meet writes; PRE has no interlock.
@@ -150,7 +150,7 @@ chunk FIFO          2: half 0 (pixels 0..7),  CHUNK_DEPTH  137,      SEC-DED
                     half 1 (pixels 8..15 and  (32)         144
                     the chunk tag)
 bias file           16 banks, one per entry   BIAS_DEPTH   33        parity
-                    position in a map group   (128; M/16
+                    position in a map group   (128; 4M/16
                                               used)
 ==================  ========================  ===========  ========  ============
 
@@ -160,8 +160,8 @@ Technology mapping). The depths above are the smallest that take each RAM
 out of flops: 32 x 137 and 32 x 144 bits (three and four
 ``fakeregfile_32x46`` each) and 128 x 33 bits (one ``fakeregfile_128x64``).
 The column buffers use 4 of their 32 words (``LSN_PRE_CREDITS`` buffers per
-slice) and the bias banks M/16 of 128 (2 on driver-monitor, 8 on
-front-camera); the other words are never written or read functionally (MBIST
+slice) and the bias RAMs 4M/16 of 128 (two bias banks of 2M entries: 8 on
+driver-monitor, 32 on front-camera); the other words are never written or read functionally (MBIST
 tests all of them).
 
 What stays in flops, and why: the pool state (2C x 16 x 16 bits, read,
@@ -574,17 +574,16 @@ the lane: INT16 value v = word ``v & 3`` of decoder ``v >> 2`` (as today);
 INT8 value v = word ``(v >> 1) & 3`` of decoder ``2(v & 1) + (v >> 3)``. The
 reduction tree, the lane registers and their timing are unchanged.
 
-Bias file. Entries are pass-local maps 0..Np'-1 of a bank (up to 2M per
-bank, blob order; ``lsn_pre_biasrf`` with 2M entries per bank and two banks
-selected by ``PC_KHALF`` comes with the kernel path's prefetch change; until
-then one bank of M entries, section Bias file). A unit of group g reads
-entries ``16g .. 16g+15`` of bank ``PC_KHALF`` (registered at
-``pass_start``; 0 without prefetch, in both modes) with
-the same request timing as in INT16 mode (request with the unit in s0, the 16
-biases registered in s2+LV, bias add in s3+LV). The parity of the entries
-``16g + v < Np'`` is checked; ``par_addr`` is the lowest failing entry
-``16g + v`` (C_W+5 bits meaningful in INT8 mode). Write port: ``bias_base``
-(8 bits, entry of word 0) and ``bias_bank`` pass unchanged to the file.
+Bias file. Entries are pass-local maps 0..Np'-1 of a bias bank (up to 2M
+per bank, blob order; section Bias file). A unit of group g requests entries
+``16g .. 16g+15`` (``req_grp`` = g, all GW bits) of bank ``PC_KHALF``
+(``req_bank``, registered at ``pass_start``; 0 without prefetch, in both
+modes) with the same request timing as in INT16 mode (request with the unit
+in s0, the 16 biases registered in s2+LV, bias add in s3+LV). The parity of
+the entries ``16g + v < Np'`` is checked; ``par_addr`` is the lowest failing
+entry ``16g + v`` (C_W+5 bits meaningful, which is also the width of the
+bias parity address across the partitions). Write port: ``bias_base`` (8
+bits, entry of word 0) and ``bias_bank`` pass unchanged to the file.
 
 Rescale. As in section Rescale arithmetic up to the shift; then saturate to
 [-128, 127] in INT8 mode, then ReLU. The value travels on as a sign-extended
