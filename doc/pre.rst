@@ -723,22 +723,20 @@ check (``syn/elab.tcl``) of ``lsn_part_pre`` and the boundary check
 timing figure of the RAM-based PRE exists), the other top-level tests, and
 ``make elab`` on front-camera.
 
-What has been run on the INT8 PRE (commit 92e63b8, hand-off port of 128 bits
-per MAC block; the runs used copies of the tree in which the files of other
-units that had not yet caught up were adapted locally, as listed):
-``verilator --lint-only -Wall`` and slang on all 13 tops of ``make lint`` in
-both configurations, clean (``lsn_npu``'s hand-off wire widened locally to
-128 bits per block, set 1 zero, as the slice side does). The 61 existing PRE
-unit tests (``-k '^tb_pre|^pre_'``, both configurations) passed with the
-bench's ``hand_data`` adapted locally to 128 bits per block and random set-1
-words. The PRE unit tests of INT8 mode written from this page (``pre_i8_*``,
-``pre_khalf`` and the INT16 cases of the same bench; 109 tests, both
-configurations) passed with the kernel path's two-bank bias file connected
-(``req_grp`` the unit group, ``req_bank`` the pass's ``PC_KHALF``):
-``pre_i8_rate@fc`` (1x1, 32 maps, K = 8) and ``pre_i8_rate256@fc`` (256 maps,
-K = 1) 8.000 words per cycle, ``pre_rate@fc`` 8.000. Top level (driver-monitor,
-``python3 dv/run_tests.py``): top_3x3_directed and top_random_s1 passed;
-front-camera top_perf@fc passed with write-beat utilization 99.91%,
-MAC-active 99.91%, density ratio 31.33%, read utilization 91.72%. Not run:
-INT8 layers at the top level (the input side and the sequencer's INT8 paths
-are other units' work), synthesis, ``make elab``.
+What has been run on the INT8 PRE, on commit da88444 (the integrated tree
+with the slice side's 128-bit hand-off and the kernel path's two-bank bias
+file): ``make lint JOBS=3`` (Verilator -Wall and slang on the 13 tops in both
+configurations, Verible) clean; the PRE unit tests ``-k '^tb_pre|^pre_'``
+(109 tests in both configurations: the INT16 cases, ``pre_i8_*`` and
+``pre_khalf``, written from this page) passed: ``pre_i8_rate@fc`` (1x1, 32
+maps, K = 8) and ``pre_i8_rate256@fc`` (256 maps, K = 1) 8.000 words per
+cycle, ``pre_rate@fc`` 8.000. Top level (``python3 dv/run_tests.py``,
+driver-monitor): top_3x3_directed, top_random_s1, top_mbist,
+top_err_bias_par, top_err_pre_ce, top_err_pre_ue and top_inj_once_par
+passed; front-camera top_perf@fc passed with write-beat utilization 99.91%,
+MAC-active 99.92%, density ratio 31.34%, read utilization 93.89%. The
+boundary check (``syn/bnd_check.tcl``, driver-monitor) of ``lsn_part_pre``
+passed (996 output bits) on a merge of this branch with the kernel path's
+and the slice side's branches before they were integrated. Not run on this
+commit by this unit: the INT8 top-level tests and the INT8 figures of
+top_perf_i8 (they need the INT8 input side), synthesis, ``make elab``.
