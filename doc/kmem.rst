@@ -54,7 +54,11 @@ reads one half for the running pass while the loader writes the other.
   bank address (half ``mbist_addr[KB_AW-1]``, word ``mbist_addr[KB_AW-2:0]``):
   the bank passes ``mbist_en`` to half h only when ``mbist_addr[KB_AW-1]`` =
   h, and ``mbist_rdata`` is the OR of the halves' (each zero unless it was
-  read). The raw word is the 22-bit codeword as before, so the MBIST
+  read). While MBIST selects the bank (``mbist_en`` and ``mbist_id`` =
+  ``MB_ID``) both halves ignore the functional port, as the single RAM did:
+  no functional read or write takes place in either half in that cycle (no
+  ``rd_valid`` two cycles later), and only the addressed half makes the raw
+  access. The raw word is the 22-bit codeword as before, so the MBIST
   address map and data of a bank are unchanged (registers page).
 * The slice sets ``MB_ID = LSN_MB_ID_KB + 16*SLICE_IDX + i``.
 * Macros (``LSN_ASAP7``): a half is 512 x 22 bits on driver-monitor (two
@@ -219,9 +223,12 @@ States::
   pass's (``nxt_done`` cleared; ``cur_done`` unchanged). A ``pass_start``
   without ``kp_start`` moves the prefetched pass to the running one:
   ``cur_done <= nxt_done`` (or the load in progress now counts for the
-  running pass). The end of a kernel pass sets the flag of its pass, in the
-  cycle after the last ``kw_valid``/``bias_valid`` (the slices see the last
-  write before any read, as before). ``flush`` and ``layer_start`` clear
+  running pass). The end of a kernel pass sets the flag of its pass: for a
+  dense part in the cycle after its last ``kw_valid`` (the slices see the
+  last write before any read, as before); for a compressed part in the later
+  of that cycle and the fourth cycle after the handshake of the part's last
+  beat (its padding is parsed from the buffer in the cycle after that beat
+  is written and checked in the next). ``flush`` and ``layer_start`` clear
   both.
 * Beats taken: ``kd_ready`` only in BIAS, WGT and PAD, for a beat of the
   current generation (``kd_gen`` equal to the generation counted by
@@ -256,53 +263,86 @@ to the same L1 output stage and the same placement counters:
 
 * Word buffer: 32 words in flops (a circular buffer, beat-aligned writes at
   ``wp``), with pointers counted from the part's first word: ``wp`` (words
-  written), ``hp`` (next word the header stage parses), ``fp`` (words the
-  extract stage has finished, the free pointer). A beat is written when
-  ``wp - fp <= 32 - BW`` (BW = 8 or 4 words per beat).
-* No over-read: the remaining words of the part are at least ``MR`` =
-  8 x (bias chunks not yet parsed) + (segments not yet parsed), and the part
-  ends on a beat boundary, so a beat at ``wp`` lies inside the part when
-  ``wp - hp < MR``; with ``MR`` = 0 (every segment parsed) the part ends at
-  the next 8-word boundary above ``hp``. The loader takes a beat only then,
+  written) and ``hp`` (next word the header stage parses). A beat is written
+  when ``wp - hp <= 32 - BW`` (BW = 8 or 4 words per beat).
+* No over-read: the remaining words of the part from ``hp`` are at least
+  ``MR`` = 8 x (bias chunks not yet parsed) + (segment maps not yet
+  parsed), and the part ends on an 8-word boundary, so every word below
+  ``roundup8(hp + MR)`` is in the part (``MRX`` words from ``hp``). The
+  loader takes a beat only when H is starved (it needs words of its step
+  that are not buffered: those are in the part) or when ``wp - hp < MRX``,
   so it never takes a beat of the next pass: the CRC and ``kl_kend`` count
   the part exactly. ``MR`` starts at ``8*ceil(Np'/4) + NSEG`` (NSEG = TC in
-  INT8 mode, ceil(TC/2) in INT16 mode; TC by two registered multiplies,
-  NIN x KH*KW and x chunks per tap, after ``kp_start``; no beat is taken
+  INT8 mode, ceil(TC/2) in INT16 mode; TC by a registered multiply of
+  NIN*KH*KW by the chunks per tap, after ``kp_start``; no segment is parsed
   before it is set).
 * Stage H (header, one step per cycle): the step at ``hp`` is a bias chunk
-  (8 words), a segment half (INT16: step h = 0 then h = 1 of the segment at
-  ``hp``, only h = 0 for the last segment with TC odd), an INT8 segment, or
-  the padding step (words ``hp`` to the next multiple of 8). The step issues
-  when all its words are in the buffer (``wp - hp`` >= its length: 8 for a
-  bias chunk, ``1 + popcount(map)`` or ``1 + ceil(popcount(map)/2)`` for a
-  segment); the map is read from ``buf[hp]`` (a 32:1 word select), its
-  popcount and the length are formed and ``hp`` advances at the segment's
-  last step. Registered: {kind, hp, map, h, last}. A segment's words stay in
-  the buffer until its last step has left the extract stage.
-* Stage X (extract): INT16 half h: dense word i = map bit 8h+i ?
-  ``buf[hp + 1 + popcount(map[8h+i-1:0])]`` : 0; INT8: byte b = map bit b ?
-  byte ``v & 1`` of ``buf[hp + 1 + (v >> 1)]`` with ``v =
-  popcount(map[b-1:0])`` : 0; bias: ``buf[hp .. hp+7]``; padding: the zero
-  check. The chunk goes to L1 as a dense chunk would; PADB, PADV and PADW
-  are checked here. ``fp`` advances when a segment's (or bias chunk's, or
-  the padding's) last step leaves X.
-* End of the part: the padding step done (or no padding when the last
-  segment ends on an 8-word boundary) -> DONE, ``kd_stop``.
+  (8 words); a whole INT16 segment (``1 + popcount(map)`` words, two chunks)
+  when its chunks are t (even) and t+1 of one tap (a *pair*: H keeps its own
+  copy of the chunk-in-tap counter; with an even number of chunks per tap
+  every segment pairs); otherwise an INT16 segment half (h = 0: the map and
+  the values of map bits 7:0, ``1 + popcount(map[7:0])`` words; h = 1: the
+  values of bits 15:8, ``popcount(map[15:8])`` words, the map kept in a
+  register from h = 0; only h = 0 for the last segment with TC odd); two
+  INT8 segments when their chunks are t (even) and t+1 of one tap and both
+  are buffered (an INT8 pair), else one INT8 segment (``1 +
+  ceil(popcount(map)/2)`` words); or the padding step (words ``hp`` to the
+  next multiple of 8). For the INT8 pair the length of a segment starting
+  at any buffered word is formed when the word is written (a popcount per
+  written word, kept beside it), so H chains two lengths in a cycle (two
+  5-bit selects and adds). The step issues when all its words are
+  buffered; its words (at most 18) are copied into the X register and
+  ``hp`` advances past them, so they are free at once.
+* Stage X (extract, from the copy): INT16 pair: dense word i (0..15) = map
+  bit i ? word ``1 + popcount(map[i-1:0])`` : 0, chunk t in words 0..7 and
+  t+1 in 8..15, written as one kernel write of both block halves of the
+  slice (``kw_be`` = {mask of t+1, 8'hFF}, ``kw_data`` = {chunk t+1, chunk
+  t}); INT8 pair: the first segment as below, the second from its map at
+  word ``la`` (the first segment's length), written the same way; INT16
+  h = 0: dense word i = map bit i ?
+  word ``1 + popcount(map[i-1:0])`` : 0; h = 1: dense word i = map bit 8+i ?
+  word ``popcount(map[8+i-1:8])`` : 0; INT8: byte b = map bit b ? byte ``v &
+  1`` of word ``1 + (v >> 1)`` with ``v = popcount(map[b-1:0])`` : 0; bias:
+  words 0..7; padding: the zero check. The chunk goes to L1 (registered) as a
+  dense chunk would; PADB, PADV and PADW are found here and end the part at
+  once (the chunk of a failing step is not written).
+* End of the part: the padding step leaves X without error (a padding of
+  zero words when the last segment ends on an 8-word boundary) -> DONE,
+  ``kd_stop``. X holds the padding step one cycle after H parsed the last
+  segment step, so with the padding buffered the part ends in the cycle of
+  its last chunk.
 
-Rates: the expander writes one chunk per cycle, as the dense path, so a
-compressed pass takes as many write cycles as its dense form (TC weight
-chunks plus the bias chunks) and reads fewer bytes; at one beat per cycle
-the input keeps up while a beat expands to at least one chunk (INT16: a
-beat of 8 words holds at most 8 values plus maps, about half a segment or
-more; the rare beat of all-zero segments expands to up to 16 chunks and
-back-pressures the stream). With next-pass prefetch these cycles overlap the
-previous pass.
+Rates: the expander writes up to two chunks per cycle: a pair (a
+compressed INT16 segment whose two chunks are t, even, and t+1 of one tap,
+every segment when ``ceil(Np'/8)`` is even; or two INT8 segments of chunks
+t, t+1 of one tap, when ``ceil(Np'/16)`` is at least 2) in one kernel write,
+otherwise one chunk (unpaired chunks, bias chunks).
+With pairs a compressed INT16 pass takes about half as many write cycles as
+its chunks, so at 25% weight density (a segment of 5 words, 2.5 words per
+chunk) the load takes about 0.5 cycles per chunk where the dense load takes
+1.25 (one chunk per beat at 0.8 beats per core cycle): about 40% of the
+dense cycles; INT8 likewise (two 3-word segments per cycle at 25%).
+Passes whose chunks do not pair (one chunk per tap) write one chunk per
+cycle (about 80% of the dense cycles at low density). The loader takes one beat
+per cycle while the look-ahead allows it (``wp - hp < MRX``, or H
+starved), and a beat that expands to more chunks than the write rate
+back-pressures the stream. Near the end of a part the look-ahead shrinks
+with ``MR``, which counts one word per remaining segment: once fewer
+segments remain than words are buffered, a beat is taken only when H needs
+it, so at full density (17-word INT16 segments, 9-word INT8 segments) about
+one beat every second cycle is taken over the last 32 segments of a part (at
+most about 35 cycles more than the beat count for a part). With next-pass
+prefetch these cycles overlap the previous pass.
 
-Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount, a 5-bit
-add and a compare (the parse loop, one step per cycle: the next map
-depends on this step's length only); stage X is per output word a 4-bit
-prefix popcount, a 5-bit add and a 32:1 select; no search loop. The TC
-multiplies (10x6, then 16x5) are in their own stages. The counters for
+Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount
+(balanced, four adder levels), a 6-bit add and a compare (the parse loop,
+one step per cycle: the next map depends on this step's length only), and
+in parallel the 18-word copy (32:1 selects from ``hp``); INT8 pairs use
+the stored lengths (two 32:1 selects of 5 bits and two 5-bit adds); stage X
+is per output word a prefix count of the map (the same balanced tree), a
+5-bit add and an 18:1 select (the second INT8 segment's map first through
+an 18:1 select); no search loop. The multiplies (NIN x KH*KW at layer
+start, then x chunks per tap) are in their own stages. The counters for
 ``MR`` (21 bits), the offset (28 bits) and the pointers are single adds or
 decrements.
 
@@ -312,7 +352,14 @@ Tests of these loads (``dv/unit/kmem``, from this page): dense INT8 passes
 its address, PAST and SHORT with dense and compressed blobs, ``kd_gen``
 stale beats and ``kd_stop``, the done levels over prefetch command orders,
 ``kw_half``/``bias_bank``; expected writes, CRC and ``kl_kend`` from a
-Python model of this page.
+Python model of this page. The bound checker ``lsn_kmem_loader_chk`` now
+checks: kd valid and payload (with ``kd_gen``) stable until taken, a beat
+used only while a part loads, ``kw_be`` within one half and ``kw_slice`` < C,
+``kw_addr`` within the half when ``kw_half`` is set, bias enables
+contiguous, one kind of write per cycle, writes only from a loading state,
+no write of the running pass's part once its level is high, ``kd_stop`` and
+``kf_ev`` single pulses. It no longer compares ``kd_last`` with a beat
+count: a part ends on its structure (and, compressed, its padding).
 
 Errors
 ------

@@ -1,21 +1,19 @@
 // ----------------------------------------------------------------------------
 // lsn_kmem_wexp: expander of a compressed (WCOMP) kernel-blob part.
 //
-// Function: a part is NB dense bias chunks (8 words each), then segments
-//   (a 16-bit map and its non-zero entries: INT16 words, or INT8 bytes two
-//   per word with a zero pad byte) covering TC dense chunks, then zero
-//   padding to a multiple of 8 words. Beats are written into a 32-word
-//   circular buffer; stage H parses one step per cycle (bias chunk, INT16
-//   segment half, INT8 segment, padding) once all its words are buffered;
-//   stage X forms the dense chunk and checks the padding rules.
-// Flow: bt_room says a beat may be written: space for it, and the beat lies
-//   inside the part (H starved on its step, or fewer words buffered ahead of
-//   H than the part surely still holds), so no word of the next part is
-//   ever taken. No back-pressure on the chunk output.
-// Latency: a step issued by H in cycle n is in X in n+1 and gives ck_valid
-//   in n+2; ex_done pulses two cycles after H issued the padding step.
-// Errors: er_ev (pulse) with er_kind (PADB, PADV, PADW) and er_word, the
-//   word offset in the part of the offending word.
+// Function: NB dense bias chunks, segments (a 16-bit map and its non-zero
+//   entries: INT16 words, or INT8 bytes two per word, zero pad byte) over TC
+//   dense chunks, zero padding to 8 words. Beats go into a 32-word circular
+//   buffer; stage H parses one step per cycle once its words are buffered
+//   (bias chunk; a whole INT16 segment, two chunks of one tap, when they
+//   pair; else INT16 half 0 / half 1; INT8 segment; padding) and copies them
+//   (at most 17) into the X register, freeing them; X forms the chunk(s).
+// Flow: bt_room: space, and the beat lies inside the part (H starved on its
+//   step, or fewer words ahead of H than the part surely still holds), so no
+//   word of the next part is taken. No back-pressure on the chunk output.
+// Latency: H step in cycle n -> X in n+1 -> ck_valid in n+2; ex_done and
+//   er_ev come from X unregistered: the part ends with its last chunk.
+// Errors: er_ev, er_kind (PADB, PADV, PADW), er_word (word offset in part).
 // ----------------------------------------------------------------------------
 module lsn_kmem_wexp #(
     parameter integer AXI_DW = 128
@@ -37,13 +35,14 @@ module lsn_kmem_wexp #(
     // dense chunks
     output wire              ck_valid,
     output wire              ck_bias,     // a bias chunk (else a weight chunk)
-    output wire [     127:0] ck_data,
+    output wire              ck_pair,     // two chunks of one tap: t (even), t+1
+    output wire [     255:0] ck_data,     // chunk t in 127:0, t+1 in 255:128
     output wire              ex_done,     // pulse: the part has been parsed
     output wire              ex_idle,
     // format errors
     output wire              er_ev,
-    output wire [       1:0] er_kind,
-    output wire [      23:0] er_word
+    output reg  [       1:0] er_kind,
+    output reg  [      23:0] er_word
 );
 
   localparam integer BW = AXI_DW / 16;  // words per beat
@@ -72,55 +71,91 @@ module lsn_kmem_wexp #(
     end
   endgenerate
 
-  function [4:0] pop16;
+  // Prefix counts of a 16-bit map, balanced: p[i] (5 bits at 5i) = number of
+  // set bits below bit i, p[16] = all of them. Group counts of 4 bits, their
+  // prefix (two adds), then the count inside the group: four adder levels.
+  function [84:0] prefix16;
     input [15:0] m;
+    reg [2:0] g[0:3];
+    reg [4:0] gp[0:4];
+    reg [1:0] loc;
+    integer j;
     integer i;
+    integer k;
     begin
-      pop16 = 5'd0;
-      for (i = 0; i < 16; i = i + 1) pop16 = pop16 + {4'd0, m[i]};
+      for (j = 0; j < 4; j = j + 1) begin
+        g[j] = ({2'd0, m[4*j]} + {2'd0, m[4*j+1]}) + ({2'd0, m[4*j+2]} + {2'd0, m[4*j+3]});
+      end
+      gp[0] = 5'd0;
+      gp[1] = {2'd0, g[0]};
+      gp[2] = {2'd0, g[0]} + {2'd0, g[1]};
+      gp[3] = gp[2] + {2'd0, g[2]};
+      gp[4] = gp[2] + ({2'd0, g[2]} + {2'd0, g[3]});
+      for (i = 0; i < 16; i = i + 1) begin
+        loc = 2'd0;
+        for (k = 4 * (i / 4); k < i; k = k + 1) loc = loc + {1'b0, m[k]};
+        prefix16[5*i+:5] = gp[i/4] + {3'd0, loc};
+      end
+      prefix16[80+:5] = gp[4];
     end
   endfunction
 
   // ------------------------------------------------------------ buffer
-  reg     [15:0] buf_q                                             [0:NWB-1];
-  reg     [ 5:0] wp_q;  // words written (mod 64)
-  reg     [ 5:0] hp_q;  // next word H parses (mod 64)
-  reg     [ 5:0] fp_q;  // words X has finished (mod 64)
-  reg     [23:0] hpa_q;  // hp as an offset in the part
-  wire    [ 5:0] avail = wp_q - hp_q;  // words buffered ahead of H
-  wire    [ 5:0] used = wp_q - fp_q;
+  reg     [    15:0] buf_q                                             [0:NWB-1];
+  reg     [     5:0] wp_q;  // words written (mod 64)
+  reg     [     5:0] hp_q;  // next word H parses (mod 64)
+  reg     [    23:0] hpa_q;  // hp as an offset in the part
+  wire    [     5:0] avail = wp_q - hp_q;  // words buffered ahead of H
 
-  integer        wi;
+  integer            wi;
+
+  // INT8: each word's segment length if it is a map (1 + ceil(count/2)),
+  // formed as it is written, so that H can chain two segments in a cycle
+  reg     [     4:0] len8_q                                            [0:NWB-1];
+  wire    [5*BW-1:0] wlen;
+
+  genvar gl;
+  generate
+    for (gl = 0; gl < BW; gl = gl + 1) begin : g_wlen
+      // verilator lint_off UNUSEDSIGNAL
+      wire [84:0] wpre = prefix16(bt_data[16*gl+:16]);
+      // verilator lint_on UNUSEDSIGNAL
+      wire [ 4:0] wpop = wpre[80+:5];
+      assign wlen[5*gl+:5] = {1'b0, wpop[4:1]} + {4'd0, wpop[0]} + 5'd1;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (bt_valid) begin
       for (wi = 0; wi < BW; wi = wi + 1) begin
-        buf_q[wp_q[4:0]+wi[4:0]] <= bt_data[16*wi+:16];
+        buf_q[wp_q[4:0]+wi[4:0]]  <= bt_data[16*wi+:16];
+        len8_q[wp_q[4:0]+wi[4:0]] <= wlen[5*wi+:5];
       end
     end
   end
 
-  // H -> X register (the step in X) and the words it frees when it ends
-  reg         x_v_q;
-  reg  [ 1:0] x_kind_q;
-  reg         x_h_q;
-  reg         x_half_q;
-  reg         x_end_q;  // last step of its words: free them after X
-  reg  [15:0] x_map_q;
-  reg  [ 4:0] x_base_q;
-  reg  [ 5:0] x_len_q;
-  reg  [23:0] x_hpa_q;
-  wire        x_free = x_v_q && x_end_q && !clr;
+  // H -> X register: the step and a copy of its words
+  localparam integer XW = 18;  // words of the longest step: two INT8 segments
+  reg        x_v_q;
+  reg [15:0] x_w_q                                                                [0:XW-1];
+  reg [ 1:0] x_kind_q;
+  reg        x_h_q;
+  reg        x_half_q;
+  reg        x_full_q;  // two chunks: a whole INT16 segment, or two INT8 segments
+  reg [ 4:0] x_la_q;  // INT8 pair: the words of the first segment
+  reg [15:0] x_map_q;
+  reg [ 5:0] x_len_q;
+  reg [23:0] x_hpa_q;
 
   // ------------------------------------------------------------ stage H
-  reg  [ 2:0] ph_q;
-  reg         h_q;  // INT16: second half of the segment at hp
-  reg  [ 6:0] bleft_q;  // bias chunks not yet parsed
-  reg  [19:0] cleft_q;  // weight chunks not yet parsed
-  reg         tcok_q;  // cleft_q is loaded
-  reg  [20:0] mr_q;  // words the part surely still holds from hp
-  reg         tcs_q;  // the cycle after start: TC is multiplied
-  reg  [19:0] tc_q;  // dense weight chunks of the part
+  reg [ 2:0] ph_q;
+  reg        h_q;  // INT16: second half of the segment at hp
+  reg [ 6:0] bleft_q;  // bias chunks not yet parsed
+  reg [19:0] cleft_q;  // weight chunks not yet parsed
+  reg        tcok_q;  // cleft_q is loaded
+  reg [20:0] mr_q;  // words the part surely still holds from hp
+  reg        tcs_q;  // the cycle after start: TC is multiplied
+  reg [19:0] tc_q;  // dense weight chunks of the part
 
   // TC = NIN*KH*KW * chunks per tap, in its own stage after start
   always @(posedge clk or negedge rst_n) begin
@@ -132,15 +167,35 @@ module lsn_kmem_wexp #(
     if (tcs_q) tc_q <= nk * {15'd0, cpt};
   end
 
+  // half 0 and INT8 steps read the map at hp; half 1 uses the map kept
+  reg [15:0] hmap_q;
   wire [15:0] hmap = buf_q[hp_q[4:0]];
-  wire [4:0] hpop = pop16(hmap);
-  wire [4:0] hpop_lo = pop16({8'd0, hmap[7:0]});
+  // H needs the whole count and the counts of each half
+  // verilator lint_off UNUSEDSIGNAL
+  wire [84:0] hpre = prefix16(h_q ? hmap_q : hmap);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [4:0] hpop = hpre[80+:5];
+  wire [4:0] hpop_lo = hpre[40+:5];
+  wire [4:0] hpop_hi = hpop - hpop_lo;
   wire last_chunk = (cleft_q == 20'd1);
+  // the weight chunk of the tap that the next step starts with (H's own
+  // copy of the placement counter): a segment whose chunks are t (even) and
+  // t+1 of one tap is one step and one kernel write
+  reg [3:0] hw_q;
+  wire [3:0] hw_last = cpt[3:0] - 4'd1;
+  wire pair_ok = !int8 && !h_q && !last_chunk && !hw_q[0] && (hw_q != hw_last);
+  // INT8: two segments of the tap's chunks t (even), t+1 when both are buffered
+  wire [4:0] la8 = len8_q[hp_q[4:0]];
+  wire [4:0] hpb = hp_q[4:0] + la8;
+  wire [4:0] lb8 = len8_q[hpb];
+  wire [5:0] lab8 = {1'b0, la8} + {1'b0, lb8};
+  wire pair8 = int8 && !last_chunk && !hw_q[0] && (hw_q != hw_last) && (avail > {1'b0, la8}) &&
+      (avail >= lab8);
+  wire pair_go = pair_ok || pair8;
   // INT16 with TC odd: the last segment covers one chunk (half 0 only)
   wire half_seg = !int8 && !h_q && last_chunk;
-  wire [5:0] pop_p1 = {1'b0, hpop} + 6'd1;
-  wire [ 5:0] seg_len = int8 ? {1'b0, pop_p1[5:1]} + 6'd1 :
-      half_seg ? {1'b0, hpop_lo} + 6'd1 : pop_p1;
+  wire [ 5:0] seg_len = int8 ? (pair8 ? lab8 : {1'b0, la8}) : pair_ok ? {1'b0, hpop} + 6'd1 :
+      h_q ? {1'b0, hpop_hi} : {1'b0, hpop_lo} + 6'd1;
   wire [5:0] pad_len = {3'd0, (3'd0 - hpa_q[2:0])};
   reg [5:0] need;
   reg h_go;
@@ -148,7 +203,7 @@ module lsn_kmem_wexp #(
   always @(*) begin
     case (ph_q)
       P_BIAS:  need = 6'd8;
-      P_SEG:   need = (avail == 6'd0) ? 6'd1 : seg_len;
+      P_SEG:   need = (avail == 6'd0 && !h_q) ? 6'd1 : seg_len;
       P_PAD:   need = pad_len;
       default: need = 6'd0;
     endcase
@@ -156,24 +211,36 @@ module lsn_kmem_wexp #(
            (avail >= need) && !clr && !start;
   end
 
-  // the step moves hp past its words: every bias and pad step, an INT8
-  // segment, the second half of an INT16 segment, or a half segment
-  wire seg_end = int8 || h_q || half_seg;
   // TC is loaded two cycles after start (tcs_q, then tc_q), before any
   // segment step: a part has at least one bias chunk of 8 words
   reg tc2_q;
   wire tc_ld = tc2_q && !tcok_q;
   wire [20:0] tc_segs = int8 ? {1'b0, tc_q} : {2'b0, tc_q[19:1]} + {20'd0, tc_q[0]};
   wire [20:0] mr_add = tc_ld ? tc_segs : 21'd0;
+  // a map word leaves MR when its segment's first step is parsed
   wire [20:0] mr_dec = (h_go && ph_q == P_BIAS) ? 21'd8 :
-      (h_go && ph_q == P_SEG && seg_end) ? 21'd1 : 21'd0;
+      (h_go && ph_q == P_SEG && pair8) ? 21'd2 :
+      (h_go && ph_q == P_SEG && !h_q) ? 21'd1 : 21'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tc2_q <= 1'b0;
     else tc2_q <= tcs_q && !clr && !start;
   end
-  wire       h_adv = h_go && (ph_q != P_SEG || seg_end);
-  wire [5:0] h_len = (ph_q == P_SEG) ? seg_len : need;
+
+  always @(posedge clk) begin
+    if (h_go && ph_q == P_SEG && !h_q) hmap_q <= hmap;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hw_q <= 4'd0;
+    end else if (clr || start) begin
+      hw_q <= 4'd0;
+    end else if (h_go && ph_q == P_SEG) begin
+      if (pair_go) hw_q <= (hw_q + 4'd1 == hw_last) ? 4'd0 : hw_q + 4'd2;
+      else hw_q <= (hw_q == hw_last) ? 4'd0 : hw_q + 4'd1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,7 +252,6 @@ module lsn_kmem_wexp #(
       mr_q    <= 21'd0;
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
-      fp_q    <= 6'd0;
       hpa_q   <= 24'd0;
     end else if (clr || start) begin
       ph_q    <= clr ? P_IDLE : P_BIAS;
@@ -196,16 +262,14 @@ module lsn_kmem_wexp #(
       mr_q    <= {11'd0, bias_n, 3'd0};
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
-      fp_q    <= 6'd0;
       hpa_q   <= 24'd0;
     end else begin
       if (bt_valid) wp_q <= wp_q + BW6;
-      if (x_free) fp_q <= fp_q + x_len_q;
-      if (h_adv) begin
-        hp_q  <= hp_q + h_len;
-        hpa_q <= hpa_q + {18'd0, h_len};
+      if (h_go) begin
+        hp_q  <= hp_q + need;
+        hpa_q <= hpa_q + {18'd0, need};
       end
-      // segments surely left: one word each (INT16: a segment per two chunks)
+      // words surely left: 8 per bias chunk, one per map not yet parsed
       mr_q <= mr_q + mr_add - mr_dec;
       if (tc_ld) begin
         tcok_q  <= 1'b1;
@@ -218,9 +282,14 @@ module lsn_kmem_wexp #(
             if (bleft_q == 7'd1) ph_q <= P_SEG;
           end
           P_SEG: begin
-            cleft_q <= cleft_q - 20'd1;
-            h_q     <= !int8 && !h_q && !half_seg;
-            if (last_chunk) ph_q <= P_PAD;
+            if (pair_go) begin
+              cleft_q <= cleft_q - 20'd2;
+              if (cleft_q == 20'd2) ph_q <= P_PAD;
+            end else begin
+              cleft_q <= cleft_q - 20'd1;
+              h_q     <= !int8 && !h_q && !half_seg;
+              if (last_chunk) ph_q <= P_PAD;
+            end
           end
           P_PAD:   ph_q <= P_DONE;
           default: ;
@@ -231,9 +300,15 @@ module lsn_kmem_wexp #(
 
   // a beat lies inside the part when H needs it, or when fewer words are
   // buffered ahead of H than the part surely still holds
-  wire starved = ((ph_q == P_BIAS) || (ph_q == P_SEG) || (ph_q == P_PAD)) && (avail < need);
-  assign bt_room = (used <= ROOM_MAX) && (ph_q != P_IDLE) && (ph_q != P_DONE) &&
-      (starved || ({15'd0, avail} < mr_q));
+  wire       starved = ((ph_q == P_BIAS) || (ph_q == P_SEG) || (ph_q == P_PAD)) && (avail < need);
+  // The part ends on an 8-word boundary at or above hp + MR, so the words
+  // up to that boundary (MRX from hp) are in the part; a beat at wp lies
+  // inside it when fewer than MRX words are buffered ahead of H.
+  wire [2:0] pad8 = 3'd0 - (hpa_q[2:0] + mr_q[2:0]);
+  wire [6:0] mrx_lo = {1'b0, mr_q[5:0]} + {4'd0, pad8};
+  wire       ahead_ok = (mr_q[20:6] != 15'd0) || ({1'b0, avail} < mrx_lo);
+  assign bt_room = (avail <= ROOM_MAX) && (ph_q != P_IDLE) && (ph_q != P_DONE) &&
+      (starved || ahead_ok);
   assign bt_starved = starved;
 
   // ------------------------------------------------------------ H -> X
@@ -246,15 +321,23 @@ module lsn_kmem_wexp #(
     end
   end
 
+  integer xi;
+
+  always @(posedge clk) begin
+    if (h_go) begin
+      for (xi = 0; xi < XW; xi = xi + 1) x_w_q[xi] <= buf_q[hp_q[4:0]+xi[4:0]];
+    end
+  end
+
   always @(posedge clk) begin
     if (h_go) begin
       x_kind_q <= (ph_q == P_BIAS) ? K_BIAS : (ph_q == P_SEG) ? K_SEG : K_PAD;
       x_h_q    <= h_q;
       x_half_q <= half_seg;
-      x_end_q  <= h_adv;
-      x_map_q  <= hmap;
-      x_base_q <= hp_q[4:0];
-      x_len_q  <= h_len;
+      x_full_q <= (ph_q == P_SEG) && pair_go;
+      x_la_q   <= la8;
+      x_map_q  <= h_q ? hmap_q : hmap;
+      x_len_q  <= need;
       x_hpa_q  <= hpa_q;
     end
   end
@@ -263,46 +346,64 @@ module lsn_kmem_wexp #(
   // ------------------------------------------------------------ stage X
   // INT16: the map half of this step and the values of half 0 before it
   wire    [  7:0] x_mh = x_h_q ? x_map_q[15:8] : x_map_q[7:0];
-  wire    [  4:0] x_pop_lo = pop16({8'd0, x_map_q[7:0]});
-  reg     [127:0] xd;
+  wire    [ 84:0] x_pre = prefix16(x_map_q);
+  reg     [255:0] xd;
   reg     [  4:0] pre;
-  reg     [  4:0] idx;
+  reg     [  3:0] idx;
+  reg     [  4:0] idxb;
   reg     [ 15:0] wsel;
+  // INT8 pair: the second segment's map and its prefix counts
+  wire    [ 15:0] xb_map = x_w_q[x_la_q];
+  wire    [ 84:0] xb_pre = prefix16(xb_map);
   reg             padw_bad;
   reg     [  2:0] padw_idx;
   integer         i;
-  integer         k;
 
   always @(*) begin
-    xd = 128'd0;
+    xd = 256'd0;
     padw_bad = 1'b0;
     padw_idx = 3'd0;
     case (x_kind_q)
       K_BIAS: begin
-        for (i = 0; i < 8; i = i + 1) xd[16*i+:16] = buf_q[x_base_q+i[4:0]];
+        for (i = 0; i < 8; i = i + 1) xd[16*i+:16] = x_w_q[i];
       end
       K_SEG: begin
         if (int8) begin
           for (i = 0; i < 16; i = i + 1) begin
-            pre = 5'd0;
-            for (k = 0; k < i; k = k + 1) pre = pre + {4'd0, x_map_q[k]};
-            idx = x_base_q + 5'd1 + {1'b0, pre[4:1]};
-            wsel = buf_q[idx];
+            pre = x_pre[5*i+:5];
+            idx = 4'd1 + pre[4:1];
+            wsel = x_w_q[{1'b0, idx}];
             xd[8*i+:8] = x_map_q[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
           end
+          // a pair: the second segment's map at word la, its values after it
+          if (x_full_q) begin
+            for (i = 0; i < 16; i = i + 1) begin
+              pre = xb_pre[5*i+:5];
+              idxb = x_la_q + 5'd1 + {1'b0, pre[4:1]};
+              wsel = x_w_q[idxb];
+              xd[128+8*i+:8] = xb_map[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
+            end
+          end
+        end else if (x_full_q) begin
+          // the whole segment: the map in word 0, values from word 1
+          for (i = 0; i < 16; i = i + 1) begin
+            pre = x_pre[5*i+:5] + 5'd1;
+            xd[16*i+:16] = x_map_q[i] ? x_w_q[pre] : 16'd0;
+          end
         end else begin
+          // half 0: the map in word 0, values from word 1; half 1: values
+          // from word 0, counted from bit 8
           for (i = 0; i < 8; i = i + 1) begin
-            pre = x_h_q ? x_pop_lo : 5'd0;
-            for (k = 0; k < i; k = k + 1) pre = pre + {4'd0, x_mh[k]};
-            idx = x_base_q + 5'd1 + pre;
-            xd[16*i+:16] = x_mh[i] ? buf_q[idx] : 16'd0;
+            pre = x_h_q ? x_pre[5*(8+i)+:5] - x_pre[40+:5] : x_pre[5*i+:5] + 5'd1;
+            idx = pre[3:0];
+            xd[16*i+:16] = x_mh[i] ? x_w_q[{1'b0, idx}] : 16'd0;
           end
         end
       end
       default: begin
         // padding words: the lowest non-zero one is the error
         for (i = 6; i >= 0; i = i - 1) begin
-          if (i < x_len_q && buf_q[x_base_q+i[4:0]] != 16'd0) begin
+          if (i < x_len_q && x_w_q[i] != 16'd0) begin
             padw_bad = 1'b1;
             padw_idx = i[2:0];
           end
@@ -312,58 +413,61 @@ module lsn_kmem_wexp #(
   end
 
   // INT8: with an odd count the high byte of the last value word is zero
-  wire [  4:0] xpop = pop16(x_map_q);
-  wire [  4:0] xlast = x_base_q + 5'd1 + {1'b0, xpop[4:1]};
-  wire [  7:0] xlast_hi = buf_q[xlast][15:8];
-  wire         padv_bad = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
+  wire [  4:0] xpop = x_pre[80+:5];
+  wire [  3:0] xlast = 4'd1 + xpop[4:1];
+  wire [  7:0] xlast_hi = x_w_q[{1'b0, xlast}][15:8];
+  wire         padv_a = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
+  wire [  4:0] xbpop = xb_pre[80+:5];
+  wire [  4:0] xblast = x_la_q + 5'd1 + {1'b0, xbpop[4:1]};
+  wire [  7:0] xblast_hi = x_w_q[xblast][15:8];
+  wire         padv_b = (x_kind_q == K_SEG) && int8 && x_full_q && xbpop[0] && (xblast_hi != 8'd0);
+  wire         padv_bad = padv_a || padv_b;
   wire         padb_bad = (x_kind_q == K_SEG) && x_half_q && (x_map_q[15:8] != 8'd0);
 
+  wire         x_bad = padb_bad || padv_bad || padw_bad;
   reg          ck_v_q;
   reg          ck_b_q;
-  reg  [127:0] ck_d_q;
-  reg          done_q;
-  reg          er_q;
-  reg  [  1:0] er_kind_q;
-  reg  [ 23:0] er_word_q;
+  reg          ck_p_q;
+  reg  [255:0] ck_d_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ck_v_q <= 1'b0;
-      done_q <= 1'b0;
-      er_q   <= 1'b0;
     end else begin
-      ck_v_q <= x_v_q && (x_kind_q != K_PAD) && !clr;
-      done_q <= x_v_q && (x_kind_q == K_PAD) && !padw_bad && !clr;
-      er_q   <= x_v_q && (padb_bad || padv_bad || padw_bad) && !clr;
+      ck_v_q <= x_v_q && (x_kind_q != K_PAD) && !x_bad && !clr;
     end
   end
 
   always @(posedge clk) begin
     if (x_v_q && x_kind_q != K_PAD) begin
       ck_b_q <= (x_kind_q == K_BIAS);
+      ck_p_q <= x_full_q && (x_kind_q == K_SEG);
       ck_d_q <= xd;
     end
-    if (x_v_q) begin
-      if (padb_bad) begin
-        er_kind_q <= E_PADB;
-        er_word_q <= x_hpa_q;
-      end else if (padv_bad) begin
-        er_kind_q <= E_PADV;
-        er_word_q <= x_hpa_q + 24'd1 + {20'd0, xpop[4:1]};
-      end else begin
-        er_kind_q <= E_PADW;
-        er_word_q <= x_hpa_q + {21'd0, padw_idx};
-      end
+  end
+
+  always @(*) begin
+    if (padb_bad) begin
+      er_kind = E_PADB;
+      er_word = x_hpa_q;
+    end else if (padv_a) begin
+      er_kind = E_PADV;
+      er_word = x_hpa_q + 24'd1 + {20'd0, xpop[4:1]};
+    end else if (padv_b) begin
+      er_kind = E_PADV;
+      er_word = x_hpa_q + {19'd0, xblast};
+    end else begin
+      er_kind = E_PADW;
+      er_word = x_hpa_q + {21'd0, padw_idx};
     end
   end
 
   assign ck_valid = ck_v_q;
   assign ck_bias  = ck_b_q;
+  assign ck_pair  = ck_p_q;
   assign ck_data  = ck_d_q;
-  assign ex_done  = done_q;
-  assign ex_idle  = !x_v_q && !ck_v_q && !done_q && !er_q;
-  assign er_ev    = er_q;
-  assign er_kind  = er_kind_q;
-  assign er_word  = er_word_q;
+  assign ex_done  = x_v_q && (x_kind_q == K_PAD) && !padw_bad && !clr;
+  assign ex_idle  = !x_v_q && !ck_v_q;
+  assign er_ev    = x_v_q && x_bad && !clr;
 
 endmodule
