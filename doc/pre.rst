@@ -99,7 +99,7 @@ Handshakes and rules:
   one per hand-off. ``credit_ret[s]`` pulses in the cycle after PRE read
   the last unit of a column from every active slice. A hand-off from an
   inactive slice or without a credit is ignored (and flagged by the checker).
-* Bias writes: an entry index ``bias_base + j`` of M or more is dropped. The
+* Bias writes: an entry index ``bias_base + j`` of 2M or more is dropped. The
   biases of a pass are written before its first hand-off (the loader
   finishes them before ``kl_pass_done``) and the next pass starts only after
   ``pre_pass_done``, so reads never meet writes; PRE has no interlock.
@@ -150,7 +150,7 @@ chunk FIFO          2: half 0 (pixels 0..7),  CHUNK_DEPTH  137,      SEC-DED
                     half 1 (pixels 8..15 and  (32)         144
                     the chunk tag)
 bias file           16 banks, one per entry   BIAS_DEPTH   33        parity
-                    position in a map group   (128; M/16
+                    position in a map group   (128; 4M/16
                                               used)
 ==================  ========================  ===========  ========  ============
 
@@ -160,8 +160,8 @@ Technology mapping). The depths above are the smallest that take each RAM
 out of flops: 32 x 137 and 32 x 144 bits (three and four
 ``fakeregfile_32x46`` each) and 128 x 33 bits (one ``fakeregfile_128x64``).
 The column buffers use 4 of their 32 words (``LSN_PRE_CREDITS`` buffers per
-slice) and the bias banks M/16 of 128 (2 on driver-monitor, 8 on
-front-camera); the other words are never written or read functionally (MBIST
+slice) and the bias RAMs 4M/16 of 128 (two bias banks of 2M entries: 8 on
+driver-monitor, 32 on front-camera); the other words are never written or read functionally (MBIST
 tests all of them).
 
 What stays in flops, and why: the pool state (2C x 16 x 16 bits, read,
@@ -574,17 +574,16 @@ the lane: INT16 value v = word ``v & 3`` of decoder ``v >> 2`` (as today);
 INT8 value v = word ``(v >> 1) & 3`` of decoder ``2(v & 1) + (v >> 3)``. The
 reduction tree, the lane registers and their timing are unchanged.
 
-Bias file. Entries are pass-local maps 0..Np'-1 of a bank (up to 2M per
-bank, blob order; ``lsn_pre_biasrf`` with 2M entries per bank and two banks
-selected by ``PC_KHALF`` comes with the kernel path's prefetch change; until
-then one bank of M entries, section Bias file). A unit of group g reads
-entries ``16g .. 16g+15`` of bank ``PC_KHALF`` (registered at
-``pass_start``; 0 without prefetch, in both modes) with
-the same request timing as in INT16 mode (request with the unit in s0, the 16
-biases registered in s2+LV, bias add in s3+LV). The parity of the entries
-``16g + v < Np'`` is checked; ``par_addr`` is the lowest failing entry
-``16g + v`` (C_W+5 bits meaningful in INT8 mode). Write port: ``bias_base``
-(8 bits, entry of word 0) and ``bias_bank`` pass unchanged to the file.
+Bias file. Entries are pass-local maps 0..Np'-1 of a bias bank (up to 2M
+per bank, blob order; section Bias file). A unit of group g requests entries
+``16g .. 16g+15`` (``req_grp`` = g, all GW bits) of bank ``PC_KHALF``
+(``req_bank``, registered at ``pass_start``; 0 without prefetch, in both
+modes) with the same request timing as in INT16 mode (request with the unit
+in s0, the 16 biases registered in s2+LV, bias add in s3+LV). The parity of
+the entries ``16g + v < Np'`` is checked; ``par_addr`` is the lowest failing
+entry ``16g + v`` (C_W+5 bits meaningful, which is also the width of the
+bias parity address across the partitions). Write port: ``bias_base`` (8
+bits, entry of word 0) and ``bias_bank`` pass unchanged to the file.
 
 Rescale. As in section Rescale arithmetic up to the shift; then saturate to
 [-128, 127] in INT8 mode, then ReLU. The value travels on as a sign-extended
@@ -724,22 +723,20 @@ check (``syn/elab.tcl``) of ``lsn_part_pre`` and the boundary check
 timing figure of the RAM-based PRE exists), the other top-level tests, and
 ``make elab`` on front-camera.
 
-What has been run on the INT8 PRE (commit 92e63b8, hand-off port of 128 bits
-per MAC block; the runs used copies of the tree in which the files of other
-units that had not yet caught up were adapted locally, as listed):
-``verilator --lint-only -Wall`` and slang on all 13 tops of ``make lint`` in
-both configurations, clean (``lsn_npu``'s hand-off wire widened locally to
-128 bits per block, set 1 zero, as the slice side does). The 61 existing PRE
-unit tests (``-k '^tb_pre|^pre_'``, both configurations) passed with the
-bench's ``hand_data`` adapted locally to 128 bits per block and random set-1
-words. The PRE unit tests of INT8 mode written from this page (``pre_i8_*``,
-``pre_khalf`` and the INT16 cases of the same bench; 109 tests, both
-configurations) passed with the kernel path's two-bank bias file connected
-(``req_grp`` the unit group, ``req_bank`` the pass's ``PC_KHALF``):
-``pre_i8_rate@fc`` (1x1, 32 maps, K = 8) and ``pre_i8_rate256@fc`` (256 maps,
-K = 1) 8.000 words per cycle, ``pre_rate@fc`` 8.000. Top level (driver-monitor,
-``python3 dv/run_tests.py``): top_3x3_directed and top_random_s1 passed;
-front-camera top_perf@fc passed with write-beat utilization 99.91%,
-MAC-active 99.91%, density ratio 31.33%, read utilization 91.72%. Not run:
-INT8 layers at the top level (the input side and the sequencer's INT8 paths
-are other units' work), synthesis, ``make elab``.
+What has been run on the INT8 PRE, on commit da88444 (the integrated tree
+with the slice side's 128-bit hand-off and the kernel path's two-bank bias
+file): ``make lint JOBS=3`` (Verilator -Wall and slang on the 13 tops in both
+configurations, Verible) clean; the PRE unit tests ``-k '^tb_pre|^pre_'``
+(109 tests in both configurations: the INT16 cases, ``pre_i8_*`` and
+``pre_khalf``, written from this page) passed: ``pre_i8_rate@fc`` (1x1, 32
+maps, K = 8) and ``pre_i8_rate256@fc`` (256 maps, K = 1) 8.000 words per
+cycle, ``pre_rate@fc`` 8.000. Top level (``python3 dv/run_tests.py``,
+driver-monitor): top_3x3_directed, top_random_s1, top_mbist,
+top_err_bias_par, top_err_pre_ce, top_err_pre_ue and top_inj_once_par
+passed; front-camera top_perf@fc passed with write-beat utilization 99.91%,
+MAC-active 99.92%, density ratio 31.34%, read utilization 93.89%. The
+boundary check (``syn/bnd_check.tcl``, driver-monitor) of ``lsn_part_pre``
+passed (996 output bits) on a merge of this branch with the kernel path's
+and the slice side's branches before they were integrated. Not run on this
+commit by this unit: the INT8 top-level tests and the INT8 figures of
+top_perf_i8 (they need the INT8 input side), synthesis, ``make elab``.
