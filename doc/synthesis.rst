@@ -568,6 +568,10 @@ Figures of the flow's logs and metrics as the steps ended:
   length 189,706 um, no overflow left, no antenna violation; no setup
   violation to repair, 44 hold buffers; 25,510 standard cells; setup worst
   +26.5 ps, hold worst +0.009 ps (global-route parasitics).
+* Detailed route (``5_2_route``): started at about 18:08 (pin access),
+  first routing iteration from 18:36; its first 10 % took 11 min 16 s with
+  no violation, on a machine at load average 25 to 31 (the router's three
+  threads got about half a core).
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
