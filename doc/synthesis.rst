@@ -571,7 +571,12 @@ Figures of the flow's logs and metrics as the steps ended:
 * Detailed route (``5_2_route``): started at about 18:08 (pin access),
   first routing iteration from 18:36; its first 10 % took 11 min 16 s with
   no violation, on a machine at load average 25 to 31 (the router's three
-  threads got about half a core).
+  threads got about half a core). At 18:56, 47 min 57 s into the step, the
+  kernel's out-of-memory killer stopped the router (6.8 GB resident; the
+  machine's 23 GB were taken by the router and other engineers' simulation
+  builds), so the target failed in detailed routing. The same target was
+  started again on the same clone at 19:04 (``make`` redoes detailed
+  routing onwards from ``5_1_grt.odb``; the figures above stand).
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
