@@ -533,7 +533,9 @@ partition, partitions page, Layout budgets), started at 16:51 UTC on
 lint beside it (load average 19 at the start, 25 to 32 during synthesis and
 floorplan). The SDC chose ``g_blk[0].u_mac.hand_row0_q[0]`` (the hand-off
 flop of ``hand_data[0]``, on the group's gated clock) as the reference flop.
-Figures of the flow's logs and metrics as the steps ended:
+The figures hold for that source hash only: the tree merged since (the pass
+bus of 140 bits in the shared definitions) has another hash. Figures of the
+flow's logs and metrics as the steps ended:
 
 * Synthesis: 22,567 cells (``synth_stat.txt``; the tree has changed since
   the earlier runs' 22,799); Yosys 12 min 50 s wall (110 s of CPU).
