@@ -567,7 +567,9 @@ partition, partitions page, Layout budgets), started at 16:51 UTC on
 lint beside it (load average 19 at the start, 25 to 32 during synthesis and
 floorplan). The SDC chose ``g_blk[0].u_mac.hand_row0_q[0]`` (the hand-off
 flop of ``hand_data[0]``, on the group's gated clock) as the reference flop.
-Figures of the flow's logs and metrics as the steps ended:
+The figures hold for that source hash only: the tree merged since (the pass
+bus of 140 bits in the shared definitions) has another hash. Figures of the
+flow's logs and metrics as the steps ended:
 
 * Synthesis: 22,567 cells (``synth_stat.txt``; the tree has changed since
   the earlier runs' 22,799); Yosys 12 min 50 s wall (110 s of CPU).
@@ -602,6 +604,15 @@ Figures of the flow's logs and metrics as the steps ended:
   length 189,706 um, no overflow left, no antenna violation; no setup
   violation to repair, 44 hold buffers; 25,510 standard cells; setup worst
   +26.5 ps, hold worst +0.009 ps (global-route parasitics).
+* Detailed route (``5_2_route``): started at about 18:08 (pin access),
+  first routing iteration from 18:36; its first 10 % took 11 min 16 s with
+  no violation, on a machine at load average 25 to 31 (the router's three
+  threads got about half a core). At 18:56, 47 min 57 s into the step, the
+  kernel's out-of-memory killer stopped the router (6.8 GB resident; the
+  machine's 23 GB were taken by the router and other engineers' simulation
+  builds), so the target failed in detailed routing. The same target was
+  started again on the same clone at 19:04 (``make`` redoes detailed
+  routing onwards from ``5_1_grt.odb``; the figures above stand).
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
