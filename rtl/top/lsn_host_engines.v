@@ -20,7 +20,7 @@ module lsn_host_engines #(
     parameter integer NCP      = 6,                            // LSN_CP_NUM of lsn_defs.vh
     // next-pass kernel prefetch: needs kernel banks that read PC_KHALF and
     // take kwr_half (lsn_part_slice); 0 uses every bank whole
-    parameter integer PREFETCH = 0
+    parameter integer PREFETCH = 1
 ) (
     input  wire            clk,
     input  wire            rst_n,
