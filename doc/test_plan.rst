@@ -173,20 +173,20 @@ deny while running, accept after the chain
 INT8 models: SV reference model vs Python golden  ref_xcheck (i8_* cases, INT8 sweep)  runs
 path on INT8 layers (stream decode/encode, pad
 byte, int8 products, saturation to [-128, 127])
-INT8 3x3 layer end to end (32 maps, one pass)     top_i8_3x3 (fc, dm)                  written
-chain of three INT8 layers (INT8 streams between  top_i8_chain (fc, dm)                written
+INT8 3x3 layer end to end (32 maps, one pass)     top_i8_3x3 (fc, dm)                  runs
+chain of three INT8 layers (INT8 streams between  top_i8_chain (fc, dm)                runs
 layers, two passes, floor pooling, 1x1)
-INT8 7x7 padding at all four borders, ceil and    top_i8_pool7x7 (fc, dm)              written
+INT8 7x7 padding at all four borders, ceil and    top_i8_pool7x7 (fc, dm)              runs
 floor pooling on odd sizes
-INT8 cluster reduction, K = 2 with 2*M/K maps     top_i8_k2 (fc, dm)                   written
-INT8 cluster reduction, K = 8 with 2*M/K maps     top_i8_k8 (fc)                       written
-constrained-random INT8 chains, back-pressure,    top_i8_random_s1, top_i8_random_s2   written
+INT8 cluster reduction, K = 2 with 2*M/K maps     top_i8_k2 (fc, dm)                   runs
+INT8 cluster reduction, K = 8 with 2*M/K maps     top_i8_k8 (fc)                       runs
+constrained-random INT8 chains, back-pressure,    top_i8_random_s1, top_i8_random_s2   runs
 error responses
-every possible INT8 mode bin (mode, INT8 crosses  top_i8_cover (fc, dm)                written
+every possible INT8 mode bin (mode, INT8 crosses  top_i8_cover (fc, dm)                runs
 with kernel height, pooling, K, NP above M/K)
-INT8 stream errors at the top: non-zero pad byte  top_err_i8_padbyte, _padbit          written
+INT8 stream errors at the top: non-zero pad byte  top_err_i8_padbyte, _padbit          runs
 (its byte address), set padding bit
-INT8 bit in a VERSION 0x01 descriptor:            top_err_i8_version                   written
+INT8 bit in a VERSION 0x01 descriptor:            top_err_i8_version                   runs
 RSVD_CTRL, descriptor address and tag captured
 ================================================  ===================================  =======
 
@@ -730,7 +730,9 @@ at least 95%); that layer's cycles against the same layer (same map,
 weights and biases) in INT16 mode, two passes of 128 maps (BUSY over each
 chain; target at most 55%); write-beat utilization on the INT8 1x1, 3-in,
 32-out layer (K = 8, 32x32, every output non-zero; target at least 90%).
-Written; not yet run against the INT8 RTL.
+The INT8 tests of the table above passed in both configurations (front-camera
+only for top_i8_k8) on the integrated tree of commit 6de691a (dv/run_tests.py,
+LSN_TOP_JOBS=2); top_perf_i8 was started on the same tree.
 
 Figures measured on the branch (front-camera, fixed seed 1, the tests
 named; the machine was shared, so the CPU seconds of each simulation are
