@@ -732,7 +732,13 @@ chain; target at most 55%); write-beat utilization on the INT8 1x1, 3-in,
 32-out layer (K = 8, 32x32, every output non-zero; target at least 90%).
 The INT8 tests of the table above passed in both configurations (front-camera
 only for top_i8_k8) on the integrated tree of commit 6de691a (dv/run_tests.py,
-LSN_TOP_JOBS=2); top_perf_i8 was started on the same tree.
+LSN_TOP_JOBS=2). top_perf_i8 (the test of ``make perf``, run alone through
+dv/run_tests.py on the same tree, front-camera, seed 1; 185 s) passed every
+target: INT8 products 99.93% of 2*M x cycles after the initial load
+(34,551,040 products, MAC_ACTIVE 17,262,592 over 134,960 busy cycles of the
+window); INT8 layer 161,071 core cycles against 321,279 for the INT16 layer
+in two passes, 50.13%; INT8 write-beat utilization 99.87% (2,304 W beats in
+2,307 bus cycles).
 
 Figures measured on the branch (front-camera, fixed seed 1, the tests
 named; the machine was shared, so the CPU seconds of each simulation are
