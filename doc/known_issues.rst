@@ -39,13 +39,12 @@ Missed targets
   setup +10.4 ps at WC and hold -102.7 ps at BC after the clock tree,
   setup -5.2 ps and hold -69.1 ps after global routing; no routed figure
   met. Next: the port clocks' latency per corner.
-* Mutation testing: ``mutant: C09`` -- the line of C09 (the read DMA's AR
-  request in lsn_rdma.v) was removed by the read DMA's lease-based slot
-  policy after the table was drawn (the table names its commit);
-  ``make mutants`` reports it as ERROR. The other 29 mutants: 27 killed, C15
-  and D11 waived (make mutants on commit e555d20; test plan, Mutation
-  testing). The table is to be redrawn
-  on a tree that holds the read DMA change.
+* Mutation testing: the table was drawn again (seed 7411, 30 faults, 15 in
+  control logic) from the tree that holds the INT8, compressed-weight and
+  prefetch logic (dv/mutants/mutants.tsv names its commit); the waivers of
+  the previous table (C15, D11) named faults that are no longer in the
+  table and were removed. Its result is in the README once make mutants
+  has run on it.
 
 Timing and size (before placement)
 ----------------------------------
@@ -60,16 +59,32 @@ Timing and size (before placement)
   sequencer drives its pulses as six kept flop copies, the read DMA
   registers its grant, slot-free and lease events, the IDP row FSM has two
   fetch lanes and PRE, the descriptor slots and the read staging buffer use
-  RAMs: none of these is timed, so the +300 ps aim before placement is
-  unmeasured on every partition but the MAC group.
-* The tracker RAM's address is a register, but one net still drives the
-  address pins of its 32 macro tiles through the wrapper's MBIST mux, and
-  every RAM wrapper decodes its MBIST select from the partition's MBIST bus
-  register (one net to every wrapper of the partition): neither is
-  replicated near its loads yet.
-* Partition sizes on driver-monitor: the MAC-group partition synthesizes
-  to 22,799 cells (16 macros; make pnr). The slice-controller partition was
-  not synthesized alone. The input side (about 174,000 cells on the earlier
+  RAMs, and the INT8, compressed-weight and prefetch logic is in every
+  datapath unit: none of these is timed, so the +300 ps aim before placement
+  is unmeasured on every partition. The MAC block alone (make synth-unit
+  UNIT=lsn_mac, driver-monitor) has +249.9 ps at WC before placement with
+  INT8 mode and operand isolation (commit d0f1873; +461.4 ps and 5,326
+  cells before them, 9,769 cells after): below the +300 ps aim; the
+  isolation's zero detect and operand multiplexer sit on the weight path
+  right after the bank's ECC decode. The loader's expander, the changed
+  unpacker stage, the IDP decode stage and its new look-ahead, and PRE's
+  INT8 paths are not synthesized.
+* The tracker RAM's port registers are kept in 8 copies, each driving 4 of
+  its 32 macro tiles. Every RAM wrapper still decodes its MBIST select from
+  the partition's MBIST bus register (one net to every wrapper of the
+  partition): not replicated yet (a register per wrapper would make the
+  MBIST read latency 5 and needs the clock-gate enables of the gated
+  partitions).
+* Partition sizes on driver-monitor: the MAC group of four INT16 MAC
+  blocks synthesized to 22,567 cells (16 macros; make pnr on commit
+  b8e2557). With INT8 mode a MAC block nearly doubles (9,769 cells alone),
+  so the MAC group now holds two blocks, eight groups per slice; its size,
+  about 21,000 cells, is an estimate from the block's figure, not
+  synthesized. The slice-controller partition was not synthesized alone.
+  PRE's column buffers per slice went from 8 to 16 RAMs for INT8 (48 more
+  register-file macros in the driver-monitor PRE partition), and the
+  kernel banks are two half macros each with their own SEC-DED: neither
+  area is measured. The input side (about 174,000 cells on the earlier
   run), PRE with the kernel loader (about 87,000 estimated after its RAMs)
   and the host side (about 132,000) are still far above 40,000 cells and
   are not cut finer yet.
@@ -83,17 +98,41 @@ Features not yet built
   loader and the host side have no layout, and the last three first need a
   finer cut (partitions page). The netlist smoke test (``make pnr-smoke``)
   has not run: no partition has a routed netlist that met its figures.
-* The next release (INT8 with two products per multiplier, compressed
-  sparse weights, next-pass kernel prefetch, depthwise and strided
-  convolution, a fused residual add, on-chip layer chaining): not built.
-  The INT8 stream format, the INT8 MAC mode and the descriptor's next-release
-  fields are specified (stream format page, MAC page, descriptor page);
-  every such descriptor bit is still a reserved bit today.
+* The next release's depthwise and strided convolution, fused residual add
+  and on-chip layer chaining: not built. INT8 mode, compressed weights and
+  next-pass kernel prefetch are built (README).
+* An INT8 layer with more than 128 output maps per pass (up to 256 on
+  front-camera) writes pass outputs of NP channels that no later layer can
+  read as one group (CPG is at most 128 in both modes): a layer whose output
+  another layer reads uses NP <= 128 (descriptor page).
 * Release 1.0 is not declared: make pnr has not passed.
 
 Weaknesses found by tests, probes and review
 --------------------------------------------
 
+* INT8 and the kernel path (review and the engineers' reports): operand
+  isolation holds the multiplier only for a whole zero bank word (in INT8
+  both weights zero); the MAC unit tests do not reach an int32 wrap of an
+  INT8 sum; PRE's set-1 column-buffer words are tested with single-bit
+  errors only; PRE's INT8 rate (8.000 words per cycle, pre_i8_rate) is
+  measured without the controllers' credit delay; PRE's pool state
+  (2C x 16 x 16 bits, 4,096 on front-camera) is in flops although it is
+  read and written one group per cycle, over the 1,024-bit storage rule.
+* Compressed weights: the loader writes two chunks per cycle only where a
+  segment's chunks pair within one tap, so a pass with one chunk per tap
+  (Np' <= 8 in INT16, <= 16 in INT8) loads at about 80% of the dense
+  load's cycles (kmem_kload_rate); near the end of a part the loader reads
+  ahead less (up to about 35 cycles per part at full density). A part whose
+  last segment map claims values past the end of the part makes the loader
+  wait for beats that never come: the watchdog ends the layer as a fault,
+  not as a kernel format error (the kernel memory page does not define it;
+  no test). Validation does not compare KERNEL_BYTES with a dense blob's
+  size; a short blob is caught at run time by the loader's format check.
+  Pass 0 of a layer starts up to 3 cycles later than before (the fence step
+  waits for the kernel region).
+* lsn_part_host.v, lsn_host_engines.v, lsn_seq.v and lsn_idp_fstage.v are
+  past the coding standard's guide of about 600 lines. rtl/ctrl/lsn_slice.v
+  (the controller-array bench only) stays INT16.
 * Lane links: every slice of a lane receives each lane entry, also a slice
   that holds no map of the pass (its controller discards them, one per
   cycle), so the idle slices' links still carry every entry.
@@ -151,9 +190,7 @@ Weaknesses found by tests, probes and review
   the read-select gates, registered in the slice controller, and exempt
   from the registered-boundary rule so that the MBIST read latency stays 4
   (partitions page). Kernel-bank ``inj_done`` reaches safety one cycle later
-  than before the slice cut. lsn_part_sctl keeps SLICE_IDX as a parameter
-  (lsn_ctrl takes it so), so each slice controller is its own layout (2 on
-  driver-monitor). rtl/ctrl/lsn_slice.v is no longer instantiated by the
+  than before the slice cut. rtl/ctrl/lsn_slice.v is no longer instantiated by the
   block; only the controller array bench uses it, and its broadcast-copy,
   kernel-write and hand-off logic is repeated in lsn_part_sctl and
   lsn_part_macgrp (the duplicates tool's top rows): the bench is to move to

@@ -691,8 +691,8 @@ bank halves: read of one half with a write of     kmem_kbank_halves (fc, dm)    
 the other in one cycle, ECC single and double
 in both halves, error address {half, word},
 MBIST of both halves
-PRE INT8: two maps per block through the          pre_i8_k1, _k2 (fc, dm), pre_i8_k4,  runs
-reduction, K = 1, 2, 4, 8, Np' up to 2M/K         pre_i8_k8 (fc)
+PRE INT8: two maps per block through the          pre_i8_k1, _k2 (fc, dm),             runs
+reduction, K = 1, 2, 4, 8, Np' up to 2M/K         pre_i8_k4, pre_i8_k8 (fc)
 PRE INT8 shift, ReLU, saturation at -128 and 127  pre_i8_shift, _relu, _sat            runs
 PRE INT8 pooling floor and ceil on odd sizes      pre_i8_pool_floor, _pool_ceil        runs
 PRE INT8 biases of 2M maps, parity                pre_i8_bias, pre_i8_parity           runs

@@ -22,8 +22,8 @@ diagnostics. Target: 128 MAC blocks at 500 MHz in ASAP7 (front-camera).
  - - - - - -|- - - - - - - - - - - - - - - - - -|- - - - - - | - - - - - - - - - - - -
             | lane links (credits)              | kernel     | column hand-off
             v                                   v writes     | (credits)  slice x C:
-   controller (lsn_part_sctl) -> 4 x MAC group (lsn_part_macgrp:
-                                 4 x (kernel bank + MAC block)) -+
+   controller (lsn_part_sctl) -> 8 x MAC group (lsn_part_macgrp:
+                                 2 x (kernel bank + MAC block)) -+
 ```
 
 ## Configurations
@@ -55,8 +55,9 @@ what each layer implies.
 
 The top level is built from layout partitions (the partitions page), every
 signal between two of them leaving a flip-flop: the host side, the input side,
-PRE with the kernel loader, and per slice a slice-controller partition and four
-MAC-group partitions of four MAC blocks with their kernel banks. Flop arrays
+PRE with the kernel loader, and per slice a slice-controller partition (one
+module for every slice: the slice index is an input tied at the instance) and
+eight MAC-group partitions of two MAC blocks with their kernel banks. Flop arrays
 that are read one entry at a time are in RAMs behind the wrappers, with
 SEC-DED or parity, scan and MBIST: PRE's column buffers, chunk FIFO and bias
 file, the sequencer's descriptor slots and the read DMA's staging buffer. The
@@ -65,15 +66,37 @@ layers read at the single-group rate; the IDP row FSMs prefetch the next
 group's lines. Descriptor validation checks where each region ends, and the
 write DMA reports a B that comes before its burst's last W.
 
-`make pnr` lays out one partition in the stock OpenROAD flow; only the MAC
-group has been laid out: its first layout missed setup after the clock tree
-and its second hold at the fast corner, both by the port budgets (see
-Measured results and the known-issues page). The input side, PRE and
-the host side are still above the 40,000-cell partition limit, the present
-tree has not been synthesized whole, and release 1.0 is not declared. The next
-release's INT8 stream format, INT8 MAC mode and descriptor fields are
-specified; none of the next release is built. Everything missing or missed is
-listed plainly in the known-issues page.
+Next release, built and run at the top level in both configurations (the
+known-issues page lists what fails):
+
+* INT8 mode with two products per multiplier (descriptor VERSION 0x02,
+  CTRL.INT8): INT8 streams parsed by the unpacker at the beat rate with the
+  pad-byte check, INT8 values extracted by the row FSMs at the same rate, the
+  INT8 kernel blob, two accumulator sets per MAC block fed from the two 16x8
+  halves of its one multiplier, PRE with both maps of each block (up to 256
+  maps per pass on front-camera), saturation to [-128, 127] and the INT8
+  encoder. Checked bit for bit by the scoreboard (SystemVerilog model) and the
+  Python path (NumPy int8, `scipy.signal.correlate`, `zlib.crc32`): directed
+  INT8 layers (3x3, a chain, 7x7 with pooling on odd sizes, K=2, K=8),
+  random INT8 chains, the mode cover points and the INT8 stream and version
+  errors through the top.
+* Compressed sparse weights (CTRL.WCOMP, KERNEL_BYTES): the kernel stream
+  read up to KERNEL_BYTES, expanded by the loader (two chunks per cycle where
+  a segment's chunks pair), each pass starting where the previous one ended,
+  the format checks reported as a layer error (LSN_ES_KFORMAT); a zero bank
+  word keeps the multiplier's operands still.
+* Next-pass kernel prefetch: kernel banks in two half macros and two bias
+  banks; when a pass's weights fit half a bank the loader writes pass p+1's
+  kernels into the idle halves while pass p computes.
+
+`make pnr` lays out one partition in the stock OpenROAD flow with port
+budgets referred to a flop of the partition (so they follow each corner's
+clock tree); only the MAC group has been laid out (see Measured results and
+the known-issues page). The input side, PRE and the host side are still above
+the 40,000-cell partition limit, the present tree has not been synthesized
+whole, and release 1.0 is not declared. Depthwise and strided convolution, the
+fused residual add and on-chip layer chaining are not built. Everything
+missing or missed is listed plainly in the known-issues page.
 
 Every error class (ECC of each RAM kind, parity, stream format, pixel-memory
 overflow, watchdog) is raised through the top level by its own test, which
@@ -95,6 +118,11 @@ simulation unless stated otherwise.
 | same with 2 / 4 / 8 input groups | 91.84% / 90.38% / 92.40% | >= 90% | `make perf` (top_perf_groups) |
 | same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.72% / 91.02% / 89.59% / 91.56% | (no target) | `make perf` (top_perf_groups) |
 | write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.91% | >= 90% | `make perf` (top_perf) |
+| INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.93% | >= 95% | `make perf` (top_perf_i8, commit 6de691a) |
+| INT8: that layer's cycles against the same layer in INT16 mode (two passes) | 50.13% | <= 55% | `make perf` (top_perf_i8, commit 6de691a) |
+| INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit 6de691a) |
+| compressed kernel load at 25% weight density, 3x3, 128 in, 128 out: bytes / cycles against the dense load | 30.46% / 42.75% | <= 40% / <= 45% | `make perf` (top_perf_kernel, commit be4964b) |
+| MAC block alone (driver-monitor) with INT8 mode: cells / core slack before placement | 9,769 / +249.9 ps (below the +300 ps aim) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit d0f1873) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
 | MAC-group partition (driver-monitor), cells after synthesis | 22,799 (16 macros) | <= 40,000 | `make pnr` (commit 87a9933) |
