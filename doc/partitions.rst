@@ -100,6 +100,21 @@ a link when the flush arrives is dropped by one end or the other, and every
 credit counter ends at its full value with the receiving buffer empty. A
 clear wins over a push, a pop and a credit in the same cycle.
 
+On a valid/ready link from the host side to a datapath partition the
+receiver's window has to be open in the cycle the sender is cleared: a
+sender cleared in T withdraws its offered beat in T+1 without a handshake,
+which the receiver may only see inside its window. The kernel stream is the
+one such link (rdma -> host skid -> PRE skid): the host side sends ``kd_clr``
+(seq's ``LSN_CP_BND`` flush copy, the flop that opens the host-side window)
+with the link, and the PRE partition's receiving skid buffer is cleared by
+the window of ``kd_clr`` (T..T+2) as well as by its own (T+1..T+3), so both
+ends of the link open their windows in cycle T. This matters when the
+loader has stopped taking beats at the flush (state ERR after a kernel
+format error; any back-pressure): the host skid buffer is then full and
+offering. The word stream runs the other way and needs nothing: its sender
+(PRE, T+1..T+3) withdraws at the earliest in T+2, inside the host-side
+receiver's window T..T+2.
+
 Group stream (rdma -> unpack)
 -----------------------------
 
@@ -189,7 +204,9 @@ sender's skid buffer drives valid and payload from flops, the receiver's
 drives ready from a flop. Kernel stream: rdma -> skid (host) -> skid (PRE
 partition) -> loader; payload ``{kd_gen, kd_last, kd_data}``. Word stream: PRE ->
 skid (PRE partition) -> skid (host) -> wdma; payload ``{wd_last, wd_count,
-wd_words}``. Each skid buffer is cleared by its partition's clear window.
+wd_words}``. Each skid buffer is cleared by its partition's clear window;
+the kernel stream's receiver in the PRE partition also by the window of
+``kd_clr`` (section Clear windows).
 The order between ``pre_pass_done`` and the words is kept: wdma reports its
 pass done only after it has taken ``wd_last``.
 

@@ -133,6 +133,7 @@ module lsn_npu (
   wire                       kp_last;
   wire                       kd_gen;
   wire                       kd_stop;
+  wire                       kd_clr;
   wire [               31:0] kl_kend;
   wire                       kf_ev;
   wire [               39:0] kf_addr;
@@ -364,6 +365,7 @@ module lsn_npu (
       .kd_data          (kd_data),
       .kd_last          (kd_last),
       .kd_gen           (kd_gen),
+      .kd_clr           (kd_clr),
       .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
@@ -566,6 +568,7 @@ module lsn_npu (
       .kd_data          (kd_data),
       .kd_last          (kd_last),
       .kd_gen           (kd_gen),
+      .kd_clr           (kd_clr),
       .kd_stop          (kd_stop),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),

@@ -15,7 +15,8 @@
 // LSN_MBIST_RD_LAT cycles.
 // Handshakes: AXI4 and APB4 at the ports; credits on the group link;
 // valid/ready through skid buffers on the kernel and word streams.
-// Clear: the skid buffers take the host-side clear window, from seq's flush.
+// Clear: the skid buffers take the host-side clear window, from seq's flush;
+// kd_clr carries that flush copy to the kernel stream's receiver.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_host #(
@@ -157,6 +158,7 @@ module lsn_part_host #(
     output wire [       DW-1:0] kd_data,
     output wire                 kd_last,
     output wire                 kd_gen,
+    output wire                 kd_clr,             // seq's flush copy of this side's cells
     input  wire                 kd_stop,
     input  wire                 wd_valid,
     output wire                 wd_ready,
@@ -571,6 +573,13 @@ module lsn_part_host #(
       .clr_pulse(seq_flush[LSN_CP_BND]),
       .clr_win  (clr_win)
   );
+
+  // The sending skid buffer of the kernel stream empties from the flush
+  // cycle on, so its valid can fall one cycle later without a handshake. The
+  // receiving skid buffer in the PRE partition opens its window in the same
+  // cycle from kd_clr (this flop, not the registered pre_flush copy), so
+  // that no offered beat is withdrawn outside the receiver's window.
+  assign kd_clr = seq_flush[LSN_CP_BND];
 
   lsn_skid_buf #(
       .WIDTH(KD_W)

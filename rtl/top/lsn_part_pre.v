@@ -5,8 +5,7 @@
 // stream ({kd_gen, kd_last, kd_data}) and the sending skid buffer of the word
 // stream; one registered copy of the kernel-write bus (with its half) and of
 // kl_pass_done per slice, in the same stage; kl_kend, kd_stop and the kernel
-// format event from one flop each;
-// the injection filters of the bias parity and of PRE's SEC-DED RAMs.
+// format event from one flop each; the bias parity and SEC-DED injection filters.
 // Latency: kernel stream in -> loader one cycle (skid); PRE -> word stream
 // out one cycle (skid); loader kernel write -> slice one cycle; status
 // levels, events, MBIST read data and performance bits one output flop.
@@ -16,8 +15,9 @@
 // Handshakes: kd_* and wd_* are valid/ready, every link output from a flop
 // (lsn_skid_buf drives valid, payload and ready from flops); the column
 // hand-off is credit based.
-// Clear: the skid buffers and the kernel-write copies are cleared by this
-// partition's clear window (LSN_BND_CLR_LEN from its flush).
+// Clear: the skid buffers and kernel-write copies by this partition's window
+// (LSN_BND_CLR_LEN from its flush); the kernel stream's receiver also by the
+// window of kd_clr, the host-side flush that clears the sender a cycle earlier.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_pre #(
@@ -51,6 +51,7 @@ module lsn_part_pre #(
     input  wire [   AXI_DW-1:0] kd_data,
     input  wire                 kd_last,
     input  wire                 kd_gen,
+    input  wire                 kd_clr,             // sender's clear (host-side flush copy)
     output wire                 kd_stop,
     // word stream to the host side
     output wire                 wd_valid,
@@ -141,6 +142,24 @@ module lsn_part_pre #(
       .clr_win  (clr_win)
   );
 
+  // The kernel stream's sender (host side) is cleared from the host-side
+  // flush, one cycle before this partition's flush: its valid may fall one
+  // cycle after kd_clr without a handshake. The receiver is cleared by the
+  // window of kd_clr as well, so both ends of the link open their windows in
+  // the same cycle; this partition's own window keeps the receiver empty up
+  // to the end of the loader's flush.
+  wire kd_clr_win;
+
+  lsn_bnd_clr #(
+      .W  (1),
+      .LEN(LSN_BND_CLR_LEN)
+  ) u_kd_clr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr_pulse(kd_clr),
+      .clr_win  (kd_clr_win)
+  );
+
   // ------------------------------------------------------------------ kernel stream receiver
   wire              kl_kd_valid;
   wire              kl_kd_ready;
@@ -153,7 +172,7 @@ module lsn_part_pre #(
   ) u_kd_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .clr      (clr_win),
+      .clr      (clr_win | kd_clr_win),
       .in_valid (kd_valid),
       .in_ready (kd_ready),
       .in_data  ({kd_gen, kd_last, kd_data}),
