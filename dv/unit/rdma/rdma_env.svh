@@ -18,8 +18,10 @@
 //    pass_start, start_kpass alone); kd_gen of every kernel beat against the
 //    generation counted by kp_start (cleared by flush); kd_stop from the
 //    kernel consumer after k_stop_after beats (kd_ready low from then on):
-//    no kd_valid from the next cycle until a kp_start, at most two kernel ARs
-//    after a stop or a kp_start that drops a region, never delivered.
+//    no new kernel beat from the next cycle until a kp_start, at most two
+//    kernel ARs after a stop or a kp_start that drops a region, never
+//    delivered; a beat already offered when its region is dropped stays
+//    offered, unchanged, until it is taken (Kernel output register).
 //  * Clients: descriptor requester (128-byte fetches), kernel consumer,
 //    unpacker-like input consumer (registered in_sel with random switching,
 //    also driving rsv_grp; in_grp_done after in_end or early), each checking
@@ -310,6 +312,8 @@ int n_kpass = 0;
 // no kernel beat is shown from the kp_start cycle until the client's clear two
 // cycles later (read DMA page, kd_gen)
 longint k_quiet_until = -1;
+bit k_held = 1'b0;  // that beat's region was dropped: it stays offered until taken
+bit [DW:0] k_held_beat;
 
 // memory model state, per ID
 bit m_busy[16];
@@ -919,10 +923,22 @@ task automatic clients();
   end else if (dsc_valid && exp_beats[0].size() == 0 && !grace) begin
     fail("dsc_valid with no descriptor beat expected");
   end
-  // kernel
-  if (kd_valid && (kp_start || cyc <= k_quiet_until))
+  // kernel: a beat offered when its region is dropped (kd_stop or a
+  // kp_start) stays offered, unchanged, until taken, and is then dropped
+  if (kd_stop && kd_valid && !kd_ready && !k_held) begin
+    k_held = 1'b1;  // offered in the stop cycle and not taken
+    k_held_beat = {kd_gen, kd_data};
+  end else if (kp_start && kd_valid && !k_held) begin
+    k_held = 1'b1;  // in the output register before the kp_start: the old region's beat
+    k_held_beat = {kd_gen, kd_data};
+  end
+  if (k_held) begin
+    if (!kd_valid || {kd_gen, kd_data} !== k_held_beat)
+      fail("a kernel beat offered when its region was dropped changed before it was taken");
+    if (kd_valid && kd_ready) k_held = 1'b0;
+  end else if (kd_valid && (kp_start || cyc <= k_quiet_until)) begin
     fail("kd_valid from a kp_start cycle until the kernel client's clear two cycles later");
-  if (kd_valid && kd_ready) begin
+  end else if (kd_valid && kd_ready) begin
     if (!(grace && exp_beats[1].size() == 0)) begin
       check_beat(1, kd_data, kd_last, "kernel");
       if (kd_gen !== k_gen_exp)
@@ -1056,7 +1072,7 @@ task automatic drive_clients();
   in_ready <= ($urandom_range(1, 100) <= in_ready_pct);
   // the kernel consumer takes k_stop_after beats, then stops the region
   if (k_stop_after >= 0 && k_taken >= k_stop_after) begin
-    kd_ready <= 1'b0;
+    kd_ready <= k_held;  // takes (and drops) only a beat held across the stop, as the loader does
     kd_stop  <= !k_stop_sent && !k_stopped;
     if (!k_stop_sent && !k_stopped) k_stop_sent = 1'b1;
   end else begin
