@@ -38,17 +38,21 @@ Missed targets
   utilization was first measured at 53.15% (two PRE column buffers per
   slice), then 80.98% with four, then above 99% once the IDP row FSM's
   fetch window followed a look-ahead row-length bound.
-* Layout, MAC-group partition (driver-monitor), two attempts, both missed
-  by their port budgets, not by logic (synthesis page, Layout): the first
-  (budgets counted from the clock port) missed setup at WC after the clock
-  tree by 58.7 ps on 122 outputs; the second (budgets counted from a
-  virtual clock with the WC insertion delay, 450 ps, at both corners) met
-  setup (+10.4 ps) and missed hold at BC after the clock tree (worst
-  -102.7 ps, output ports, the BC tree being shorter than 450 ps); after
-  global routing it stood at setup -5.2 ps and hold -69.1 ps. Best figures:
-  setup +10.4 ps at WC and hold -102.7 ps at BC after the clock tree,
-  setup -5.2 ps and hold -69.1 ps after global routing; no routed figure
-  met. Next: the port clocks' latency per corner.
+* Layout, MAC-group partition (driver-monitor, the INT16 group of four MAC
+  blocks of commit b8e2557, source hash 1ce8ce024b7a; synthesis page,
+  Layout). The first two attempts missed by their port budgets: setup
+  -58.7 ps at WC after the clock tree with budgets from the clock port;
+  hold -102.7 ps at BC after the clock tree (setup -5.2 ps, hold -69.1 ps
+  after global routing) with a fixed 450 ps virtual-clock latency. The third,
+  with the port delays referred to a flop of the partition (per-corner
+  clock tree), met both after the clock tree (setup +93.2 ps, hold
+  +0.007 ps) and after global routing (setup +26.5 ps, hold +0.009 ps, no
+  overflow); its detailed route was killed once by the machine's memory
+  limit (router 6.8 GB beside the simulations) and restarted, and had not
+  finished when this list was written: no routed, DRC or sign-off figure, so
+  the partition is not met. The MAC group of the present tree (two INT8
+  blocks) has another source hash and has not been laid out; nor has any
+  other partition. The netlist smoke test (make pnr-smoke) has not run.
 * Mutation testing: the table was drawn again (seed 7411, 30 faults, 15 in
   control logic) from the tree that holds the INT8, compressed-weight and
   prefetch logic (dv/mutants/mutants.tsv names its commit); the waivers of

@@ -15,7 +15,7 @@
 // ----------------------------------------------------------------------------
 module lsn_npu_chk #(
     parameter integer C      = 8,
-    parameter integer ES_NUM = 23
+    parameter integer ES_NUM = 24
 ) (
     input logic              clk,
     input logic              rst_n,

@@ -10,7 +10,7 @@
 // unit's done pulse or a register write. The register strobes are exclusive.
 // ----------------------------------------------------------------------------
 module lsn_safety_chk #(
-    parameter integer ES_NUM   = 23,
+    parameter integer ES_NUM   = 24,
     parameter integer INJ_NUM  = 6,
     parameter integer PINJ_NUM = 3
 ) (

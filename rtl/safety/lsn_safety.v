@@ -13,7 +13,7 @@
 // sreg_rdata and sreg_slverr are registered and valid in W+1.
 // ----------------------------------------------------------------------------
 module lsn_safety #(
-    parameter integer ES_NUM   = 23,
+    parameter integer ES_NUM   = 24,
     parameter integer INJ_NUM  = 6,
     parameter integer PINJ_NUM = 3,
     parameter integer C        = `LSN_NUM_SLICES

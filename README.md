@@ -125,10 +125,11 @@ simulation unless stated otherwise.
 | MAC block alone (driver-monitor) with INT8 mode: cells / core slack before placement | 9,769 / +249.9 ps (below the +300 ps aim) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit d0f1873) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
-| MAC-group partition (driver-monitor), cells after synthesis | 22,799 (16 macros) | <= 40,000 | `make pnr` (commit 87a9933) |
+| MAC-group partition (driver-monitor, four INT16 blocks), cells after synthesis | 22,799 (16 macros); 22,567 at commit b8e2557 | <= 40,000 | `make pnr` (commit 87a9933) |
 | MAC-group partition, setup at WC after the clock tree, first layout | -58.7 ps (missed) | >= 0 | `make pnr` (commit 87a9933) |
 | MAC-group partition, second layout (budgets from a 450 ps virtual clock): setup at WC / hold at BC after the clock tree | +10.4 ps / -102.7 ps (missed) | >= 0 | `make pnr` (commit 1e40163) |
 | same layout after global routing: setup / hold | -5.2 ps / -69.1 ps (missed) | >= 0 | `make pnr` (commit 1e40163) |
+| MAC-group partition, third layout (port delays referred to a partition flop): setup at WC / hold at BC after the clock tree, after global routing | +93.2 / +0.007 ps, +26.5 / +0.009 ps; detailed route not finished | >= 0 after detailed routing | `make pnr` (commit b8e2557, source hash 1ce8ce024b7a) |
 | driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
