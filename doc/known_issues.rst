@@ -8,13 +8,6 @@ as known; every other failure fails the run.
 Failing tests
 -------------
 
-* ``test: top_kfmt_padb``, ``test: top_kfmt_padv``, ``test: top_kfmt_padw``,
-  ``test: top_kfmt_short`` -- a compressed kernel blob with a format error
-  ends the layer through the fault path, and the kernel stream's receiver in
-  the PRE partition sees its input withdrawn before it was taken (the skid
-  buffer checker's hold rule): the host side clears its kernel-stream
-  boundary cell one cycle before the PRE partition's clear window opens.
-  Found at the top level on the integrated tree; not fixed in this tree.
 * ``test: top_kpath_rand_s2@dm`` -- the random compressed-weight chains of
   seed 2 on driver-monitor do not reach the cover bins wcomp_pass_0_0 and
   wcomp_pass_1_0 that the test requires of every seed (a test that checks
