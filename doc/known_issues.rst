@@ -14,6 +14,17 @@ Failing tests
   bound held before this session's PRE, loader and IDP changes; which of
   them shortened the controllers' waits at the column barrier was not
   analysed. Output, CRC and every other counter of the case agree.
+* ``test: top_kpath_nopf@fc`` -- a compressed-weight layer of two passes
+  that does not fit half a bank (8x8, 256 input maps in two groups, 3x3,
+  256 output maps, NP 128, K 1, 50% weights): pass 1 loads other kernel
+  bytes than the blob's second part (KERNEL_CRC 0x4a38f71e against the
+  models' 0xdb81855c) and its output differs from byte 0; pass 0 is right.
+  The same test passes on driver-monitor. Found by the last full run; the
+  cause (where the loader or the kernel client starts pass 1 of a
+  compressed blob) is not analysed.
+* ``test: top_kpath_rand_s1@fc`` -- as top_kpath_rand_s2@dm below: the
+  random chains of seed 1 on front-camera miss the cover bin
+  wcomp_pass_1_0 that the test requires of every seed.
 * ``test: top_kpath_rand_s2@dm`` -- the random compressed-weight chains of
   seed 2 on driver-monitor do not reach the cover bins wcomp_pass_0_0 and
   wcomp_pass_1_0 that the test requires of every seed (a test that checks
