@@ -84,7 +84,9 @@ known-issues page lists what fails):
   read up to KERNEL_BYTES, expanded by the loader (two chunks per cycle where
   a segment's chunks pair), each pass starting where the previous one ended,
   the format checks reported as a layer error (LSN_ES_KFORMAT); a zero bank
-  word keeps the multiplier's operands still.
+  word keeps the multiplier's operands still. A two-pass compressed layer on
+  front-camera that does not fit half a bank loads the wrong second part
+  (known issues).
 * Next-pass kernel prefetch: kernel banks in two half macros and two bias
   banks; when a pass's weights fit half a bank the loader writes pass p+1's
   kernels into the idle halves while pass p computes.
