@@ -38,7 +38,8 @@ Missed targets
   input maps) and 99.98% (256 in two groups), the density ratio 31.33%
   (16x16) and 26.38% (32x32, top_perf_dens32), write-beat utilization
   99.91%, read utilization at 150-cycle latency 92.54%, 91.84%, 90.38% and
-  92.40% with 1, 2, 4 and 8 input groups. The read figures are taken over
+  92.40% with 1, 2, 4 and 8 input groups (93.89%, 92.00%, 90.44% and
+  91.56% in the full run of commit 5658795). The read figures are taken over
   the kernel and input loads as architecture section 11 defines the
   measurement (first AR of the kernel or input region to the last R); over
   the whole layer from the descriptor fetch's AR the same runs give 91.72%,
@@ -134,6 +135,11 @@ Features not yet built
 Weaknesses found by tests, probes and review
 --------------------------------------------
 
+* Flop copies in synthesis: copies of a reset flop written as one vector in
+  one kept always block can be merged by the flow's synthesis (lsn_host_mbist
+  alone with four copies: 289 reset flops where 292 are expected);
+  lsn_part_host's control copies use the same form and were not checked;
+  copies written in separate generate blocks are kept.
 * INT8 and the kernel path (review and the engineers' reports): operand
   isolation holds the multiplier only for a whole zero bank word (in INT8
   both weights zero); the MAC unit tests do not reach an int32 wrap of an

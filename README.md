@@ -116,14 +116,15 @@ simulation unless stated otherwise.
 | same with 256 input maps in two groups | 99.98% | >= 95% | `make perf` (top_perf) |
 | same layer at 25% against 100% density, 16x16 map | 31.33% | <= 35% | `make perf` (top_perf) |
 | same, 32x32 map | 26.38% | <= 35% | `make perf` (top_perf_dens32) |
-| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 input group | 92.54% | >= 90% | `make perf` (top_perf_groups, RTL of commit ea74815) |
-| same with 2 / 4 / 8 input groups | 91.84% / 90.38% / 92.40% | >= 90% | `make perf` (top_perf_groups) |
-| same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.72% / 91.02% / 89.59% / 91.56% | (no target) | `make perf` (top_perf_groups) |
+| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 input group | 93.89% | >= 90% | `make perf` (top_perf_groups, commit 5658795) |
+| same with 2 / 4 / 8 input groups | 92.00% / 90.44% / 91.56% | >= 90% | `make perf` (top_perf_groups, commit 5658795) |
+| same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 93.03% / 91.18% / 89.64% / 90.73% | (no target) | `make perf` (top_perf_groups, commit 5658795) |
 | write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.91% | >= 90% | `make perf` (top_perf) |
-| INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.93% | >= 95% | `make perf` (top_perf_i8, commit 6de691a) |
-| INT8: that layer's cycles against the same layer in INT16 mode (two passes) | 50.13% | <= 55% | `make perf` (top_perf_i8, commit 6de691a) |
-| INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit 6de691a) |
-| compressed kernel load at 25% weight density, 3x3, 128 in, 128 out: bytes / cycles against the dense load | 30.46% / 42.75% | <= 40% / <= 45% | `make perf` (top_perf_kernel, commit be4964b) |
+| INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.93% | >= 95% | `make perf` (top_perf_i8, commit 5658795) |
+| INT8: that layer's cycles against the same layer in INT16 mode (two passes, with next-pass prefetch) | 54.24% (161,072 / 296,952) | <= 55% | `make perf` (top_perf_i8, commit 5658795) |
+| INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit 5658795) |
+| compressed kernel load at 25% weight density, 3x3, 128 in, 128 out: bytes / cycles against the dense load | 30.46% / 42.75% | <= 40% / <= 45% | `make perf` (top_perf_kernel, commit 5658795) |
+| MAC-active with next-pass prefetch, 3x3, 128 in, 256 out (two passes), 16x16, 50%, first to last product | 99.94% | >= 90% | `make perf` (top_perf_kernel, commit 5658795) |
 | MAC block alone (driver-monitor) with INT8 mode: cells / core slack before placement | 9,769 / +249.9 ps (below the +300 ps aim) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit d0f1873) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
