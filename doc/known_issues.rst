@@ -67,9 +67,12 @@ Missed targets
 * Mutation testing: the table was drawn again (seed 7411, 30 faults, 15 in
   control logic) from the tree that holds the INT8, compressed-weight and
   prefetch logic (dv/mutants/mutants.tsv names its commit); the waivers of
-  the previous table (C15, D11) named faults that are no longer in the
-  table and were removed. Its result is in the README once make mutants
-  has run on it.
+  the previous table named faults no longer in it and were removed. make
+  mutants in the full run of commit 5658795: 28 killed, C03 and D09
+  survived and are waived with their reasons (dv/mutants/survivors.tsv:
+  both unobservable by any legal input; no eqy proof was run for either).
+  That run's make mutants also failed on tb_rdma_kstream failing on the
+  unmutated tree; the bench is fixed in the landing commit.
 
 Timing and size (before placement)
 ----------------------------------

@@ -137,9 +137,9 @@ simulation unless stated otherwise.
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
-| RTL line points / branch points hit, both configurations (commit e555d20) | 99.68% / 99.62% | >= 90% each | `make test coverage` |
-| cover points, covergroup bins and cover properties (commit e555d20) | 107 of 107 | all | `make test coverage` |
-| mutants (table drawn from commit 6332394, run on commit e555d20): killed / waived / line gone | 27 / 2 / 1 (C09) | survivors fixed or proved, at most 2 waived | `make mutants` |
+| RTL line points / branch points hit, both configurations (commit 5658795) | 99.55% / 99.56% | >= 90% each | `make test coverage` |
+| cover points, covergroup bins and cover properties (commit 5658795) | 154 of 154 | all | `make test coverage` |
+| mutants (table drawn again, seed 7411, run on commit 5658795): killed / waived | 28 / 2 (C03, D09, with reasons) | survivors fixed or proved, at most 2 waived | `make mutants` |
 
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
