@@ -249,16 +249,13 @@ Weaknesses found by tests, probes and review
   unknown). Multi-group rows gain little from the look-ahead (cursors
   restart mid-row after a group switch), and about 15 idle cycles between
   stripes remain.
-* ``bash .ci/run`` (lint, test, elab, coverage, formal, mutants) took
-  1,670 s of steps, 27 min 50 s wall, on a fresh clone of commit 94c179b
-  with 8 jobs and one layout (3 threads) running beside it, and passed:
-  lint 52 s, test 1,298 s (462 tests: 461 passed, top_perf_groups@fc
-  failed as listed above), elab 134 s, coverage 8 s (33 figures met),
-  formal 1 s, mutants 174 s; the aim is half an hour. The run before it
-  (commit e555d20) failed its coverage step on three files without a waiver
-  (the smoke test's cell models and the slice wrapper), waived since with
-  their reasons. The two-core time was not measured: the run used 7,542 s
-  of user time, so two cores need at least about 63 minutes (CI's limit
-  is 120). The test step builds every bench with coverage instrumentation,
-  measured 40% slower than a plain build and run on unit benches; the
-  top-level bench was not compared.
+* ``bash .ci/run`` on a fresh clone of commit 5658795 (empty HOME, no
+  standard input, JOBS=6, one layout and other simulations beside it): lint
+  114 s, test 3,235 s (655 tests: 632 passed, 23 failed, fixed or listed
+  since), elab 358 s, coverage 21 s (33 figures met once PRE's output
+  wrapper was waived as structural), formal 3 s, mutants about 10 minutes:
+  about 75 minutes in all, over the half-hour aim (the suite grew from 462
+  to 655 tests with the next release's features) and under CI's 120-minute
+  limit. The landing commit was not run whole. The two-core time was not
+  measured; with this suite it is likely above CI's 120-minute limit on a
+  two-core machine, which a later session's machine may be.
