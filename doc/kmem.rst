@@ -154,7 +154,9 @@ PADV   INT8: odd count and the pad byte (high byte of the   that value word
 PADW   a padding word after the last segment not zero       the lowest such
                                                             word
 PAST   the pass needs a byte at or past KERNEL_BYTES        the first byte
-       rounded down to 16 (VERSION 0x02, every format)      needed
+       rounded down to 16, or a beat after the kernel       needed
+       region's last beat (``kd_last`` taken) (VERSION
+       0x02, every format)
 SHORT  the last pass's part ends before KERNEL_BYTES        that end
        (VERSION 0x02, every format)
 =====  ===================================================  ===================
@@ -167,6 +169,44 @@ error of a later part. For a VERSION 0x01 descriptor (``LC_KBYTES`` = 0)
 PAST and SHORT are off. On a format error the loader pulses ``kf_ev`` once,
 stops taking beats and writing, and waits in state ERR for ``flush`` (the
 sequencer ends the layer with LSN_ST_KFORMAT_ERR).
+
+Overrun of a compressed part. The maps of a part *overrun* it when they
+claim more values than the part holds: a segment (usually the last) whose
+map has more set bits than values follow it before the part's end, so that
+the expander's steps need words past the 16-byte boundary that ends the
+part as written. The loader knows a compressed part's end only by parsing
+it; the bounds it knows beforehand are KERNEL_BYTES and the end of the
+kernel client's region, which for a compressed layer is the same byte (the
+region of kernel pass k runs from the part's first byte to KERNEL_BYTES and
+``kd_last`` marks the beat holding byte KERNEL_BYTES - 1). So:
+
+* Overrun of the last pass's part: the words it needs are past the blob.
+  Stage H is starved (it needs words of its step that are not buffered)
+  while the next beat would start at or past KERNEL_BYTES rounded down to
+  16, or after the region's last beat was taken: check PAST, address
+  KERNEL_BASE + the offset of the first beat needed (KERNEL_BYTES rounded
+  down to 16), raised in that cycle without waiting for a beat. No beat
+  after ``kd_last`` ever comes (the read DMA ends the region there), so the
+  loader never waits for one; the layer ends as a layer error
+  (LSN_ST_KFORMAT_ERR), not by the watchdog.
+* Overrun of an earlier part: the words past its end are the next part's
+  first bytes (its biases), and the expander takes them as values of the
+  overrunning segment; nothing in the blob marks the boundary. The part then
+  ends later than written (``kl_kend``), every later part is read from a
+  shifted offset, and the layer ends with the first check that the shifted
+  bytes fail: a padding check (PADB, PADV, PADW) of a later step, or PAST or
+  SHORT at the blob's end, with that check's address (not the overrunning
+  segment's). If the shifted bytes pass every check (all padding read as
+  zero and the last part ending exactly at KERNEL_BYTES), the layer ends
+  with wrong kernels and no error; the format has no end marker per part
+  that would catch it.
+* After the event: ``kf_ev`` once (then ``kf_addr`` holds the address), no
+  write of the failing step, state ERR: beats of the current generation are
+  no longer taken (the read DMA keeps them) and stale ones are still
+  dropped, ``kl_pass_done`` stays low, no ``kd_stop``. The sequencer ends
+  the layer with ``flush``; the loader returns to IDLE in the next cycle
+  with both done levels clear, the read DMA drops the rest of the region
+  and drains its bursts, and the next layer loads from its kernel pass 0.
 
 lsn_kmem_loader
 ---------------

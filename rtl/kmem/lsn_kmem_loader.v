@@ -216,10 +216,12 @@ module lsn_kmem_loader #(
   wire in_bias = (st_q == ST_BIAS);
   wire in_wgt = (st_q == ST_WGT);
 
-  // format checks: the part needs a beat past the bound (PAST), the last
-  // part ends before KERNEL_BYTES (SHORT), or the expander's padding rules
+  // format checks: the part needs a beat past the bound or after the
+  // region's last beat (PAST: no such beat ever comes, so an overrunning
+  // part ends here instead of waiting), the last part ends before
+  // KERNEL_BYTES (SHORT), or the expander's padding rules
   wire need_beat = wcomp_q ? ex_starved : (in_bias || in_wgt);
-  wire past_err = loading && need_beat && bnd_en_q && !bnd_ok;
+  wire past_err = loading && need_beat && bnd_en_q && (!bnd_ok || lastb_q);
   wire part_end = wcomp_q ? ex_done : (chunk_fire && in_wgt && wgt_last);
   wire [BOFF_W-1:0] boff_end = boff_q + {{(BOFF_W - 1) {1'b0}}, kd_use};
   wire short_err = part_end && last_q && bnd_en_q && ({boff_end, {BEAT_LSB{1'b0}}} != cfg_kbytes);
