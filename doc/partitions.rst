@@ -37,8 +37,20 @@ lsn_part_host     lsn_host_side (crossings, regs, qch, seq, rdma, wdma,
                   word-stream boundary skid buffers, the control copies for
                   every other partition, the MBIST bus register and the
                   MBIST read-data combiner
-lsn_part_input    unpack, pixmem, trk, idp, alloc, the group-stream receiver,
-                  the lane senders
+lsn_part_input    no layout and no logic of its own: one lsn_part_pmem,
+                  ``LSN_NFSM`` = 8 lsn_part_rowfsm and one lsn_part_alloc,
+                  connected by wires (section Input side)
+lsn_part_pmem     the group-stream receiver, unpack, pixmem, trk, the IDP
+                  control (stripes, lookups, writer position) with its copy
+                  flops to the row FSMs, the eight pixel FIFOs, the IDP
+                  merge, the read-return registers of the pixel memory, the
+                  injection filters and the input side's status, event and
+                  MBIST output register
+lsn_part_rowfsm   one IDP row FSM (fetch lanes, read port, stage F, channel
+                  pipeline) and its status output flops; one module for all
+                  eight, no per-instance input
+lsn_part_alloc    alloc and the lane senders (lsn_bnd_lane_tx), the
+                  allocator's idle flop
 lsn_part_slice    no layout and no logic of its own: one lsn_part_sctl and
                   eight lsn_part_macgrp of one slice, connected by wires;
                   one instance per slice, parameter SLICE_IDX
@@ -364,6 +376,146 @@ from the unit figures; the two-block group has not been synthesized.
   broadcast did), MBIST, a bank event (so that it falls), reset,
   ``cg_disable``; ``scan_mode`` forces every gate on.
 
+Input side: pixel memory, row FSMs and allocator
+------------------------------------------------
+
+The synthesis of e1fe03a put the input side at about 174,000 cells on
+driver-monitor (synthesis page): unpack 15,906, pixmem 21,224 (80 macros),
+trk 1,995 (32 macros), idp 108,379 (each of the eight row FSMs about
+12,700), alloc 18,722 and the group-stream receiver 11,314. The tree since
+has INT8 in the row FSMs and the unpacker, two fetch lanes per row FSM with
+a look-ahead each, and the next window. ``lsn_part_input`` becomes a wrapper
+that only connects three partition kinds (like ``lsn_part_slice``); its
+ports to the rest of the block are unchanged, so ``lsn_npu`` is unchanged.
+
+Estimates (driver-monitor, standard cells after synthesis; *estimates*, no
+synthesis of these wrappers was run):
+
+=================  =========  ================================================
+partition          estimate   how
+=================  =========  ================================================
+lsn_part_rowfsm    20,000     ``make synth-unit UNIT=lsn_idp`` on 5aade38 (IDP
+                              page): 128,548 cells for eight one-lane row
+                              FSMs with the control and merge; less an
+                              assumed 6,000 for control and merge, /8 = 15,300;
+                              plus an assumed 4,500 for the second fetch lane
+                              (line FIFO 384 flops, look-ahead, request
+                              logic) and the next window (256 flops), less
+                              the pixel FIFO that moves out (224 flops)
+lsn_part_alloc     21,000     alloc 18,722 and the lane sender (two slices:
+                              84 entry flops, two credit counters), about
+                              1,500, and margin; the allocator has no INT8
+                              path
+lsn_part_pmem      62,000     receiver 11,314, unpack 15,906 plus an assumed
+                              2,000 for INT8, pixmem 21,224, trk 1,995, IDP
+                              control and merge 6,000 (assumed), eight pixel
+                              FIFOs of five 56-bit entries and the
+                              read-return registers (8 x 131 flops) about
+                              4,000
+=================  =========  ================================================
+
+``lsn_part_rowfsm`` and ``lsn_part_alloc`` are inside the 32,000-cell aim.
+``lsn_part_pmem`` is not: its next cut takes the group-stream receiver and
+the unpacker's parser and line assembly into a partition of their own
+(section Input side: the unpacker cut, not built).
+
+Row FSM boundary (lsn_part_pmem <-> lsn_part_rowfsm). ``lsn_idp`` is split
+into its control ``lsn_idp_ctl`` (setup, stripes, trk lookups, writer
+position, pass done), the eight row FSMs, their pixel FIFOs and the merge;
+``lsn_idp`` composes them directly, as before, for the unit, and
+``lsn_part_pmem`` / ``lsn_part_rowfsm`` compose them across the boundary.
+``LSN_BND_FSM_LAT`` = 1 cycle is the boundary latency in each direction:
+
+* Control to a row FSM: ``lsn_idp_ctl`` with ``FSM_LAT`` = 1 drives every
+  input of the row FSMs from a flop: per FSM a copy of ``clr`` (flush or
+  pass start), ``launch`` and the trk answer ``s_we``, and shared copies of
+  ``s_grp``, ``s_line``, the registered writer position ``wpos``,
+  ``cur_started``, ``wr_line`` and ``resident``; ``pad``, ``row_y``, the
+  layer constants and the channel bases are already flops. Every input of
+  a row FSM is therefore one cycle later than with ``FSM_LAT`` = 0, the
+  writer position included (an older writer position only allows fewer
+  lines: the hazard rule holds), and a row start reaches the FSM in the
+  same relation to the writer position as before.
+* Status from a row FSM: ``done``, ``idle``, ``zero_skip`` and
+  ``stall_input`` leave through one flop each. After a launch the control
+  would see the FSMs' ``done`` of the previous stripe for two cycles (launch
+  copy, then done flop), so with ``FSM_LAT`` = 1 it ignores ``all_done`` in
+  the first two cycles of a stripe's run state.
+* Pixel FIFO: the FIFO of each row FSM moves into ``lsn_part_pmem`` beside
+  the merge, which still sees all eight heads in the cycle (the merge is
+  unchanged). The row FSM's stage S3 register (``lsn_idp_coord``, a flop)
+  drives the FIFO's write port across the boundary. The row FSM keeps the
+  FIFO's credits itself: an occupancy counter, up on every entry it sends
+  and down on every pop returned to it, so ``credit`` is the same
+  expression as before. The merge's pops return through one flop per FSM,
+  so the counter sees a pop one cycle late and the FIFO is one entry
+  deeper: ``LSN_BND_PX_DEPTH`` = 5 entries (4 in ``lsn_idp``), which keeps
+  the rate. The FIFOs are cleared by a window of two cycles, the
+  control's ``clr`` and the cycle after it, so that an entry sent by a row
+  FSM in the cycle it sees its copy of ``clr`` is dropped.
+* Pixel-memory reads: a row FSM's request register (``lsn_idp_rdport``)
+  drives ``pm_rd_req`` / ``pm_rd_addr`` across the boundary; pixmem's
+  arbiters use them as they arrive. ``lsn_part_pmem`` registers each
+  reader's grant, and the answer (``rd_valid``, ``rd_data``, ``rd_ue``)
+  after pixmem's decode, once: the row FSM sees its grant one cycle after
+  the arbiter gave it and the answer ``LSN_PM_RD_LAT`` = 3 cycles after the
+  grant it sees, so the read port and the fetch lanes are unchanged. In the
+  cycle after a grant the reader's request register still shows the
+  granted request (the reader has not seen the grant yet), so
+  ``lsn_part_pmem`` masks each reader's request with its registered grant.
+  A row FSM can thus have one request granted every two cycles (before:
+  every cycle) and the fetch loop is one cycle longer; a row FSM takes at
+  most one line in four cycles on non-zero data (2 words per cycle), so
+  only zero rows (one line per cycle) are read slower: 1 line per 2 cycles
+  against 3 per 5 before. ``make perf`` decides whether a target moves
+  (section Input side: tests).
+* ``lsn_part_rowfsm`` has no RAM (IDP page, Storage: every array of a row
+  FSM is below 1,024 bits), no MBIST port and no clock gate.
+
+Allocator boundary (lsn_part_pmem <-> lsn_part_alloc). The merge's skid
+buffer drives the pixel bus from flops and ``lsn_alloc``'s own input skid
+buffer drives ``px_ready`` from a flop, so the bus crosses with a skid
+buffer at each end and no new cell; a bundle reaches the lane FIFOs in the
+same cycle as before. ``lsn_part_alloc`` takes the input side's copies of
+``flush`` and ``layer_cfg`` (one copy flop of the host side fans out to the
+input side's partitions, within the budget of the control copies), holds
+the lane sender and drives the lane links to the slices; its
+``alloc_idle`` (the allocator's and the lane sender's idle) leaves through
+a flop. The lane FIFOs stay flops: each lane is four ``lsn_sync_fifo``
+banks of 8 x 42 bits written in one cycle each (up to four entries a cycle
+into a lane), so no array reaches 1,024 bits.
+
+Status collection. ``lsn_part_pmem`` collects the row FSMs' and the
+allocator's status flops: ``inp_idle`` is the AND of its own units' idle
+levels, the eight row FSMs' ``idle`` and ``alloc_idle``, registered once
+more (two cycles after the row FSMs' state, inside the drain's 32-cycle
+wait); ``zero_skip`` and ``stall_input`` OR the row FSMs' flops into the
+control's existing flops. Events, injection filters and the MBIST read-data
+register are unchanged (the row FSMs and the allocator have no RAM).
+
+Input side: the unpacker cut (not built)
+----------------------------------------
+
+``lsn_part_pmem`` is about twice the aim. The planned cut takes the
+group-stream receiver, the unpacker's parser and its line assembly (S1 to
+S4, ring pointer, tracker writes) into ``lsn_part_unpack`` (about 30,000
+cells); the write queue, the writer position and the tracker-write count
+(``lsn_unpack_pack``'s queue and position logic) stay with the pixel
+memory, so the writer position still moves at the pixel memory's grant of
+a write. The queue entries and the tracker writes cross through flops under
+credits for the queue, and ``tail_line``, ``tail_stable`` and
+``stripe_bot_row`` come back through flops (older values only block
+earlier). This cut is not built.
+
+Input side: tests
+-----------------
+
+The input-side partitions are tested at the top (both configurations,
+through ``lsn_npu``) by the top-level tests of the cut briefs, and the IDP
+unit by its own bench (``lsn_idp`` with ``FSM_LAT`` = 0). The boundary
+itself has no unit bench. The tests run and their verdicts are in the
+commit that lands the cut.
+
 Layout budgets
 --------------
 
@@ -462,6 +614,16 @@ LSN_CP_NUM             6      copies of seq's three pulses, one per host-side
 LSN_MG_BLKS            2      MAC blocks (with kernel banks) per MAC group
 LSN_MG_NUM             8      MAC groups per slice (LSN_MPS / LSN_MG_BLKS)
 LSN_MG_W               3      MAC-group index width
+=====================  =====  ===============================================
+
+Input side (lsn_bnd_defs.vh):
+
+=====================  =====  ===============================================
+name                   value  meaning
+=====================  =====  ===============================================
+LSN_BND_FSM_LAT        1      IDP control <-> row FSM partitions, each way
+LSN_BND_PX_DEPTH       5      pixel FIFO per row FSM in lsn_part_pmem
+                              (credits in the row FSM)
 =====================  =====  ===============================================
 
 Boundary cell ports
