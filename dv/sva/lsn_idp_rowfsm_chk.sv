@@ -1,7 +1,7 @@
 // lsn_idp_rowfsm_chk: bound checker of lsn_idp_rowfsm.
-// Credits: the pixel FIFO and the line FIFO of each fetch lane are never
-// written when full (the FSM and the lanes issue only against free
-// entries); at most one action (EMIT, LOAD, column end) per cycle; a switch
+// Credits: the pixel FIFO (counted here: entries sent and not returned)
+// and the line FIFO of each fetch lane are never written when full (the FSM
+// and the lanes issue only against free entries); at most one action (EMIT, LOAD, column end) per cycle; a switch
 // only with groups > 1. Stage F (IDP manager page, row FSM pipeline): while
 // the FSM runs, its registered find state equals the two lowest eligible
 // bits of the active cursor (mask and bits below L), recomputed here; the
@@ -314,7 +314,7 @@ bind lsn_idp_rowfsm lsn_idp_rowfsm_chk #(
     .clk          (clk),
     .rst_n        (rst_n),
     .px_wr        (co_out_valid),
-    .px_wr_ready  (unused_px_wr_ready),
+    .px_wr_ready  (ent_count < PXD[$clog2(PXD):0]),
     .line_wr      ({g_lane[1].u_fetch.fifo_wr, g_lane[0].u_fetch.fifo_wr}),
     .line_wr_ready({g_lane[1].u_fetch.unused_fifo_wr_ready,
                     g_lane[0].u_fetch.unused_fifo_wr_ready}),

@@ -8,4 +8,5 @@ rtl/idp/lsn_idp_fstage.v
 rtl/idp/lsn_idp_coord.v
 rtl/idp/lsn_idp_rowfsm.v
 rtl/idp/lsn_idp_merge.v
+rtl/idp/lsn_idp_ctl.v
 rtl/idp/lsn_idp.v

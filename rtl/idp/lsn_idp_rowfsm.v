@@ -8,18 +8,20 @@
 //           here; the two fetch lanes (lsn_idp_fetch: active group, next
 //           group), their read port (lsn_idp_rdport), stage F with the
 //           cursors and the window (lsn_idp_fstage), the channel pipeline
-//           (lsn_idp_coord) and the pixel FIFO are instances. See the IDP
-//           manager page.
-// Latency:  F -> S2 -> S3 -> pixel FIFO; entries readable 3 cycles after F.
-// Handshake: pixel FIFO valid/ready to the merge; F issues only with a free
-//           entry (credits). launch: one-cycle start of a stripe with row_y
-//           and pad stable until the next launch.
+//           (lsn_idp_coord) are instances. The pixel FIFO is outside (in
+//           lsn_idp, or across the partition boundary); its credits are
+//           here. See the IDP manager page.
+// Latency:  F -> S2 -> S3 -> ent_valid (from the S3 flops) 2 cycles after F.
+// Handshake: ent_valid/ent_data write the pixel FIFO; every entry taken from
+//           it returns as one ent_pop pulse; F issues only while entries
+//           sent and not returned < PXD (credits). launch: one-cycle start
+//           of a stripe with row_y and pad stable until the next launch.
 // ----------------------------------------------------------------------------
 module lsn_idp_rowfsm #(
     parameter integer NGRP = 8,   // groups (cursors)
     parameter integer LA_W = 15,  // line address width
     parameter integer LBD  = 3,   // line FIFO depth per lane
-    parameter integer PXD  = 4,   // pixel FIFO depth
+    parameter integer PXD  = 4,   // pixel FIFO depth (credits)
     parameter integer LAT  = 3    // pixel-memory latency
 ) (
     input  wire               clk,
@@ -53,10 +55,10 @@ module lsn_idp_rowfsm #(
     input  wire               pm_rd_valid,
     input  wire [      127:0] pm_rd_data,
     input  wire               pm_rd_ue,
-    // pixel FIFO to the merge
-    output wire               ent_valid,
-    input  wire               ent_ready,
+    // pixel FIFO write port and its credit return
+    output wire               ent_valid,    // from the S3 flops
     output wire [       55:0] ent_data,
+    input  wire               ent_pop,      // an entry left the pixel FIFO
     // status
     output wire               done,         // end of row pushed for this stripe
     output wire               idle,
@@ -109,8 +111,8 @@ module lsn_idp_rowfsm #(
   assign running   = (state_q == ST_RUN);
   assign launch_go = launch & ((state_q == ST_IDLE) | (state_q == ST_DONE));
 
-  // pixel-FIFO credits
-  wire [PXC_W-1:0] ent_count;
+  // pixel-FIFO credits: entries sent and not yet returned
+  reg  [PXC_W-1:0] ent_count;
   wire [      1:0] co_busy;
   wire [PXC_W+1:0] committed;
 
@@ -413,7 +415,6 @@ module lsn_idp_rowfsm #(
   wire             co_out_valid;
   wire [ENT_W-1:0] co_out_ent;
   wire             pad_push;
-  wire             unused_px_wr_ready;  // credits keep the FIFO from overflowing
 
   assign pad_push    = (state_q == ST_PADEOR) & credit & ~clr;
   assign co_in_valid = (fs_push | pad_push) & ~clr;
@@ -437,26 +438,27 @@ module lsn_idp_rowfsm #(
       .busy     (co_busy)
   );
 
-  lsn_sync_fifo #(
-      .WIDTH(ENT_W),
-      .DEPTH(PXD)
-  ) u_px_fifo (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clr     (clr),
-      .wr_valid(co_out_valid),
-      .wr_ready(unused_px_wr_ready),
-      .wr_data (co_out_ent),
-      .rd_valid(ent_valid),
-      .rd_ready(ent_ready),
-      .rd_data (ent_data),
-      .count   (ent_count)
-  );
+  // occupancy of the pixel FIFO as seen here: a pop may be seen later than
+  // it happened (across a boundary), never earlier, so the count only errs
+  // on the full side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_count <= {PXC_W{1'b0}};
+    end else if (clr) begin
+      ent_count <= {PXC_W{1'b0}};
+    end else begin
+      ent_count <= ent_count + {{(PXC_W - 1) {1'b0}}, co_out_valid} -
+                   {{(PXC_W - 1) {1'b0}}, ent_pop};
+    end
+  end
+
+  assign ent_valid = co_out_valid;
+  assign ent_data = co_out_ent;
 
   // ------------------------------------------------------------ status
   assign done = (state_q == ST_DONE);
   assign idle        = ((state_q == ST_IDLE) | (state_q == ST_DONE)) & ~port_busy &
-                       (co_busy == 2'b00) & ~ent_valid;
+                       (co_busy == 2'b00) & (ent_count == {PXC_W{1'b0}});
   assign zero_skip = fs_zero_skip;
   assign stall_input = running & ~fs_w0v & fx_wr_block;
 

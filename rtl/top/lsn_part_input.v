@@ -1,18 +1,16 @@
 // ----------------------------------------------------------------------------
-// lsn_part_input: the input-side partition (partitions page).
-//
-// Stream unpacker -> pixel memory <- IDP manager <-> input tracker, then the
-// pixel allocator; the group-stream receiver (lsn_bnd_grp_rx) between the
-// group link and the unpacker, the lane sender (lsn_bnd_lane_tx) between the
-// allocator's lane heads and the C lane links, and the injection filters
-// (lsn_bnd_inj) of the pixel memory and the tracker.
-// Latency: every output to another partition leaves a flop: the link cells'
-// own, one output register for the status levels, events, performance bits
-// and MBIST read data (one cycle), and the injection filters' done flops.
+// lsn_part_input: the input side (partitions page, Input side). A wrapper
+// with no logic and no layout of its own: one lsn_part_pmem (group-stream
+// receiver, unpack, pixmem, trk, IDP control, pixel FIFOs and merge), the
+// LSN_NFSM row FSMs (lsn_part_rowfsm, one module) and lsn_part_alloc
+// (allocator and lane senders), connected by wires.
+// Latency: every output leaves a flop of one of those partitions; the
+// boundaries between them are described on the partitions page.
 // Handshakes: the group link and the lane links run on credits; events are
 // one-cycle pulses with their address; status levels are levels.
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
-// and flush are this partition's copies, LSN_BND_CTL_LAT after seq's.
+// and flush are this side's copies, LSN_BND_CTL_LAT after seq's; each copy
+// flop fans out to lsn_part_pmem and lsn_part_alloc.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_input #(
@@ -80,316 +78,208 @@ module lsn_part_input #(
 );
   `include "lsn_defs.vh"
 
-  localparam integer LA_W = LSN_PM_LA_W;
   localparam integer NFSM = LSN_NFSM;
-  localparam integer AW = 40;  // event address width
-  localparam integer TRK_ENTRY_W = $clog2(LSN_TRK_ROWS * LSN_MAX_GROUPS);  // tracker entry
+  localparam integer LA_W = LSN_PM_LA_W;
+  localparam integer ENT_W = 56;  // pixel FIFO entry
 
   generate
     if (LCW != LC_W || PCW != PC_W || AXI_DW != LSN_AXI_DW || C != LSN_C || EW != PXE_W)
     begin : g_bad_param
       $error("lsn_part_input: parameters differ from lsn_defs.vh");
     end
-    if (PM_EA_W != LSN_PM_LA_W || TRK_EA_W != TRK_ENTRY_W) begin : g_bad_ea
-      $error("lsn_part_input: event address widths differ from the units'");
-    end
-    if (LSN_MAX_GROUPS != 8) begin : g_bad_grp
-      $error("lsn_part_input: the group link is built for 8 groups");
-    end
   endgenerate
 
-  // ------------------------------------------------------------------ group-stream receiver
-  wire [       2:0] in_sel;
-  wire              in_valid;
-  wire              in_ready;
-  wire [AXI_DW-1:0] in_data;
-  wire              in_end;
-  wire [       7:0] in_grp_done;
-  wire              grp_rx_idle;
+  // ------------------------------------------------------------------ wires between the partitions
+  wire [      NFSM-1:0] f_clr;
+  wire [      NFSM-1:0] f_launch;
+  wire [      NFSM-1:0] f_pad;
+  wire [   NFSM*10-1:0] f_row_y;
+  wire [           2:0] f_ngrp_m1;
+  wire                  f_int8;
+  wire [           7:0] f_n_full;
+  wire [           7:0] f_n_last;
+  wire [          12:0] f_seg_full;
+  wire [          12:0] f_seg_last;
+  wire [          79:0] f_chbase;
+  wire [      NFSM-1:0] f_s_we;
+  wire [           2:0] f_s_grp;
+  wire [      LA_W-1:0] f_s_line;
+  wire [          12:0] f_wpos;
+  wire                  f_cur_started;
+  wire [      LA_W-1:0] f_wr_line;
+  wire                  f_resident;
+  wire [      NFSM-1:0] f_pm_rd_req;
+  wire [ NFSM*LA_W-1:0] f_pm_rd_addr;
+  wire [      NFSM-1:0] f_pm_rd_gnt;
+  wire [      NFSM-1:0] f_pm_rd_valid;
+  wire [  NFSM*128-1:0] f_pm_rd_data;
+  wire [      NFSM-1:0] f_pm_rd_ue;
+  wire [      NFSM-1:0] f_ent_valid;
+  wire [NFSM*ENT_W-1:0] f_ent_data;
+  wire [      NFSM-1:0] f_ent_pop;
+  wire [      NFSM-1:0] f_done;
+  wire [      NFSM-1:0] f_idle;
+  wire [      NFSM-1:0] f_zero_skip;
+  wire [      NFSM-1:0] f_stall;
+  wire                  px_valid;
+  wire                  px_ready;
+  wire [           3:0] px_pix;
+  wire [      4*16-1:0] px_value;
+  wire [      4*10-1:0] px_chan;
+  wire [       4*3-1:0] px_row;
+  wire [           9:0] px_col;
+  wire                  px_eoc;
+  wire                  px_eos;
+  wire                  alloc_idle;
 
-  lsn_bnd_grp_rx #(
-      .DW   (AXI_DW),
-      .NGRP (LSN_MAX_GROUPS),
-      .DEPTH(LSN_BND_GRP_DEPTH)
-  ) u_grp_rx (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clr        (flush),
-      .gx_valid   (gx_valid),
-      .gx_grp     (gx_grp),
-      .gx_data    (gx_data),
-      .gx_end     (gx_end),
-      .gx_credit  (gx_credit),
-      .gx_done    (gx_done),
-      .gx_rsv_grp (gx_rsv_grp),
-      .in_sel     (in_sel),
-      .in_valid   (in_valid),
-      .in_ready   (in_ready),
-      .in_data    (in_data),
-      .in_end     (in_end),
-      .in_grp_done(in_grp_done),
-      .rx_idle    (grp_rx_idle)
-  );
-
-  // ------------------------------------------------------------------ injection filters
-  wire [1:0] pm_inj;
-  wire       pm_inj_done;
-  wire [1:0] trk_inj;
-  wire       trk_inj_done;
-
-  lsn_bnd_inj #(
-      .W(2)
-  ) u_inj_pm (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_in   (inj_ecc_pm),
-      .once     (inj_once),
-      .done_out (inj_done_pm),
-      .req_unit (pm_inj),
-      .done_unit(pm_inj_done)
-  );
-
-  lsn_bnd_inj #(
-      .W(2)
-  ) u_inj_trk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_in   (inj_ecc_trk),
-      .once     (inj_once),
-      .done_out (inj_done_trk),
-      .req_unit (trk_inj),
-      .done_unit(trk_inj_done)
-  );
-
-  // ------------------------------------------------------------------ input side units
-  wire                 pm_wr_req;
-  wire                 pm_wr_gnt;
-  wire [     LA_W-1:0] pm_wr_addr;
-  wire [        127:0] pm_wr_data;
-  wire [          9:0] wr_row;
-  wire [          2:0] wr_grp;
-  wire [     LA_W-1:0] wr_line;
-  wire                 wr_wrap_ev;
-  wire                 trk_wr_valid;
-  wire [          8:0] trk_wr_row;
-  wire [          2:0] trk_wr_grp;
-  wire [     LA_W-1:0] trk_wr_line;
-  wire [     LA_W-1:0] tail_line;
-  wire                 tail_stable;
-  wire [          9:0] keep_row;
-  wire [          9:0] stripe_bot_row;
-  wire                 unp_pass_done;
-  wire                 unp_idle;
-  wire                 unp_fmt_ev;
-  wire [       AW-1:0] unp_fmt_addr;
-  wire                 unp_ovf_ev;
-  wire [       AW-1:0] unp_ovf_addr;
-  wire                 unp_stall_space;
-  wire                 trk_rd_valid;
-  wire                 trk_rd_ready;
-  wire [          8:0] trk_rd_row;
-  wire [          2:0] trk_rd_grp;
-  wire                 trk_rd_resp_valid;
-  wire [     LA_W-1:0] trk_rd_resp_line;
-  wire                 trk_resident_u;
-  wire                 trk_ce;
-  wire                 trk_ue;
-  wire [       AW-1:0] trk_addr;
-  wire [     NFSM-1:0] pm_rd_req;
-  wire [     NFSM-1:0] pm_rd_gnt;
-  wire [NFSM*LA_W-1:0] pm_rd_addr;
-  wire [     NFSM-1:0] pm_rd_valid;
-  wire [ NFSM*128-1:0] pm_rd_data;
-  wire [     NFSM-1:0] pm_rd_ue;
-  wire                 pm_ce;
-  wire                 pm_ue;
-  wire [       AW-1:0] pm_addr;
-  wire [        143:0] pm_mbist_rdata;
-  wire [        143:0] trk_mbist_rdata;
-  wire                 idp_done;
-  wire                 idp_idle;
-  wire                 idp_zero_skip;
-  wire                 idp_stall_input;
-  wire                 px_valid;
-  wire                 px_ready;
-  wire [          3:0] px_pix;
-  wire [     4*16-1:0] px_value;
-  wire [     4*10-1:0] px_chan;
-  wire [      4*3-1:0] px_row;
-  wire [          9:0] px_col;
-  wire                 px_eoc;
-  wire                 px_eos;
-
-  lsn_unpack #(
-      .AXI_DW  (AXI_DW),
-      .PM_LINES(LSN_PM_LINES),
+  // ------------------------------------------------------------------ pixel-memory partition
+  lsn_part_pmem #(
       .LCW     (LCW),
-      .PCW     (PCW)
-  ) u_unpack (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .layer_cfg     (layer_cfg),
-      .pass_cfg      (pass_cfg),
-      .pass_start    (pass_start),
-      .in_sel        (in_sel),
-      .in_valid      (in_valid),
-      .in_ready      (in_ready),
-      .in_data       (in_data),
-      .in_end        (in_end),
-      .in_grp_done   (in_grp_done),
-      .pm_wr_req     (pm_wr_req),
-      .pm_wr_gnt     (pm_wr_gnt),
-      .pm_wr_addr    (pm_wr_addr),
-      .pm_wr_data    (pm_wr_data),
-      .wr_row        (wr_row),
-      .wr_grp        (wr_grp),
-      .wr_line       (wr_line),
-      .wr_wrap_ev    (wr_wrap_ev),
-      .trk_wr_valid  (trk_wr_valid),
-      .trk_wr_row    (trk_wr_row),
-      .trk_wr_grp    (trk_wr_grp),
-      .trk_wr_line   (trk_wr_line),
-      .tail_line     (tail_line),
-      .tail_stable   (tail_stable),
-      .stripe_bot_row(stripe_bot_row),
-      .unp_pass_done (unp_pass_done),
-      .unp_idle      (unp_idle),
-      .fmt_ev        (unp_fmt_ev),
-      .fmt_addr      (unp_fmt_addr),
-      .ovf_ev        (unp_ovf_ev),
-      .ovf_addr      (unp_ovf_addr),
-      .stall_space   (unp_stall_space)
-  );
-
-  lsn_pixmem #(
-      .BANKS(LSN_PM_BANKS),
-      .LINES(LSN_PM_LINES),
-      .NFSM (NFSM)
-  ) u_pixmem (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .pm_wr_req  (pm_wr_req),
-      .pm_wr_gnt  (pm_wr_gnt),
-      .pm_wr_addr (pm_wr_addr),
-      .pm_wr_data (pm_wr_data),
-      .rd_req     (pm_rd_req),
-      .rd_gnt     (pm_rd_gnt),
-      .rd_addr    (pm_rd_addr),
-      .rd_valid   (pm_rd_valid),
-      .rd_data    (pm_rd_data),
-      .rd_ue      (pm_rd_ue),
-      .ce_ev      (pm_ce),
-      .ue_ev      (pm_ue),
-      .err_addr   (pm_addr),
-      .inj_ecc    (pm_inj),
-      .inj_done   (pm_inj_done),
-      .scan_en    (scan_en),
-      .mbist_en   (mbist_en),
-      .mbist_id   (mbist_id),
-      .mbist_addr (mbist_addr),
-      .mbist_we   (mbist_we),
-      .mbist_wdata(mbist_wdata),
-      .mbist_rdata(pm_mbist_rdata)
-  );
-
-  lsn_trk #(
-      .LINES(LSN_PM_LINES),
-      .ROWS (LSN_TRK_ROWS),
-      .LCW  (LCW),
-      .PCW  (PCW)
-  ) u_trk (
+      .PCW     (PCW),
+      .AXI_DW  (AXI_DW),
+      .NFSM    (NFSM),
+      .PM_EA_W (PM_EA_W),
+      .TRK_EA_W(TRK_EA_W)
+  ) u_part_pmem (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (flush),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
       .pass_start   (pass_start),
-      .trk_wr_valid (trk_wr_valid),
-      .trk_wr_row   (trk_wr_row),
-      .trk_wr_grp   (trk_wr_grp),
-      .trk_wr_line  (trk_wr_line),
-      .wr_wrap_ev   (wr_wrap_ev),
-      .keep_row     (keep_row),
-      .tail_line    (tail_line),
-      .tail_stable  (tail_stable),
-      .rd_valid     (trk_rd_valid),
-      .rd_ready     (trk_rd_ready),
-      .rd_row       (trk_rd_row),
-      .rd_grp       (trk_rd_grp),
-      .rd_resp_valid(trk_rd_resp_valid),
-      .rd_resp_line (trk_rd_resp_line),
-      .trk_resident (trk_resident_u),
-      .ce_ev        (trk_ce),
-      .ue_ev        (trk_ue),
-      .err_addr     (trk_addr),
-      .inj_ecc      (trk_inj),
-      .inj_done     (trk_inj_done),
+      .flush        (flush),
+      .gx_valid     (gx_valid),
+      .gx_grp       (gx_grp),
+      .gx_data      (gx_data),
+      .gx_end       (gx_end),
+      .gx_credit    (gx_credit),
+      .gx_done      (gx_done),
+      .gx_rsv_grp   (gx_rsv_grp),
+      .f_clr        (f_clr),
+      .f_launch     (f_launch),
+      .f_pad        (f_pad),
+      .f_row_y      (f_row_y),
+      .f_ngrp_m1    (f_ngrp_m1),
+      .f_int8       (f_int8),
+      .f_n_full     (f_n_full),
+      .f_n_last     (f_n_last),
+      .f_seg_full   (f_seg_full),
+      .f_seg_last   (f_seg_last),
+      .f_chbase     (f_chbase),
+      .f_s_we       (f_s_we),
+      .f_s_grp      (f_s_grp),
+      .f_s_line     (f_s_line),
+      .f_wpos       (f_wpos),
+      .f_cur_started(f_cur_started),
+      .f_wr_line    (f_wr_line),
+      .f_resident   (f_resident),
+      .f_pm_rd_req  (f_pm_rd_req),
+      .f_pm_rd_addr (f_pm_rd_addr),
+      .f_pm_rd_gnt  (f_pm_rd_gnt),
+      .f_pm_rd_valid(f_pm_rd_valid),
+      .f_pm_rd_data (f_pm_rd_data),
+      .f_pm_rd_ue   (f_pm_rd_ue),
+      .f_ent_valid  (f_ent_valid),
+      .f_ent_data   (f_ent_data),
+      .f_ent_pop    (f_ent_pop),
+      .f_done       (f_done),
+      .f_idle       (f_idle),
+      .f_zero_skip  (f_zero_skip),
+      .f_stall      (f_stall),
+      .px_valid     (px_valid),
+      .px_ready     (px_ready),
+      .px_pix       (px_pix),
+      .px_value     (px_value),
+      .px_chan      (px_chan),
+      .px_row       (px_row),
+      .px_col       (px_col),
+      .px_eoc       (px_eoc),
+      .px_eos       (px_eos),
+      .alloc_idle   (alloc_idle),
+      .idp_pass_done(idp_pass_done),
+      .trk_resident (trk_resident),
+      .inp_idle     (inp_idle),
+      .pm_ce_ev     (pm_ce_ev),
+      .pm_ue_ev     (pm_ue_ev),
+      .pm_err_addr  (pm_err_addr),
+      .trk_ce_ev    (trk_ce_ev),
+      .trk_ue_ev    (trk_ue_ev),
+      .trk_err_addr (trk_err_addr),
+      .fmt_ev       (fmt_ev),
+      .fmt_addr     (fmt_addr),
+      .ovf_ev       (ovf_ev),
+      .ovf_addr     (ovf_addr),
+      .inj_ecc_pm   (inj_ecc_pm),
+      .inj_done_pm  (inj_done_pm),
+      .inj_ecc_trk  (inj_ecc_trk),
+      .inj_done_trk (inj_done_trk),
+      .inj_once     (inj_once),
+      .stall_input  (stall_input),
+      .zero_skip    (zero_skip),
+      .inp_progress (inp_progress),
       .scan_en      (scan_en),
       .mbist_en     (mbist_en),
       .mbist_id     (mbist_id),
       .mbist_addr   (mbist_addr),
       .mbist_we     (mbist_we),
       .mbist_wdata  (mbist_wdata),
-      .mbist_rdata  (trk_mbist_rdata)
+      .mbist_rdata  (mbist_rdata)
   );
 
-  lsn_idp u_idp (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .flush            (flush),
-      .layer_cfg        (layer_cfg),
-      .pass_cfg         (pass_cfg),
-      .pass_start       (pass_start),
-      .wr_row           (wr_row),
-      .wr_grp           (wr_grp),
-      .wr_line          (wr_line),
-      .resident         (pass_cfg[PC_RESID]),
-      .keep_row         (keep_row),
-      .stripe_bot_row   (stripe_bot_row),
-      .trk_rd_valid     (trk_rd_valid),
-      .trk_rd_ready     (trk_rd_ready),
-      .trk_rd_row       (trk_rd_row),
-      .trk_rd_grp       (trk_rd_grp),
-      .trk_rd_resp_valid(trk_rd_resp_valid),
-      .trk_rd_resp_line (trk_rd_resp_line),
-      .pm_rd_req        (pm_rd_req),
-      .pm_rd_gnt        (pm_rd_gnt),
-      .pm_rd_addr       (pm_rd_addr),
-      .pm_rd_valid      (pm_rd_valid),
-      .pm_rd_data       (pm_rd_data),
-      .pm_rd_ue         (pm_rd_ue),
-      .px_valid         (px_valid),
-      .px_ready         (px_ready),
-      .px_pix           (px_pix),
-      .px_value         (px_value),
-      .px_chan          (px_chan),
-      .px_row           (px_row),
-      .px_col           (px_col),
-      .px_eoc           (px_eoc),
-      .px_eos           (px_eos),
-      .idp_pass_done    (idp_done),
-      .idp_idle         (idp_idle),
-      .zero_skip        (idp_zero_skip),
-      .stall_input      (idp_stall_input)
-  );
+  // ------------------------------------------------------------------ row-FSM partitions
+  genvar gi;
+  generate
+    for (gi = 0; gi < NFSM; gi = gi + 1) begin : g_fsm
+      lsn_part_rowfsm #(
+          .LA_W(LA_W),
+          .NGRP(LSN_MAX_GROUPS)
+      ) u_part_rowfsm (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .clr        (f_clr[gi]),
+          .launch     (f_launch[gi]),
+          .pad        (f_pad[gi]),
+          .row_y      (f_row_y[gi*10+:10]),
+          .ngrp_m1    (f_ngrp_m1),
+          .int8       (f_int8),
+          .n_full     (f_n_full),
+          .n_last     (f_n_last),
+          .seg_full   (f_seg_full),
+          .seg_last   (f_seg_last),
+          .chbase     (f_chbase),
+          .s_we       (f_s_we[gi]),
+          .s_grp      (f_s_grp),
+          .s_line     (f_s_line),
+          .wpos       (f_wpos),
+          .cur_started(f_cur_started),
+          .wr_line    (f_wr_line),
+          .resident   (f_resident),
+          .pm_rd_req  (f_pm_rd_req[gi]),
+          .pm_rd_addr (f_pm_rd_addr[gi*LA_W+:LA_W]),
+          .pm_rd_gnt  (f_pm_rd_gnt[gi]),
+          .pm_rd_valid(f_pm_rd_valid[gi]),
+          .pm_rd_data (f_pm_rd_data[gi*128+:128]),
+          .pm_rd_ue   (f_pm_rd_ue[gi]),
+          .ent_valid  (f_ent_valid[gi]),
+          .ent_data   (f_ent_data[gi*ENT_W+:ENT_W]),
+          .ent_pop    (f_ent_pop[gi]),
+          .done       (f_done[gi]),
+          .idle       (f_idle[gi]),
+          .zero_skip  (f_zero_skip[gi]),
+          .stall_input(f_stall[gi])
+      );
+    end
+  endgenerate
 
-  // ------------------------------------------------------------------ allocator and lane sender
-  wire [   C-1:0] sl_valid;
-  wire [   C-1:0] sl_pop;
-  wire [C*EW-1:0] sl_entry;
-  wire            alloc_idle;
-  wire            lane_tx_idle;
-
-  lsn_alloc #(
+  // ------------------------------------------------------------------ allocator partition
+  lsn_part_alloc #(
       .LCW(LCW),
       .C  (C),
       .EW (EW)
-  ) u_alloc (
+  ) u_part_alloc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (flush),
       .layer_cfg (layer_cfg),
+      .flush     (flush),
       .px_valid  (px_valid),
       .px_ready  (px_ready),
       .px_pix    (px_pix),
@@ -399,118 +289,10 @@ module lsn_part_input #(
       .px_col    (px_col),
       .px_eoc    (px_eoc),
       .px_eos    (px_eos),
-      .sl_valid  (sl_valid),
-      .sl_pop    (sl_pop),
-      .sl_entry  (sl_entry),
+      .lx_valid  (lx_valid),
+      .lx_entry  (lx_entry),
+      .lx_credit (lx_credit),
       .alloc_idle(alloc_idle)
   );
-
-  lsn_bnd_lane_tx #(
-      .C    (C),
-      .EW   (EW),
-      .DEPTH(LSN_BND_LANE_DEPTH)
-  ) u_lane_tx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clr         (flush),
-      .cluster_log2(layer_cfg[LC_CLOG2+:LC_CLOG2_W]),
-      .sl_valid    (sl_valid),
-      .sl_entry    (sl_entry),
-      .sl_pop      (sl_pop),
-      .lx_valid    (lx_valid),
-      .lx_entry    (lx_entry),
-      .lx_credit   (lx_credit),
-      .tx_idle     (lane_tx_idle)
-  );
-
-  // ------------------------------------------------------------------ output register
-  // One flop per status level, event, performance bit and the MBIST read
-  // data, so that nothing but a flop drives a port (partitions page). The
-  // input side is done with a pass when the IDP manager has decoded every
-  // stripe and the unpacker has written the whole map: with floor pooling the
-  // last input rows are never decoded, yet the next pass must not start (nor
-  // seq read trk_resident) while they are still being written.
-  reg                 pass_done_q;
-  reg                 resident_q;
-  reg                 idle_q;
-  reg                 pm_ce_q;
-  reg                 pm_ue_q;
-  reg  [ PM_EA_W-1:0] pm_addr_q;
-  reg                 trk_ce_q;
-  reg                 trk_ue_q;
-  reg  [TRK_EA_W-1:0] trk_addr_q;
-  reg                 fmt_q;
-  reg  [      AW-1:0] fmt_addr_q;
-  reg                 ovf_q;
-  reg  [      AW-1:0] ovf_addr_q;
-  reg                 stall_q;
-  reg                 zero_skip_q;
-  reg                 progress_q;
-  reg  [       143:0] mbist_rdata_q;
-
-  wire                idle_d = unp_idle && idp_idle && alloc_idle && grp_rx_idle && lane_tx_idle;
-  wire                progress_d = (px_valid && px_ready) || (in_valid && in_ready);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_done_q   <= 1'b0;
-      resident_q    <= 1'b0;
-      idle_q        <= 1'b1;
-      pm_ce_q       <= 1'b0;
-      pm_ue_q       <= 1'b0;
-      trk_ce_q      <= 1'b0;
-      trk_ue_q      <= 1'b0;
-      fmt_q         <= 1'b0;
-      ovf_q         <= 1'b0;
-      stall_q       <= 1'b0;
-      zero_skip_q   <= 1'b0;
-      progress_q    <= 1'b0;
-      mbist_rdata_q <= 144'd0;
-    end else begin
-      pass_done_q   <= idp_done && unp_pass_done;
-      resident_q    <= trk_resident_u;
-      idle_q        <= idle_d;
-      pm_ce_q       <= pm_ce;
-      pm_ue_q       <= pm_ue;
-      trk_ce_q      <= trk_ce;
-      trk_ue_q      <= trk_ue;
-      fmt_q         <= unp_fmt_ev;
-      ovf_q         <= unp_ovf_ev;
-      stall_q       <= idp_stall_input || unp_stall_space;
-      zero_skip_q   <= idp_zero_skip;
-      progress_q    <= progress_d;
-      mbist_rdata_q <= pm_mbist_rdata | trk_mbist_rdata;
-    end
-  end
-
-  // Event addresses, valid with their event. The pixel-memory and tracker
-  // addresses are RAM word addresses: only their low bits cross (the host
-  // side zero-extends them), so that no port bit is a constant.
-  wire unused_ea_bits = ^{pm_addr[AW-1:PM_EA_W], trk_addr[AW-1:TRK_EA_W]};
-
-  always @(posedge clk) begin
-    if (pm_ce || pm_ue) pm_addr_q <= pm_addr[PM_EA_W-1:0];
-    if (trk_ce || trk_ue) trk_addr_q <= trk_addr[TRK_EA_W-1:0];
-    if (unp_fmt_ev) fmt_addr_q <= unp_fmt_addr;
-    if (unp_ovf_ev) ovf_addr_q <= unp_ovf_addr;
-  end
-
-  assign idp_pass_done = pass_done_q;
-  assign trk_resident  = resident_q;
-  assign inp_idle      = idle_q;
-  assign pm_ce_ev      = pm_ce_q;
-  assign pm_ue_ev      = pm_ue_q;
-  assign pm_err_addr   = pm_addr_q;
-  assign trk_ce_ev     = trk_ce_q;
-  assign trk_ue_ev     = trk_ue_q;
-  assign trk_err_addr  = trk_addr_q;
-  assign fmt_ev        = fmt_q;
-  assign fmt_addr      = fmt_addr_q;
-  assign ovf_ev        = ovf_q;
-  assign ovf_addr      = ovf_addr_q;
-  assign stall_input   = stall_q;
-  assign zero_skip     = zero_skip_q;
-  assign inp_progress  = progress_q;
-  assign mbist_rdata   = mbist_rdata_q;
 
 endmodule

@@ -4,6 +4,9 @@ rtl/top/lsn_host_side.v
 rtl/top/lsn_host_mbist.v
 rtl/top/lsn_host_collect.v
 rtl/top/lsn_part_host.v
+rtl/top/lsn_part_pmem.v
+rtl/top/lsn_part_rowfsm.v
+rtl/top/lsn_part_alloc.v
 rtl/top/lsn_part_input.v
 rtl/top/lsn_part_sctl.v
 rtl/top/lsn_part_macgrp.v
