@@ -5,8 +5,10 @@ Unit 6 (``rtl/idp``): ``lsn_idp`` decodes the compressed rows that the stream
 unpacker wrote into the pixel memory and sends the non-zero pixels of one
 stripe column by column on the pixel bus. Reference: NullHop paper, section
 III-B (row FSMs per vertical stripe, row-start pointers, find of the next
-non-zero position, zero padding at the borders). Files: ``lsn_idp.v`` (top:
-setup, stripes, row-start lookups, writer position), ``lsn_idp_rowfsm.v``
+non-zero position, zero padding at the borders). Files: ``lsn_idp.v`` (the
+unit: the control, the eight row FSMs, their pixel FIFOs and the merge,
+connected directly), ``lsn_idp_ctl.v`` (control: setup, stripes, row-start
+lookups, writer position, pass done), ``lsn_idp_rowfsm.v``
 (one row FSM: state, row starts, lane roles, writer relations, credits),
 ``lsn_idp_lahead.v`` (the look-ahead of a fetch lane),
 ``lsn_idp_fetch.v`` (one fetch lane of a row FSM: request rules, look-ahead,
@@ -18,6 +20,32 @@ of a row FSM: cursors, find state, one action per cycle),
 group's cursor), ``lsn_idp_find2.v`` (the two lowest set bits of an eligible
 mask), ``lsn_idp_coord.v`` (channel pipeline), ``lsn_idp_merge.v`` (column
 merge).
+
+The input-side partitions (partitions page, Input side) compose the same
+modules across partition boundaries: ``lsn_idp_ctl`` with ``FSM_LAT`` = 1
+and the pixel FIFOs and merge in one partition, each row FSM in a partition
+of its own. ``lsn_idp`` is the unit as this page describes it
+(``FSM_LAT`` = 0); the partitions page gives the latencies the boundary adds.
+
+Control and row FSMs (``lsn_idp_ctl``). The control drives every row FSM
+input: per FSM ``clr`` (flush or pass start), ``launch`` (the used FSMs
+only), ``s_we`` (its row start), ``pad`` and ``row_y``; shared ``s_grp``,
+``s_line``, the registered writer position, ``cur_started``, ``wr_line``,
+``resident``, the layer constants and the channel bases. It takes each
+FSM's ``done``, ``idle``, ``zero_skip`` and ``stall_input``. With
+``FSM_LAT`` = 0 these are the control's own wires and flops, as in the
+description below; with ``FSM_LAT`` = 1 every output to the FSMs is a flop
+(clr, launch and s_we one copy per FSM), the control ignores the FSMs'
+``done`` in the first two cycles of a stripe's run state (until the launch
+has reached the FSMs and their state has come back), and it clears the
+pixel FIFOs (``fifo_clr``) in the cycle of ``clr`` and the next one.
+
+Pixel FIFO credits. The pixel FIFO of a row FSM (``PXD`` entries) is outside
+``lsn_idp_rowfsm``: the FSM writes it from its stage S3 register
+(``ent_valid``, ``ent_data``, a flop) and receives one ``ent_pop`` pulse
+per entry taken. Its occupancy counter (entries sent and not returned) is
+the ``ent_count`` of the credit rule below; a pop seen later than it
+happened only makes the count err on the full side.
 
 Interfaces
 ----------

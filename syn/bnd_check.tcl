@@ -8,7 +8,7 @@
 # an input fed through, an undriven bit and any logic cell fail alike.
 set cfg $::env(LSN_CFG)
 set dir $::env(LSN_BND_DIR)
-set tops {lsn_part_host lsn_part_input lsn_part_pmem lsn_part_rowfsm lsn_part_alloc
+set tops {lsn_part_host lsn_part_input lsn_part_unpack lsn_part_pmem lsn_part_rowfsm lsn_part_alloc
   lsn_part_slice lsn_part_sctl lsn_part_macgrp lsn_part_pre}
 if {[info exists ::env(LSN_BND_TOPS)]} {
   set tops $::env(LSN_BND_TOPS)

@@ -11,3 +11,4 @@
 // Partitions page, Input side: pixel memory, row FSMs and allocator.
 localparam integer LSN_BND_FSM_LAT  = 1;  // IDP control <-> row-FSM partitions, cycles each way
 localparam integer LSN_BND_PX_DEPTH = 5;  // pixel FIFO per row FSM in lsn_part_pmem (credits)
+localparam integer LSN_BND_WQ_DEPTH = 6;  // unpacker write queue in lsn_part_pmem (credits)

@@ -1,8 +1,9 @@
 // ----------------------------------------------------------------------------
 // lsn_part_input: the input side (partitions page, Input side). A wrapper
-// with no logic and no layout of its own: one lsn_part_pmem (group-stream
-// receiver, unpack, pixmem, trk, IDP control, pixel FIFOs and merge), the
-// LSN_NFSM row FSMs (lsn_part_rowfsm, one module) and lsn_part_alloc
+// with no logic and no layout of its own: lsn_part_unpack (group-stream
+// receiver, the unpacker's parser and line assembly), lsn_part_pmem (the
+// unpacker's write queue, pixmem, trk, IDP control, pixel FIFOs and merge),
+// the LSN_NFSM row FSMs (lsn_part_rowfsm, one module) and lsn_part_alloc
 // (allocator and lane senders), connected by wires.
 // Latency: every output leaves a flop of one of those partitions; the
 // boundaries between them are described on the partitions page.
@@ -10,7 +11,7 @@
 // one-cycle pulses with their address; status levels are levels.
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
 // and flush are this side's copies, LSN_BND_CTL_LAT after seq's; each copy
-// flop fans out to lsn_part_pmem and lsn_part_alloc.
+// flop fans out to lsn_part_unpack, lsn_part_pmem and lsn_part_alloc.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_input #(
@@ -131,98 +132,157 @@ module lsn_part_input #(
   wire                  px_eoc;
   wire                  px_eos;
   wire                  alloc_idle;
+  wire                  wq_valid;
+  wire [    LA_W+141:0] wq_data;
+  wire                  wq_credit;
+  wire                  wq_err;
+  wire                  trk_wr_valid;
+  wire [           8:0] trk_wr_row;
+  wire [           2:0] trk_wr_grp;
+  wire [      LA_W-1:0] trk_wr_line;
+  wire                  wr_wrap_ev;
+  wire [      LA_W-1:0] tail_line;
+  wire                  tail_stable;
+  wire [           9:0] stripe_bot_row;
+  wire                  unp_idle;
+  wire                  unp_stall;
+  wire                  unp_progress;
+
+  // ------------------------------------------------------------------ unpacker partition
+  lsn_part_unpack #(
+      .LCW   (LCW),
+      .PCW   (PCW),
+      .AXI_DW(AXI_DW),
+      .LA_W  (LA_W)
+  ) u_part_unpack (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .layer_cfg     (layer_cfg),
+      .pass_cfg      (pass_cfg),
+      .pass_start    (pass_start),
+      .flush         (flush),
+      .gx_valid      (gx_valid),
+      .gx_grp        (gx_grp),
+      .gx_data       (gx_data),
+      .gx_end        (gx_end),
+      .gx_credit     (gx_credit),
+      .gx_done       (gx_done),
+      .gx_rsv_grp    (gx_rsv_grp),
+      .wq_valid      (wq_valid),
+      .wq_data       (wq_data),
+      .wq_credit     (wq_credit),
+      .wq_err        (wq_err),
+      .trk_wr_valid  (trk_wr_valid),
+      .trk_wr_row    (trk_wr_row),
+      .trk_wr_grp    (trk_wr_grp),
+      .trk_wr_line   (trk_wr_line),
+      .wr_wrap_ev    (wr_wrap_ev),
+      .tail_line     (tail_line),
+      .tail_stable   (tail_stable),
+      .stripe_bot_row(stripe_bot_row),
+      .unp_idle      (unp_idle),
+      .fmt_ev        (fmt_ev),
+      .fmt_addr      (fmt_addr),
+      .ovf_ev        (ovf_ev),
+      .ovf_addr      (ovf_addr),
+      .stall_space   (unp_stall),
+      .in_progress   (unp_progress)
+  );
 
   // ------------------------------------------------------------------ pixel-memory partition
   lsn_part_pmem #(
       .LCW     (LCW),
       .PCW     (PCW),
-      .AXI_DW  (AXI_DW),
       .NFSM    (NFSM),
       .PM_EA_W (PM_EA_W),
       .TRK_EA_W(TRK_EA_W)
   ) u_part_pmem (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .layer_cfg    (layer_cfg),
-      .pass_cfg     (pass_cfg),
-      .pass_start   (pass_start),
-      .flush        (flush),
-      .gx_valid     (gx_valid),
-      .gx_grp       (gx_grp),
-      .gx_data      (gx_data),
-      .gx_end       (gx_end),
-      .gx_credit    (gx_credit),
-      .gx_done      (gx_done),
-      .gx_rsv_grp   (gx_rsv_grp),
-      .f_clr        (f_clr),
-      .f_launch     (f_launch),
-      .f_pad        (f_pad),
-      .f_row_y      (f_row_y),
-      .f_ngrp_m1    (f_ngrp_m1),
-      .f_int8       (f_int8),
-      .f_n_full     (f_n_full),
-      .f_n_last     (f_n_last),
-      .f_seg_full   (f_seg_full),
-      .f_seg_last   (f_seg_last),
-      .f_chbase     (f_chbase),
-      .f_s_we       (f_s_we),
-      .f_s_grp      (f_s_grp),
-      .f_s_line     (f_s_line),
-      .f_wpos       (f_wpos),
-      .f_cur_started(f_cur_started),
-      .f_wr_line    (f_wr_line),
-      .f_resident   (f_resident),
-      .f_pm_rd_req  (f_pm_rd_req),
-      .f_pm_rd_addr (f_pm_rd_addr),
-      .f_pm_rd_gnt  (f_pm_rd_gnt),
-      .f_pm_rd_valid(f_pm_rd_valid),
-      .f_pm_rd_data (f_pm_rd_data),
-      .f_pm_rd_ue   (f_pm_rd_ue),
-      .f_ent_valid  (f_ent_valid),
-      .f_ent_data   (f_ent_data),
-      .f_ent_pop    (f_ent_pop),
-      .f_done       (f_done),
-      .f_idle       (f_idle),
-      .f_zero_skip  (f_zero_skip),
-      .f_stall      (f_stall),
-      .px_valid     (px_valid),
-      .px_ready     (px_ready),
-      .px_pix       (px_pix),
-      .px_value     (px_value),
-      .px_chan      (px_chan),
-      .px_row       (px_row),
-      .px_col       (px_col),
-      .px_eoc       (px_eoc),
-      .px_eos       (px_eos),
-      .alloc_idle   (alloc_idle),
-      .idp_pass_done(idp_pass_done),
-      .trk_resident (trk_resident),
-      .inp_idle     (inp_idle),
-      .pm_ce_ev     (pm_ce_ev),
-      .pm_ue_ev     (pm_ue_ev),
-      .pm_err_addr  (pm_err_addr),
-      .trk_ce_ev    (trk_ce_ev),
-      .trk_ue_ev    (trk_ue_ev),
-      .trk_err_addr (trk_err_addr),
-      .fmt_ev       (fmt_ev),
-      .fmt_addr     (fmt_addr),
-      .ovf_ev       (ovf_ev),
-      .ovf_addr     (ovf_addr),
-      .inj_ecc_pm   (inj_ecc_pm),
-      .inj_done_pm  (inj_done_pm),
-      .inj_ecc_trk  (inj_ecc_trk),
-      .inj_done_trk (inj_done_trk),
-      .inj_once     (inj_once),
-      .stall_input  (stall_input),
-      .zero_skip    (zero_skip),
-      .inp_progress (inp_progress),
-      .scan_en      (scan_en),
-      .mbist_en     (mbist_en),
-      .mbist_id     (mbist_id),
-      .mbist_addr   (mbist_addr),
-      .mbist_we     (mbist_we),
-      .mbist_wdata  (mbist_wdata),
-      .mbist_rdata  (mbist_rdata)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .layer_cfg     (layer_cfg),
+      .pass_cfg      (pass_cfg),
+      .pass_start    (pass_start),
+      .flush         (flush),
+      .wq_valid      (wq_valid),
+      .wq_data       (wq_data),
+      .wq_credit     (wq_credit),
+      .wq_err        (wq_err),
+      .trk_wr_valid  (trk_wr_valid),
+      .trk_wr_row    (trk_wr_row),
+      .trk_wr_grp    (trk_wr_grp),
+      .trk_wr_line   (trk_wr_line),
+      .wr_wrap_ev    (wr_wrap_ev),
+      .tail_line     (tail_line),
+      .tail_stable   (tail_stable),
+      .stripe_bot_row(stripe_bot_row),
+      .unp_idle      (unp_idle),
+      .unp_stall     (unp_stall),
+      .unp_progress  (unp_progress),
+      .f_clr         (f_clr),
+      .f_launch      (f_launch),
+      .f_pad         (f_pad),
+      .f_row_y       (f_row_y),
+      .f_ngrp_m1     (f_ngrp_m1),
+      .f_int8        (f_int8),
+      .f_n_full      (f_n_full),
+      .f_n_last      (f_n_last),
+      .f_seg_full    (f_seg_full),
+      .f_seg_last    (f_seg_last),
+      .f_chbase      (f_chbase),
+      .f_s_we        (f_s_we),
+      .f_s_grp       (f_s_grp),
+      .f_s_line      (f_s_line),
+      .f_wpos        (f_wpos),
+      .f_cur_started (f_cur_started),
+      .f_wr_line     (f_wr_line),
+      .f_resident    (f_resident),
+      .f_pm_rd_req   (f_pm_rd_req),
+      .f_pm_rd_addr  (f_pm_rd_addr),
+      .f_pm_rd_gnt   (f_pm_rd_gnt),
+      .f_pm_rd_valid (f_pm_rd_valid),
+      .f_pm_rd_data  (f_pm_rd_data),
+      .f_pm_rd_ue    (f_pm_rd_ue),
+      .f_ent_valid   (f_ent_valid),
+      .f_ent_data    (f_ent_data),
+      .f_ent_pop     (f_ent_pop),
+      .f_done        (f_done),
+      .f_idle        (f_idle),
+      .f_zero_skip   (f_zero_skip),
+      .f_stall       (f_stall),
+      .px_valid      (px_valid),
+      .px_ready      (px_ready),
+      .px_pix        (px_pix),
+      .px_value      (px_value),
+      .px_chan       (px_chan),
+      .px_row        (px_row),
+      .px_col        (px_col),
+      .px_eoc        (px_eoc),
+      .px_eos        (px_eos),
+      .alloc_idle    (alloc_idle),
+      .idp_pass_done (idp_pass_done),
+      .trk_resident  (trk_resident),
+      .inp_idle      (inp_idle),
+      .pm_ce_ev      (pm_ce_ev),
+      .pm_ue_ev      (pm_ue_ev),
+      .pm_err_addr   (pm_err_addr),
+      .trk_ce_ev     (trk_ce_ev),
+      .trk_ue_ev     (trk_ue_ev),
+      .trk_err_addr  (trk_err_addr),
+      .inj_ecc_pm    (inj_ecc_pm),
+      .inj_done_pm   (inj_done_pm),
+      .inj_ecc_trk   (inj_ecc_trk),
+      .inj_done_trk  (inj_done_trk),
+      .inj_once      (inj_once),
+      .stall_input   (stall_input),
+      .zero_skip     (zero_skip),
+      .inp_progress  (inp_progress),
+      .scan_en       (scan_en),
+      .mbist_en      (mbist_en),
+      .mbist_id      (mbist_id),
+      .mbist_addr    (mbist_addr),
+      .mbist_we      (mbist_we),
+      .mbist_wdata   (mbist_wdata),
+      .mbist_rdata   (mbist_rdata)
   );
 
   // ------------------------------------------------------------------ row-FSM partitions

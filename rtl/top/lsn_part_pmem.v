@@ -2,17 +2,18 @@
 // lsn_part_pmem: the input side's pixel-memory partition (partitions page,
 // Input side).
 //
-// Stream unpacker -> pixel memory <- IDP control <-> input tracker; the
-// group-stream receiver (lsn_bnd_grp_rx) before the unpacker; the pixel
-// FIFOs of the eight row FSMs (lsn_part_rowfsm) and the merge onto the pixel
-// bus to lsn_part_alloc; the injection filters (lsn_bnd_inj) of the pixel
-// memory and the tracker.
-// Latency: every output to another partition leaves a flop: the link cells'
-// own, the IDP control's copies to the row FSMs, the registered grants,
+// The unpacker's write queue and writer position (lsn_unpack_wq, fed by
+// lsn_part_unpack) -> pixel memory <- IDP control <-> input tracker; the
+// pixel FIFOs of the eight row FSMs (lsn_part_rowfsm) and the merge onto the
+// pixel bus to lsn_part_alloc; the injection filters (lsn_bnd_inj) of the
+// pixel memory and the tracker.
+// Latency: every output to another partition leaves a flop: the queue's
+// credit flop, the tracker's and the IDP control's own flops (free space),
+// the IDP control's copies to the row FSMs, the registered grants,
 // answers and pixel-FIFO pops to the row FSMs, the merge's skid buffer, one
 // output register for the status levels, events, performance bits and MBIST
 // read data, and the injection filters' done flops.
-// Handshakes: group link on credits; row-FSM reads req/gnt, the grant seen
+// Handshakes: queue entries on credits; row-FSM reads req/gnt, the grant seen
 // one cycle late (the request is masked in the cycle after its grant); the
 // pixel FIFOs on credits; pixel bus valid/ready; events one-cycle pulses.
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
@@ -22,7 +23,6 @@
 module lsn_part_pmem #(
     parameter integer LCW      = 409,                                     // LC_W of lsn_defs.vh
     parameter integer PCW      = 140,                                     // PC_W of lsn_defs.vh
-    parameter integer AXI_DW   = `LSN_AXI_DW,
     parameter integer NFSM     = 8,                                       // LSN_NFSM of lsn_defs.vh
     // event address bits that cross the boundary (the rest are zero)
     parameter integer PM_EA_W  = $clog2(`LSN_PM_LINES),
@@ -35,14 +35,22 @@ module lsn_part_pmem #(
     input  wire [         PCW-1:0] pass_cfg,
     input  wire                    pass_start,
     input  wire                    flush,
-    // group link from the host side
-    input  wire                    gx_valid,
-    input  wire [             2:0] gx_grp,
-    input  wire [      AXI_DW-1:0] gx_data,
-    input  wire                    gx_end,
-    output wire [             7:0] gx_credit,
-    output wire [             7:0] gx_done,
-    output wire [             2:0] gx_rsv_grp,
+    // unpacker (lsn_part_unpack): write-queue link, tracker writes, free space
+    input  wire                    wq_valid,
+    input  wire [   PM_EA_W+141:0] wq_data,         // {last, row, grp, addr, line}
+    output wire                    wq_credit,       // flop: a line of the queue is written
+    input  wire                    wq_err,          // the queue is dropped (format error)
+    input  wire                    trk_wr_valid,
+    input  wire [             8:0] trk_wr_row,
+    input  wire [             2:0] trk_wr_grp,
+    input  wire [     PM_EA_W-1:0] trk_wr_line,
+    input  wire                    wr_wrap_ev,
+    output wire [     PM_EA_W-1:0] tail_line,       // tracker flop
+    output wire                    tail_stable,     // tracker flop
+    output wire [             9:0] stripe_bot_row,  // IDP control flop
+    input  wire                    unp_idle,        // lsn_part_unpack's idle flop
+    input  wire                    unp_stall,       // its stall_space flop
+    input  wire                    unp_progress,    // its in_progress flop
     // row FSMs (lsn_part_rowfsm): control, from flops
     output wire [        NFSM-1:0] f_clr,
     output wire [        NFSM-1:0] f_launch,
@@ -65,20 +73,20 @@ module lsn_part_pmem #(
     // row FSMs: pixel-memory read ports
     input  wire [        NFSM-1:0] f_pm_rd_req,
     input  wire [NFSM*PM_EA_W-1:0] f_pm_rd_addr,
-    output wire [        NFSM-1:0] f_pm_rd_gnt,    // flops: the grant of the last cycle
-    output wire [        NFSM-1:0] f_pm_rd_valid,  // flops
-    output wire [    NFSM*128-1:0] f_pm_rd_data,   // flops
-    output wire [        NFSM-1:0] f_pm_rd_ue,     // flops
+    output wire [        NFSM-1:0] f_pm_rd_gnt,     // flops: the grant of the last cycle
+    output wire [        NFSM-1:0] f_pm_rd_valid,   // flops
+    output wire [    NFSM*128-1:0] f_pm_rd_data,    // flops
+    output wire [        NFSM-1:0] f_pm_rd_ue,      // flops
     // row FSMs: pixel FIFOs and status
     input  wire [        NFSM-1:0] f_ent_valid,
     input  wire [     NFSM*56-1:0] f_ent_data,
-    output wire [        NFSM-1:0] f_ent_pop,      // flops
+    output wire [        NFSM-1:0] f_ent_pop,       // flops
     input  wire [        NFSM-1:0] f_done,
     input  wire [        NFSM-1:0] f_idle,
     input  wire [        NFSM-1:0] f_zero_skip,
     input  wire [        NFSM-1:0] f_stall,
     // pixel bus to lsn_part_alloc
-    output wire                    px_valid,       // merge skid buffer (flops)
+    output wire                    px_valid,        // merge skid buffer (flops)
     input  wire                    px_ready,
     output wire [             3:0] px_pix,
     output wire [        4*16-1:0] px_value,
@@ -87,7 +95,7 @@ module lsn_part_pmem #(
     output wire [             9:0] px_col,
     output wire                    px_eoc,
     output wire                    px_eos,
-    input  wire                    alloc_idle,     // lsn_part_alloc's idle flop
+    input  wire                    alloc_idle,      // lsn_part_alloc's idle flop
     // status levels to seq
     output wire                    idp_pass_done,
     output wire                    trk_resident,
@@ -99,10 +107,6 @@ module lsn_part_pmem #(
     output wire                    trk_ce_ev,
     output wire                    trk_ue_ev,
     output wire [    TRK_EA_W-1:0] trk_err_addr,
-    output wire                    fmt_ev,
-    output wire [            39:0] fmt_addr,
-    output wire                    ovf_ev,
-    output wire [            39:0] ovf_addr,
     // error injection from safety
     input  wire [             1:0] inj_ecc_pm,
     output wire                    inj_done_pm,
@@ -131,49 +135,13 @@ module lsn_part_pmem #(
   localparam integer TRK_ENTRY_W = $clog2(LSN_TRK_ROWS * LSN_MAX_GROUPS);  // tracker entry
 
   generate
-    if (LCW != LC_W || PCW != PC_W || AXI_DW != LSN_AXI_DW || NFSM != LSN_NFSM) begin : g_bad_param
+    if (LCW != LC_W || PCW != PC_W || NFSM != LSN_NFSM) begin : g_bad_param
       $error("lsn_part_pmem: parameters differ from lsn_defs.vh");
     end
     if (PM_EA_W != LSN_PM_LA_W || TRK_EA_W != TRK_ENTRY_W) begin : g_bad_ea
       $error("lsn_part_pmem: event address widths differ from the units'");
     end
-    if (LSN_MAX_GROUPS != 8) begin : g_bad_grp
-      $error("lsn_part_pmem: the group link is built for 8 groups");
-    end
   endgenerate
-
-  // ------------------------------------------------------------------ group-stream receiver
-  wire [       2:0] in_sel;
-  wire              in_valid;
-  wire              in_ready;
-  wire [AXI_DW-1:0] in_data;
-  wire              in_end;
-  wire [       7:0] in_grp_done;
-  wire              grp_rx_idle;
-
-  lsn_bnd_grp_rx #(
-      .DW   (AXI_DW),
-      .NGRP (LSN_MAX_GROUPS),
-      .DEPTH(LSN_BND_GRP_DEPTH)
-  ) u_grp_rx (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clr        (flush),
-      .gx_valid   (gx_valid),
-      .gx_grp     (gx_grp),
-      .gx_data    (gx_data),
-      .gx_end     (gx_end),
-      .gx_credit  (gx_credit),
-      .gx_done    (gx_done),
-      .gx_rsv_grp (gx_rsv_grp),
-      .in_sel     (in_sel),
-      .in_valid   (in_valid),
-      .in_ready   (in_ready),
-      .in_data    (in_data),
-      .in_end     (in_end),
-      .in_grp_done(in_grp_done),
-      .rx_idle    (grp_rx_idle)
-  );
 
   // ------------------------------------------------------------------ injection filters
   wire [1:0] pm_inj;
@@ -213,22 +181,8 @@ module lsn_part_pmem #(
   wire [         9:0] wr_row;
   wire [         2:0] wr_grp;
   wire [    LA_W-1:0] wr_line;
-  wire                wr_wrap_ev;
-  wire                trk_wr_valid;
-  wire [         8:0] trk_wr_row;
-  wire [         2:0] trk_wr_grp;
-  wire [    LA_W-1:0] trk_wr_line;
-  wire [    LA_W-1:0] tail_line;
-  wire                tail_stable;
   wire [         9:0] keep_row;
-  wire [         9:0] stripe_bot_row;
   wire                unp_pass_done;
-  wire                unp_idle;
-  wire                unp_fmt_ev;
-  wire [      AW-1:0] unp_fmt_addr;
-  wire                unp_ovf_ev;
-  wire [      AW-1:0] unp_ovf_addr;
-  wire                unp_stall_space;
   wire                trk_rd_valid;
   wire                trk_rd_ready;
   wire [         8:0] trk_rd_row;
@@ -254,47 +208,49 @@ module lsn_part_pmem #(
   wire                idp_zero_skip;
   wire                idp_stall_input;
 
-  lsn_unpack #(
-      .AXI_DW  (AXI_DW),
-      .PM_LINES(LSN_PM_LINES),
-      .LCW     (LCW),
-      .PCW     (PCW)
-  ) u_unpack (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .flush         (flush),
-      .layer_cfg     (layer_cfg),
-      .pass_cfg      (pass_cfg),
-      .pass_start    (pass_start),
-      .in_sel        (in_sel),
-      .in_valid      (in_valid),
-      .in_ready      (in_ready),
-      .in_data       (in_data),
-      .in_end        (in_end),
-      .in_grp_done   (in_grp_done),
-      .pm_wr_req     (pm_wr_req),
-      .pm_wr_gnt     (pm_wr_gnt),
-      .pm_wr_addr    (pm_wr_addr),
-      .pm_wr_data    (pm_wr_data),
-      .wr_row        (wr_row),
-      .wr_grp        (wr_grp),
-      .wr_line       (wr_line),
-      .wr_wrap_ev    (wr_wrap_ev),
-      .trk_wr_valid  (trk_wr_valid),
-      .trk_wr_row    (trk_wr_row),
-      .trk_wr_grp    (trk_wr_grp),
-      .trk_wr_line   (trk_wr_line),
-      .tail_line     (tail_line),
-      .tail_stable   (tail_stable),
-      .stripe_bot_row(stripe_bot_row),
-      .unp_pass_done (unp_pass_done),
-      .unp_idle      (unp_idle),
-      .fmt_ev        (unp_fmt_ev),
-      .fmt_addr      (unp_fmt_addr),
-      .ovf_ev        (unp_ovf_ev),
-      .ovf_addr      (unp_ovf_addr),
-      .stall_space   (unp_stall_space)
+  // write queue and writer position of the unpacker (its parser and line
+  // assembly are in lsn_part_unpack); a line written returns its credit
+  wire                unp_restart = flush | (pass_start & ~pass_cfg[PC_RESID]);
+  wire                wq_pop;
+  wire                wq_busy;
+  wire                unused_wq_ready;  // the credits keep the queue from overflowing
+  reg                 wq_credit_q;
+
+  lsn_unpack_wq #(
+      .LINES(LSN_PM_LINES),
+      .DEPTH(LSN_BND_WQ_DEPTH),
+      .LCW  (LCW)
+  ) u_unpack_wq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clr         (unp_restart | wq_err),
+      .restart     (unp_restart),
+      .layer_cfg   (layer_cfg),
+      .push        (wq_valid),
+      .push_ready  (unused_wq_ready),
+      .push_data   (wq_data),
+      .trk_wr_valid(trk_wr_valid),
+      .pm_wr_req   (pm_wr_req),
+      .pm_wr_gnt   (pm_wr_gnt),
+      .pm_wr_addr  (pm_wr_addr),
+      .pm_wr_data  (pm_wr_data),
+      .pop         (wq_pop),
+      .wr_row      (wr_row),
+      .wr_grp      (wr_grp),
+      .wr_line     (wr_line),
+      .pass_done   (unp_pass_done),
+      .busy        (wq_busy)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_credit_q <= 1'b0;
+    end else begin
+      wq_credit_q <= wq_pop;
+    end
+  end
+
+  assign wq_credit = wq_credit_q;
 
   lsn_pixmem #(
       .BANKS(LSN_PM_BANKS),
@@ -558,17 +514,13 @@ module lsn_part_pmem #(
   reg                 trk_ce_q;
   reg                 trk_ue_q;
   reg  [TRK_EA_W-1:0] trk_addr_q;
-  reg                 fmt_q;
-  reg  [      AW-1:0] fmt_addr_q;
-  reg                 ovf_q;
-  reg  [      AW-1:0] ovf_addr_q;
   reg                 stall_q;
   reg                 zero_skip_q;
   reg                 progress_q;
   reg  [       143:0] mbist_rdata_q;
 
-  wire                idle_d = unp_idle && idp_idle && alloc_idle && grp_rx_idle;
-  wire                progress_d = (px_valid && px_ready) || (in_valid && in_ready);
+  wire                idle_d = unp_idle && !wq_busy && idp_idle && alloc_idle;
+  wire                progress_d = (px_valid && px_ready) || unp_progress;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -579,8 +531,6 @@ module lsn_part_pmem #(
       pm_ue_q       <= 1'b0;
       trk_ce_q      <= 1'b0;
       trk_ue_q      <= 1'b0;
-      fmt_q         <= 1'b0;
-      ovf_q         <= 1'b0;
       stall_q       <= 1'b0;
       zero_skip_q   <= 1'b0;
       progress_q    <= 1'b0;
@@ -593,9 +543,7 @@ module lsn_part_pmem #(
       pm_ue_q       <= pm_ue;
       trk_ce_q      <= trk_ce;
       trk_ue_q      <= trk_ue;
-      fmt_q         <= unp_fmt_ev;
-      ovf_q         <= unp_ovf_ev;
-      stall_q       <= idp_stall_input || unp_stall_space;
+      stall_q       <= idp_stall_input || unp_stall;
       zero_skip_q   <= idp_zero_skip;
       progress_q    <= progress_d;
       mbist_rdata_q <= pm_mbist_rdata | trk_mbist_rdata;
@@ -610,8 +558,6 @@ module lsn_part_pmem #(
   always @(posedge clk) begin
     if (pm_ce || pm_ue) pm_addr_q <= pm_addr[PM_EA_W-1:0];
     if (trk_ce || trk_ue) trk_addr_q <= trk_addr[TRK_EA_W-1:0];
-    if (unp_fmt_ev) fmt_addr_q <= unp_fmt_addr;
-    if (unp_ovf_ev) ovf_addr_q <= unp_ovf_addr;
   end
 
   assign idp_pass_done = pass_done_q;
@@ -623,10 +569,6 @@ module lsn_part_pmem #(
   assign trk_ce_ev     = trk_ce_q;
   assign trk_ue_ev     = trk_ue_q;
   assign trk_err_addr  = trk_addr_q;
-  assign fmt_ev        = fmt_q;
-  assign fmt_addr      = fmt_addr_q;
-  assign ovf_ev        = ovf_q;
-  assign ovf_addr      = ovf_addr_q;
   assign stall_input   = stall_q;
   assign zero_skip     = zero_skip_q;
   assign inp_progress  = progress_q;

@@ -4,6 +4,7 @@ rtl/top/lsn_host_side.v
 rtl/top/lsn_host_mbist.v
 rtl/top/lsn_host_collect.v
 rtl/top/lsn_part_host.v
+rtl/top/lsn_part_unpack.v
 rtl/top/lsn_part_pmem.v
 rtl/top/lsn_part_rowfsm.v
 rtl/top/lsn_part_alloc.v

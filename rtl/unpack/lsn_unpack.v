@@ -7,7 +7,9 @@
 //           its start line in the input tracker and exports the writer
 //           position. Parser: lsn_unpack_parse (S1 beat register, S2 segment
 //           parse); packer: lsn_unpack_pack (S3 realign, S4 line assembly,
-//           write queue, position, free space).
+//           free space); lsn_unpack_wq (write queue, writer position). The
+//           input side's partitions put the write queue with the pixel
+//           memory (partitions page, Input side).
 // Handshake: in_valid/in_ready on group in_sel; pm_wr_req/pm_wr_gnt; trk
 //           writes without back-pressure. A PC_RESID pass_start is ignored.
 // Latency:  beat taken in cycle n -> line in the write queue at edge n+3.
@@ -79,21 +81,26 @@ module lsn_unpack #(
     end
   endgenerate
 
-  wire             start = pass_start & ~pass_cfg[PC_RESID];
-  wire             restart = flush | start;
-  wire             adv;
-  wire             run;
-  wire             err_state;
-  wire             c_valid;
-  wire [BW*16-1:0] c_words;
-  wire [   PW-1:0] c_off;
-  wire [   EW-1:0] c_end;
-  wire             c_first;
-  wire             c_last;
-  wire [      9:0] c_row;
-  wire [      2:0] c_grp;
-  wire [     39:0] c_addr;
-  wire             pk_busy;
+  wire                          start = pass_start & ~pass_cfg[PC_RESID];
+  wire                          restart = flush | start;
+  wire                          adv;
+  wire                          run;
+  wire                          err_state;
+  wire                          c_valid;
+  wire [             BW*16-1:0] c_words;
+  wire [                PW-1:0] c_off;
+  wire [                EW-1:0] c_end;
+  wire                          c_first;
+  wire                          c_last;
+  wire [                   9:0] c_row;
+  wire [                   2:0] c_grp;
+  wire [                  39:0] c_addr;
+  wire                          pk_busy;
+  wire                          wq_busy;
+  wire                          unused_pop;  // the credit return of the partitioned queue
+  wire                          push;
+  wire                          push_ready;
+  wire [$clog2(PM_LINES)+141:0] push_data;
 
   lsn_unpack_parse #(
       .BW (BW),
@@ -133,7 +140,6 @@ module lsn_unpack #(
       .BW      (BW),
       .LINES   (PM_LINES),
       .OVF_FILT(OVF_FILT),
-      .WQ_DEPTH(WQ_DEPTH),
       .LCW     (LCW)
   ) u_pack (
       .clk           (clk),
@@ -151,13 +157,9 @@ module lsn_unpack #(
       .c_row         (c_row),
       .c_grp         (c_grp),
       .c_addr        (c_addr),
-      .pm_wr_req     (pm_wr_req),
-      .pm_wr_gnt     (pm_wr_gnt),
-      .pm_wr_addr    (pm_wr_addr),
-      .pm_wr_data    (pm_wr_data),
-      .wr_row        (wr_row),
-      .wr_grp        (wr_grp),
-      .wr_line       (wr_line),
+      .push          (push),
+      .push_ready    (push_ready),
+      .push_data     (push_data),
       .wr_wrap_ev    (wr_wrap_ev),
       .trk_wr_valid  (trk_wr_valid),
       .trk_wr_row    (trk_wr_row),
@@ -169,10 +171,35 @@ module lsn_unpack #(
       .ovf_ev        (ovf_ev),
       .ovf_addr      (ovf_addr),
       .stall_space   (stall_space),
-      .pass_done     (unp_pass_done),
       .busy          (pk_busy)
   );
 
-  assign unp_idle = ~run & ~c_valid & ~pk_busy;
+  lsn_unpack_wq #(
+      .LINES(PM_LINES),
+      .DEPTH(WQ_DEPTH),
+      .LCW  (LCW)
+  ) u_wq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clr         (restart | err_state),
+      .restart     (restart),
+      .layer_cfg   (layer_cfg),
+      .push        (push),
+      .push_ready  (push_ready),
+      .push_data   (push_data),
+      .trk_wr_valid(trk_wr_valid),
+      .pm_wr_req   (pm_wr_req),
+      .pm_wr_gnt   (pm_wr_gnt),
+      .pm_wr_addr  (pm_wr_addr),
+      .pm_wr_data  (pm_wr_data),
+      .pop         (unused_pop),
+      .wr_row      (wr_row),
+      .wr_grp      (wr_grp),
+      .wr_line     (wr_line),
+      .pass_done   (unp_pass_done),
+      .busy        (wq_busy)
+  );
+
+  assign unp_idle = ~run & ~c_valid & ~pk_busy & ~wq_busy;
 
 endmodule

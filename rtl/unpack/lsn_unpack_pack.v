@@ -3,13 +3,11 @@
 //
 // Function: S3 shifts the chunk down to word 0 and zeroes the words past it;
 //           S4 rotates it up by the line fill, completes lines (a row end
-//           fills the last line with zeros) into the write queue at the ring
-//           pointer wp, and writes the tracker entry of every pair. The queue
-//           head drives the pixel-memory write port; each grant moves the
-//           writer position (wr_row, wr_grp, wr_line).
-// Handshake: adv (to the parser and S3/S4) comes from flops: queue not full,
-//           ring not full for a line queued now, no second line pending.
-//           pm_wr_req/pm_wr_gnt (req held until gnt except on clr).
+//           fills the last line with zeros) into the write queue
+//           (lsn_unpack_wq) at the ring pointer wp, and writes the tracker
+//           entry of every pair.
+// Handshake: adv (to the parser and S3/S4): queue ready, ring not full for a
+//           line queued now, no second line pending. push with push_ready.
 // Free space: line tail_line-1 is never written. ovf_ev when a line waits for
 //           space with tail_stable high and its row <= stripe_bot_row in
 //           OVF_FILT consecutive cycles.
@@ -18,53 +16,46 @@ module lsn_unpack_pack #(
     parameter integer BW       = 8,              // words per beat
     parameter integer LINES    = `LSN_PM_LINES,
     parameter integer OVF_FILT = 4,
-    parameter integer WQ_DEPTH = 4,
     parameter integer LCW      = 409             // LC_W of lsn_defs.vh
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
+    input  wire                       clk,
+    input  wire                       rst_n,
     // control
-    input  wire                     clr,             // flush, streamed pass start, error
-    input  wire                     restart,         // flush or streamed pass start
+    input  wire                       clr,             // flush, streamed pass start, error
+    input  wire                       restart,         // flush or streamed pass start
     // verilator lint_off UNUSEDSIGNAL
-    input  wire [          LCW-1:0] layer_cfg,
+    input  wire [            LCW-1:0] layer_cfg,
     // verilator lint_on UNUSEDSIGNAL
     // chunk from the parser
-    output wire                     adv,
-    input  wire                     c_valid,
-    input  wire [        BW*16-1:0] c_words,
-    input  wire [   $clog2(BW)-1:0] c_off,
-    input  wire [ $clog2(BW+1)-1:0] c_end,
-    input  wire                     c_first,
-    input  wire                     c_last,
-    input  wire [              9:0] c_row,
-    input  wire [              2:0] c_grp,
-    input  wire [             39:0] c_addr,
-    // pixel-memory write port
-    output wire                     pm_wr_req,
-    input  wire                     pm_wr_gnt,
-    output wire [$clog2(LINES)-1:0] pm_wr_addr,
-    output wire [            127:0] pm_wr_data,
-    // writer position
-    output wire [              9:0] wr_row,
-    output wire [              2:0] wr_grp,
-    output wire [$clog2(LINES)-1:0] wr_line,
-    output wire                     wr_wrap_ev,
+    output wire                       adv,
+    input  wire                       c_valid,
+    input  wire [          BW*16-1:0] c_words,
+    input  wire [     $clog2(BW)-1:0] c_off,
+    input  wire [   $clog2(BW+1)-1:0] c_end,
+    input  wire                       c_first,
+    input  wire                       c_last,
+    input  wire [                9:0] c_row,
+    input  wire [                2:0] c_grp,
+    input  wire [               39:0] c_addr,
+    // completed lines to the write queue
+    output wire                       push,
+    input  wire                       push_ready,
+    output wire [$clog2(LINES)+141:0] push_data,       // {last, row[10], grp[3], addr, line}
+    output wire                       wr_wrap_ev,      // the ring pointer wrapped
     // row starts
-    output wire                     trk_wr_valid,
-    output wire [              8:0] trk_wr_row,
-    output wire [              2:0] trk_wr_grp,
-    output wire [$clog2(LINES)-1:0] trk_wr_line,
+    output wire                       trk_wr_valid,
+    output wire [                8:0] trk_wr_row,
+    output wire [                2:0] trk_wr_grp,
+    output wire [  $clog2(LINES)-1:0] trk_wr_line,
     // free space
-    input  wire [$clog2(LINES)-1:0] tail_line,
-    input  wire                     tail_stable,
-    input  wire [              9:0] stripe_bot_row,
+    input  wire [  $clog2(LINES)-1:0] tail_line,
+    input  wire                       tail_stable,
+    input  wire [                9:0] stripe_bot_row,
     // status
-    output wire                     ovf_ev,
-    output wire [             39:0] ovf_addr,
-    output wire                     stall_space,
-    output wire                     pass_done,
-    output wire                     busy
+    output wire                       ovf_ev,
+    output wire [               39:0] ovf_addr,
+    output wire                       stall_space,
+    output wire                       busy
 );
   `include "lsn_defs.vh"
 
@@ -72,7 +63,6 @@ module lsn_unpack_pack #(
   localparam integer EW = $clog2(BW + 1);
   localparam integer LW = LSN_LINE_WORDS;  // 8 words per line
   localparam integer LINE_W = LSN_LINE_W;
-  localparam integer QW = 1 + 10 + 3 + LA_W + LINE_W;  // {last, row, grp, addr, data}
   localparam integer CNT_W = 3;  // OVF_FILT counter
 
   generate
@@ -85,16 +75,11 @@ module lsn_unpack_pack #(
     if (OVF_FILT < 2 || OVF_FILT > 7) begin : g_bad_filt
       $error("lsn_unpack_pack: OVF_FILT must be from 2 to 7");
     end
-    if (WQ_DEPTH < 2) begin : g_bad_wq
-      $error("lsn_unpack_pack: WQ_DEPTH must be at least 2");
-    end
     if ((1 << LA_W) != LINES) begin : g_bad_lines
       $error("lsn_unpack_pack: LINES must be a power of two");
     end
   endgenerate
 
-  wire    [      9:0] h_m1 = layer_cfg[LC_H_M1+:LC_H_M1_W];
-  wire    [      2:0] ngrp_m1 = layer_cfg[LC_NGRP_M1+:LC_NGRP_M1_W];
 
   // ---------------------------------------------------------------- S3: shift down, mask
   reg                 s3_v_q;
@@ -168,12 +153,12 @@ module lsn_unpack_pack #(
   wire              fs_ge8 = fsum[3];
   wire              s3_emit = s3_v_q & (fs_ge8 | s3_last_q);
   wire              need = fpend_q | s3_emit;  // a line is to be queued
-  wire              q_ready;
+  wire              q_ready = push_ready;
   wire              ring_full = ((wp_q + 1'b1) == tail_line);
   wire              can_q = q_ready & ~ring_full;
-  wire              push = need & can_q;
+  assign push = need & can_q;
 
-  assign adv = ~clr & ~fpend_q & (~s3_emit | can_q);
+  assign adv  = ~clr & ~fpend_q & (~s3_emit | can_q);
 
   wire              s4_take = adv & s3_v_q;  // S4 consumes the S3 chunk
 
@@ -244,97 +229,23 @@ module lsn_unpack_pack #(
 
   // ---------------------------------------------------------------- tracker write
   assign trk_wr_valid = s4_take & s3_first_q;
-  assign trk_wr_row   = s3_row_q[8:0];
-  assign trk_wr_grp   = s3_grp_q;
-  assign trk_wr_line  = wp_q;
+  assign trk_wr_row = s3_row_q[8:0];
+  assign trk_wr_grp = s3_grp_q;
+  assign trk_wr_line = wp_q;
 
-  // ---------------------------------------------------------------- write queue
-  wire                      q_v;
-  wire [            QW-1:0] q_head;
-  // the fill level is not needed: q_ready is the queue's not-full flag
-  // verilator lint_off UNUSEDSIGNAL
-  wire [$clog2(WQ_DEPTH):0] q_count;
-  // verilator lint_on UNUSEDSIGNAL
+  // ---------------------------------------------------------------- write queue entry
+  assign push_data = {q_last, q_row, q_grp, wp_q, q_line};
 
-  lsn_sync_fifo #(
-      .WIDTH(QW),
-      .DEPTH(WQ_DEPTH)
-  ) u_wq (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .clr     (clr),
-      .wr_valid(push),
-      .wr_ready(q_ready),
-      .wr_data ({q_last, q_row, q_grp, wp_q, q_line}),
-      .rd_valid(q_v),
-      .rd_ready(pm_wr_gnt),
-      .rd_data (q_head),
-      .count   (q_count)
-  );
-
-  assign pm_wr_req  = q_v;
-  assign pm_wr_data = q_head[LINE_W-1:0];
-  assign pm_wr_addr = q_head[LINE_W+:LA_W];
-
-  wire [     2:0] h_grp = q_head[LINE_W+LA_W+:3];
-  wire [     9:0] h_row = q_head[LINE_W+LA_W+3+:10];
-  wire            h_last = q_head[QW-1];
-  wire            pop = q_v & pm_wr_gnt;
-
-  // ---------------------------------------------------------------- writer position
-  // The position moves to the next pair only once that pair's tracker entry
-  // is written (trk_cnt counts entries written for the current pair and
-  // later ones), so the idp never looks up a start that is not there yet.
-  reg  [LA_W-1:0] wl_q;
-  reg  [     9:0] wrow_q;
-  reg  [     2:0] wgrp_q;
-  reg  [     4:0] trk_cnt_q;
-  reg             pend_q;  // the current pair is complete, next entry not written
-  reg             done_q;
-  reg             wrap_q;
-
-  wire            map_last = pop & h_last & (h_row == h_m1) & (h_grp == ngrp_m1);
-  wire            want_mv = (pop & h_last & ~map_last) | pend_q;
-  wire [     4:0] cnt_tmp = trk_cnt_q + {4'd0, trk_wr_valid};
-  wire            can_mv = (cnt_tmp >= 5'd2);
-  wire            mv = want_mv & can_mv;
+  // ring wrap (to trk: the map no longer stays resident)
+  reg wrap_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wl_q      <= {LA_W{1'b0}};
-      wrow_q    <= 10'd0;
-      wgrp_q    <= 3'd0;
-      trk_cnt_q <= 5'd0;
-      pend_q    <= 1'b0;
-      done_q    <= 1'b0;
-      wrap_q    <= 1'b0;
+      wrap_q <= 1'b0;
     end else if (restart) begin
-      wl_q      <= {LA_W{1'b0}};
-      wrow_q    <= 10'd0;
-      wgrp_q    <= 3'd0;
-      trk_cnt_q <= 5'd0;
-      pend_q    <= 1'b0;
-      done_q    <= 1'b0;
-      wrap_q    <= 1'b0;
+      wrap_q <= 1'b0;
     end else begin
       wrap_q <= push & (wp_q == {LA_W{1'b1}});
-      if (pop) begin
-        wl_q <= pm_wr_addr + 1'b1;
-      end
-      trk_cnt_q <= mv ? cnt_tmp - 5'd1 : cnt_tmp;
-      pend_q    <= want_mv & ~can_mv;
-      if (map_last) begin
-        wrow_q <= h_row + 10'd1;
-        wgrp_q <= 3'd0;
-        done_q <= 1'b1;
-      end else if (mv) begin
-        if (wgrp_q == ngrp_m1) begin
-          wrow_q <= wrow_q + 10'd1;
-          wgrp_q <= 3'd0;
-        end else begin
-          wgrp_q <= wgrp_q + 3'd1;
-        end
-      end
     end
   end
 
@@ -366,14 +277,10 @@ module lsn_unpack_pack #(
   end
 
   // ---------------------------------------------------------------- outputs
-  assign wr_row      = wrow_q;
-  assign wr_grp      = wgrp_q;
-  assign wr_line     = wl_q;
   assign wr_wrap_ev  = wrap_q;
   assign ovf_ev      = ovf_q;
   assign ovf_addr    = ovf_addr_q;
   assign stall_space = need & ring_full;
-  assign pass_done   = done_q;
-  assign busy        = s3_v_q | fpend_q | q_v;
+  assign busy        = s3_v_q | fpend_q;
 
 endmodule
