@@ -37,15 +37,19 @@ lsn_part_host     lsn_host_side (crossings, regs, qch, seq, rdma, wdma,
                   word-stream boundary skid buffers, the control copies for
                   every other partition, the MBIST bus register and the
                   MBIST read-data combiner
-lsn_part_input    no layout and no logic of its own: one lsn_part_pmem,
-                  ``LSN_NFSM`` = 8 lsn_part_rowfsm and one lsn_part_alloc,
-                  connected by wires (section Input side)
-lsn_part_pmem     the group-stream receiver, unpack, pixmem, trk, the IDP
-                  control (stripes, lookups, writer position) with its copy
-                  flops to the row FSMs, the eight pixel FIFOs, the IDP
-                  merge, the read-return registers of the pixel memory, the
-                  injection filters and the input side's status, event and
-                  MBIST output register
+lsn_part_input    no layout and no logic of its own: one lsn_part_unpack,
+                  one lsn_part_pmem, ``LSN_NFSM`` = 8 lsn_part_rowfsm and
+                  one lsn_part_alloc, connected by wires (section Input
+                  side)
+lsn_part_unpack   the group-stream receiver, the unpacker's parser and line
+                  assembly, the write-queue link register and credits, the
+                  tracker-write register, the format and overflow events
+lsn_part_pmem     the unpacker's write queue and writer position, pixmem,
+                  trk, the IDP control (stripes, lookups, writer position)
+                  with its copy flops to the row FSMs, the eight pixel
+                  FIFOs, the IDP merge, the read-return registers of the
+                  pixel memory, the injection filters and the input side's
+                  status, event and MBIST output register
 lsn_part_rowfsm   one IDP row FSM (fetch lanes, read port, stage F, channel
                   pipeline) and its status output flops; one module for all
                   eight, no per-instance input
@@ -385,7 +389,7 @@ trk 1,995 (32 macros), idp 108,379 (each of the eight row FSMs about
 12,700), alloc 18,722 and the group-stream receiver 11,314. The tree since
 has INT8 in the row FSMs and the unpacker, two fetch lanes per row FSM with
 a look-ahead each, and the next window. ``lsn_part_input`` becomes a wrapper
-that only connects three partition kinds (like ``lsn_part_slice``); its
+that only connects four partition kinds (like ``lsn_part_slice``); its
 ports to the rest of the block are unchanged, so ``lsn_npu`` is unchanged.
 
 Estimates (driver-monitor, standard cells after synthesis; *estimates*, no
@@ -406,18 +410,27 @@ lsn_part_alloc     21,000     alloc 18,722 and the lane sender (two slices:
                               84 entry flops, two credit counters), about
                               1,500, and margin; the allocator has no INT8
                               path
-lsn_part_pmem      62,000     receiver 11,314, unpack 15,906 plus an assumed
-                              2,000 for INT8, pixmem 21,224, trk 1,995, IDP
+lsn_part_unpack    29,000     receiver 11,314, unpack 15,906 plus an assumed
+                              2,000 for INT8, less the write queue (4 x 155
+                              flops, about 1,000 cells with the position
+                              logic), plus the link and tracker-write
+                              registers (about 170 flops)
+lsn_part_pmem      35,000     pixmem 21,224, trk 1,995, the write queue
+                              (6 x 155 flops) and position about 1,500, IDP
                               control and merge 6,000 (assumed), eight pixel
                               FIFOs of five 56-bit entries and the
                               read-return registers (8 x 131 flops) about
                               4,000
 =================  =========  ================================================
 
-``lsn_part_rowfsm`` and ``lsn_part_alloc`` are inside the 32,000-cell aim.
-``lsn_part_pmem`` is not: its next cut takes the group-stream receiver and
-the unpacker's parser and line assembly into a partition of their own
-(section Input side: the unpacker cut, not built).
+``lsn_part_rowfsm``, ``lsn_part_alloc`` and ``lsn_part_unpack`` are inside
+the 32,000-cell aim; ``lsn_part_pmem`` is estimated above it and below the
+40,000-cell limit. Of the input side's arrays of 1,024 bits or more the
+group-stream receiver's FIFOs stay flops (8 groups x 4 beats x 65 bits on
+driver-monitor, 129 on front-camera): the unpacker selects its group and
+takes the head beat in the same cycle, so all eight heads are read in
+parallel; the three entries behind each head could be a RAM with a
+prefetch into the head, which is not built (known-issues page).
 
 Row FSM boundary (lsn_part_pmem <-> lsn_part_rowfsm). ``lsn_idp`` is split
 into its control ``lsn_idp_ctl`` (setup, stripes, trk lookups, writer
@@ -493,19 +506,44 @@ wait); ``zero_skip`` and ``stall_input`` OR the row FSMs' flops into the
 control's existing flops. Events, injection filters and the MBIST read-data
 register are unchanged (the row FSMs and the allocator have no RAM).
 
-Input side: the unpacker cut (not built)
-----------------------------------------
-
-``lsn_part_pmem`` is about twice the aim. The planned cut takes the
-group-stream receiver, the unpacker's parser and its line assembly (S1 to
-S4, ring pointer, tracker writes) into ``lsn_part_unpack`` (about 30,000
-cells); the write queue, the writer position and the tracker-write count
-(``lsn_unpack_pack``'s queue and position logic) stay with the pixel
+Unpacker boundary (lsn_part_unpack <-> lsn_part_pmem). ``lsn_unpack_pack``
+keeps the line assembly and the ring pointer; its write queue and the
+writer position move into ``lsn_unpack_wq`` (``lsn_unpack`` composes the
+two directly for the unit), which ``lsn_part_pmem`` holds with the pixel
 memory, so the writer position still moves at the pixel memory's grant of
-a write. The queue entries and the tracker writes cross through flops under
-credits for the queue, and ``tail_line``, ``tail_stable`` and
-``stripe_bot_row`` come back through flops (older values only block
-earlier). This cut is not built.
+a write and the hazard rules of the IDP are unchanged.
+
+* Queue entries ``{last, row, grp, line address, data}`` (``LA_W`` + 142
+  bits) leave ``lsn_part_unpack`` from a link register (``wq_valid``,
+  ``wq_data``) and are pushed into the queue as they arrive. The line
+  assembly pushes only with a credit: a counter reset and cleared to
+  ``LSN_BND_WQ_DEPTH`` = 6 (the queue's depth in ``lsn_part_pmem``; 4 in
+  ``lsn_unpack``), down on every push, up on every ``wq_credit``, the
+  registered pulse of a queue line written. The credit loop (push, link
+  register, queue head, grant, credit flop) is two cycles longer than the
+  unit's queue-full flag, hence two entries more.
+* Clear. Both partitions see the streamed pass start and flush in the same
+  cycle (one copy flop of the host side): the queue, the link register and
+  the credits are cleared together, and a line written in that cycle
+  returns no credit. A format error clears the line assembly, the link
+  register and the credits at once and the far queue one cycle later
+  (``wq_err``, a flop); a credit that comes back in the cycle after a clear
+  is ignored. A line taken from the queue in that one cycle is written
+  (the unit drops it); the layer is aborted after a format error anyway.
+* Tracker writes leave through one register (``trk_wr_*``), one cycle later
+  than in the unit, as do the queue entries, so a pair's tracker write still
+  comes before its first line is written and the writer position moves to
+  a pair only after its tracker entry (``lsn_unpack_wq`` counts the tracker
+  writes as the tracker sees them). ``wr_wrap_ev`` leaves its own flop.
+* Free space: ``tail_line``, ``tail_stable`` (tracker flops) and
+  ``stripe_bot_row`` (a flop of the IDP control) go to the line assembly
+  with no further stage, as in the unit.
+* Status: the format and overflow events and their addresses leave
+  ``lsn_part_unpack`` through one register each, as they left the input
+  partition before; ``unp_idle`` (receiver, parser, line assembly, credits
+  full, link register empty), ``stall_space`` and the beat-taken level for
+  ``inp_progress`` through one flop each, and ``lsn_part_pmem`` adds the
+  queue's own busy to the idle AND.
 
 Input side: tests
 -----------------
@@ -624,6 +662,8 @@ name                   value  meaning
 LSN_BND_FSM_LAT        1      IDP control <-> row FSM partitions, each way
 LSN_BND_PX_DEPTH       5      pixel FIFO per row FSM in lsn_part_pmem
                               (credits in the row FSM)
+LSN_BND_WQ_DEPTH       6      unpacker write queue in lsn_part_pmem (credits
+                              in lsn_part_unpack)
 =====================  =====  ===============================================
 
 Boundary cell ports

@@ -9,7 +9,11 @@ in the input tracker. The format is on the stream-format page.
 Files: ``rtl/unpack/lsn_unpack.v`` (top), ``lsn_unpack_parse.v`` (beat
 register, segment parse, group switching, format checks),
 ``lsn_unpack_chain.v`` (segment chain of a beat), ``lsn_unpack_pack.v``
-(realign, line assembly, ring pointer, tracker writes, writer position).
+(realign, line assembly, ring pointer, tracker writes), ``lsn_unpack_wq.v``
+(line write queue and writer position). ``lsn_unpack`` connects the three
+directly; the input-side partitions put the write queue and the writer
+position with the pixel memory and feed the queue on credits, with the
+tracker writes one cycle later (partitions page, Input side).
 
 Ports
 -----
