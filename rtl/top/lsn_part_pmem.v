@@ -8,11 +8,10 @@
 // pixel bus to lsn_part_alloc; the injection filters (lsn_bnd_inj) of the
 // pixel memory and the tracker.
 // Latency: every output to another partition leaves a flop: the queue's
-// credit flop, the tracker's and the IDP control's own flops (free space),
-// the IDP control's copies to the row FSMs, the registered grants,
-// answers and pixel-FIFO pops to the row FSMs, the merge's skid buffer, one
-// output register for the status levels, events, performance bits and MBIST
-// read data, and the injection filters' done flops.
+// credit flop, the tracker's and IDP control's own flops, the IDP control's
+// copies, registered grants, answers and pops to the row FSMs, the merge's
+// skid buffer, one output register for status, events, performance bits and
+// MBIST read data, and the injection filters' done flops.
 // Handshakes: queue entries on credits; row-FSM reads req/gnt, the grant seen
 // one cycle late (the request is masked in the cycle after its grant); the
 // pixel FIFOs on credits; pixel bus valid/ready; events one-cycle pulses.
