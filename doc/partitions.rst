@@ -548,11 +548,27 @@ a write and the hazard rules of the IDP are unchanged.
 Input side: tests
 -----------------
 
-The input-side partitions are tested at the top (both configurations,
-through ``lsn_npu``) by the top-level tests of the cut briefs, and the IDP
-unit by its own bench (``lsn_idp`` with ``FSM_LAT`` = 0). The boundary
-itself has no unit bench. The tests run and their verdicts are in the
-commit that lands the cut.
+Run on commit bd19f24 (the cut) in the build folder, with the checkers:
+
+* Unit benches of the split units, as they are in the tree (``lsn_idp``
+  with ``FSM_LAT`` = 0, ``lsn_unpack`` with the write queue connected
+  directly): ``python3 dv/run_tests.py -k '^idp_'`` 94 of 94 passed and
+  ``-k '^unpack_'`` 64 of 64 passed (both configurations).
+* The same benches on a scratch copy of the tree (outside the repository)
+  whose ``lsn_idp`` composes the row FSMs as the partitions do
+  (``FSM_LAT`` = 1, five-entry pixel FIFOs, registered grants, answers,
+  pops and status flops, the masked request) and whose ``lsn_unpack``
+  feeds the queue as ``lsn_part_unpack`` does (link register, six credits,
+  the tracker writes one cycle later): ``idp_*`` 94 of 94 passed,
+  ``unpack_*`` 64 of 64 passed. Cycles against the tree's ``lsn_idp``:
+  idp_rate@fc 11,268 against 11,203 (pass start to the last eos), idp_g2@dm
+  1,174 against 1,092, idp_g8@dm 1,228 against 1,151 (the group switches
+  wait on the longer fetch loop), idp_i8_rate@fc 11,233 against 11,199.
+* ``syn/bnd_check.tcl`` with ``LSN_BND_TOPS`` set to the five input-side
+  wrappers: every one PASS in both configurations (driver-monitor output
+  bits checked: lsn_part_input 367, lsn_part_unpack 286, lsn_part_pmem
+  1,673, lsn_part_rowfsm 74, lsn_part_alloc 88; front-camera 628, 292,
+  1,685, 77, 346).
 
 Layout budgets
 --------------
