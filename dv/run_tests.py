@@ -28,7 +28,6 @@ by writing <build>/coverage_manifest.json (every test with its verdict and its
 coverage files) for dv/coverage_report.py, which merges and judges them.
 """
 import argparse
-import concurrent.futures as cf
 import fcntl
 import glob
 import hashlib
@@ -47,6 +46,11 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "lib"))
 import vbuild  # noqa: E402  (COVERAGE_ARGS, COVERAGE_ENV)
 
 CFG_DEFINE = {"fc": "LSN_CFG_FRONT_CAMERA", "dm": "LSN_CFG_DRIVER_MONITOR"}
+DEFAULT_TIMES = os.path.join(ROOT, "dv", "test_times.txt")
+# job slots an opener takes (the compile jobs of its bench build): the top-level bench,
+# whose build is the longest of the run, compiles more files at a time
+UNIT_BUILD_SLOTS = 2
+TOP_BUILD_SLOTS = 4
 
 
 def parse_manifests(pattern):
@@ -189,18 +193,20 @@ def coverage_files(bdir):
 
 
 def run_one(t, build_root, build_jobs, timeout, coverage=False, driver_timeout=None,
-            build_timeout=None):
+            build_timeout=None, build_env=None):
     """One test, never raising: an error of the runner itself (a full disk, say) is
-    that test's failure, reported with the others."""
+    that test's failure, reported with the others. build_env: the compile jobs of the
+    bench builds of a Python driver (LSN_BUILD_JOBS), None for the driver's default."""
     t0 = time.time()
     try:
         return _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout,
-                        build_timeout or vbuild.BUILD_TIMEOUT)
+                        build_timeout or vbuild.BUILD_TIMEOUT, build_env)
     except Exception as e:  # noqa: BLE001  (any runner error fails the test, loudly)
         return t, False, f"runner error: {type(e).__name__}: {e}", time.time() - t0
 
 
-def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build_timeout):
+def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build_timeout,
+             build_env=None):
     bdir = os.path.join(build_root, t["id"].replace("@", "_"))
     os.makedirs(bdir, exist_ok=True)
     log = os.path.join(bdir, "test.log")
@@ -214,10 +220,11 @@ def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build
             return t, False, f"missing file {f}", time.time() - t0
     if t["top"] == "python":
         cmd = [sys.executable] + t["files"] + ["--config", t["cfg"], "--build", bdir] + t["plus"]
-        env = None
+        env = dict(os.environ)
         if coverage:
-            env = dict(os.environ)
             env[vbuild.COVERAGE_ENV] = bdir
+        if build_env:
+            env[vbuild.JOBS_ENV] = str(build_env)
         rc = run(cmd, ROOT, log, driver_timeout or timeout, env=env)
         ok = rc == 0
         why = "time-out" if rc == "timeout" else f"exit {rc}"
@@ -242,23 +249,151 @@ def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build
     return t, False, f"{why} (log {os.path.relpath(log, ROOT)})", time.time() - t0
 
 
-def schedule(tests):
-    """Start order: the first top-level test of each configuration first (each starts
-    the build of the top-level bench, the longest step of the run), then the other
-    tests in manifest order, the remaining top-level tests last (front-camera first: its
-    runs are the longest), so that workers do not wait on the top-level bench builds
-    while unit benches could run."""
-    def is_top(t):
-        return t["top"] == "python" and t["files"] and t["files"][0].endswith("run_top.py")
-    first, seen = [], set()
-    for t in tests:
-        if is_top(t) and t["cfg"] not in seen:
-            seen.add(t["cfg"])
-            first.append(t)
-    ids = {t["id"] for t in first}
-    rest = [t for t in tests if t["id"] not in ids]
-    late = sorted((t for t in rest if is_top(t)), key=lambda t: t["cfg"] != "fc")
-    return first + [t for t in rest if not is_top(t)] + late
+def is_top(t):
+    return t["top"] == "python" and bool(t["files"]) and t["files"][0].endswith("run_top.py")
+
+
+def bench_family(t):
+    """Tests that build the same bench: a Verilator test's build key; for a Python driver
+    its script and configuration (each driver builds one bench per configuration, or a
+    few, locked and stamped by dv/lib/vbuild.py), the top-level driver's unit-checker
+    option apart."""
+    if t["top"] != "python":
+        return ("bench",) + build_key(t)
+    return ("driver", t["cfg"], t["files"][0], "--no-unit-sva" in t["plus"])
+
+
+def read_times(path):
+    """{test id: seconds} of an earlier run: a coverage manifest (JSON) or a table of
+    'id seconds' lines ('#' comments)."""
+    if not path or not os.path.exists(path):
+        return {}
+    with open(path) as fh:
+        text = fh.read()
+    if text.lstrip().startswith("{"):
+        return {r["id"]: float(r["seconds"]) for r in json.loads(text).get("tests", [])}
+    out = {}
+    for ln in text.splitlines():
+        w = ln.split("#", 1)[0].split()
+        if len(w) >= 2:
+            try:
+                out[w[0]] = float(w[1])
+            except ValueError:
+                sys.exit(f"{path}: unparsed line: {ln}")
+    return out
+
+
+def plan(tests, times, rank=None):
+    """Priority order and the opener of every bench family. The opener of a family (the
+    test that builds its bench) is its test of least expected time, or its first in
+    manifest order; the family's other tests wait until it has finished, so that no
+    worker sits on a build lock. Openers come first, those of the families with the most
+    expected work before the others (without times: the top-level families, front-camera
+    first, then by number of tests), then the other tests, longest expected time first
+    (without times: top-level front-camera, top-level driver-monitor, then manifest
+    order). rank (--order) puts the tests it names first, in its order."""
+    fams = {}
+    for i, t in enumerate(tests):
+        t["_pos"] = i
+        fams.setdefault(bench_family(t), []).append(t)
+
+    def est(t):
+        if t["id"] in times:
+            return times[t["id"]]
+        return None
+
+    openers = {}
+    for fam, members in fams.items():
+        known = [t for t in members if est(t) is not None]
+        first = min(known, key=lambda t: (est(t), t["_pos"])) if known else members[0]
+        openers[fam] = first["id"]
+
+    def fam_work(fam):
+        members = fams[fam]
+        if all(est(t) is not None for t in members):
+            return (0, -sum(est(t) for t in members))
+        return (1, 0 if is_top(members[0]) else 1, members[0]["cfg"] != "fc", -len(members))
+
+    def key(t):
+        fam = bench_family(t)
+        r = rank.get(t["id"], len(rank)) if rank else 0
+        if openers[fam] == t["id"]:
+            return (r, 0, fam_work(fam), t["_pos"])
+        e = est(t)
+        if e is not None:
+            return (r, 1, 0, -e, t["_pos"])
+        return (r, 1, 1, 0 if is_top(t) else 1, t["cfg"] != "fc", t["_pos"])
+
+    return sorted(tests, key=key), openers
+
+
+def opener_slots(t, jobs):
+    """Job slots of a family's opener (see run_all)."""
+    return min(jobs, TOP_BUILD_SLOTS if is_top(t) else UNIT_BUILD_SLOTS)
+
+
+def run_all(tests, openers, args, on_result):
+    """Run the tests in the given order on args.jobs job slots. A test takes one slot; an
+    opener takes up to opener_slots() of the free slots, and its bench build compiles that
+    many files at a time (a Python driver's builds get the count through LSN_BUILD_JOBS).
+    A family's other tests start once its opener has finished; the first test in order
+    that may start starts as soon as a slot is free."""
+    cv = threading.Condition()
+    state = dict(free=args.jobs, running=0)
+    done_fams = set()
+    pending = list(tests)
+    drv_timeout = max(args.driver_timeout, args.timeout)
+
+    def work(t, slots, opener):
+        # compile jobs of a build: its slots; a single-job run (dv/mutants/run.py starts
+        # many) compiles four at a time, as each of its builds is the run's only work
+        cjobs = slots if args.jobs > 1 else 4
+        res = run_one(t, args.build, cjobs, args.timeout, args.coverage, drv_timeout,
+                      args.build_timeout, build_env=cjobs if opener else None)
+        with cv:
+            on_result(res)
+            state["free"] += slots
+            state["running"] -= 1
+            if opener:
+                done_fams.add(bench_family(t))
+            cv.notify_all()
+
+    with cv:
+        while pending or state["running"]:
+            start = None
+            for t in pending:
+                fam = bench_family(t)
+                opener = openers[fam] == t["id"]
+                if not opener and fam not in done_fams:
+                    continue
+                if state["free"] >= 1:
+                    slots = min(opener_slots(t, args.jobs), state["free"]) if opener else 1
+                    start = (t, slots, opener)
+                break
+            if start is None:
+                cv.wait()
+                continue
+            t, slots, opener = start
+            pending.remove(t)
+            state["free"] -= slots
+            state["running"] += 1
+            threading.Thread(target=work, args=start, daemon=True).start()
+
+
+def write_times(build_root, results, jobs):
+    """<build>/test_times.txt: each test's seconds in this run, the --times table of a
+    later run (dv/test_times.txt is such a file of a full run, committed)."""
+    path = os.path.join(build_root, "test_times.txt")
+    commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, text=True,
+                            stdout=subprocess.PIPE, stderr=subprocess.DEVNULL).stdout.strip()
+    with open(path + ".tmp", "w") as fh:
+        fh.write("# Generated by dv/run_tests.py (<build>/test_times.txt): seconds of each test "
+                 f"in a run of commit {commit or 'unknown'}\n# with {jobs} jobs on "
+                 f"{vbuild.cpus()} cores; read by dv/run_tests.py --times for the start order "
+                 "only.\n")
+        for t, _, _, secs in sorted(results, key=lambda r: r[0]["id"]):
+            fh.write(f"{t['id']} {secs:.1f}\n")
+    os.replace(path + ".tmp", path)
 
 
 def write_manifest(build_root, results, secs, tree, complete):
@@ -292,6 +427,10 @@ def main():
                     "machine)")
     ap.add_argument("--order", default="",
                     help="file of test ids, one a line: these start first, in that order")
+    ap.add_argument("--times", default=DEFAULT_TIMES,
+                    help="expected seconds per test for the start order: a coverage manifest "
+                    "of an earlier run or a table of 'id seconds' lines (default: "
+                    "dv/test_times.txt; a missing file orders by the built-in rule)")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--coverage", action="store_true",
                     help="build with Verilator line and user coverage, keep each test's data")
@@ -308,32 +447,33 @@ def main():
     known = known_issues()
     # the Python drivers' bench builds (dv/lib/vbuild.py) take the same limit
     os.environ["LSN_BUILD_TIMEOUT"] = str(args.build_timeout)
+    rank = None
     if args.order:
         with open(args.order) as fh:
             rank = {ln.strip(): i for i, ln in enumerate(fh) if ln.strip()}
-        tests.sort(key=lambda t: rank.get(t["id"], len(rank)))
     os.makedirs(args.build, exist_ok=True)
-    build_jobs = 2 if args.jobs > 1 else 4
     manifest = os.path.join(args.build, "coverage_manifest.json")
+    times = read_times(args.times)
+    order, openers = plan(tests, times, rank)
     if args.coverage and os.path.exists(manifest):
         os.remove(manifest)  # a run that stops early leaves no manifest of an older run
     results = []
     tree = vbuild.tree_fingerprint() if args.coverage else None
     t_start = time.time()
     disk = shutil.disk_usage(args.build)
-    print(f"{len(tests)} tests, {args.jobs} at a time; {disk.free / 2**30:.1f} GiB free "
-          f"in {args.build}", flush=True)
-    with cf.ThreadPoolExecutor(max_workers=args.jobs) as ex:
-        drv_timeout = max(args.driver_timeout, args.timeout)
-        futs = [ex.submit(run_one, t, args.build, build_jobs, args.timeout, args.coverage,
-                          drv_timeout, args.build_timeout)
-                for t in (tests if args.order else schedule(tests))]
-        for fut in cf.as_completed(futs):
-            t, ok, why, secs = fut.result()
-            tag = "PASS" if ok else ("KNOWN" if (t["id"] in known or t["name"] in known)
-                                     else "FAIL")
-            print(f"{tag:5} {t['id']:48} {secs:7.1f} s  {why}", flush=True)
-            results.append((t, ok, tag, secs))
+    print(f"{len(tests)} tests, {args.jobs} at a time; {len(openers)} benches; "
+          f"{sum(1 for t in tests if t['id'] in times)} expected times from "
+          f"{os.path.relpath(args.times, ROOT) if times else 'no earlier run'}; "
+          f"{disk.free / 2**30:.1f} GiB free in {args.build}", flush=True)
+
+    def on_result(res):
+        t, ok, why, secs = res
+        tag = "PASS" if ok else ("KNOWN" if (t["id"] in known or t["name"] in known)
+                                 else "FAIL")
+        print(f"{tag:5} {t['id']:48} {secs:7.1f} s  {why}", flush=True)
+        results.append((t, ok, tag, secs))
+
+    run_all(order, openers, args, on_result)
     n_pass = sum(1 for _, ok, _, _ in results if ok)
     n_fail = len(results) - n_pass
     n_known = sum(1 for _, _, tag, _ in results if tag == "KNOWN")
@@ -347,6 +487,7 @@ def main():
     if args.coverage:
         write_manifest(args.build, results, time.time() - t_start, tree,
                        not args.filter and len(results) == len(tests))
+    write_times(args.build, results, args.jobs)
     print(f"{n_pass} passed, {n_fail} failed")
     unexpected = n_fail - n_known
     return 1 if (unexpected or not results) else 0

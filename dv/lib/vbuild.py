@@ -46,6 +46,8 @@ import threading
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CFG_DEFINE = {"fc": "LSN_CFG_FRONT_CAMERA", "dm": "LSN_CFG_DRIVER_MONITOR"}
 BUILD_JOBS = 2
+# compile jobs of a build when the runner gives its slot count (dv/run_tests.py)
+JOBS_ENV = "LSN_BUILD_JOBS"
 # a bench build's time limit: generous, as a build on a machine loaded by other jobs has
 # taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
 BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
@@ -99,9 +101,18 @@ def coverage_dir():
     return os.environ.get(COVERAGE_ENV) or None
 
 
-def verilator_cmd(cfg, top, files, vargs, mdir, jobs=BUILD_JOBS, coverage=None):
-    """The runner's Verilator command for one bench, output binary <mdir>/sim. coverage
-    None follows LSN_COVERAGE; True or False adds COVERAGE_ARGS or not."""
+def build_jobs(default=BUILD_JOBS):
+    """Compile jobs of a bench build: LSN_BUILD_JOBS when the runner sets it."""
+    v = os.environ.get(JOBS_ENV, "")
+    return int(v) if v.isdigit() and int(v) > 0 else default
+
+
+def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
+    """The runner's Verilator command for one bench, output binary <mdir>/sim. jobs None
+    follows LSN_BUILD_JOBS (default BUILD_JOBS); coverage None follows LSN_COVERAGE; True
+    or False adds COVERAGE_ARGS or not."""
+    if jobs is None:
+        jobs = build_jobs()
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "-Werror-USERERROR", "-Werror-USERFATAL", "-O1",
            "-j", str(jobs), "--Mdir", mdir,
@@ -186,9 +197,24 @@ def _sources(cmd):
     return sorted(set(files))
 
 
+def stamp_words(cmd):
+    """The command without its job count (-j N), which does not change the binary: a bench
+    built with more jobs by one test serves the others."""
+    out, skip = [], False
+    for w in cmd:
+        if skip:
+            skip = False
+        elif w == "-j":
+            skip = True
+        else:
+            out.append(w)
+    return out
+
+
 def source_stamp(cmd):
-    """Hash of the command, the Verilator version and every source it may read."""
-    h = hashlib.sha256("\0".join(cmd).encode())
+    """Hash of the command (but its job count), the Verilator version and every source it
+    may read."""
+    h = hashlib.sha256("\0".join(stamp_words(cmd)).encode())
     try:
         ver = subprocess.run(["verilator", "--version"], stdout=subprocess.PIPE,
                              stderr=subprocess.STDOUT, text=True).stdout

@@ -126,6 +126,7 @@ def netlist_flist(cfg, sim_dir, part, netlist):
 
 
 MODELS_F = "rtl/common/asap7/asap7_models.f"
+OUTPUT_GROUPS = 8
 
 
 def build(cfg, sim_dir, unit_sva, netlist=None):
@@ -135,13 +136,15 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
         flist, extra = netlist_flist(cfg, sim_dir, *netlist)
     sva = unit_checkers() if unit_sva else []
     cov = vbuild.COVERAGE_ARGS if vbuild.coverage_dir() else []
-    # the model's C++ grouped into one file per core (--output-groups), compiled in parallel;
-    # LSN_TOP_JOBS caps the compile jobs on a machine shared with other builds
-    jobs = os.environ.get("LSN_TOP_JOBS") or str(max(4, vbuild.cpus()))
+    # the model's C++ in OUTPUT_GROUPS files, compiled JOBS at a time: LSN_TOP_JOBS (a cap
+    # on a machine shared with other builds), else the runner's slots for this build
+    # (LSN_BUILD_JOBS), else the cores; the job count does not change the binary and is
+    # left out of its stamp, the group count does and is fixed
+    jobs = os.environ.get("LSN_TOP_JOBS") or str(vbuild.build_jobs(max(4, vbuild.cpus())))
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O1", "-j", jobs,
-           "--output-groups", jobs, "--Mdir", os.path.join(sim_dir, "obj")] + [
+           "--output-groups", str(OUTPUT_GROUPS), "--Mdir", os.path.join(sim_dir, "obj")] + [
            f"-I{d}" for d in INC] + ["-f", flist] + sva + DV + cov + ["--top-module", "tb_top", "-o", "sim"]
-    h = hashlib.sha256(" ".join(cmd).encode())
+    h = hashlib.sha256(" ".join(vbuild.stamp_words(cmd)).encode())
     srcs = file_list(f"rtl/lsn_{cfg}.f") + sva + DV + (file_list(MODELS_F) if netlist else [])
     for d in INC:
         srcs += sorted(glob.glob(os.path.join(ROOT, d, "*.svh")) +
