@@ -1103,7 +1103,7 @@ How it runs
   line (a line or branch point of it hit), then those that executed some
   other point of the file, then the rest, each group by its unmutated run
   time (without a manifest: in manifest order). One pool of ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
-  ``dv/run_tests.py -k '^<test>$' -j 1`` in the mutant's copy; the tests of
+  ``dv/run_tests.py -k '^<test>$' -j 1 --coverage`` in the mutant's copy; the tests of
   one mutant share its bench builds (the runner's file lock and stamp), and
   a worker starts a second test of a mutant only when no other mutant is
   waiting for its first. The first failing test ends the mutant: its running
@@ -1122,9 +1122,11 @@ How it runs
   (with the line number found, the test order and the seconds per mutant);
   the target fails on an ERROR or a survivor not proved, waived or named in
   the known-issues list (a line ``mutant: <id>``), a third waiver or a test
-  failing unmutated. The mutants run the benches without
-  coverage instrumentation; the unmutated verdicts from ``make test`` are
-  those of instrumented benches.
+  failing unmutated. The mutants build their benches as ``make test``
+  does, coverage instrumentation included, so the unmutated verdicts are of
+  the same binaries but for the mutated line, and ccache (as ``bash .ci/run``
+  sets it) serves every file of a mutant's bench that the mutation leaves
+  unchanged from ``make test``'s builds.
 
 Result
   Run on 2026-12-19 from 14:11 (``dv/mutants/run.py --lazy-baseline -j 8``,

@@ -2,7 +2,8 @@
 
 build() compiles a bench with the Verilator command of dv/run_tests.py
 (build_sim): --binary --timing --assert, -Wno-fatal with user errors fatal,
--O1, the configuration define, rtl/include/lsn_config.vh and
+-O1, the model's C++ in OUTPUT_GROUPS files compiled LSN_BUILD_JOBS (default
+BUILD_JOBS) at a time, the configuration define, rtl/include/lsn_config.vh and
 rtl/common/common.f, then the given files (.f lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
 <test build folder>/../_bin/<top>_<cfg>_<key>, so every test of a run that
@@ -48,6 +49,10 @@ CFG_DEFINE = {"fc": "LSN_CFG_FRONT_CAMERA", "dm": "LSN_CFG_DRIVER_MONITOR"}
 BUILD_JOBS = 2
 # compile jobs of a build when the runner gives its slot count (dv/run_tests.py)
 JOBS_ENV = "LSN_BUILD_JOBS"
+# the model's C++ in this many files: fixed, as Verilator's default follows the job
+# count, so that a bench's generated files do not depend on the jobs it was built with
+# (ccache then serves a bench built again with other jobs, a mutant's unchanged files)
+OUTPUT_GROUPS = 2
 # a bench build's time limit: generous, as a build on a machine loaded by other jobs has
 # taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
 BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
@@ -115,7 +120,7 @@ def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
         jobs = build_jobs()
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "-Werror-USERERROR", "-Werror-USERFATAL", "-O1",
-           "-j", str(jobs), "--Mdir", mdir,
+           "-j", str(jobs), "--output-groups", str(OUTPUT_GROUPS), "--Mdir", mdir,
            "-Irtl/include", "+define+" + CFG_DEFINE[cfg],
            "rtl/include/lsn_config.vh", "-f", "rtl/common/common.f"]
     for f in files:

@@ -26,8 +26,12 @@ by its unmutated run time. The first failing test ends the mutant: its other tes
 are stopped or not started.
 
 Scheduling: -j workers (default: the cores this process may use) share one queue of
-(mutant, test) runs, each a dv/run_tests.py -k '^<test>$' -j 1 in the mutant's
-copy, with builds in <build>/<id>/build. A mutant's tests share its bench builds
+(mutant, test) runs, each a dv/run_tests.py -k '^<test>$' -j 1 --coverage in the
+mutant's copy, with builds in <build>/<id>/build. The benches are built as make test
+builds them (the same command, coverage instrumentation included), so that the
+unmutated verdicts are of the same binaries but for the mutated line, and ccache
+(OBJCACHE, as bash .ci/run sets it) serves every unchanged file of a mutant's bench
+from make test's builds. A mutant's tests share its bench builds
 (the runner's and dv/lib/vbuild.py's file lock and stamp). A worker starts a
 mutant's next test beside one already running only when no other mutant is
 waiting to start, so at first every worker builds and runs a different mutant.
@@ -283,7 +287,7 @@ class Scheduler:
                 return self.verified[tid]
             log = os.path.join(self.lazy, "logs", tid.replace("@", "_") + ".log")
             cmd = [sys.executable, "dv/run_tests.py", "-k", f"^{re.escape(tid)}$", "-j", "1",
-                   "--build", os.path.join(self.lazy, "build")]
+                   "--coverage", "--build", os.path.join(self.lazy, "build")]
             with open(log, "w") as fh:
                 subprocess.run(cmd, cwd=os.path.join(self.lazy, "tree"), stdout=fh,
                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
@@ -339,7 +343,7 @@ class Scheduler:
                 limit = int(max(self.args.min_timeout, 4 * b))
                 log = os.path.join(m.wdir, "logs", tid.replace("@", "_") + ".log")
                 cmd = [sys.executable, "dv/run_tests.py", "-k", f"^{re.escape(tid)}$",
-                       "-j", "1", "--build", os.path.join(m.wdir, "build"),
+                       "-j", "1", "--coverage", "--build", os.path.join(m.wdir, "build"),
                        "--timeout", str(limit), "--driver-timeout", str(limit)]
                 fh = open(log, "w")
                 fh.write("$ " + " ".join(cmd) + "\n")
