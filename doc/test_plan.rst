@@ -1102,7 +1102,10 @@ How it runs
   unmutated run's coverage data: first the tests that executed the mutated
   line (a line or branch point of it hit), then those that executed some
   other point of the file, then the rest, each group by its unmutated run
-  time (without a manifest: in manifest order). One pool of ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
+  time (without a manifest: in manifest order); the test that killed the mutant
+  in an earlier run (``dv/mutants/killers.txt``, a copy of an earlier run's
+  ``<MUT_BUILD>/killers.txt``, when present) goes before them all. One pool of
+  ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
   ``dv/run_tests.py -k '^<test>$' -j 1 --coverage`` in the mutant's copy; the tests of
   one mutant share its bench builds (the runner's file lock and stamp), and
   a worker starts a second test of a mutant only when no other mutant is
