@@ -26,6 +26,13 @@ Verilator test that passes without writing its coverage.dat fails. Only the bina
 of a build is kept (vbuild.prune). The run ends
 by writing <build>/coverage_manifest.json (every test with its verdict and its
 coverage files) for dv/coverage_report.py, which merges and judges them.
+
+Scheduling (run_all, plan): -j job slots. The tests that build one bench form a
+family; its opener builds the bench while the family's other tests wait (they start
+once it has finished, so no slot waits on a build lock). Openers start first, the
+top-level benches first, then the other tests, longest first by the times of an
+earlier run (--times; each run writes <build>/test_times.txt). An opener takes up to
+two free slots (the top-level bench four) and compiles that many files at a time.
 """
 import argparse
 import fcntl
