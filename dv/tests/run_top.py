@@ -143,7 +143,8 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
     jobs = os.environ.get("LSN_TOP_JOBS") or str(vbuild.build_jobs(max(4, vbuild.cpus())))
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O1", "-j", jobs,
            "--output-groups", str(OUTPUT_GROUPS), "--Mdir", os.path.join(sim_dir, "obj")] + [
-           f"-I{d}" for d in INC] + ["-f", flist] + sva + DV + cov + ["--top-module", "tb_top", "-o", "sim"]
+           f"-I{d}" for d in INC] + ["-f", flist] + sva + DV + cov + [
+           "--top-module", "tb_top", "-o", "sim"]
     h = hashlib.sha256(" ".join(vbuild.stamp_words(cmd)).encode())
     srcs = file_list(f"rtl/lsn_{cfg}.f") + sva + DV + (file_list(MODELS_F) if netlist else [])
     for d in INC:
