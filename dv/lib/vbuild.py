@@ -3,8 +3,9 @@
 build() compiles a bench with the Verilator command of dv/run_tests.py
 (build_sim): --binary --timing --assert, -Wno-fatal with user errors fatal,
 -O1, the model's C++ in OUTPUT_GROUPS files compiled LSN_BUILD_JOBS (default
-BUILD_JOBS) at a time, the configuration define, rtl/include/lsn_config.vh and
-rtl/common/common.f, then the given files (.f lists with -f) and arguments.
+BUILD_JOBS) at a time, its fast path with OPT_FAST, the configuration define,
+rtl/include/lsn_config.vh and rtl/common/common.f, then the given files (.f
+lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
 <test build folder>/../_bin/<top>_<cfg>_<key>, so every test of a run that
 compiles the same bench shares it. A file lock serializes parallel tests on
@@ -53,6 +54,9 @@ JOBS_ENV = "LSN_BUILD_JOBS"
 # count, so that a bench's generated files do not depend on the jobs it was built with
 # (ccache then serves a bench built again with other jobs, a mutant's unchanged files)
 OUTPUT_GROUPS = 2
+# C++ optimization of the model's fast-path code (Verilator's OPT_FAST, by default -Os): a
+# unit bench's runs take well under a second each, its -Os compile most of its build time
+OPT_FAST = "-O1"
 # a bench build's time limit: generous, as a build on a machine loaded by other jobs has
 # taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
 BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
@@ -128,7 +132,8 @@ def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
     if coverage is None:
         coverage = coverage_dir() is not None
     cov = COVERAGE_ARGS if coverage else []
-    return cmd + list(vargs) + cov + ["--top-module", top, "-o", "sim"]
+    return cmd + list(vargs) + cov + ["-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
+                                      "--top-module", top, "-o", "sim"]
 
 
 def prune(mdir, keep=("sim",)):
