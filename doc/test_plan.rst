@@ -1180,3 +1180,35 @@ Result
   the merged tree was started at 14:26 and stopped at 14:29, unfinished, to
   leave the machine to the rerun with the waivers: no result on the merged
   tree exists.
+
+Run time of CI
+--------------
+
+``bash .ci/run`` runs every step on a clean clone and aims at half an hour;
+a run past 120 minutes does not land. No step, test, check or coverage
+point is left out to make it faster; the time goes into fewer and cheaper
+builds and into keeping every job slot busy:
+
+- One build serves the tests and the coverage (section Coverage).
+- ``dv/run_tests.py`` groups the tests that build the same bench (a
+  Verilator test's build key, a Python driver and its configuration). The
+  family's opener builds the bench; its other tests start when the opener
+  has finished, so no job slot waits on a build lock. The openers start
+  first, the top-level bench of front-camera first (its build is the
+  longest single step of the run), then the other tests, longest first by
+  the times of an earlier run (``--times``; each run writes
+  ``<build>/test_times.txt``), else the top-level tests first. An opener
+  takes up to two job slots (the top-level bench four) and compiles that
+  many files at a time, so builds count against the job limit.
+- The model's C++ goes into a fixed number of files (``--output-groups``: 2
+  for a unit bench, 8 for the top-level bench), so the generated files do
+  not depend on the job count; the job count is left out of the bench
+  stamps. Unit benches compile their fast-path code with ``-O1`` instead of
+  Verilator's ``-Os``: their runs take well under a second each.
+- ccache (``bash .ci/run``) serves the runtime objects that every bench
+  compiles alike and, in ``make mutants``, every file of a mutant's bench
+  that the mutation leaves unchanged: the mutants build their benches as
+  ``make test`` does, coverage instrumentation included.
+- A mutant stops at its first failing test; its tests start with the one
+  that killed it in an earlier run (``dv/mutants/killers.txt``, when
+  present), then by the unmutated run's coverage of the mutated line.
