@@ -114,14 +114,34 @@ def known_issues():
     return known
 
 
+_live = set()          # process groups of the running commands
+_live_guard = threading.Lock()
+
+
+def stop_all(signum, frame):
+    """SIGTERM or SIGINT: kill the process group of every running command (each runs in a
+    session of its own, so a bench build or run would outlive the runner), then exit.
+    dv/mutants/run.py stops a mutant's other tests this way."""
+    with _live_guard:
+        groups = list(_live)
+    for pg in groups:
+        try:
+            os.killpg(pg, signal.SIGKILL)
+        except OSError:
+            pass
+    os._exit(128 + signum)
+
+
 def run(cmd, cwd, log, timeout, env=None):
     """Run cmd with its output appended to log; return its exit code or "timeout". On a
     time-out the whole process group is killed (a driver's bench build or run too)."""
     with open(log, "a") as fh:
         fh.write("$ " + " ".join(cmd) + "\n")
         fh.flush()
-        p = subprocess.Popen(cmd, cwd=cwd, stdout=fh, stderr=subprocess.STDOUT,
-                             stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+        with _live_guard:
+            p = subprocess.Popen(cmd, cwd=cwd, stdout=fh, stderr=subprocess.STDOUT,
+                                 stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+            _live.add(p.pid)
         try:
             return p.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
@@ -132,6 +152,9 @@ def run(cmd, cwd, log, timeout, env=None):
             p.wait()
             fh.write(f"\nTIME-OUT after {timeout} s\n")
             return "timeout"
+        finally:
+            with _live_guard:
+                _live.discard(p.pid)
 
 
 _build_locks = {}
@@ -358,12 +381,14 @@ def run_all(tests, openers, args, on_result):
         res = run_one(t, args.build, cjobs, args.timeout, args.coverage, drv_timeout,
                       args.build_timeout, build_env=cjobs if opener else None)
         with cv:
-            on_result(res)
-            state["free"] += slots
-            state["running"] -= 1
-            if opener:
-                done_fams.add(bench_family(t))
-            cv.notify_all()
+            try:
+                on_result(res)
+            finally:
+                state["free"] += slots
+                state["running"] -= 1
+                if opener:
+                    done_fams.add(bench_family(t))
+                cv.notify_all()
 
     with cv:
         while pending or state["running"]:
@@ -446,6 +471,8 @@ def main():
     for tool in ("verilator",):
         if shutil.which(tool) is None:
             sys.exit(f"required tool not found: {tool}")
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
     tests = parse_manifests(args.filter)
     if args.list:
         for t in tests:

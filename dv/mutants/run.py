@@ -352,11 +352,13 @@ class Scheduler:
         return False
 
     def stop(self, m, result, detail):
+        # SIGTERM: the runner then kills its bench builds and runs, which run in sessions
+        # of their own and would go on beside the next mutants after a SIGKILL
         m.result, m.detail, m.t1 = result, detail, time.time()
         m.pending = []
         for p in m.inflight.values():
             try:
-                os.killpg(p.pid, signal.SIGKILL)
+                os.killpg(p.pid, signal.SIGTERM)
             except OSError:
                 pass
 
