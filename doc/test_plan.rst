@@ -1102,8 +1102,11 @@ How it runs
   unmutated run's coverage data: first the tests that executed the mutated
   line (a line or branch point of it hit), then those that executed some
   other point of the file, then the rest, each group by its unmutated run
-  time (without a manifest: in manifest order). One pool of ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
-  ``dv/run_tests.py -k '^<test>$' -j 1`` in the mutant's copy; the tests of
+  time (without a manifest: in manifest order); the test that killed the mutant
+  in an earlier run (``dv/mutants/killers.txt``, a copy of an earlier run's
+  ``<MUT_BUILD>/killers.txt``, when present) goes before them all. One pool of
+  ``MUT_JOBS`` workers runs (mutant, test) pairs, each a
+  ``dv/run_tests.py -k '^<test>$' -j 1 --coverage`` in the mutant's copy; the tests of
   one mutant share its bench builds (the runner's file lock and stamp), and
   a worker starts a second test of a mutant only when no other mutant is
   waiting for its first. The first failing test ends the mutant: its running
@@ -1122,9 +1125,11 @@ How it runs
   (with the line number found, the test order and the seconds per mutant);
   the target fails on an ERROR or a survivor not proved, waived or named in
   the known-issues list (a line ``mutant: <id>``), a third waiver or a test
-  failing unmutated. The mutants run the benches without
-  coverage instrumentation; the unmutated verdicts from ``make test`` are
-  those of instrumented benches.
+  failing unmutated. The mutants build their benches as ``make test``
+  does, coverage instrumentation included, so the unmutated verdicts are of
+  the same binaries but for the mutated line, and ccache (as ``bash .ci/run``
+  sets it) serves every file of a mutant's bench that the mutation leaves
+  unchanged from ``make test``'s builds.
 
 Result
   Run on 2026-12-19 from 14:11 (``dv/mutants/run.py --lazy-baseline -j 8``,
@@ -1175,3 +1180,35 @@ Result
   the merged tree was started at 14:26 and stopped at 14:29, unfinished, to
   leave the machine to the rerun with the waivers: no result on the merged
   tree exists.
+
+Run time of CI
+--------------
+
+``bash .ci/run`` runs every step on a clean clone and aims at half an hour;
+a run past 120 minutes does not land. No step, test, check or coverage
+point is left out to make it faster; the time goes into fewer and cheaper
+builds and into keeping every job slot busy:
+
+- One build serves the tests and the coverage (section Coverage).
+- ``dv/run_tests.py`` groups the tests that build the same bench (a
+  Verilator test's build key, a Python driver and its configuration). The
+  family's opener builds the bench; its other tests start when the opener
+  has finished, so no job slot waits on a build lock. The openers start
+  first, the top-level bench of front-camera first (its build is the
+  longest single step of the run), then the other tests, longest first by
+  the times of an earlier run (``--times``; each run writes
+  ``<build>/test_times.txt``), else the top-level tests first. An opener
+  takes up to two job slots (the top-level bench four) and compiles that
+  many files at a time, so builds count against the job limit.
+- The model's C++ goes into a fixed number of files (``--output-groups``: 2
+  for a unit bench, 8 for the top-level bench), so the generated files do
+  not depend on the job count; the job count is left out of the bench
+  stamps. Unit benches compile their fast-path code with ``-O1`` instead of
+  Verilator's ``-Os``: their runs take well under a second each.
+- ccache (``bash .ci/run``) serves the runtime objects that every bench
+  compiles alike and, in ``make mutants``, every file of a mutant's bench
+  that the mutation leaves unchanged: the mutants build their benches as
+  ``make test`` does, coverage instrumentation included.
+- A mutant stops at its first failing test; its tests start with the one
+  that killed it in an earlier run (``dv/mutants/killers.txt``, when
+  present), then by the unmutated run's coverage of the mutated line.

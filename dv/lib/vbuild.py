@@ -2,8 +2,10 @@
 
 build() compiles a bench with the Verilator command of dv/run_tests.py
 (build_sim): --binary --timing --assert, -Wno-fatal with user errors fatal,
--O1, the configuration define, rtl/include/lsn_config.vh and
-rtl/common/common.f, then the given files (.f lists with -f) and arguments.
+-O1, the model's C++ in OUTPUT_GROUPS files compiled LSN_BUILD_JOBS (default
+BUILD_JOBS) at a time, its fast path with OPT_FAST, the configuration define,
+rtl/include/lsn_config.vh and rtl/common/common.f, then the given files (.f
+lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
 <test build folder>/../_bin/<top>_<cfg>_<key>, so every test of a run that
 compiles the same bench shares it. A file lock serializes parallel tests on
@@ -46,6 +48,15 @@ import threading
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CFG_DEFINE = {"fc": "LSN_CFG_FRONT_CAMERA", "dm": "LSN_CFG_DRIVER_MONITOR"}
 BUILD_JOBS = 2
+# compile jobs of a build when the runner gives its slot count (dv/run_tests.py)
+JOBS_ENV = "LSN_BUILD_JOBS"
+# the model's C++ in this many files: fixed, as Verilator's default follows the job
+# count, so that a bench's generated files do not depend on the jobs it was built with
+# (ccache then serves a bench built again with other jobs, a mutant's unchanged files)
+OUTPUT_GROUPS = 2
+# C++ optimization of the model's fast-path code (Verilator's OPT_FAST, by default -Os): a
+# unit bench's runs take well under a second each, its -Os compile most of its build time
+OPT_FAST = "-O1"
 # a bench build's time limit: generous, as a build on a machine loaded by other jobs has
 # taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
 BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
@@ -99,12 +110,21 @@ def coverage_dir():
     return os.environ.get(COVERAGE_ENV) or None
 
 
-def verilator_cmd(cfg, top, files, vargs, mdir, jobs=BUILD_JOBS, coverage=None):
-    """The runner's Verilator command for one bench, output binary <mdir>/sim. coverage
-    None follows LSN_COVERAGE; True or False adds COVERAGE_ARGS or not."""
+def build_jobs(default=BUILD_JOBS):
+    """Compile jobs of a bench build: LSN_BUILD_JOBS when the runner sets it."""
+    v = os.environ.get(JOBS_ENV, "")
+    return int(v) if v.isdigit() and int(v) > 0 else default
+
+
+def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
+    """The runner's Verilator command for one bench, output binary <mdir>/sim. jobs None
+    follows LSN_BUILD_JOBS (default BUILD_JOBS); coverage None follows LSN_COVERAGE; True
+    or False adds COVERAGE_ARGS or not."""
+    if jobs is None:
+        jobs = build_jobs()
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "-Werror-USERERROR", "-Werror-USERFATAL", "-O1",
-           "-j", str(jobs), "--Mdir", mdir,
+           "-j", str(jobs), "--output-groups", str(OUTPUT_GROUPS), "--Mdir", mdir,
            "-Irtl/include", "+define+" + CFG_DEFINE[cfg],
            "rtl/include/lsn_config.vh", "-f", "rtl/common/common.f"]
     for f in files:
@@ -112,7 +132,8 @@ def verilator_cmd(cfg, top, files, vargs, mdir, jobs=BUILD_JOBS, coverage=None):
     if coverage is None:
         coverage = coverage_dir() is not None
     cov = COVERAGE_ARGS if coverage else []
-    return cmd + list(vargs) + cov + ["--top-module", top, "-o", "sim"]
+    return cmd + list(vargs) + cov + ["-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
+                                      "--top-module", top, "-o", "sim"]
 
 
 def prune(mdir, keep=("sim",)):
@@ -186,9 +207,24 @@ def _sources(cmd):
     return sorted(set(files))
 
 
+def stamp_words(cmd):
+    """The command without its job count (-j N), which does not change the binary: a bench
+    built with more jobs by one test serves the others."""
+    out, skip = [], False
+    for w in cmd:
+        if skip:
+            skip = False
+        elif w == "-j":
+            skip = True
+        else:
+            out.append(w)
+    return out
+
+
 def source_stamp(cmd):
-    """Hash of the command, the Verilator version and every source it may read."""
-    h = hashlib.sha256("\0".join(cmd).encode())
+    """Hash of the command (but its job count), the Verilator version and every source it
+    may read."""
+    h = hashlib.sha256("\0".join(stamp_words(cmd)).encode())
     try:
         ver = subprocess.run(["verilator", "--version"], stdout=subprocess.PIPE,
                              stderr=subprocess.STDOUT, text=True).stdout
