@@ -9,7 +9,9 @@
 // streams for an INT8 layer, stream format page), so every layer of a chain
 // has the chain's mode. int8_sel: 0 INT16 (default), 1 INT8, -1 drawn per
 // chain in build() (one chain in two). wcomp, wt_dens_pct and prefetch_elig
-// are passed to every layer (lsn_layer_cfg, defaults off).
+// are passed to every layer (lsn_layer_cfg, defaults off). npass_max_first,
+// when not 0, replaces npass_max for the first layer only (1: a one-pass
+// first layer, the later layers as random as before).
 // ----------------------------------------------------------------------------
 class lsn_chain_seq;
   int unsigned      max_layers     = 3;
@@ -19,6 +21,7 @@ class lsn_chain_seq;
   int unsigned      hw_max         = 24;
   int unsigned      work_max       = 40000;
   int unsigned      npass_max      = 3;
+  int unsigned      npass_max_first = 0;
   int               int8_sel       = 0;
   bit               wcomp          = 1'b0;
   int unsigned      wt_dens_pct    = 100;
@@ -34,7 +37,7 @@ class lsn_chain_seq;
       lsn_layer_cfg l = new();
       l.hw_max        = hw_max;
       l.work_max      = work_max;
-      l.npass_max     = npass_max;
+      l.npass_max     = (i == 0 && npass_max_first != 0) ? npass_max_first : npass_max;
       l.int8          = int8;
       l.wcomp         = wcomp;
       l.wt_dens_pct   = wt_dens_pct;

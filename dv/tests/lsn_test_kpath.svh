@@ -9,7 +9,13 @@
 //              INT8 or INT16 per chain, prefetch eligible or not, random AXI
 //              latency and back-pressure on every channel; every kernel-path
 //              cover bin (lsn_coverage: wcomp, weight density, prefetch, wcomp
-//              x passes) must be hit
+//              x passes) must be hit. Each bin is reached by construction on
+//              every seed: chains 0 and 2 (compressed) and 3 (dense) are
+//              prefetch eligible, so all their layers have several passes;
+//              the first layer of chain 1 (compressed) and of chain 7 (dense)
+//              has one pass (npass_max_first), the rest of those chains is
+//              drawn as before (more than half a bank with several passes,
+//              or one pass)
 //   pf         multi-pass chains whose kernels fit half a bank (prefetch
 //              eligible), dense and compressed: every kernel pass starts once
 //              per pass, kernel pass 0 with pass 0, and some kernel passes
@@ -109,6 +115,8 @@ class lsn_test_kpath extends lsn_test_kpath_base;
       ch.npass_max = 4;
       // prefetch eligible (several passes, kernel within half a bank) or not
       ch.prefetch_elig = (c % 4 == 1 || (c % 4 == 3 && (c / 4) % 2 == 1)) ? 0 : 1;
+      // the one-pass bins wcomp_pass_1_0 (chain 1) and wcomp_pass_0_0 (chain 7)
+      if (c == 1 || c == 7) ch.npass_max_first = 1;
       if (!ch.randomize() || !ch.build()) begin
         fail($sformatf("chain %0d could not be randomized", c));
         return;

@@ -89,6 +89,22 @@ def case_kpass_nopf(rng, cfg):
                     shift=None, density=0.5, wcomp=True, wt_density=0.5, tag=0xD2)]
 
 
+def case_kpass_nopf_grp(rng, cfg):
+    # the layers of top_kpath_nopf at the configuration's size, as a chain: a dense
+    # layer, then a compressed one (50% weights), each of two passes of NP = M maps, K =
+    # 1, 8x8, whose kernel needs more than half a bank (front-camera 256 input maps 3x3,
+    # driver-monitor 64); the compressed layer reads the dense layer's two pass streams
+    # as two input groups (CPG = M), so its kernel passes start after a pass of another
+    # kernel format and its input comes in two groups
+    m = _m(cfg)
+    nin = 256 if cfg == "fc" else 64
+    l1 = L.Layer(rng, 8, 8, nin, nin, 3, 3, (1, 1, 1, 1), cpg=min(128, nin), np_=m,
+                 shift=None, density=0.5, tag=0xD3)
+    l2 = L.Layer(rng, 8, 8, nin, 2 * m, 3, 3, (1, 1, 1, 1), cpg=m, np_=m, shift=None,
+                 wcomp=True, wt_density=0.5, tag=0xD4)
+    return [l1, l2]
+
+
 CASES = {
     "wcomp_d0": case_wcomp_d0,
     "wcomp_d25": case_wcomp_d25,
@@ -98,4 +114,5 @@ CASES = {
     "kzero": case_kzero,
     "kpass_pf": case_kpass_pf,
     "kpass_nopf": case_kpass_nopf,
+    "kpass_nopf_grp": case_kpass_nopf_grp,
 }

@@ -19,6 +19,10 @@ Cases:
   err    one format error per layer: PADB, PADV, PADW (compressed), PAST and SHORT
          (dense INT16, dense INT8 and compressed), each with its address; the layer
          is flushed after the error and the next one loads normally
+  nopf   multi-pass layers without prefetch whose kernel needs more than half a bank
+         (the shape of top_kpath_nopf, dense then compressed; INT8, K = 2, an odd chunk
+         count, 7x7 with K = C): every kernel pass with its pass_start, half 0, bank
+         addresses past KB_WORDS/2, kl_kend and the CRC pass after pass
   rate   compressed passes at 0%, 25%, 50% and 100% density with kd_valid always high:
          load cycles at most max(write steps, beats + END_SLACK) + RATE_SLACK (two chunks
          of a pair or one chunk per cycle out; one beat per cycle in but for the page's
@@ -416,6 +420,41 @@ def gen_kload(case, cfg, rng):
             good = KLayer(rng, cfg, **sh, int8=bool(rng.random() < 0.5), wcomp=True,
                           density=0.5)
             plain_layer(st, good, 0.2, passes=1)
+    elif case == "nopf":
+        # Multi-pass layers without prefetch whose kernel does not fit half a bank
+        # (ceil(NIN/K)*KH*KW > KB_WORDS/2; sequencer page, Kernel passes): kernel pass
+        # k with the pass_start of pass k, half 0, so kw_addr runs past KB_WORDS/2 and
+        # its MSB selects the half (kernel memory page, lsn_kbank); pass k's region
+        # starts at the part's first byte, and a compressed region runs to
+        # KERNEL_BYTES. First the shape of top_kpath_nopf (front-camera 256 input maps
+        # 3x3, driver-monitor 64; NP = M, two passes), dense and then compressed at
+        # 50% with no reset between them; then INT8, K = 2, an odd chunk count with a
+        # shorter last pass, and 7x7 with K = C.
+        M = 16 * C
+        half = cfg["KB_WORDS"] // 2
+        nin0 = cfg["KB_WORDS"] // 16
+        nin_odd = (half // 9 + 1) | 1
+        np_odd = 40 if C == 8 else 24
+        shapes = [
+            dict(nin=nin0, kh=3, kw=3, clog2=0, np_=M, nout=2 * M, int8=False, wcomp=False,
+                 density=0.5),
+            dict(nin=nin0, kh=3, kw=3, clog2=0, np_=M, nout=2 * M, int8=False, wcomp=True,
+                 density=0.5),
+            dict(nin=nin0, kh=3, kw=3, clog2=0, np_=2 * M, nout=4 * M, int8=True, wcomp=True,
+                 density=0.5),
+            dict(nin=2 * nin0, kh=3, kw=3, clog2=1, np_=M // 2, nout=M, int8=False, wcomp=True,
+                 density=0.25),
+            dict(nin=nin_odd, kh=3, kw=3, clog2=0, np_=np_odd, nout=2 * np_odd + 8, int8=False,
+                 wcomp=True, density=1.0),
+            dict(nin=C * (half // 49 + 1), kh=7, kw=7, clog2=C.bit_length() - 1, np_=M // C,
+                 nout=2 * M // C, int8=False, wcomp=True, density=0.25),
+        ]
+        for sh in shapes:
+            lay = KLayer(rng, cfg, **sh, junk_pad=bool(rng.random() < 0.5))
+            K = 1 << lay.clog2
+            words = ceil_div(lay.nin, K) * lay.kh * lay.kw
+            assert half < words <= cfg["KB_WORDS"] and lay.npass >= 2, sh
+            plain_layer(st, lay, gap_pct=float(rng.choice([0.0, 0.2])), stale_max=3)
     elif case == "rate":
         for int8 in (False, True):
             for dens in (0.0, 0.25, 0.5, 1.0):

@@ -22,9 +22,10 @@ Cases:
   loader       lsn_kmem_loader with random layers and passes: every kw and bias
                write, kl_pass_done timing, kl_kernel_crc against zlib.crc32.
   loader_flush the same with flush and layer_start in the middle of passes.
-  kload_int8, kload_wcomp, kload_pf, kload_err, kload_rate
-               INT8 and compressed blobs, next-pass prefetch, format errors and the
-               expansion rate (model and cases in kload_ref.py).
+  kload_int8, kload_wcomp, kload_pf, kload_err, kload_rate, kload_nopf
+               INT8 and compressed blobs, next-pass prefetch, format errors, the
+               expansion rate and multi-pass kernels larger than half a bank without
+               prefetch (model and cases in kload_ref.py).
 The bench writes what it saw to a log; this script compares it.
 """
 import argparse
@@ -580,7 +581,7 @@ def check_image(tag, lay, P, got, C):
     return errs
 
 
-KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate"]
+KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate", "nopf"]
 
 
 def run_kload(args, cfg, rng, name):
