@@ -12,7 +12,12 @@
 // OUT_BASE, IN_GROUP_STRIDE = OUT_GROUP_STRIDE). Strides and blob positions
 // get random slack (multiples of 16 bytes) so that bursts start anywhere in a
 // 4 KB page. The records (desc_addr, kbase, out_base, ...) let tests pick
-// error ranges and dump regions.
+// error ranges and dump regions. Regions: descriptors from base, kernel blobs
+// from base + 0x1_0000, input and output regions from base + 0x10_0000 or,
+// when the chain's blobs need more room, from the first 64 KB boundary past
+// the space the blobs and their slack can take, so that no blob overlaps a
+// map region (a layer's later passes read their kernel part after its
+// earlier passes have written their output).
 // A layer with int8 or wcomp set gets a VERSION 0x02 descriptor (descriptor
 // page, Fields of the next release): CTRL.INT8 / CTRL.WCOMP, KERNEL_BYTES =
 // the bytes of its blob. INT8 layers: input streams in the INT8 format
@@ -142,7 +147,17 @@ class lsn_mem_builder;
   function void build(lsn_chain_seq chain, bit [39:0] base);
     bit [39:0] desc_a = base;
     bit [39:0] k_a = base + 40'h1_0000;
-    bit [39:0] data_a = base + 40'h10_0000 + 40'(slack());
+    bit [39:0] data_a;
+    bit [7:0] blobs[$][$];
+    longint unsigned k_room = 40'h1_0000;  // end of the kernel space from base, at most
+    foreach (chain.layers[i]) begin
+      bit [7:0] q[$];
+      kernel_blob(chain.layers[i], q);
+      blobs.push_back(q);
+      k_room += longint'(round16(q.size())) + 16 * longint'(slack_max);
+    end
+    k_room = (k_room + 40'hFFFF) / 40'h1_0000 * 40'h1_0000;
+    data_a = base + ((k_room > 40'h10_0000) ? 40'(k_room) : 40'h10_0000) + 40'(slack());
     desc_addr.delete();
     in_base.delete();
     in_stride.delete();
@@ -186,7 +201,7 @@ class lsn_mem_builder;
       in_base.push_back(ib);
       in_stride.push_back(is);
       // kernel blob
-      kernel_blob(l, q);
+      q = blobs[i];
       kbase.push_back(k_a);
       kbytes.push_back(q.size());
       foreach (q[j]) img.write8(k_a + 40'(j), q[j]);
