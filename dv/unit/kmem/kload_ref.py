@@ -23,6 +23,12 @@ Cases:
          (the shape of top_kpath_nopf, dense then compressed; INT8, K = 2, an odd chunk
          count, 7x7 with K = C): every kernel pass with its pass_start, half 0, bank
          addresses past KB_WORDS/2, kl_kend and the CRC pass after pass
+  ovr    compressed parts whose maps overrun them (kernel memory page, Overrun of a
+         compressed part): the last segment of the last part claims values past the blob
+         (PAST at KERNEL_BASE + KERNEL_BYTES rounded down to 16), or of an earlier part, so
+         that the later parts are read from shifted offsets (the first check that the
+         shifted bytes fail, found by walk_blob()); INT16 and INT8; each layer flushed
+         after the error and the next one loaded normally
   rate   compressed passes at 0%, 25%, 50% and 100% density with kd_valid always high:
          load cycles at most max(write steps, beats + END_SLACK) + RATE_SLACK (two chunks
          of a pair or one chunk per cycle out; one beat per cycle in but for the page's
@@ -455,6 +461,22 @@ def gen_kload(case, cfg, rng):
             words = ceil_div(lay.nin, K) * lay.kh * lay.kw
             assert half < words <= cfg["KB_WORDS"] and lay.npass >= 2, sh
             plain_layer(st, lay, gap_pct=float(rng.choice([0.0, 0.2])), stale_max=3)
+    elif case == "ovr":
+        for kind in ("OVR_LAST", "OVR_LAST8", "OVR_EARLY", "OVR_EARLY8", "OVR_LAST",
+                     "OVR_EARLY8"):
+            lay, info = overrun_layer(rng, cfg, kind)
+            st.layer(lay, err=info)
+            for p in range(info["pass"] + 1):
+                st.cmd(1, 1, lay, p, p, 0, 0)
+                st.kpass(lay, p, 0)
+                st.stream(lay, p, 0.2)
+                st.lines.append("WD")
+            st.lines.append("FL")
+            st.plan[-1]["flushed"] = True
+            sh = random_shape(rng, cfg, False, small=True)
+            good = KLayer(rng, cfg, **sh, int8=bool(rng.random() < 0.5), wcomp=True,
+                          density=0.5)
+            plain_layer(st, good, 0.2, passes=min(good.npass, 2))
     elif case == "rate":
         for int8 in (False, True):
             for dens in (0.0, 0.25, 0.5, 1.0):
@@ -469,6 +491,97 @@ def gen_kload(case, cfg, rng):
     else:
         raise ValueError(case)
     return st
+
+
+def walk_blob(lay):
+    """The blob parsed part after part as the loader parses it (kernel memory page, INT8
+    and compressed blobs, Format errors, Overrun of a compressed part): each part from
+    where the previous one ended, its biases, its segments (lsn_wcomp.expand) and its
+    padding to 16 bytes from its first byte; only bytes below KERNEL_BYTES rounded down
+    to 16 are there (a step that needs another is PAST at that bound). Returns (starts,
+    err): the first byte of each part reached and the first failing check as dict(kind,
+    pass, off) (off from KERNEL_BASE), or None."""
+    lim = lay.kbytes // 16 * 16
+    data = lay.blob[:lim]
+    starts = []
+    off = 0
+    for k in range(lay.npass):
+        starts.append(off)
+        npp = lay.npp(k)
+        nbb = ceil_div(npp, 4) * 16
+        if off + nbb > lim:
+            return starts, dict(kind="PAST", pass_=k, off=lim)
+        n = lay.nin * lay.kh * lay.kw * wc.row_weights(npp, lay.int8)
+        try:
+            _, end = wc.expand(data, off + nbb, n, lay.int8)
+        except wc.FormatError as e:
+            kind = {"PAD_BIT": "PADB", "PAD_BYTE": "PADV", "END": "PAST"}[e.kind]
+            return starts, dict(kind=kind, pass_=k, off=lim if kind == "PAST" else e.offset)
+        pend = off + ceil_div(end - off, 16) * 16
+        if pend > lim:
+            return starts, dict(kind="PAST", pass_=k, off=lim)
+        for q in range(end, pend, 2):
+            if data[q] | data[q + 1]:
+                return starts, dict(kind="PADW", pass_=k, off=q)
+        off = pend
+    if off < lay.kbytes:
+        return starts, dict(kind="SHORT", pass_=lay.npass - 1, off=off)
+    return starts, None
+
+
+def overrun_layer(rng, cfg, kind):
+    """A compressed layer whose pass p (the last one, or pass 0 with *_EARLY) ends in a
+    segment whose map claims more values than the part holds: clear map bits of the
+    part's last segment are set, no value is added, so its values run past the part's
+    16-byte end. Chunks pair in every step (INT16 with an even number of chunks per
+    tap, or INT8), so the failing step is the part's last and the writes before it are
+    those of the unchanged blob. Returns (layer, info) as error_layer does, the
+    expected check from walk_blob(); with *_EARLY, info["skip"] = 0: the overrunning
+    pass's last step takes the next part's bytes, so no write of the layer is compared
+    and the kernel passes after it are streamed from the offsets the loader reaches."""
+    int8 = kind.endswith("8")
+    early = kind.startswith("OVR_EARLY")
+    for _ in range(400):
+        np_ = int(rng.choice([16, 32] if not int8 else [16, 32, 48]))
+        nin = int(rng.integers(1, 6))
+        lay = KLayer(rng, cfg, nin=nin, kh=3, kw=3, clog2=0, np_=np_,
+                     nout=np_ * (2 + int(rng.integers(0, 2))), int8=int8, wcomp=True,
+                     density=float(rng.choice([0.25, 0.5])))
+        p = 0 if early else lay.npass - 1
+        nbb = ceil_div(lay.npp(p), 4) * 16
+        words = wc.compress_words(wc.dense_sequence(lay.w[p], int8), int8)
+        pos, last = 0, 0
+        while pos < len(words):
+            last = pos
+            c = bin(words[pos]).count("1")
+            pos += 1 + (ceil_div(c, 2) if int8 else c)
+        npad = ceil_div(2 * len(words), 16) * 8 - len(words)  # padding words of the part
+        m = words[last]
+        clear = [b for b in range(16) if not m >> b & 1]
+        c0 = bin(m).count("1")
+        # enough new bits that the values pass the part's end
+        need = [k for k in range(1, len(clear) + 1)
+                if (ceil_div(c0 + k, 2) - ceil_div(c0, 2) if int8 else k) > npad]
+        if not need:
+            continue
+        add = int(rng.choice(need))
+        for b in rng.choice(clear, add, replace=False):
+            m |= 1 << int(b)
+        words[last] = m
+        lay.parts[p] = bytearray(lay.parts[p][:nbb] + wc.pad16(wc.words_to_bytes(words)[:2 * pos]))
+        lay.relayout()
+        lay.kbytes = len(lay.blob)
+        starts, err = walk_blob(lay)
+        if err is None or (not early and err["kind"] != "PAST"):
+            continue
+        if not early:
+            assert err["pass_"] == p and err["off"] == lay.kbytes // 16 * 16
+        lay.offs = starts + lay.offs[len(starts):]
+        info = {"kind": kind + "/" + err["kind"], "pass": err["pass_"], "off": err["off"]}
+        if early:
+            info["skip"] = 0
+        return lay, info
+    raise RuntimeError("no layer for " + kind)
 
 
 def error_layer(rng, cfg, kind):
@@ -650,6 +763,12 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
         t0 = kp_cycles[i]
         t1 = kp_cycles[i + 1] if i + 1 < len(kps) else 1 << 62
         mine = [g for g in got if t0 < g[1] < t1]
+        if err is not None and err.get("skip") is not None and k >= err["skip"]:
+            # an overrun read into the next part: its bytes are not those of the blob's
+            # passes, so only the event and what follows it are checked
+            if k == err["pass"]:
+                break
+            continue
         if err is not None and k == err["pass"]:
             # writes before the error: a prefix of the expected ones (SHORT is found at
             # the part's end; the loader may leave out the writes still in its pipeline,

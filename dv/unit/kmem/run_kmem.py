@@ -22,10 +22,11 @@ Cases:
   loader       lsn_kmem_loader with random layers and passes: every kw and bias
                write, kl_pass_done timing, kl_kernel_crc against zlib.crc32.
   loader_flush the same with flush and layer_start in the middle of passes.
-  kload_int8, kload_wcomp, kload_pf, kload_err, kload_rate, kload_nopf
+  kload_int8, kload_wcomp, kload_pf, kload_err, kload_rate, kload_nopf, kload_ovr
                INT8 and compressed blobs, next-pass prefetch, format errors, the
-               expansion rate and multi-pass kernels larger than half a bank without
-               prefetch (model and cases in kload_ref.py).
+               expansion rate, multi-pass kernels larger than half a bank without
+               prefetch and overrunning compressed parts (model and cases in
+               kload_ref.py).
 The bench writes what it saw to a log; this script compares it.
 """
 import argparse
@@ -581,7 +582,7 @@ def check_image(tag, lay, P, got, C):
     return errs
 
 
-KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate", "nopf"]
+KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate", "nopf", "ovr"]
 
 
 def run_kload(args, cfg, rng, name):
