@@ -247,9 +247,13 @@ Workloads and top-level corner cases
     load, not the input, held the layer (STALL_KERNEL 29,496 of 40,210,
     STALL_INPUT 5,051, below its bound).
   * top_cnt_write: 1x1, 3 in, 16 out, K = 8, dense positive input, WREADY in
-    50% of the cycles: STALL_OUTPUT and STALL_BARRIER at least half of what
-    the write time implies (the case's comment gives the formula), ZERO_SKIP
-    zero.
+    50% of the cycles: STALL_OUTPUT at least half of the difference between
+    the write time and PRE's time for the output; STALL_BARRIER at least half
+    of the write time of the output words that do not fit downstream of the
+    barrier (the credited columns, PRE's chunk slots, encoder and pack, the
+    word-stream skid buffers, the write DMA's buffers and the AXI W FIFO)
+    less the lead slice's broadcast cycles (the case's comment gives the
+    derivation); ZERO_SKIP zero.
   * top_cnt_zero: 3x3, 16 in, two passes, zero rows and a zero column band,
     150-cycle read latency: ZERO_SKIP within the bounds the stream implies.
 

@@ -15,6 +15,12 @@
 //          KERNEL_BYTES rounded down to 16
 //   short  WCOMP layer, KERNEL_BYTES 48 bytes past the blob: SHORT at the
 //          blob's end
+//   ovr    WCOMP layer of two passes (INT16, two chunks per tap): the last
+//          segment map of pass 1 gets clear bits set, no value added, so that
+//          its values run past the part's end, which is the blob's end and
+//          KERNEL_BYTES (kernel memory page, Overrun of a compressed part):
+//          PAST at KERNEL_BASE + KERNEL_BYTES rounded down to 16, no
+//          watchdog
 // The model (lsn_ref_kernel) must predict LSN_ST_KFORMAT_ERR at the same
 // address. Checked (lsn_test_err_base): ERR_STATUS with only KFORMAT, ERR_FIRST
 // (source, tag) and ERR_FIRST_ADDR, no CE_COUNT, no fault output, the
@@ -166,6 +172,39 @@ class lsn_test_kfmt extends lsn_test_kpath_base;
     run_err(l, env.bld.kbase[0] + 40'(env.bld.kbytes[0]), "SHORT");
   endtask
 
+  local task automatic sc_ovr();
+    for (int attempt = 0; attempt < 20; attempt++) begin
+      lsn_layer_cfg l = mk(8, 8, 6, 6, 3, 32, 16, 0, 2, 1'b1, 50);
+      bit [39:0] maps[$], lo, hi, se, a;
+      int cnts[$];
+      bit [15:0] m;
+      int clear[$];
+      int npad, add;
+      int unsigned kb;
+      load_one(l);
+      wc_segments(l, 0, 1, maps, cnts, lo, hi, se);
+      a = maps[$];
+      m = rd16(a);
+      npad = int'(hi - se) / 2;  // padding words after the last segment
+      for (int b = 0; b < 16; b++) if (!m[b]) clear.push_back(b);
+      if (clear.size() <= npad) continue;
+      add = $urandom_range(clear.size(), npad + 1);  // more new values than padding words
+      clear.shuffle();
+      for (int i = 0; i < add; i++) m[clear[i]] = 1'b1;
+      kb = env.bld.kbytes[0];
+      if (env.bld.kbase[0] + 40'(kb) != hi) begin
+        fail($sformatf("pass 1 ends at %010h, the blob at %010h", hi, env.bld.kbase[0] + 40'(kb)));
+        return;
+      end
+      $display("[%s] last segment of pass 1 at %010h: map %04h -> %04h (%0d values claimed, %0d %s",
+               name, a, rd16(a), m, add, npad, "padding words before the part's end)");
+      wr16(a, m);
+      run_err(l, env.bld.kbase[0] + 40'(kb / 16 * 16), "PAST");
+      return;
+    end
+    fail("no last segment with enough clear map bits");
+  endtask
+
   task run();
     string scn;
     if (name.len() <= 9 || name.substr(0, 8) != "top_kfmt_") begin
@@ -182,6 +221,7 @@ class lsn_test_kfmt extends lsn_test_kpath_base;
       "padw":  sc_padw();
       "past":  sc_past();
       "short": sc_short();
+      "ovr":   sc_ovr();
       default: begin
         fail($sformatf("unknown scenario %s", scn));
         return;

@@ -178,8 +178,30 @@ def case_cnt_write(rng, cfg):
     # side then moves at most 4 words per bus cycle (3.2 per core cycle) while PRE could
     # send 6.8 per core cycle (PRE page, Throughput) and the slices need one cycle per
     # column: PRE waits on wd_ready (STALL_OUTPUT, PRE page) for at least half of the
-    # difference, and the controllers wait at the column barrier (STALL_BARRIER) for at
-    # least half of the write time less their own broadcast cycles.
+    # difference.
+    #
+    # STALL_BARRIER counts the cycles in which a slice holds a hand-off and has no credit
+    # (controllers page, Column hand-off; the counter ORs the slices). From its first
+    # broadcast to its last hand-off the lead slice (slice 0) spends each cycle on one
+    # broadcast per lane entry (E = 256 columns x ceil(3/K) channels of lane 0: 256 on
+    # front-camera, K = 8; 512 on driver-monitor, K = 2), at the barrier, or waiting for
+    # an entry. Its last hand-off cannot come before the write channel has taken every
+    # output word except those that fit downstream of the barrier (B): the four credited
+    # columns of the slice and PRE's 32 chunk slots (PRE page, Column buffers and credits,
+    # Pipeline: a unit is issued only into a free chunk slot; here a chunk is one column of
+    # 16 values, a 17-word segment), the aligner and the two encoder stages (a segment
+    # each), pack (32 words and its 8-word output register), the word stream's two skid
+    # buffers (partitions page: two bundles of 8 words each), the write DMA's packer
+    # (BW + 8 words), beat stage, 64-beat buffer, 3-beat read pipeline and 4-beat W FIFO
+    # (write DMA page, Pipeline) and the AXI W crossing FIFO of 16 beats (integration
+    # page): 1,455 words on front-camera, 1,099 on driver-monitor, about a third and a
+    # quarter of the N = 4,352 output words. At WREADY in half the bus cycles the rest
+    # takes T = (N - B) / (BW / 2) bus cycles, 1.25 core cycles each, so
+    # STALL_BARRIER >= T - E - X, where X is the lead slice's wait for entries while the
+    # buffers fill (until then the input side sets the rate: the IDP delivers a 48-pixel
+    # row in more cycles than the lead slice's 16 or 32 entries take; IDP page,
+    # Throughput). The pages do not bound X, and WREADY is random, so the rule allows
+    # half of T - E for both.
     lay = layer(rng, cfg, 16, 16, 3, 16, 1, 1, (0, 0, 0, 0), density=1.0, relu=False,
                 shift=4, tag=0x3B)
     lay.fmap = rng.integers(1, 300, size=lay.fmap.shape).astype(np.int16)
@@ -189,11 +211,20 @@ def case_cnt_write(rng, cfg):
     out_words = 16 * (16 * 16 + 16)          # HO rows of WO*16 values and WO segments
     t_wr = out_words / (beat_words * 0.5) * 1.25
     t_pre = out_words / 6.8
-    columns = 16 * 16
+    seg = 17                                 # words of one column's segment
+    credits, chunk_slots = 4, 32
+    buf_pre = (credits + chunk_slots + 3) * seg + 32 + 8
+    buf_link = 2 * 2 * 8
+    buf_wdma = (beat_words + 8) + beat_words * (1 + 64 + 3 + 4)
+    buf_cdc = 16 * beat_words
+    held = buf_pre + buf_link + buf_wdma + buf_cdc
+    t_rest = (out_words - held) / (beat_words * 0.5) * 1.25
+    k = 1 << lay.clog2
+    entries = 16 * 16 * L.ceil_div(3, k)     # lane 0's entries (lead slice)
 
     def rules(exp):
         return {"STALL_OUTPUT": {"min": int(0.5 * (t_wr - t_pre))},
-                "STALL_BARRIER": {"min": int(0.5 * (t_wr - columns))},
+                "STALL_BARRIER": {"min": int(0.5 * (t_rest - entries))},
                 "ZERO_SKIP": {"eq": 0}}
     return [lay], {"p_wready": 50}, rules
 

@@ -530,6 +530,7 @@ def build_chain(layers, base=0x1000_0000, cfg="fc", rd_latency=40):
             "kernel_crc": zlib.crc32(blob),
         })
         kbase += ceil_div(len(blob), 4096) * 4096
+        assert kbase <= data_base, "the kernel blobs run into the map regions"
         zl, zh = layer.zero_skip_bounds()
         cnt["mac"] += layer.mac_products()
         cnt["zs_lo"] += zl
