@@ -530,17 +530,30 @@ INT16, dense INT8, compressed, KERNEL_BYTES not
 a multiple of 16), SHORT, with addresses
 expansion rate: one chunk per cycle out, one      kmem_kload_rate (fc, dm)             runs
 beat per cycle in
+multi-pass layers without prefetch whose kernel   kmem_kload_nopf (fc, dm)             runs
+needs more than half a bank (the top_kpath_nopf
+shape, dense then compressed; INT8, K = 2, an
+odd chunk count, 7x7 with K = C): bank addresses
+past half a bank, kl_kend and CRC pass by pass
+overrun of a compressed part: the last part       kmem_kload_ovr (fc, dm)              runs
+(PAST at KERNEL_BYTES rounded down), an earlier
+part (the shifted parse's first failing check)
 read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             fails
 kd_stop, kd_gen, dropped regions, flush
 compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     fails
 compressed weights, all-zero kernel               top_wcomp_i8, top_kzero (fc, dm)
 multi-pass layers with and without prefetch       top_kpass_pf, top_kpass_nopf,        fails
                                                   top_kpath_pf, top_kpath_nopf
+the layers of top_kpath_nopf as a directed        top_kpass_nopf_grp (dm)              runs
+chain: dense, then compressed reading two input
+groups; kernel more than half a bank
 random compressed chains (INT8 and INT16, every   top_kpath_rand_s1, _s2 (fc, dm)      fails
 density, prefetch eligible or not)
 abort during a prefetch, immediate restart        top_kpath_abort_pf (fc, dm)          fails
 format errors through lsn_npu with capture        top_kfmt_padb, _padv, _padw, _past,  fails
                                                   _short (fc, dm)
+overrun of the last compressed part through       top_kfmt_ovr (fc, dm)                runs
+lsn_npu: PAST, capture, no watchdog, next layer
 compressed load: <= 40% of the dense bytes and    top_perf_kernel (fc, make perf)      fails
 <= 45% of the dense load's cycles; MAC-active
 >= 90% on a two-pass layer with prefetch
@@ -593,6 +606,27 @@ driver-monitor for the unit tests, front-camera for the top level):
   load's 26,886 (42.75%, target at most 45%).
 * Not run: the top-level tests in driver-monitor (a run was started at the
   end of the session), and every top-level test with prefetch on.
+
+Run on this branch at commit df8c8c1 (``dv/run_tests.py -j 2``, not a full
+run; the RTL of main at 2f2af17):
+
+* kmem_kload_nopf, kmem_kload_ovr, kmem_kload_err: passed on both
+  configurations. kmem_kload_nopf loads the shape of top_kpath_nopf on
+  front-camera (two 332,288-byte compressed parts after a dense layer of
+  the same shape) with every write, ``kl_kend`` and the CRC as the model
+  gives them, so that test's fault was not the loader's: the memory builder
+  of the top-level environment placed the dense layer's 1,180,672-byte blob
+  over its own input and output regions (pass 1 then read pass 0's output as
+  its kernel part); the builder now starts the map regions past the room of
+  the chain's blobs. Every ``kmem_*`` test (26 runs) also passed on a copy of
+  the tree with the kernel loader of the overrun-check commit ceb73bc.
+* Top level, driver-monitor: top_kpass_nopf_grp, top_kfmt_ovr,
+  top_cnt_write and top_kpath_rand with seeds 1 to 6 passed, every
+  kernel-path cover bin hit on every seed (top_kpath_rand_s3 to _s6 through
+  ``dv/tests/run_top.py --seed N``, not registered).
+* Top level, front-camera: top_kfmt_ovr, top_cnt_write (STALL_BARRIER 478
+  against the derived bound of 324) and top_kpath_rand_s1, _s2 passed, no
+  kernel-path cover bin missed.
 
 Partition boundary cells
 ------------------------
