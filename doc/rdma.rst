@@ -155,7 +155,11 @@ and AXI ID s. A slot is allocated with its AR and freed when its last beat
 is read out of the ROB (into the output FIFO of the descriptor or kernel
 client, into the staging region of an input group), or, for a dropped slot,
 when its last R arrived. The free reaches the slot table and the counts one
-cycle after that read (a registered free event).
+cycle after that read (a registered free event, with the slot's owner). A
+dropped slot whose last R has arrived is picked by the drop engine (the
+lowest such slot) into a register with its owner and freed from there in
+the next cycle without a read-out free, so it is free at the earliest two
+cycles after the edge that counted its last R.
 Slot state: ``free``, ``owner`` (client), ``len``, ``addr`` (burst address),
 ``region_last``, ``rcv`` (beats received, 0..16), ``cmpl`` (all beats in),
 ``err``, ``drop``, ``ts`` (allocation time), ``tmo_fired``.
@@ -167,7 +171,13 @@ Slot state: ``free``, ``owner`` (client), ``len``, ``addr`` (burst address),
   OPEN/CMPL --flush or in_grp_done of the owner--> drop set
   CMPL with drop --drop engine (one slot per cycle)--> FREE
 
-Allocation picks the lowest free ID (a priority encoder over the free mask).
+Allocation takes the lowest ID free in the grant cycle (a priority encoder
+over the free mask, registered with the grant). That slot is still free in
+the allocation cycle: a grant is made only when neither that cycle nor the
+one before allocates, so the free mask already holds every earlier
+allocation, and only an allocation takes a slot. A lower slot freed in the
+grant cycle itself is left for a later grant (any free ID is legal; IDs stay
+unique among outstanding bursts).
 A client may allocate when it has a burst ready and (every term is held in a
 register, the eligibility vector is registered):
 
@@ -288,7 +298,8 @@ A3     allocation from the grant register: priority encoder for the free
 R1     R beat register (``r_last`` included); ROB write at
        ``{id, rcv[id]}``; ``rcv``/``cmpl``/``err`` update; open and
        RLAST checks; error event register
-D1     ROB read scheduler: per client, head slot from its order FIFO, beat
+D1     ROB read scheduler: per client, head slot from its head register
+       (filled from its order FIFO), beat
        available (``rcv > read pointer``), for descriptor and kernel an
        output-FIFO credit; RR over 10 clients; ROB read; free event
        registered
@@ -302,8 +313,8 @@ H3     HBR RAM read
 H4     registered SEC-DED decode; group output FIFO write
 =====  ===================================================================
 
-Each client keeps an order FIFO of its slot IDs (pushed at allocation) and a
-read pointer; the ROB read scheduler reads one ROB beat per cycle (the
+Each client keeps an order FIFO of its slot IDs (pushed at allocation; its
+head slot and that slot's length in a head register) and a read pointer; the ROB read scheduler reads one ROB beat per cycle (the
 unpacker and the loader each take at most one beat per cycle, and R brings
 0.8 beats per core cycle). Output-FIFO credits count buffered beats plus
 reads in flight, so a client streams one beat per cycle with four entries.
@@ -315,6 +326,47 @@ Timing: the slot counts, the group total and the leases are updated only
 from registers (the grant register, the registered free event, the
 registered lease return); the eligibility is registered. No path from the
 ROB read scheduler or from the arbiter reaches a count in the same cycle.
+
+Slot decisions near their loads. The slot counts and the allocation fan out
+to many flops (12 counters; the slot table's 16 entries of about 60 flops
+each, written at allocation; ten order FIFOs; the AR buffer), so each of
+these decisions starts at flops:
+
+* Free event (``fe_*``, to the per-client counts, ``used`` and the group
+  total): a 2:1 select between the read-out free (``fr_valid``, ``fr_id``
+  and ``fr_cli``, the client read, all registered in the ROB scheduler) and
+  the drop engine's registered pick (``de_id`` and its owner), the read-out
+  free first. The counters decode a 4-bit client number from flops; the
+  drop engine's priority encoder and the 16:1 owner select are before the
+  pick register, no longer before the counters. A slot that is the pick, or
+  whose read-out free is in the same cycle, is not picked, so no slot is
+  freed twice.
+* Allocation (``al_*``): the free ID is the register filled in the grant
+  cycle (above), so the slot table's write enables, the order FIFOs' write
+  data, the AR buffer and the time-out scan take it from a flop; the grant
+  register is kept one-hot beside its index, so the allocation's cancel (a
+  stop or restart of the granted client in the allocation cycle) and the
+  candidate takes are AND-ORs of flops and the inputs ``st_stop`` /
+  ``st_start``, without the 10:1 selects by the client index.
+* Cost: none in cycles of the allocation loop (a grant in cycle n, the
+  allocation in n+1, the next grant in n+3 at the earliest, as before) or
+  of a read-out free. A dropped slot (after ``flush``, ``in_grp_done`` or
+  ``kd_stop``) is freed one cycle later than when the drop engine freed it
+  straight from its priority encoder; the drain after a flush and
+  ``rd_idle`` wait that cycle more.
+* ROB read scheduler (D1): each client's head slot ID and that slot's
+  ``len`` are in a head register, loaded from the order FIFO's output when
+  the head is empty or its last beat is read (the next slot is then in the
+  register in the next cycle, as the FIFO's next entry was before, so
+  back-to-back slots of one client read one beat per cycle; a slot reaches
+  an empty head one cycle after its allocation, long before its first R).
+  The beat-available compare selects the head slot's ``rcv`` by that flop
+  instead of through the FIFO's 16:1 output select, and ``last_beat``
+  compares with a flop instead of a 16:1 select of ``len``. Still in the
+  cycle: the 16:1 select of ``rcv``, the compare, the round-robin arbiter
+  over ten clients and the 10:1 select of the ROB read address.
+* None of these paths has been timed: no synthesis of the read DMA ran
+  before or after.
 
 Hazards: the ROB row of beat k is written in R1 and ``rcv`` counts it at
 the same clock edge, so a read of it is always at least one cycle after the

@@ -118,18 +118,6 @@ module lsn_rdma #(
     end
   endgenerate
 
-  // lowest set bit of a 16-bit mask (priority encoder)
-  function [3:0] lowest16;
-    input [15:0] m;
-    integer i;
-    begin
-      lowest16 = 4'd0;
-      for (i = 15; i >= 0; i = i - 1) begin
-        if (m[i]) lowest16 = i[3:0];
-      end
-    end
-  endfunction
-
   // ---------------------------------------------------------------- configuration
   wire [  LC_KBASE_W-1:0] cfg_kbase = layer_cfg[LC_KBASE+:LC_KBASE_W];
   wire [LC_IN_BASE_W-1:0] cfg_in_base = layer_cfg[LC_IN_BASE+:LC_IN_BASE_W];
@@ -309,18 +297,17 @@ module lsn_rdma #(
       .cand_take  (cand_take),
       .rsv_grp    (rsv_grp),
       .ar_in_ready(ar_in_ready),
-      .free_any   (|free_mask),
+      .free_mask  (free_mask),
       .fe_valid   (fe_valid),
       .fe_cli     (fe_cli),
       .lse_ret    (lse_ret),
       .al_valid   (al_valid),
+      .al_id      (al_id),
       .al_cli     (al_cli),
       .al_len     (al_len),
       .gnt_pend   (gnt_pend),
       .used       (used_q)
   );
-
-  assign al_id = lowest16(free_mask);
 
   wire [39:0] al_addr = cand_addr[al_cli*40+:40];
   wire        al_rlast = cand_last[al_cli];
@@ -344,15 +331,16 @@ module lsn_rdma #(
   assign ar_len = {4'd0, ar_len_b};
 
   // ---------------------------------------------------------------- slots and ROB
-  wire          fr_valid;
-  wire [   3:0] fr_id;
-  wire          rob_wr_en;
-  wire [   7:0] rob_wr_addr;
-  wire [DW-1:0] rob_wr_data;
-  wire [  79:0] slot_rcv;
-  wire [  63:0] slot_len;
-  wire [  15:0] slot_rlast;
-  wire [  15:0] slot_err;
+  wire             fr_valid;
+  wire [      3:0] fr_id;
+  wire [CLI_W-1:0] fr_cli;
+  wire             rob_wr_en;
+  wire [      7:0] rob_wr_addr;
+  wire [   DW-1:0] rob_wr_data;
+  wire [     79:0] slot_rcv;
+  wire [     63:0] slot_len;
+  wire [     15:0] slot_rlast;
+  wire [     15:0] slot_err;
 
   lsn_rdma_slots #(
       .DW   (DW),
@@ -371,6 +359,7 @@ module lsn_rdma #(
       .drop_cli   (clr_q),
       .fr_valid   (fr_valid),
       .fr_id      (fr_id),
+      .fr_cli     (fr_cli),
       .fe_valid   (fe_valid),
       .fe_id      (fe_id),
       .fe_cli     (fe_cli),
@@ -440,6 +429,7 @@ module lsn_rdma #(
       .slot_err   (slot_err),
       .fr_valid   (fr_valid),
       .fr_id      (fr_id),
+      .fr_cli     (fr_cli),
       .rob_wr_en  (rob_wr_en),
       .rob_wr_addr(rob_wr_addr),
       .rob_wr_data(rob_wr_data),

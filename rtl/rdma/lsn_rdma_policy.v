@@ -10,6 +10,7 @@
 //   (al_*) is made from the grant register one cycle after the grant.
 // Latency: grant in cycle n -> al_valid in n+1 -> counts, lease and
 //   eligibility include it in n+2 -> next grant in n+3 at the earliest.
+//   al_id, the lowest free slot, is picked in the grant cycle (registered).
 // Handshakes: cand_valid/cand_take per client; fe_* and lse_ret are
 //   single-cycle events from registers.
 // ----------------------------------------------------------------------------
@@ -34,12 +35,13 @@ module lsn_rdma_policy #(
     input  wire [       2:0] rsv_grp,
     // slot table and AR buffer
     input  wire              ar_in_ready,
-    input  wire              free_any,     // at least one slot free
+    input  wire [      15:0] free_mask,    // slot s free
     input  wire              fe_valid,     // a slot is freed (registered event)
     input  wire [ CLI_W-1:0] fe_cli,
     input  wire [  NGRP-1:0] lse_ret,      // one beat of lease back per group
     // allocation
     output wire              al_valid,
+    output wire [       3:0] al_id,        // slot (AXI ID) allocated
     output wire [ CLI_W-1:0] al_cli,
     output wire [       3:0] al_len,
     output wire              gnt_pend,     // a grant is being allocated
@@ -63,6 +65,18 @@ module lsn_rdma_policy #(
       $error("lsn_rdma_policy: NCLI = NGRP + 2, 8 groups, a lease of at least one burst");
     end
   endgenerate
+
+  // lowest set bit of a 16-bit mask (priority encoder)
+  function [3:0] lowest16;
+    input [15:0] m;
+    integer i;
+    begin
+      lowest16 = 4'd0;
+      for (i = 15; i >= 0; i = i - 1) begin
+        if (m[i]) lowest16 = i[3:0];
+      end
+    end
+  endfunction
 
   genvar gg;
   genvar gc;
@@ -178,12 +192,13 @@ module lsn_rdma_policy #(
   // allocation cycle is dropped (its stream drops the candidate itself).
   reg              gnt_vld_q;  // grant register: allocation this cycle
   reg  [CLI_W-1:0] gnt_cli_q;
+  reg  [ NCLI-1:0] gnt_oh_q;  // the same grant, one-hot
   reg              gnt_vld_q2;  // allocation in the previous cycle
   wire [ NCLI-1:0] ar_req;
   wire [ NCLI-1:0] gnt;
   wire [CLI_W-1:0] gnt_idx;
   wire             gnt_any;
-  wire             gnt_ok = ~gnt_vld_q & ~gnt_vld_q2 & ar_in_ready & ~flush & free_any;
+  wire             gnt_ok = ~gnt_vld_q & ~gnt_vld_q2 & ar_in_ready & ~flush & (|free_mask);
 
   assign ar_req  = cand_valid & elig_q & ~st_stop & ~st_start & {NCLI{gnt_ok}};
   assign gnt_any = |ar_req;
@@ -204,29 +219,46 @@ module lsn_rdma_policy #(
       gnt_vld_q  <= 1'b0;
       gnt_vld_q2 <= 1'b0;
       gnt_cli_q  <= {CLI_W{1'b0}};
+      gnt_oh_q   <= {NCLI{1'b0}};
     end else begin
       gnt_vld_q  <= gnt_any;
       gnt_vld_q2 <= gnt_vld_q;
       if (gnt_any) begin
         gnt_cli_q <= gnt_idx;
+        gnt_oh_q  <= gnt;
       end
     end
   end
 
+  // The free ID is picked in the grant cycle and registered with the grant,
+  // so that the allocation (slot table, order FIFOs, AR buffer) decodes it
+  // from flops. It is still free in the allocation cycle: a grant is made
+  // only with no allocation in that cycle or the one before (the free mask
+  // includes every earlier one), and only an allocation takes a slot.
+  reg [3:0] al_id_q;
+
+  always @(posedge clk) begin
+    if (gnt_any) begin
+      al_id_q <= lowest16(free_mask);
+    end
+  end
+
+  // The allocation's cancel and the candidate takes decode the one-hot grant
+  // register (an AND-OR of flops) instead of selecting by its index.
+  wire al_cancel = |(gnt_oh_q & (st_stop | st_start));
+
   generate
     for (gt = 0; gt < NCLI; gt = gt + 1) begin : g_take
-      assign cand_take[gt] = al_valid & (gnt_cli_q == gt);
+      assign cand_take[gt] = al_valid & gnt_oh_q[gt];
     end
   endgenerate
 
-  assign al_valid = gnt_vld_q & ~st_stop[gnt_cli_q] & ~st_start[gnt_cli_q];
+  assign al_valid = gnt_vld_q & ~al_cancel;
+  assign al_id    = al_id_q;
   assign al_cli   = gnt_cli_q;
   assign al_len   = cand_len[gnt_cli_q*4+:4];
   assign gnt_pend = gnt_vld_q;
   assign used     = used_q;
-
-  // the one-hot grant is used through its index
-  wire unused_ok = ^gnt;
 
 endmodule
 

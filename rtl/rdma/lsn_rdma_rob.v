@@ -3,7 +3,7 @@
 //
 // Function: the ROB (lsn_ram_1r1w_ecc, 16 slots x 16 beats, SEC-DED) holds
 //   R beats at row {slot, beat}. Each client keeps an order FIFO of its slot
-//   IDs (pushed at allocation) and a read pointer; one beat per cycle is read
+//   IDs (pushed at allocation, head in a register) and a read pointer; one beat per cycle is read
 //   for the client chosen by a round-robin arbiter among those whose next
 //   beat has arrived and, for the descriptor and kernel clients, whose
 //   4-beat output FIFO (flops, {err, end, data}) has a credit; an input
@@ -12,7 +12,7 @@
 //   clear (clr_cli) empties the client's FIFOs and drops its reads in flight.
 // Latency: read in cycle n (slot_rcv counted the beat at an earlier edge) ->
 //   corrected data written into the output FIFO, or the staging register, at
-//   the end of n+2 -> hb_valid or sw_valid in cycle n+3; fr_valid in n+1.
+//   the end of n+2 -> hb_valid or sw_valid in cycle n+3; fr_* in n+1.
 //   Credits count stored beats plus reads in flight, so a client receives
 //   one beat per cycle with four entries.
 // Handshakes: hb_valid/hb_ready per direct client (valid from flops); sw_*
@@ -42,6 +42,7 @@ module lsn_rdma_rob #(
     // free at the read of a slot's last beat
     output wire               fr_valid,
     output wire [        3:0] fr_id,
+    output wire [  CLI_W-1:0] fr_cli,       // owner of the freed slot
     // ROB write port (R1 stage)
     input  wire               rob_wr_en,
     input  wire [        7:0] rob_wr_addr,
@@ -90,6 +91,12 @@ module lsn_rdma_rob #(
   reg [NCLI-1:0] gen_q;  // generation, flipped at a clear
   reg [3:0] dptr_q[0:NCLI-1];  // next beat of the head slot
   reg [CRED_W-1:0] cred_q[0:NCLI-1];  // free head-buffer entries
+  // head register of each order FIFO: the slot being read and its length
+  reg [NCLI-1:0] hd_v_q;
+  reg [3:0] hd_id_q[0:NCLI-1];
+  reg [3:0] hd_len_q[0:NCLI-1];
+  wire [NCLI-1:0] hd_load;
+  wire [4*NCLI-1:0] hd_ids;
   wire [NCLI-1:0] of_valid;
   wire [NCLI-1:0] of_ready;
   wire [4*NCLI-1:0] of_data;
@@ -107,6 +114,7 @@ module lsn_rdma_rob #(
   wire [NCLI-1:0] cli_pop = {{(NCLI - NDIR) {1'b0}}, hb_pop};
   reg fr_valid_q;
   reg [3:0] fr_id_q;
+  reg [CLI_W-1:0] fr_cli_q;
   reg sw_valid_q;
   reg [2:0] sw_grp_q;
   reg [HBE_W-1:0] sw_data_q;
@@ -135,19 +143,26 @@ module lsn_rdma_rob #(
   genvar gc;
   generate
     for (gc = 0; gc < NCLI; gc = gc + 1) begin : g_cli
-      wire [3:0] head_id = of_data[gc*4+:4];
+      // The slot ID at the head of the order FIFO moves into a head
+      // register with its length when the head is empty or its last beat
+      // is read: the scheduler selects the head slot's rcv by a flop, and
+      // the next slot is in the register in the cycle after the last read.
+      wire [3:0] head_id = hd_id_q[gc];
       wire [4:0] head_rcv = slot_rcv[head_id*5+:5];
-      wire [3:0] head_len = slot_len[head_id*4+:4];
+      wire [3:0] of_id = of_data[gc*4+:4];
       wire       issue = gnt[gc];
+      wire       hd_pop = issue & last_beat[gc];
 
       // a direct client needs an output-FIFO credit; a group's staging row
       // is guaranteed by its lease
       wire       cred_ok = (gc >= NDIR) | (cred_q[gc] != {CRED_W{1'b0}});
       wire       cred_use = issue & (gc < NDIR);  // groups keep their credits full
 
-      assign last_beat[gc] = (dptr_q[gc] == head_len);
-      assign avail[gc] = of_valid[gc] & (head_rcv > {1'b0, dptr_q[gc]}) & cred_ok & ~clr_cli[gc];
-      assign of_ready[gc] = issue & last_beat[gc];
+      assign last_beat[gc] = (dptr_q[gc] == hd_len_q[gc]);
+      assign avail[gc] = hd_v_q[gc] & (head_rcv > {1'b0, dptr_q[gc]}) & cred_ok & ~clr_cli[gc];
+      assign hd_load[gc] = (~hd_v_q[gc] | hd_pop) & of_valid[gc] & ~clr_cli[gc];
+      assign of_ready[gc] = hd_load[gc];
+      assign hd_ids[gc*4+:4] = hd_id_q[gc];
       assign dlv_wr[gc]    = rob_rvalid & t2_valid_s2 & (t2_cli_s2 == gc) &
                              (t2_gen_s2 == gen_q[gc]) & ~clr_cli[gc];
 
@@ -167,6 +182,26 @@ module lsn_rdma_rob #(
           .rd_data (of_data[gc*4+:4]),
           .count   (of_count[gc*($clog2(OF_DEPTH)+1)+:($clog2(OF_DEPTH)+1)])
       );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hd_v_q[gc] <= 1'b0;
+        end else if (clr_cli[gc]) begin
+          hd_v_q[gc] <= 1'b0;
+        end else if (hd_load[gc]) begin
+          hd_v_q[gc] <= 1'b1;
+        end else if (hd_pop) begin
+          hd_v_q[gc] <= 1'b0;
+        end
+      end
+
+      // a slot's length is written at its allocation, with its FIFO entry
+      always @(posedge clk) begin
+        if (hd_load[gc]) begin
+          hd_id_q[gc]  <= of_id;
+          hd_len_q[gc] <= slot_len[of_id*4+:4];
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -259,25 +294,29 @@ module lsn_rdma_rob #(
       .gnt_idx(gnt_idx)
   );
 
-  wire [3:0] sel_id = of_data[gnt_idx*4+:4];
+  wire [3:0] sel_id = hd_ids[gnt_idx*4+:4];
   wire [3:0] sel_ptr = dptr_q[gnt_idx];
   wire       sel_last = last_beat[gnt_idx];
   wire       rd_en = |avail;
 
   // the free of a slot whose last beat is read reaches the slot table and
-  // the counts one cycle later (registered)
+  // the counts one cycle later (registered), with its owner (the client
+  // read), so that the slot counters decode it from flops
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fr_valid_q <= 1'b0;
       fr_id_q    <= 4'd0;
+      fr_cli_q   <= {CLI_W{1'b0}};
     end else begin
       fr_valid_q <= rd_en & sel_last;
       fr_id_q    <= sel_id;
+      fr_cli_q   <= {{(CLI_W - ARB_W) {1'b0}}, gnt_idx};
     end
   end
 
   assign fr_valid = fr_valid_q;
   assign fr_id    = fr_id_q;
+  assign fr_cli   = fr_cli_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,8 +392,8 @@ module lsn_rdma_rob #(
   assign ce_ev = ce_ev_q;
   assign ue_ev = ue_ev_q;
   assign err_addr = {32'd0, err_addr_q};
-  assign dlv_idle = ~(|of_valid) & ~(|hb_valid) & ~t1_valid_s1 & ~t2_valid_s2 & ~sw_valid_q &
-                    ~fr_valid_q;
+  assign dlv_idle = ~(|of_valid) & ~(|hd_v_q) & ~(|hb_valid) & ~t1_valid_s1 & ~t2_valid_s2 &
+                    ~sw_valid_q & ~fr_valid_q;
 
   // FIFO fill levels and write readies are guaranteed by the credits and the
   // slot caps; they are observed by the bound checker only.

@@ -5,8 +5,9 @@
 //   (al_*), counts its R beats, writes them into the reorder buffer at row
 //   {id, beat}, records SLVERR/DECERR, and is freed by the read scheduler
 //   after its last beat (fr_*) or, once dropped (drop_cli), by the drop
-//   engine after its last R (lowest such slot, one per cycle, when the
-//   scheduler frees none). fe_* reports every free to the slot counters.
+//   engine after its last R (lowest such slot picked into a register, freed
+//   from it in a cycle when the scheduler frees none). fe_* reports every
+//   free, with its owner, from flops to the slot counters.
 //   rerr_ev also reports an R beat for an ID not open (dropped, address 0)
 //   and an r_last that disagrees with len (burst address).
 // Latency: R handshake in cycle n -> ROB write and slot_rcv update at edge
@@ -34,6 +35,7 @@ module lsn_rdma_slots #(
     // free by the read scheduler (last beat read)
     input  wire             fr_valid,
     input  wire [      3:0] fr_id,
+    input  wire [CLI_W-1:0] fr_cli,       // owner of that slot
     // every free, with the owner
     output wire             fe_valid,
     output wire [      3:0] fe_id,
@@ -134,13 +136,42 @@ module lsn_rdma_slots #(
   end
 
   // ---------------------------------------------------------------- frees
-  wire [NSLOT-1:0] drop_done = drop_q & cmpl_q & ~free_q;
-  wire             de_valid = (|drop_done) & ~fr_valid;
-  wire [      3:0] de_id = lowest16(drop_done);
+  // The drop engine picks the lowest dropped slot whose last R has come
+  // into a register, with its owner, and frees it from there in a cycle
+  // without a scheduler free: every free event (fe_*) is a 2:1 select of
+  // flops, so that the slot counters' update does not start at a priority
+  // encoder. The picked slot, and a slot whose scheduler free is in this
+  // cycle, are not picked (again): a slot is freed once.
+  reg              de_v_q;
+  reg  [      3:0] de_id_q;
+  reg  [CLI_W-1:0] de_cli_q;
+  wire [NSLOT-1:0] de_held = de_v_q ? (16'd1 << de_id_q) : {NSLOT{1'b0}};
+  wire [NSLOT-1:0] fr_held = fr_valid ? (16'd1 << fr_id) : {NSLOT{1'b0}};
+  wire [NSLOT-1:0] drop_done = drop_q & cmpl_q & ~free_q & ~de_held & ~fr_held;
+  wire             de_take = de_v_q & ~fr_valid;
+  wire             de_load = (~de_v_q | de_take) & (|drop_done);
+  wire [      3:0] de_pick = lowest16(drop_done);
 
-  assign fe_valid = fr_valid | de_valid;
-  assign fe_id    = fr_valid ? fr_id : de_id;
-  assign fe_cli   = owner_q[fe_id];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      de_v_q <= 1'b0;
+    end else if (de_load) begin
+      de_v_q <= 1'b1;
+    end else if (de_take) begin
+      de_v_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (de_load) begin
+      de_id_q  <= de_pick;
+      de_cli_q <= owner_q[de_pick];
+    end
+  end
+
+  assign fe_valid = fr_valid | de_take;
+  assign fe_id    = fr_valid ? fr_id : de_id_q;
+  assign fe_cli   = fr_valid ? fr_cli : de_cli_q;
 
   // ---------------------------------------------------------------- per-slot update
   genvar gs;
