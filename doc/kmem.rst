@@ -168,7 +168,16 @@ see that at the pass itself, and it shows as PAST, SHORT or a padding
 error of a later part. For a VERSION 0x01 descriptor (``LC_KBYTES`` = 0)
 PAST and SHORT are off. On a format error the loader pulses ``kf_ev`` once,
 stops taking beats and writing, and waits in state ERR for ``flush`` (the
-sequencer ends the layer with LSN_ST_KFORMAT_ERR).
+sequencer ends the layer with LSN_ST_KFORMAT_ERR). Timing: a check that
+fails in cycle n is registered; from n+1 the loader takes no beat, writes
+nothing and ends no part, it is in ERR from n+2, and ``kf_ev`` with
+``kf_addr`` comes in n+4 (the kind and the address candidates registered in
+n, the word offset in the step added in n+1, the blob offset formed in n+2,
+KERNEL_BASE added in n+3: one add per stage). A write in cycle n itself is
+of a step that passed its checks (the chunk of a failing step is dropped
+in the expander), so the writes before the error are a prefix of the
+part's writes; a SHORT part's last write is among them. The beat taken in
+cycle n, if any, is counted in the CRC as before.
 
 Overrun of a compressed part. The maps of a part *overrun* it when they
 claim more values than the part holds: a segment (usually the last) whose
@@ -201,7 +210,7 @@ region of kernel pass k runs from the part's first byte to KERNEL_BYTES and
   with wrong kernels and no error; the format has no end marker per part
   that would catch it.
 * After the event: ``kf_ev`` once (then ``kf_addr`` holds the address), no
-  write of the failing step, state ERR: beats of the current generation are
+  write of the failing step or after it, state ERR: beats of the current generation are
   no longer taken (the read DMA keeps them) and stale ones are still
   dropped, ``kl_pass_done`` stays low, no ``kd_stop``. The sequencer ends
   the layer with ``flush``; the loader returns to IDLE in the next cycle

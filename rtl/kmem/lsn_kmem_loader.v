@@ -2,12 +2,10 @@
 // lsn_kmem_loader: loads the kernel-blob part of one kernel pass per
 // kp_start: weights into the kernel banks of the slices, biases into PRE;
 // CRC-32 of the blob bytes taken; blob format checks.
-//
-// Part: ceil(Np'/4) 16-byte bias chunks, then per (c, ky, kx) the weight
-//       chunks of the tap (INT16: ceil(Np'/8), maps 8t..; INT8: ceil(Np'/16),
-//       byte pairs, MAC blocks 8t..), dense or (WCOMP) as segments expanded
-//       by lsn_kmem_wexp. Chunk t goes to slice ((t>>1)<<L) | (c mod K),
-//       blocks 8*(t&1).., address (c>>L)*kh*kw + ky*kw + kx, half kp_half.
+// Part: ceil(Np'/4) 16-byte bias chunks, then per (c, ky, kx) the tap's weight
+//       chunks (INT16: ceil(Np'/8), maps 8t..; INT8: ceil(Np'/16), byte pairs),
+//       dense or (WCOMP) segments expanded by lsn_kmem_wexp. Chunk t goes to slice
+//       ((t>>1)<<L) | (c mod K), blocks 8*(t&1).., address (c>>L)*kh*kw + ky*kw + kx.
 // Handshake: kd valid/ready; beats of another region generation (kd_gen),
 //       or beats while no part is loading, are taken and dropped.
 // Latency: dense chunk complete in cycle n -> kw_* / bias_* valid in n+1
@@ -17,7 +15,8 @@
 //       pass, prefetched); kp_start alone loads the next pass, with
 //       pass_start the running one; pass_start alone makes next current.
 // CRC:  kl_kernel_crc = zlib CRC-32 of every blob byte used since layer_start.
-// Errors: kf_ev / kf_addr (PADB, PADV, PADW, PAST, SHORT), then state ERR.
+// Errors: PADB, PADV, PADW, PAST, SHORT found in cycle n: nothing taken or
+//       written from n+1, state ERR from n+2, kf_ev / kf_addr in n+4.
 // ----------------------------------------------------------------------------
 module lsn_kmem_loader #(
     parameter integer LCW    = 409,                     // LC_W of lsn_defs.vh
@@ -161,14 +160,19 @@ module lsn_kmem_loader #(
   reg                wcomp_q;  // the part is compressed
   reg                int8_q;
 
+  reg                err_q;  // a format error was found in the previous cycle
   wire               loading = (st_q == ST_BIAS) || (st_q == ST_WGT) || (st_q == ST_PAD);
   wire               gen_ok = (kd_gen == gen_q);
   wire               bnd_ok = !bnd_en_q || (boff_q < bnd_q);
   wire               ex_room;
   wire               ex_starved;
-  wire               use_ok = loading && gen_ok && bnd_ok && (!wcomp_q || ex_room);
+  // a beat is taken for the dense path without the expander's room (its
+  // parse), for the compressed path only with it
+  wire               use_base = loading && gen_ok && bnd_ok && !lastb_q && !err_q;
+  wire               use_ok = use_base && (!wcomp_q || ex_room);
   wire               drop_ok = !gen_ok || (!loading && st_q != ST_ERR);
   wire               kd_use = kd_valid && use_ok && !flush && !layer_start;
+  wire               dn_use = kd_valid && use_base && !wcomp_q && !flush && !layer_start;
 
   // dense chunks from the beats
   wire               dn_fire;
@@ -182,22 +186,23 @@ module lsn_kmem_loader #(
   wire               ex_idle;
   wire               ex_er;
   wire [        1:0] ex_er_kind;
-  wire [       23:0] ex_er_word;
+  wire [       23:0] ex_er_wbase;
+  wire [        4:0] ex_er_woff;
 
   generate
     if (HALVES == 1) begin : g_full
-      assign dn_fire  = kd_use && !wcomp_q;
+      assign dn_fire  = dn_use;
       assign dn_chunk = kd_data;
     end else begin : g_half
       reg [AXI_DW-1:0] low_q;  // low half of the chunk
 
       always @(posedge clk) begin
-        if (kd_use && !half_q) begin
+        if (dn_use && !half_q) begin
           low_q <= kd_data;
         end
       end
 
-      assign dn_fire  = kd_use && !wcomp_q && half_q;
+      assign dn_fire  = dn_use && half_q;
       assign dn_chunk = {kd_data, low_q};
     end
   endgenerate
@@ -228,13 +233,17 @@ module lsn_kmem_loader #(
   wire fmt_err = (loading && (past_err || (wcomp_q && ex_er))) || short_err;
 
   // state machine
+  // A format error found in cycle n is registered (err_q) and the loader
+  // enters ERR from it in n+1: in n+1 it takes no beat, writes nothing and
+  // ends no part (all gated by err_q), so the state, the writes and the beat
+  // enables do not wait on the checks' logic. The write of cycle n itself is
+  // of a step that passed its checks (a failing step's chunk is dropped in
+  // the expander).
   always @(*) begin
     st_d = st_q;
     if (flush || layer_start) begin
       st_d = ST_IDLE;
-    end else if (st_q == ST_ERR) begin
-      st_d = ST_ERR;
-    end else if (fmt_err) begin
+    end else if (st_q == ST_ERR || err_q) begin
       st_d = ST_ERR;
     end else if (kp_start) begin
       st_d = ST_BIAS;
@@ -356,7 +365,8 @@ module lsn_kmem_loader #(
       .ex_idle   (ex_idle),
       .er_ev     (ex_er),
       .er_kind   (ex_er_kind),
-      .er_word   (ex_er_word)
+      .er_wbase  (ex_er_wbase),
+      .er_woff   (ex_er_woff)
   );
 
   // the expander's chunk kind follows the same structure as the counters
@@ -381,7 +391,7 @@ module lsn_kmem_loader #(
   wire [       7:0] slice_sel = slice_full | {5'd0, ch_q[2:0] & lane_mask};
   wire [BASE_W-1:0] addr_full = base_q + {{(BASE_W - TAP_W) {1'b0}}, tap_q};
   // verilator lint_on UNUSEDSIGNAL
-  wire              ok_now = chunk_fire & ~flush & ~layer_start & ~fmt_err & loading;
+  wire              ok_now = chunk_fire & ~flush & ~layer_start & ~err_q & loading;
   wire              wr_now = ok_now & in_wgt;
   wire              bias_now = ok_now & in_bias;
 
@@ -421,7 +431,9 @@ module lsn_kmem_loader #(
   reg  cur_done_q;
   reg  nxt_done_q;
   wire clr_all = flush || layer_start;
-  wire end_now = part_end && loading && !fmt_err && !flush && !layer_start;
+  // SHORT is the one check met with the part's end; the expander's padding
+  // error and an end of its part are exclusive, PAST needs a starved parse
+  wire end_now = part_end && loading && !short_err && !err_q && !flush && !layer_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,34 +471,65 @@ module lsn_kmem_loader #(
   end
 
   // ------------------------------------------------------------ error event
-  // offset of the failing byte, then KERNEL_BASE + offset (one add a stage)
-  reg         kf_s1_q;
-  reg  [31:0] kf_off_q;
-  reg         kf_q;
-  reg  [39:0] kf_addr_q;
-  wire [31:0] pstart_b = {pstart_q, {BEAT_LSB{1'b0}}};
-  wire [31:0] boff_b = {boff_q, {BEAT_LSB{1'b0}}};
-  wire [31:0] endb = {boff_end, {BEAT_LSB{1'b0}}};
-  wire        fmt_now = fmt_err && (st_q != ST_ERR) && !flush && !layer_start;
+  // Found in cycle n (fmt_now): the kind and the candidates of the address
+  // are registered (S1, err_q); S2 adds the expander's word offset in its
+  // step; S3 forms the blob offset (PAST, SHORT: the beat offset; padding
+  // checks: the part's first byte + 2 x the word offset); S4 adds
+  // KERNEL_BASE; kf_ev in n+4. One add per stage.
+  localparam [1:0] KF_EX = 2'd0;
+  localparam [1:0] KF_PAST = 2'd1;
+  localparam [1:0] KF_SHORT = 2'd2;
+  wire              fmt_now = fmt_err && (st_q != ST_ERR) && !err_q && !flush && !layer_start;
+  wire              kf_clr = flush || layer_start;
+  reg  [       1:0] kf_kind_s1;
+  reg  [BOFF_W-1:0] kf_beat_s1;  // SHORT: the part's end; PAST: the beat needed
+  reg  [      23:0] kf_wbase_s1;
+  reg  [       4:0] kf_woff_s1;
+  reg               kf_s2_q;
+  reg  [       1:0] kf_kind_s2;
+  reg  [BOFF_W-1:0] kf_beat_s2;
+  reg  [      23:0] kf_word_s2;
+  reg               kf_s3_q;
+  reg  [      31:0] kf_off_s3;
+  reg               kf_q;
+  reg  [      39:0] kf_addr_q;
+  wire [      31:0] pstart_b = {pstart_q, {BEAT_LSB{1'b0}}};
+  wire [      31:0] boff_b = {boff_q, {BEAT_LSB{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kf_s1_q <= 1'b0;
+      err_q   <= 1'b0;
+      kf_s2_q <= 1'b0;
+      kf_s3_q <= 1'b0;
       kf_q    <= 1'b0;
     end else begin
-      kf_s1_q <= fmt_now;
-      kf_q    <= kf_s1_q && !flush && !layer_start;
+      err_q   <= fmt_now;
+      kf_s2_q <= err_q && !kf_clr;
+      kf_s3_q <= kf_s2_q && !kf_clr;
+      kf_q    <= kf_s3_q && !kf_clr;
     end
   end
 
+  // the kind and the candidates are captured in every loading cycle (the
+  // enable does not wait on the checks) and used with err_q
   always @(posedge clk) begin
-    if (fmt_now) begin
-      if (short_err) kf_off_q <= endb;
-      else if (past_err) kf_off_q <= boff_b;
-      else kf_off_q <= pstart_b + {7'd0, ex_er_word, 1'b0};
+    if (loading) begin
+      kf_kind_s1  <= short_err ? KF_SHORT : past_err ? KF_PAST : KF_EX;
+      kf_beat_s1  <= short_err ? boff_end : boff_q;
+      kf_wbase_s1 <= ex_er_wbase;
+      kf_woff_s1  <= ex_er_woff;
     end
-    if (kf_s1_q) begin
-      kf_addr_q <= cfg_kbase + {8'd0, kf_off_q};
+    if (err_q) begin
+      kf_kind_s2 <= kf_kind_s1;
+      kf_beat_s2 <= kf_beat_s1;
+      kf_word_s2 <= kf_wbase_s1 + {19'd0, kf_woff_s1};
+    end
+    if (kf_s2_q) begin
+      kf_off_s3 <= (kf_kind_s2 == KF_EX) ? pstart_b + {7'd0, kf_word_s2, 1'b0} :
+          {kf_beat_s2, {BEAT_LSB{1'b0}}};
+    end
+    if (kf_s3_q) begin
+      kf_addr_q <= cfg_kbase + {8'd0, kf_off_s3};
     end
   end
 
@@ -521,7 +564,7 @@ module lsn_kmem_loader #(
   assign kf_ev = kf_q;
   assign kf_addr = kf_addr_q;
   assign kl_idle      = ((st_q == ST_IDLE) | (st_q == ST_DONE) | (st_q == ST_ERR)) & ~kw_valid_q &
-      ~bias_valid_q & ~end_q & ~stop_q & ex_idle & ~kf_s1_q & ~kf_q;
+      ~bias_valid_q & ~end_q & ~stop_q & ex_idle & ~err_q & ~kf_s2_q & ~kf_s3_q & ~kf_q;
   assign stall_kernel = loading & ~kd_valid;
 
 endmodule

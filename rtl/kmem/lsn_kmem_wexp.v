@@ -13,7 +13,8 @@
 //   word of the next part is taken. No back-pressure on the chunk output.
 // Latency: H step in cycle n -> X in n+1 -> ck_valid in n+2; ex_done and
 //   er_ev come from X unregistered: the part ends with its last chunk.
-// Errors: er_ev, er_kind (PADB, PADV, PADW), er_word (word offset in part).
+// Errors: er_ev, er_kind (PADB, PADV, PADW), er_wbase + er_woff (word offset
+//   in the part: the step's first word, a flop, and the failing word in it).
 // ----------------------------------------------------------------------------
 module lsn_kmem_wexp #(
     parameter integer AXI_DW = 128
@@ -42,7 +43,8 @@ module lsn_kmem_wexp #(
     // format errors
     output wire              er_ev,
     output reg  [       1:0] er_kind,
-    output reg  [      23:0] er_word
+    output wire [      23:0] er_wbase,    // word offset in the part of the step
+    output reg  [       4:0] er_woff      // failing word from the step's first
 );
 
   localparam integer BW = AXI_DW / 16;  // words per beat
@@ -446,21 +448,25 @@ module lsn_kmem_wexp #(
     end
   end
 
+  // the failing word is returned as the step's offset (a flop) and a small
+  // offset within the step, so that the caller adds them in a later stage
   always @(*) begin
     if (padb_bad) begin
       er_kind = E_PADB;
-      er_word = x_hpa_q;
+      er_woff = 5'd0;
     end else if (padv_a) begin
       er_kind = E_PADV;
-      er_word = x_hpa_q + 24'd1 + {20'd0, xpop[4:1]};
+      er_woff = 5'd1 + {1'b0, xpop[4:1]};
     end else if (padv_b) begin
       er_kind = E_PADV;
-      er_word = x_hpa_q + {19'd0, xblast};
+      er_woff = xblast;
     end else begin
       er_kind = E_PADW;
-      er_word = x_hpa_q + {21'd0, padw_idx};
+      er_woff = {2'd0, padw_idx};
     end
   end
+
+  assign er_wbase = x_hpa_q;
 
   assign ck_valid = ck_v_q;
   assign ck_bias  = ck_b_q;
