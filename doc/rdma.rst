@@ -507,6 +507,21 @@ Run for the lease policy and the head-buffer RAM (commit of this page):
   grant and free event); the head-buffer RAM is not in top_mbist's list of
   RAMs (that test checks the RAMs it names).
 
+Run for the slot decisions from flops (section Slots, IDs and the slot
+policy; commit 741c52d, dv/run_tests.py):
+
+* The fourteen unit-test cases of tb_rdma on both configurations
+  (``-k '^tb_rdma'``): 28 of 28 passed.
+* Utilization against the unchanged read DMA (commit ceb73bc, the same
+  benches): tb_rdma_util 96.2% on front-camera and 98.1% on driver-monitor,
+  unchanged; tb_rdma_util_groups (the multi-group conditions above and the
+  3x3 layer's rows) 92.7% to 96.1% on front-camera (before 92.7% to
+  96.4%; the largest change N = 4, L = 16: 96.2% to 94.7%) and 94.6% to
+  98.2% on driver-monitor (before 94.3% to 98.0%). The free ID chosen at
+  the grant and the later free of dropped slots move individual bursts by
+  a cycle; every figure stays above the 90% target.
+* Not run: synthesis of the read DMA (the paths above are not timed).
+
 Verification
 ------------
 
