@@ -194,7 +194,7 @@ region of kernel pass k runs from the part's first byte to KERNEL_BYTES and
   while the next beat would start at or past KERNEL_BYTES rounded down to
   16, or after the region's last beat was taken: check PAST, address
   KERNEL_BASE + the offset of the first beat needed (KERNEL_BYTES rounded
-  down to 16), raised in that cycle without waiting for a beat. No beat
+  down to 16), found in that cycle without waiting for a beat. No beat
   after ``kd_last`` ever comes (the read DMA ends the region there), so the
   loader never waits for one; the layer ends as a layer error
   (LSN_ST_KFORMAT_ERR), not by the watchdog.
@@ -292,7 +292,9 @@ States::
   blob offset of the next beat; ``kl_kend`` = that offset (the next part's
   first byte when no part is loading). A beat is needed only while its end
   is at or below ``LC_KBYTES`` rounded down to 16 (VERSION 0x02); the first
-  beat needed past it is check PAST, raised without waiting for the beat.
+  beat needed past it is check PAST, found without waiting for the beat. No
+  beat is taken after the region's last beat (``kd_last``) until the next
+  ``kp_start``; one needed then is PAST too.
 * CRC: ``lsn_crc32 #(AXI_DW)``, ``init = layer_start``, ``en`` = every beat
   taken and used (dropped beats excluded). Because a compressed part is
   never over-read (below), ``kl_kernel_crc`` is zlib's CRC-32 of exactly
