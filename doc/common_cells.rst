@@ -313,7 +313,7 @@ ECC RAM wrappers
 
 ``lsn_ram_1p_ecc #(DEPTH, DATA_W, MB_ID)``: ``clk, rst_n, en, we,
 addr[AW], wdata[DATA_W], rvalid, rdata[DATA_W], ce, ue, raddr[AW],
-inj_ecc[1:0], inj_done, scan_en``, MBIST bus.
+rcode_nz, inj_ecc[1:0], inj_done, scan_en``, MBIST bus.
 
 ``lsn_ram_1r1w_ecc #(DEPTH, DATA_W, MB_ID, NCP)``: ``clk, rst_n,
 rd_en[NCP], rd_addr[NCP*AW], rvalid, rdata[DATA_W], ce, ue, raddr[AW],
@@ -333,6 +333,12 @@ The syndrome is not brought out. DATA_W + CHK_W must not exceed LSN_MB_DW
   ``_s2`` register (ECC decode stage; the user registers them). Reads are
   pipelined: one per cycle. ``ce`` and ``ue`` are zero when ``rvalid`` is
   low; ``rdata`` and ``raddr`` hold the last read.
+* ``rcode_nz``: the OR of the codeword the RAM drives in the SRAM access
+  stage, registered with the codeword (same enable); in cycle n+2 it is low
+  exactly when the read's codeword is all-zero, the codeword of zero data.
+  A user that must know early whether a word is zero (the kernel bank for
+  the MAC block's operand isolation) selects on this flop instead of
+  decoding and comparing ``rdata``. It holds the last read like ``rdata``.
 * ``rvalid`` is reset to 0 by ``rst_n``.
 * Injection. ``inj_ecc`` is a level. In a cycle with a functional write and
   ``inj_ecc != 0``, the stored codeword is the encoded word with

@@ -16,6 +16,7 @@ lsn_kbank
   input         rd_en / rd_half / [KB_AW-1:0] rd_addr   // read, data 2 cycles later
   output        rd_valid
   output [15:0] rd_data                                 // corrected word
+  output        rd_nz                                   // codeword not all-zero, from a flop
   input         wr_en / wr_half / [KB_AW-1:0] wr_addr / [15:0] wr_data
   output        ce_ev, ue_ev                            // with rd_valid
   output [KB_AW-1:0] err_addr                           // bank address of the read
@@ -47,6 +48,15 @@ reads one half for the running pass while the loader writes the other.
   half that was read: ``rd_data`` is that half's corrected word (a 2:1 mux
   selected by the halves' read-valid flops), ``ce_ev`` / ``ue_ev`` its
   events, ``err_addr = {h, word}`` the bank address of the read.
+* ``rd_nz`` (valid with ``rd_valid``) is that half's ``rcode_nz`` (common
+  cells page, lsn_ram_1p_ecc): low when the codeword read is all-zero, which
+  is the codeword of a zero word (every check bit of the code is an XOR of
+  data bits, so zero data gives zero check bits and parity). It comes from
+  flops (the codeword-zero register of each half and the same read-valid
+  select as ``rd_data``), so the MAC block's operand isolation selects on it
+  while the ECC decode of ``rd_data`` is still settling (MAC array page,
+  Pipeline). ``rd_nz`` low implies ``rd_data`` zero with no ECC event; a
+  zero word read with a bit error has ``rd_nz`` high.
 * ``inj_ecc`` goes to both halves and corrupts every write while it is
   non-zero; ``inj_done`` (the OR of the halves') is high in that write
   cycle (common-cell rule).
@@ -387,5 +397,7 @@ and biases from the generator, CRC from ``zlib.crc32``. The checker
 ``kl_pass_done`` only after the last write.
 The bank's checker ``lsn_kbank_chk`` checks that a read and a write never
 meet in one half in one cycle, that ``rd_half`` / ``wr_half`` come only with
-an address within the half, and that ``rd_valid`` follows each functional
-read by two cycles.
+an address within the half, that ``rd_valid`` follows each functional
+read by two cycles, that ``rd_nz`` is low only with a zero ``rd_data`` and
+no ECC event, and that it is low with every zero ``rd_data`` that has no
+ECC event. The unit tests do not compare ``rd_nz`` with expected values.

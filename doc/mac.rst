@@ -28,6 +28,8 @@ Ports
   input  [15:0]  in_value         // pixel, signed (INT8: the sign-extended 8-bit pixel)
   input  [15:0]  in_weight        // bank word: INT16 one signed weight; INT8
                                   // {weight of map 2j+1 [15:8], weight of map 2j [7:0]}
+  input          in_wnz           // the bank word's codeword is not all-zero
+                                  // (low only for a zero word; the bank's rd_nz)
   input          in_orow          // output row 0 or 1 of the pair
   input  [2:0]   in_slot          // accumulator slot 0..6 (0..kw-1)
   input          in_hand          // hand off slots (0,in_hand_slot), (1,in_hand_slot)
@@ -41,8 +43,8 @@ each; the controller uses slots 0..kw-1 of each row. Set 0 carries the only
 output map of the block in INT16 mode and map 2j in INT8 mode; set 1
 carries map 2j+1 in INT8 mode and is unused in INT16 mode. All ``in_*`` are
 sampled every cycle (no handshake, no back-pressure); the slice aligns
-``in_weight`` with the other inputs. ``in_int8`` comes from the MAC group's
-registered copy of the layer bus bit ``LC_INT8`` and changes only between
+``in_weight`` and ``in_wnz`` with the other inputs. ``in_int8`` comes from
+the MAC group's registered copy of the layer bus bit ``LC_INT8`` and changes only between
 layers: while the pipeline holds no product and no hand-off and every slot
 of both sets is empty (every output column of a layer is handed off, or a
 ``flush`` came).
@@ -50,13 +52,19 @@ of both sets is empty (every output column of a layer is handed off, or a
 Pipeline
 --------
 
-* Operand isolation (in front of M1): ``go = in_mac & (in_weight != 0)``.
-  The multiplier's operands are ``op_a = go ? in_value : op_a_q`` and
-  ``op_b = go ? in_weight : op_b_q``; the hold registers ``op_a_q``,
-  ``op_b_q`` (datapath, no reset) load ``op_a``, ``op_b`` in every cycle
-  with ``go``. So the partial-product inputs change only in a cycle with a
-  product whose bank word is non-zero; with a zero word (INT16: a zero
-  weight; INT8: both weights zero) or no product they hold their value.
+* Operand isolation (in front of M1): ``go = in_mac & in_wnz``. The
+  multiplier's operands are ``op_a = go ? in_value : op_a_q`` and ``op_b =
+  go ? in_weight : op_b_q``; the hold registers ``op_a_q``, ``op_b_q``
+  (datapath, no reset) load ``op_a``, ``op_b`` in every cycle with ``go``.
+  So the partial-product inputs change only in a cycle with a product whose
+  bank word has a non-zero codeword; with a zero word read without error
+  (INT16: a zero weight; INT8: both weights zero) or no product they hold
+  their value. ``in_wnz`` is the kernel bank's ``rd_nz``, a flop (kmem
+  page, lsn_kbank): the zero test is made on the codeword in the SRAM
+  access stage, so the select of the 32 operand multiplexers settles while
+  the bank's ECC decode of ``in_weight`` is still under way, and only the
+  multiplexer's data input is between the decode and the multiplier (see
+  Operand isolation and ECC).
 * M1 (registers ``_s1``): two partial products of the one 16 x 16
   multiplier, ``pp_hi = op_a * op_b[15:8]`` (signed x signed, 24 bits) and
   ``pp_lo = op_a * op_b[7:0]``, with ``op_b[7:0]`` unsigned in INT16 mode and
@@ -79,8 +87,10 @@ Control bits (mac, orow, slot, hand, hand_slot) travel with the data through
 sum at the end of n+2; ``hand_valid`` and ``hand_data`` are high/valid in
 cycle n+3 (one cycle). The latency is the same in both modes.
 
-Stage budget (2.0 ns): M1 the 16-bit zero detect and the 2:1 operand mux,
-then one 16 x 8 multiplier stage; M2 one 32-bit add (INT16) or a sign
+Stage budget (2.0 ns): M1, in the MAC group, the bank's ECC decode (the
+kernel bank's decode stage feeds ``in_weight`` without a register), the
+2:1 operand mux (its select from the flop ``in_wnz``), then one 16 x 8
+multiplier stage; M2 one 32-bit add (INT16) or a sign
 extension (INT8), then a 2:1 mux; M3 one 14:1 read mux and one 32-bit add
 per set, the two sets side by side.
 
@@ -100,10 +110,14 @@ below hold for set 0 in both modes and for set 1 in INT8 mode.
   (this wins over the hand-off set). So a product in the same broadcast
   cycle as the hand-off of its slot starts the next column from the product
   alone, and a product for another slot accumulates as usual.
-* A product whose bank word is zero is skipped (``mac_s1`` low): it writes
-  no accumulator and clears no zero flag. The result is the same as adding
-  zero: a slot's value (0 while its zero flag is set) does not change, and
-  a hand-off of the slot in the same M3 cycle empties it either way.
+* A product with ``in_wnz`` low (a zero bank word) is skipped (``mac_s1``
+  low): it writes no accumulator and clears no zero flag. The result is the
+  same as adding zero: a slot's value (0 while its zero flag is set) does
+  not change, and a hand-off of the slot in the same M3 cycle empties it
+  either way. A product with ``in_wnz`` high and a zero ``in_weight`` (a
+  zero word read with a bit error) is multiplied and accumulated: it adds
+  zero and clears the zero flag of a slot that then holds 0, which hands
+  off as 0 like an empty slot.
 * No forwarding is needed: M3 reads and writes the accumulators in the same
   stage, so a product of cycle n-1 is in the sum read by a hand-off of
   cycle n.
@@ -144,6 +158,39 @@ Hazards
 * In INT8 mode the last block of a pass with an odd Np' carries map Np' in
   set 1, which PRE ignores (its weights are the blob's padding bytes).
 
+Operand isolation and ECC
+-------------------------
+
+The kernel bank stores each word as a SEC-DED codeword of 22 bits
+(``lsn_secded_enc``: extended Hamming code, minimum distance 4). The MAC
+block drops a product when the codeword read is all-zero, instead of when
+the corrected word is zero. Both give the same sums in every case:
+
+* The all-zero codeword is the codeword of the zero word: each check bit is
+  an XOR of data bits and the parity bit an XOR of data and check bits, so
+  zero data encodes to zero. A read without error thus has ``in_wnz`` low
+  exactly when its word is zero, as the zero test on the corrected word
+  would.
+* A non-zero word's codeword has at least four set bits (its distance from
+  the zero codeword). A single-bit error leaves at least three, two errors
+  at least two: a non-zero word never reads as the all-zero codeword, so no
+  product of a non-zero weight is ever dropped.
+* A zero word read with one flipped bit has a codeword with one set bit:
+  ``in_wnz`` is high, the decoder corrects the word to zero, and the block
+  multiplies by zero and adds zero (Accumulate): the sums are unchanged,
+  and only the isolation of that one product is lost. The bank reports the
+  error (``ce_ev``).
+* A word read with two flipped bits is uncorrectable: the bank reports
+  ``ue_ev`` and the layer is aborted (``flush``), whatever the MAC block
+  computes with it, as before.
+
+So the flag changes which cycles hold the multiplier's operands only in a
+cycle with an ECC error; the hand-off values are those of the zero test on
+the corrected word. The select then comes from a flop of the bank instead
+of a 16-bit OR after the decode, a change of timing only: no cycle of
+latency is added. ``lsn_mac`` alone relies on its input rule: ``in_wnz``
+low only with ``in_weight`` zero (the checker asserts it).
+
 Errors
 ------
 
@@ -161,8 +208,14 @@ Python or SystemVerilog model of this page. INT8: random sign-extended
 8-bit pixels and word pairs with both sets checked, the extremes (-128 x
 -128 in both halves, -128 x 127), words with one zero weight and all-zero
 words (isolation), and an INT16 layer after an INT8 one (set 1 of the
-hand-off zero). The bound checker ``lsn_mac_chk`` checks slot ranges, the
+hand-off zero). The unit bench drives ``in_wnz`` as ``in_weight != 0``
+(the bank's flag for a read without error); a zero ``in_weight`` with
+``in_wnz`` high (a zero word read with a bit error) is not in the unit
+tests; at the top level it arises only where a kernel-bank ECC injection
+falls on a zero weight, which no test is known to aim at. The bound checker ``lsn_mac_chk`` checks slot ranges, the
 fixed hand-off latency, the zero flags after a flush, the multiplier
-operands held in every cycle without ``go``, ``in_int8`` stable while the
+operands held in every cycle without ``go``, ``in_wnz`` low only with a
+zero ``in_weight``, a product with ``in_wnz`` low dropped and one with
+``in_wnz`` high passed to the multiplier, ``in_int8`` stable while the
 pipeline holds work, and in INT16 mode set 1 of ``hand_data`` zero with
 ``hand_valid`` and the set-1 accumulators and zero flags unchanged.

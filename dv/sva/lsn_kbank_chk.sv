@@ -5,7 +5,8 @@
 // load and compute of one half are separated by kl_pass_done; prefetch
 // writes the other half); rd_half / wr_half come only with an address
 // within the half; rd_valid follows each functional read by two cycles and
-// nothing else.
+// nothing else; rd_nz is low only with a zero word read without an ECC error,
+// and is low with every such word (the all-zero codeword is the code of zero).
 // ----------------------------------------------------------------------------
 module lsn_kbank_chk #(
     parameter int AW = 10
@@ -19,6 +20,10 @@ module lsn_kbank_chk #(
     input logic          wr_half,
     input logic [AW-1:0] wr_addr,
     input logic          rd_valid,
+    input logic [  15:0] rd_data,
+    input logic          rd_nz,
+    input logic          ce_ev,
+    input logic          ue_ev,
     input logic          scan_en,
     input logic          mbist_en
 );
@@ -46,6 +51,14 @@ module lsn_kbank_chk #(
   a_rd_valid_cause :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $past(rd_en, 2));
 
+  a_rd_nz_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !rd_nz |-> rd_data == 16'd0 && !ce_ev && !ue_ev);
+
+  a_rd_zero_nz :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_data == 16'd0 && !ce_ev && !ue_ev |-> !rd_nz);
+
 endmodule
 
 bind lsn_kbank lsn_kbank_chk #(
@@ -60,6 +73,10 @@ bind lsn_kbank lsn_kbank_chk #(
     .wr_half (wr_half),
     .wr_addr (wr_addr),
     .rd_valid(rd_valid),
+    .rd_data (rd_data),
+    .rd_nz   (rd_nz),
+    .ce_ev   (ce_ev),
+    .ue_ev   (ue_ev),
     .scan_en (scan_en),
     .mbist_en(mbist_en)
 );

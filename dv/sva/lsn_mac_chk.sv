@@ -4,7 +4,8 @@
 // Checks: product and hand-off slots within the 7 physical slots; hand_valid
 // exactly 3 cycles after in_hand unless a flush came in between; zero flags
 // of both sets all set after a flush; operand isolation (the multiplier's
-// operands hold in every cycle without a product of a non-zero bank word);
+// operands hold in every cycle without a product with in_wnz high; in_wnz
+// low only with a zero bank word);
 // in_int8 stable while a product or a hand-off is in the pipeline; INT16
 // mode: set 1 of the hand-off zero, its zero flags and product register
 // unchanged, no set-1 accumulate.
@@ -17,6 +18,7 @@ module lsn_mac_chk (
     input logic         in_mac,
     input logic [ 15:0] in_value,
     input logic [ 15:0] in_weight,
+    input logic         in_wnz,
     input logic [  2:0] in_slot,
     input logic         in_hand,
     input logic [  2:0] in_hand_slot,
@@ -60,14 +62,17 @@ module lsn_mac_chk (
   a_hand_latency :
   assert property (@(posedge clk) disable iff (!rst_n) hand_valid == hand_pipe[2]);
 
-  // operand isolation: the partial-product inputs move only with mul_go
+  // operand isolation: the partial-product inputs move only with mul_go; the
+  // bank's codeword flag in_wnz is low only for a zero word
+  a_wnz_zero_word :
+  assert property (@(posedge clk) disable iff (!rst_n) in_mac && !in_wnz |-> in_weight == 16'd0);
+
   a_iso_zero_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_mac && in_weight == 16'd0 && !flush |=> !mac_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) in_mac && !in_wnz && !flush |=> !mac_s1);
 
   a_iso_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_mac && in_weight != 16'd0 |-> mul_go && op_a == in_value && op_b == in_weight);
+      in_mac && in_wnz |-> mul_go && op_a == in_value && op_b == in_weight);
 
   a_iso_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !mul_go |-> $stable(op_a) && $stable(op_b));
@@ -107,6 +112,7 @@ bind lsn_mac lsn_mac_chk u_lsn_mac_chk (
     .in_mac      (in_mac),
     .in_value    (in_value),
     .in_weight   (in_weight),
+    .in_wnz      (in_wnz),
     .in_slot     (in_slot),
     .in_hand     (in_hand),
     .in_hand_slot(in_hand_slot),

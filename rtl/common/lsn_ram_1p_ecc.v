@@ -7,7 +7,9 @@
 //           n+1 (SRAM stage); the _s2 register holds it in cycle n+2, where
 //           rvalid is high and rdata (corrected), ce, ue and raddr come from
 //           the decoder (decode stage; the user registers them). One read
-//           per cycle; ce and ue are low while rvalid is low.
+//           per cycle; ce and ue are low while rvalid is low. rcode_nz
+//           (a set bit in the read's codeword) is registered with the
+//           codeword, so a user can select on it ahead of the decode.
 // Inject:   a functional write with inj_ecc != 0 stores the codeword with
 //           bit 0 inverted (inj_ecc = 01) or bits 0 and 1 inverted
 //           (inj_ecc[1] set); inj_done is high in that cycle.
@@ -32,6 +34,7 @@ module lsn_ram_1p_ecc #(
     output wire                     ce,
     output wire                     ue,
     output wire [$clog2(DEPTH)-1:0] raddr,
+    output wire                     rcode_nz,     // codeword not all-zero, from a flop
     // error injection
     input  wire [              1:0] inj_ecc,
     output wire                     inj_done,
@@ -73,6 +76,7 @@ module lsn_ram_1p_ecc #(
   reg               rvalid_s2;  // the decode stage holds a read
   reg  [    AW-1:0] raddr_s2;
   reg  [CODE_W-1:0] code_s2;
+  reg               code_nz_s2;
   wire              dec_ce;
   wire              dec_ue;
   wire [ CHK_W-1:0] unused_syndrome;  // the wrapper reports ce/ue only
@@ -130,9 +134,12 @@ module lsn_ram_1p_ecc #(
     if (rd_fn) begin
       raddr_s1 <= addr;
     end
+    // The OR of the codeword sits in the SRAM stage; the all-zero codeword is
+    // the code of zero data (lsn_secded_enc: every check bit is an XOR).
     if (rd_s1) begin
-      raddr_s2 <= raddr_s1;
-      code_s2  <= code_rd;
+      raddr_s2   <= raddr_s1;
+      code_s2    <= code_rd;
+      code_nz_s2 <= |code_rd;
     end
   end
 
@@ -146,9 +153,10 @@ module lsn_ram_1p_ecc #(
       .ue      (dec_ue)
   );
 
-  assign rvalid = rvalid_s2;
-  assign ce     = rvalid_s2 & dec_ce;
-  assign ue     = rvalid_s2 & dec_ue;
-  assign raddr  = raddr_s2;
+  assign rvalid   = rvalid_s2;
+  assign ce       = rvalid_s2 & dec_ce;
+  assign ue       = rvalid_s2 & dec_ue;
+  assign raddr    = raddr_s2;
+  assign rcode_nz = code_nz_s2;
 
 endmodule

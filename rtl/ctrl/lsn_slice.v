@@ -285,6 +285,7 @@ module lsn_slice #(
         localparam integer GIDX = SLICE_IDX * NBLK + i;
         wire         rd_valid;
         wire [ 15:0] weight;
+        wire         weight_nz;
         wire [127:0] mac_hand;  // LSN_HAND_W
 
         lsn_kbank #(
@@ -298,6 +299,7 @@ module lsn_slice #(
             .rd_addr    (kaddr_s1),
             .rd_valid   (rd_valid),
             .rd_data    (weight),
+            .rd_nz      (weight_nz),
             .wr_en      (kwr_v_q & kwr_be_q[i]),
             .wr_half    (1'b0),
             .wr_addr    (kwr_addr_q),
@@ -324,6 +326,7 @@ module lsn_slice #(
             .in_mac      (mac_s3 & rd_valid),
             .in_value    (value_s3),
             .in_weight   (weight),
+            .in_wnz      (weight_nz),
             .in_orow     (orow_s3),
             .in_slot     (slot_s3),
             .in_hand     (hand_s3),

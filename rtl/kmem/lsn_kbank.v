@@ -10,7 +10,9 @@
 //           are illegal (the write wins, the checker flags it).
 // Latency:  read in cycle n: rd_valid, rd_data (corrected), ce_ev, ue_ev and
 //           err_addr ({half, word}) in cycle n+2 (SRAM access, then
-//           registered decode), from the half that was read.
+//           registered decode), from the half that was read; rd_nz with
+//           them (the read's codeword has a set bit: low only for a zero
+//           word), from flops, ahead of the decode.
 // Injection: inj_ecc corrupts every write while non-zero; inj_done is high
 //           in that write cycle (common-cell rule).
 // MBIST:    MB_ID = LSN_MB_ID_KB + global block index (set by the slice);
@@ -28,6 +30,7 @@ module lsn_kbank #(
     input  wire [$clog2(DEPTH)-1:0] rd_addr,
     output wire                     rd_valid,
     output wire [             15:0] rd_data,
+    output wire                     rd_nz,        // codeword not all-zero (0: zero word)
     // write port (kernel load)
     input  wire                     wr_en,
     input  wire                     wr_half,      // half written; 0: address MSB
@@ -85,6 +88,7 @@ module lsn_kbank #(
 
   // ---------------------------------------------------------------- halves
   wire [         1:0] h_rvalid;
+  wire [         1:0] h_rnz;
   wire [2*WORD_W-1:0] h_rdata;
   wire [         1:0] h_ce;
   wire [         1:0] h_ue;
@@ -117,6 +121,7 @@ module lsn_kbank #(
           .ce         (h_ce[h]),
           .ue         (h_ue[h]),
           .raddr      (h_raddr[HAW*h+:HAW]),
+          .rcode_nz   (h_rnz[h]),
           .inj_ecc    (inj_ecc),
           .inj_done   (h_inj_done[h]),
           .scan_en    (scan_en),
@@ -135,6 +140,7 @@ module lsn_kbank #(
   // the word, so the select settles before the decoder's output.
   assign rd_valid = |h_rvalid;
   assign rd_data  = h_rvalid[1] ? h_rdata[WORD_W+:WORD_W] : h_rdata[0+:WORD_W];
+  assign rd_nz    = h_rvalid[1] ? h_rnz[1] : h_rnz[0];
   assign ce_ev    = |h_ce;
   assign ue_ev    = |h_ue;
   assign err_addr = h_rvalid[1] ? {1'b1, h_raddr[HAW+:HAW]} : {1'b0, h_raddr[0+:HAW]};

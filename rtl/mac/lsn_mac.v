@@ -5,7 +5,7 @@
 // 16x8 partial-product halves are the products of the pixel with the two
 // weights of the bank word, accumulated into set 0 (low byte) and set 1.
 //
-// Pipeline: operand isolation (a zero bank word or no product holds the
+// Pipeline: operand isolation (in_wnz low or no product holds the
 //           multiplier's operands), M1 two 16x8 partial products (_s1), M2
 //           one 32-bit add (INT16) or two sign extensions (INT8) (_s2), M3
 //           modular accumulate into both sets and hand-off read of both
@@ -29,6 +29,7 @@ module lsn_mac (
     input  wire         in_mac,        // a product this cycle
     input  wire [ 15:0] in_value,      // pixel, signed
     input  wire [ 15:0] in_weight,     // bank word: one weight, or {map 2j+1, map 2j}
+    input  wire         in_wnz,        // bank word's codeword not all-zero (low: word 0)
     input  wire         in_orow,       // output row of the pair
     input  wire [  2:0] in_slot,       // accumulator slot
     input  wire         in_hand,       // hand off both rows of in_hand_slot
@@ -51,17 +52,20 @@ module lsn_mac (
   endgenerate
 
   // ------------------------------------------------------------------ operand isolation
-  // The multiplier's operands change only with a product whose bank word is
-  // non-zero; otherwise they show the hold registers, i.e. the operands of
-  // the last such product. A product of a zero word is dropped (mac_s1 low):
-  // adding zero would leave every sum as it is.
+  // The multiplier's operands change only with a product whose bank word has
+  // a non-zero codeword (in_wnz, a flop of the bank, so the select settles
+  // while the bank's ECC decode is still under way); otherwise they show the
+  // hold registers, i.e. the operands of the last such product. A product
+  // with in_wnz low is dropped (mac_s1 low): its word is zero, and adding
+  // zero would leave every sum as it is. A zero word read with a bit error
+  // has in_wnz high and is multiplied as its corrected value, zero.
   wire        mul_go;
   wire [15:0] op_a;
   wire [15:0] op_b;
   reg  [15:0] op_a_q;
   reg  [15:0] op_b_q;
 
-  assign mul_go = in_mac & (|in_weight);
+  assign mul_go = in_mac & in_wnz;
   assign op_a   = mul_go ? in_value : op_a_q;
   assign op_b   = mul_go ? in_weight : op_b_q;
 

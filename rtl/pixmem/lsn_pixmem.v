@@ -191,6 +191,10 @@ module lsn_pixmem #(
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
       // the injection request reaches only the bank written in this cycle
       wire [1:0] inj_b = (en_s1[b] & we_s1[b]) ? inj_ecc : 2'b00;
+      // the codeword-zero flag is for users that select ahead of the decode
+      // verilator lint_off UNUSEDSIGNAL
+      wire       unused_rcode_nz;
+      // verilator lint_on UNUSEDSIGNAL
 
       lsn_ram_1p_ecc #(
           .DEPTH (BLINES),
@@ -208,6 +212,7 @@ module lsn_pixmem #(
           .ce         (b_ce[b]),
           .ue         (b_ue[b]),
           .raddr      (b_raddr[b*BA_W+:BA_W]),
+          .rcode_nz   (unused_rcode_nz),
           .inj_ecc    (inj_b),
           .inj_done   (b_inj_done[b]),
           .scan_en    (scan_en),

@@ -300,6 +300,7 @@ module lsn_part_macgrp #(
     for (bj = 0; bj < NB; bj = bj + 1) begin : g_blk
       wire        rd_valid;
       wire [15:0] weight;
+      wire        weight_nz;
 
       lsn_kbank #(
           .DEPTH(1 << KB_AW),
@@ -312,6 +313,7 @@ module lsn_part_macgrp #(
           .rd_addr    (kaddr_s1),
           .rd_valid   (rd_valid),
           .rd_data    (weight),
+          .rd_nz      (weight_nz),
           .wr_en      (kwr_v_q & kwr_be_q[bj]),
           .wr_half    (kwr_half_q),
           .wr_addr    (kwr_addr_q),
@@ -338,6 +340,7 @@ module lsn_part_macgrp #(
           .in_mac      (mac_s3 & rd_valid),
           .in_value    (value_s3),
           .in_weight   (weight),
+          .in_wnz      (weight_nz),
           .in_orow     (orow_s3),
           .in_slot     (slot_s3),
           .in_hand     (hand_s3),

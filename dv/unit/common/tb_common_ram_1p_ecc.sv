@@ -43,6 +43,7 @@ module tb_common_ram_1p_ecc_env #(
   wire [DATA_W-1:0] rdata;
   wire ce, ue;
   wire [AW-1:0] raddr;
+  wire rcode_nz;  // not checked by this bench
   logic [1:0] inj_ecc;
   wire inj_done;
   logic scan_en = 1'b0;
@@ -69,6 +70,7 @@ module tb_common_ram_1p_ecc_env #(
       .ce         (ce),
       .ue         (ue),
       .raddr      (raddr),
+      .rcode_nz   (rcode_nz),
       .inj_ecc    (inj_ecc),
       .inj_done   (inj_done),
       .scan_en    (scan_en),

@@ -28,6 +28,7 @@ module tb_kbank;
   logic [  15:0] wr_data = '0;
   logic          ce_ev;
   logic          ue_ev;
+  logic          rd_nz;  // not checked by this bench (lsn_kbank_chk asserts its rule)
   logic [AW-1:0] err_addr;
   logic [   1:0] inj_ecc = '0;
   logic          inj_done;
@@ -50,6 +51,7 @@ module tb_kbank;
       .rd_addr    (rd_addr),
       .rd_valid   (rd_valid),
       .rd_data    (rd_data),
+      .rd_nz      (rd_nz),
       .wr_en      (wr_en),
       .wr_half    (wr_half),
       .wr_addr    (wr_addr),

@@ -40,6 +40,7 @@ module tb_mac;
       .in_mac      (in_mac),
       .in_value    (in_value),
       .in_weight   (in_weight),
+      .in_wnz      (in_weight != 16'd0),
       .in_orow     (in_orow),
       .in_slot     (in_slot),
       .in_hand     (in_hand),
