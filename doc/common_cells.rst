@@ -321,24 +321,34 @@ wr_en[NCP], wr_addr[NCP*AW], wdata[NCP*DATA_W], inj_ecc[1:0], inj_done,
 scan_en``, MBIST bus (port copies as for ``lsn_ram_1r1w``).
 
 Composition: ``lsn_secded_enc`` on the write data, the raw RAM of width
-DATA_W + CHK_W with the same MB_ID, a codeword register, ``lsn_secded_dec``.
-The syndrome is not brought out. DATA_W + CHK_W must not exceed LSN_MB_DW
-(DATA_W <= 135).
+DATA_W + CHK_W with the same MB_ID, ``lsn_secded_dec`` and registers; the
+two wrappers differ in where the decoder sits (below). The syndrome is not
+brought out. DATA_W + CHK_W must not exceed LSN_MB_DW (DATA_W <= 135).
 
 * Read pipeline. Cycle n: a functional read (``en & ~we``, or ``rd_en``;
   not in scan, not selected by MBIST). Edge n+1: the RAM drives the
-  codeword (SRAM access stage). Edge n+2: the codeword, the read address and
-  the valid bit are registered (``_s2``). Cycle n+2: ``rvalid`` is high and
-  ``rdata``, ``ce``, ``ue``, ``raddr`` are driven by the decoder from the
-  ``_s2`` register (ECC decode stage; the user registers them). Reads are
+  codeword (SRAM access stage). Cycle n+2: ``rvalid`` is high with
+  ``rdata``, ``ce``, ``ue`` and ``raddr`` of the read. Reads are
   pipelined: one per cycle. ``ce`` and ``ue`` are zero when ``rvalid`` is
   low; ``rdata`` and ``raddr`` hold the last read.
-* ``rcode_nz``: the OR of the codeword the RAM drives in the SRAM access
-  stage, registered with the codeword (same enable); in cycle n+2 it is low
-  exactly when the read's codeword is all-zero, the codeword of zero data.
-  A user that must know early whether a word is zero (the kernel bank for
-  the MAC block's operand isolation) selects on this flop instead of
-  decoding and comparing ``rdata``. It holds the last read like ``rdata``.
+* ``lsn_ram_1p_ecc``: the decoder takes the codeword as the RAM drives it,
+  in the SRAM access stage, and edge n+2 registers the corrected word,
+  ``ce``, ``ue`` (before the AND with ``rvalid``), the read address and the
+  valid bit (``_s2``): every output is a flop, and a user can put a whole
+  stage of its own logic (the MAC block: its multiplier stage) behind
+  ``rdata``. The SRAM access stage holds the macro's access (218 ps in the
+  platform's fakeram Liberty view), the tile multiplexer and the decode.
+* ``lsn_ram_1r1w_ecc``: edge n+2 registers the codeword, the read address
+  and the valid bit; in cycle n+2 ``rdata``, ``ce`` and ``ue`` are driven by
+  the decoder from that register (ECC decode stage; the user registers
+  them).
+* ``rcode_nz`` (``lsn_ram_1p_ecc``): the OR of the codeword the RAM drives
+  in the SRAM access stage, registered with the word (same enable); in
+  cycle n+2 it is low exactly when the read's codeword is all-zero, the
+  codeword of zero data. A user that must know early whether a word is
+  zero (the kernel bank for the MAC block's operand isolation) selects on
+  this flop instead of comparing ``rdata``. It holds the last read like
+  ``rdata``.
 * ``rvalid`` is reset to 0 by ``rst_n``.
 * Injection. ``inj_ecc`` is a level. In a cycle with a functional write and
   ``inj_ecc != 0``, the stored codeword is the encoded word with

@@ -44,18 +44,20 @@ reads one half for the running pass while the loader writes the other.
   the same half in one cycle are illegal (checker); the write wins and the
   read is dropped.
 * Read in cycle n: ``rd_valid``, ``rd_data``, ``ce_ev``, ``ue_ev`` and
-  ``err_addr`` in cycle n+2 (SRAM access stage, ECC decode stage), from the
-  half that was read: ``rd_data`` is that half's corrected word (a 2:1 mux
-  selected by the halves' read-valid flops), ``ce_ev`` / ``ue_ev`` its
-  events, ``err_addr = {h, word}`` the bank address of the read.
+  ``err_addr`` in cycle n+2 (SRAM access stage with the ECC decode, then
+  each half's result registers: common cells page, lsn_ram_1p_ecc), from
+  the half that was read: ``rd_data`` is that half's corrected word (a 2:1
+  mux of two flops selected by the halves' read-valid flops), ``ce_ev`` /
+  ``ue_ev`` its events, ``err_addr = {h, word}`` the bank address of the
+  read.
 * ``rd_nz`` (valid with ``rd_valid``) is that half's ``rcode_nz`` (common
   cells page, lsn_ram_1p_ecc): low when the codeword read is all-zero, which
   is the codeword of a zero word (every check bit of the code is an XOR of
   data bits, so zero data gives zero check bits and parity). It comes from
   flops (the codeword-zero register of each half and the same read-valid
   select as ``rd_data``), so the MAC block's operand isolation selects on it
-  while the ECC decode of ``rd_data`` is still settling (MAC array page,
-  Pipeline). ``rd_nz`` low implies ``rd_data`` zero with no ECC event; a
+  without a zero test of ``rd_data`` in front of its multiplier (MAC array
+  page, Pipeline). ``rd_nz`` low implies ``rd_data`` zero with no ECC event; a
   zero word read with a bit error has ``rd_nz`` high.
 * ``inj_ecc`` goes to both halves and corrupts every write while it is
   non-zero; ``inj_done`` (the OR of the halves') is high in that write

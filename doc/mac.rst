@@ -59,12 +59,12 @@ Pipeline
   So the partial-product inputs change only in a cycle with a product whose
   bank word has a non-zero codeword; with a zero word read without error
   (INT16: a zero weight; INT8: both weights zero) or no product they hold
-  their value. ``in_wnz`` is the kernel bank's ``rd_nz``, a flop (kmem
-  page, lsn_kbank): the zero test is made on the codeword in the SRAM
-  access stage, so the select of the 32 operand multiplexers settles while
-  the bank's ECC decode of ``in_weight`` is still under way, and only the
-  multiplexer's data input is between the decode and the multiplier (see
-  Operand isolation and ECC).
+  their value. ``in_wnz`` is the kernel bank's ``rd_nz`` and ``in_weight``
+  its ``rd_data``, both from flops (kmem page, lsn_kbank; the bank decodes
+  the codeword in its SRAM access stage): the zero test is made on the
+  codeword in that stage, so no 16-bit OR stands between the weight's flop
+  and the select of the 32 operand multiplexers, and only one multiplexer
+  is in front of the multiplier (see Operand isolation and ECC).
 * M1 (registers ``_s1``): two partial products of the one 16 x 16
   multiplier, ``pp_hi = op_a * op_b[15:8]`` (signed x signed, 24 bits) and
   ``pp_lo = op_a * op_b[7:0]``, with ``op_b[7:0]`` unsigned in INT16 mode and
@@ -87,10 +87,8 @@ Control bits (mac, orow, slot, hand, hand_slot) travel with the data through
 sum at the end of n+2; ``hand_valid`` and ``hand_data`` are high/valid in
 cycle n+3 (one cycle). The latency is the same in both modes.
 
-Stage budget (2.0 ns): M1, in the MAC group, the bank's ECC decode (the
-kernel bank's decode stage feeds ``in_weight`` without a register), the
-2:1 operand mux (its select from the flop ``in_wnz``), then one 16 x 8
-multiplier stage; M2 one 32-bit add (INT16) or a sign
+Stage budget (2.0 ns): M1 the 2:1 operand mux (data and select from the
+bank's flops in the MAC group), then one 16 x 8 multiplier stage; M2 one 32-bit add (INT16) or a sign
 extension (INT8), then a 2:1 mux; M3 one 14:1 read mux and one 32-bit add
 per set, the two sets side by side.
 
@@ -187,8 +185,8 @@ the corrected word is zero. Both give the same sums in every case:
 So the flag changes which cycles hold the multiplier's operands only in a
 cycle with an ECC error; the hand-off values are those of the zero test on
 the corrected word. The select then comes from a flop of the bank instead
-of a 16-bit OR after the decode, a change of timing only: no cycle of
-latency is added. ``lsn_mac`` alone relies on its input rule: ``in_wnz``
+of a 16-bit OR of the weight, a change of timing only: no cycle of latency
+is added. ``lsn_mac`` alone relies on its input rule: ``in_wnz``
 low only with ``in_weight`` zero (the checker asserts it).
 
 Errors

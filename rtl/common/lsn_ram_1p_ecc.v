@@ -2,14 +2,12 @@
 // lsn_ram_1p_ecc: one-port RAM with SEC-DED, error injection, scan, MBIST.
 //
 // Function: lsn_secded_enc on the write data, lsn_ram_1p of DATA_W + CHK_W
-//           bits, a codeword register, lsn_secded_dec.
+//           bits, lsn_secded_dec on the RAM's codeword, a result register.
 // Latency:  read in cycle n (en & ~we); the RAM drives the codeword in cycle
-//           n+1 (SRAM stage); the _s2 register holds it in cycle n+2, where
-//           rvalid is high and rdata (corrected), ce, ue and raddr come from
-//           the decoder (decode stage; the user registers them). One read
-//           per cycle; ce and ue are low while rvalid is low. rcode_nz
-//           (a set bit in the read's codeword) is registered with the
-//           codeword, so a user can select on it ahead of the decode.
+//           n+1 (SRAM stage, decoded there); the _s2 registers hold the
+//           corrected word, ce, ue, raddr and rcode_nz (a set bit in the
+//           codeword) in cycle n+2, where rvalid is high: every output is a
+//           flop. One read per cycle; ce and ue are low while rvalid is low.
 // Inject:   a functional write with inj_ecc != 0 stores the codeword with
 //           bit 0 inverted (inj_ecc = 01) or bits 0 and 1 inverted
 //           (inj_ecc[1] set); inj_done is high in that cycle.
@@ -73,10 +71,13 @@ module lsn_ram_1p_ecc #(
   wire [CODE_W-1:0] code_rd;
   reg               rd_s1;  // a read is in the SRAM stage
   reg  [    AW-1:0] raddr_s1;
-  reg               rvalid_s2;  // the decode stage holds a read
+  reg               rvalid_s2;  // the result registers hold a read
   reg  [    AW-1:0] raddr_s2;
-  reg  [CODE_W-1:0] code_s2;
+  reg  [DATA_W-1:0] data_s2;
+  reg               ce_s2;
+  reg               ue_s2;
   reg               code_nz_s2;
+  wire [DATA_W-1:0] dec_data;
   wire              dec_ce;
   wire              dec_ue;
   wire [ CHK_W-1:0] unused_syndrome;  // the wrapper reports ce/ue only
@@ -130,32 +131,38 @@ module lsn_ram_1p_ecc #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rd_fn) begin
-      raddr_s1 <= addr;
-    end
-    // The OR of the codeword sits in the SRAM stage; the all-zero codeword is
-    // the code of zero data (lsn_secded_enc: every check bit is an XOR).
-    if (rd_s1) begin
-      raddr_s2   <= raddr_s1;
-      code_s2    <= code_rd;
-      code_nz_s2 <= |code_rd;
-    end
-  end
-
+  // The decode and the OR of the codeword sit in the SRAM stage after the
+  // macro's access, so users take the corrected word from a flop (a user
+  // such as the MAC block puts a multiplier stage behind it). The all-zero
+  // codeword is the code of zero data (lsn_secded_enc: every check bit is an
+  // XOR of data bits).
   lsn_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec (
-      .code    (code_s2),
-      .data    (rdata),
+      .code    (code_rd),
+      .data    (dec_data),
       .syndrome(unused_syndrome),
       .ce      (dec_ce),
       .ue      (dec_ue)
   );
 
+  always @(posedge clk) begin
+    if (rd_fn) begin
+      raddr_s1 <= addr;
+    end
+    if (rd_s1) begin
+      raddr_s2   <= raddr_s1;
+      data_s2    <= dec_data;
+      ce_s2      <= dec_ce;
+      ue_s2      <= dec_ue;
+      code_nz_s2 <= |code_rd;
+    end
+  end
+
   assign rvalid   = rvalid_s2;
-  assign ce       = rvalid_s2 & dec_ce;
-  assign ue       = rvalid_s2 & dec_ue;
+  assign rdata    = data_s2;
+  assign ce       = rvalid_s2 & ce_s2;
+  assign ue       = rvalid_s2 & ue_s2;
   assign raddr    = raddr_s2;
   assign rcode_nz = code_nz_s2;
 
