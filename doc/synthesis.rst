@@ -410,7 +410,142 @@ MAC-group synthesis of 22,799 cells, before the kernel banks' second ECC
 encoder and decoder per bank), about 40,600 cells, above the 40,000-cell
 partition limit; the MAC group is therefore two blocks (partitions page,
 Slice: controller and MAC groups), about 21,000 cells by the same count.
-Neither group size has been synthesized with the INT8 MAC block.
+
+Isolation on the codeword flag and decode in the SRAM stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The same target, and ``make synth-unit UNIT=lsn_part_macgrp`` for the
+two-block MAC group (the partition wrapper with its two kernel banks and
+MAC blocks, timed with the same ``syn/lsn_unit.sdc``; its layout constraints
+``syn/lsn_part.sdc`` are not used by this target), on clean clones,
+one run after the other, on 2026-12-19 between 23:03 and 23:26 UTC with
+other engineers' simulations on the machine. Commit 2f2af17 is the tree
+before the change, b1e01d4 isolates on the bank's codeword-zero flag (MAC
+array page, Operand isolation and ECC), 3cf02f0 also decodes the kernel
+bank's codeword in the SRAM stage (common cells page, lsn_ram_1p_ecc):
+
+=========================  ==========================  ==========================
+commit                     lsn_mac: cells / flops,     lsn_part_macgrp: cells /
+                           WC slack                    flops / macros, WC slack
+=========================  ==========================  ==========================
+2f2af17                    9,769 / 1,207, +249.9 ps    22,163 / 2,747 / 8, +237.8 ps
+b1e01d4                    9,169 / 1,207, +380.7 ps    20,868 / 2,751 / 8, +194.3 ps
+3cf02f0                    see below                   21,031 / 2,735 / 8, +666.0 ps
+=========================  ==========================  ==========================
+
+All runs: ``synth_check.txt`` 0 problems, no failing endpoint, the same
+figure in ``synth_sta_norst.rpt``. Wall times 148 s and 264 s (2f2af17),
+111 s and 215 s (b1e01d4), 167 s for the group at 3cf02f0. lsn_mac of
+2f2af17 is the file of d0f1873 (same figures as the run above).
+
+* lsn_mac alone: with the flag the worst path starts at the ``in_wnz``
+  input (600 ps) and reaches the operand multiplexers at 731 ps, against
+  964 ps through the 16-bit zero detect before: +380.7 ps, above the
+  +300 ps aim. The multiplier is the rest of the path.
+* The group at 2f2af17: the worst path starts at a kernel bank's codeword
+  register (``g_blk[0].u_kbank/g_half[1].u_ram.code_s2``, 107 ps), runs
+  through the ECC decode and the zero detect (650 ps at the OR), the
+  operand select (874 ps) and the multiplier into ``pp_hi_s1`` (1,743 ps).
+* The group at b1e01d4: the select no longer waits for the zero detect,
+  but the decoded weight reaches the operand multiplexers at 518 ps and the
+  multiplier takes 1,082 ps from there (870 ps at 2f2af17: the flow
+  synthesizes with ``-noabc``, so the multiplier's structure, and with it
+  its depth, changes with the logic around it; the two blocks of one group
+  differ by 730 cells). +194.3 ps: the ECC decode and the multiplier stage
+  in one cycle do not fit the aim, whatever the select.
+* The group at 3cf02f0: the weight and the flag leave flops of the bank, so
+  M1 holds the operand multiplexer and the multiplier only: +666.0 ps, the
+  worst path from a bank half's read-valid flop (the half select of
+  ``rd_data``) to ``pp_hi_s1``. The SRAM stage now holds the macro's
+  access, the tile multiplexer and the decode (see below).
+
+Kernel path area
+----------------
+
+The area of the next release's kernel path (compressed weights, next-pass
+prefetch), from synthesis. ``make synth-unit UNIT=<module>``
+(driver-monitor, ``SYNTH_CORES=2``, ``nice -n 5``, timed with
+``syn/lsn_unit.sdc``) for four units, each on a clean clone of its commit,
+one run after the other, on 2026-12-19 from 22:43 UTC with other
+engineers' simulations on the machine (load average 7 to 34 on 8 cores):
+commit fc0f9ed, the tree before the next release's INT8, compressed-weight
+and prefetch logic, and commit 2f2af17, the tree with all three. The
+difference between the two trees therefore includes INT8 wherever a unit
+carries it (the loader builds the INT8 bank words, the bias file holds
+2M entries per bank for INT8's two maps per MAC block), and every other
+change of these files between the commits; it is not the cost of the two
+features alone. Each unit is synthesized with its default parameters
+(``LSN_*`` configuration macros of driver-monitor), hierarchy kept; cells
+include the macros, flops are every ``DFF*`` cell. WC slack: worst setup
+slack at the slow corner before placement (``synth_sta.rpt``, data pins,
+30% of the period as delay on every input and output). Every run:
+``synth_check.txt`` 0 problems; the same slack in ``synth_sta_norst.rpt``.
+
+=================================  =================================  =================================
+unit                               fc0f9ed: cells / flops / macros,   2f2af17: cells / flops / macros,
+                                   WC slack                           WC slack
+=================================  =================================  =================================
+lsn_kmem_loader (whole)            3,316 / 355 / 0, +759.3 ps         33,341 / 2,062 / 0, -387.4 ps
+  of it lsn_kmem_wexp (expander)   0 (not in the tree)                27,159 / 1,412 / 0
+  of it the loader's own logic     1,602 / 323                        4,422 / 618
+  of it lsn_crc32                  1,714 / 32                         1,760 / 32
+lsn_kbank (driver-monitor bank)    726 / 47 / 4, +586.5 ps            1,064 / 88 / 4, +553.5 ps
+lsn_pre_biasrf (defaults)          6,943 / 599 / 16, +722.6 ps        6,834 / 606 / 16, +722.6 ps
+lsn_rdma (whole)                   59,043 / 8,888 / 36, +64.3 ps      58,837 / 8,957 / 36, +95.4 ps
+  of it the kernel client          1,320 / 269                        1,320 / 269
+  (``g_stream[1]``)
+  of it lsn_rdma's own logic       3,564 / 204                        3,737 / 273
+  (kernel output register, merge)
+=================================  =================================  =================================
+
+Wall time of the runs (synthesis and timing): loader 74 s and 182 s, bank
+51 s and 37 s, bias file 104 s and 69 s, read DMA 356 s and 274 s (before
+and after). No run came near the 25-minute cap of the script.
+
+* Loader: the expander is 27,159 cells and 1,412 flops (compressed
+  weights, with its INT8 byte handling); the loader's own logic grew by
+  2,820 cells and 295 flops (INT8 bank words, the format checks, the done
+  levels of the running and the next kernel pass). The loader misses the
+  period alone: -387.4 ps at WC, 340 failing endpoints. The worst paths
+  start at the expander's word register (``u_wexp/x_w_q[1][0]``), run
+  through its count of the map's set bits and an adder (33 gates, 1.61 ns
+  inside the expander), then 15 more gates of the loader's offset add, and
+  end at the loader's kernel offset register (``kf_off_q[22..31]``,
+  2.37 ns of arrival). This is a path of the
+  present tree that fails before placement; it is listed for the known
+  issues. At fc0f9ed the worst path was a port path (``kd_valid`` to
+  ``stall_kernel``).
+* Kernel bank: two half RAMs with their own SEC-DED encoder and decoder
+  and the half selects cost 338 cells and 41 flops per bank (next-pass
+  prefetch); the macros stay four ``fakeram7_256x32`` per bank. In a
+  driver-monitor slice of 16 banks that is about 5,400 cells.
+* Bias file: with its default parameters (M = 128 entries at fc0f9ed,
+  M = 256 per bias bank at 2f2af17: the front-camera sizes) the two-bank
+  file has the same 16 RAMs and about the same cells (the second bank is the
+  upper half of every RAM's words). The driver-monitor instance of PRE
+  (``u_biasrf``: M = 32, QW = 1 at fc0f9ed; M = 64 per bias bank, GW = 2 at
+  2f2af17; DEPTH 128, LEAD 4) was run the same way with these parameters
+  (``VERILOG_TOP_PARAMS`` in the environment of ``make synth-unit``, which
+  the flow passes to slang as ``-G``; 71 s and 114 s):
+
+  =========================  ============================  ============================
+  lsn_pre_biasrf             fc0f9ed                       2f2af17
+  =========================  ============================  ============================
+  driver-monitor instance    6,770 / 589 / 16, +681.9 ps   7,038 / 596 / 16, +722.6 ps
+  =========================  ============================  ============================
+
+  The 16 RAMs are ``fakeregfile_128x64`` in all four runs: the second bias
+  bank (prefetch) and INT8's doubled entry count take words that the RAMs
+  already had, and cost 268 cells and 7 flops on driver-monitor.
+* Read DMA: the kernel client's stream is the same 1,320 cells; the kernel
+  output register with the region generation, ``kd_stop`` and the
+  per-pass kernel request add 173 cells and 69 flops to lsn_rdma's own
+  logic. The other submodules' files are unchanged between the commits;
+  their counts differ by up to 3% (the kept hierarchy differs: the staging
+  buffer's RAM wrapper is a module of its own at 2f2af17, flattened into
+  the stage at fc0f9ed), so the whole unit shows 206 cells fewer. The
+  worst path of both runs is the MBIST select (``mbist_id`` input) into the
+  staging buffer's macro.
 
 Layout (make pnr)
 -----------------
