@@ -430,13 +430,14 @@ commit                     lsn_mac: cells / flops,     lsn_part_macgrp: cells /
 =========================  ==========================  ==========================
 2f2af17                    9,769 / 1,207, +249.9 ps    22,163 / 2,747 / 8, +237.8 ps
 b1e01d4                    9,169 / 1,207, +380.7 ps    20,868 / 2,751 / 8, +194.3 ps
-3cf02f0                    see below                   21,031 / 2,735 / 8, +666.0 ps
+3cf02f0                    9,169 / 1,207, +380.7 ps    21,031 / 2,735 / 8, +666.0 ps
 =========================  ==========================  ==========================
 
 All runs: ``synth_check.txt`` 0 problems, no failing endpoint, the same
 figure in ``synth_sta_norst.rpt``. Wall times 148 s and 264 s (2f2af17),
-111 s and 215 s (b1e01d4), 167 s for the group at 3cf02f0. lsn_mac of
-2f2af17 is the file of d0f1873 (same figures as the run above).
+111 s and 215 s (b1e01d4), 78 s and 167 s (3cf02f0). lsn_mac of
+2f2af17 is the file of d0f1873 (same figures as the run above); lsn_mac.v is
+the same file at b1e01d4 and 3cf02f0 (same figures).
 
 * lsn_mac alone: with the flag the worst path starts at the ``in_wnz``
   input (600 ps) and reaches the operand multiplexers at 731 ps, against
@@ -457,7 +458,23 @@ figure in ``synth_sta_norst.rpt``. Wall times 148 s and 264 s (2f2af17),
   M1 holds the operand multiplexer and the multiplier only: +666.0 ps, the
   worst path from a bank half's read-valid flop (the half select of
   ``rd_data``) to ``pp_hi_s1``. The SRAM stage now holds the macro's
-  access, the tile multiplexer and the decode (see below).
+  access, the tile multiplexer and the decode.
+* The SRAM stage at 3cf02f0, from one OpenROAD run on each unit's
+  ``1_synth.odb`` outside the make target (the same loading and settings as
+  ``syn/sta_synth.tcl``, ``report_checks`` of the 5,000 worst endpoints at
+  WC): in the MAC group the kernel banks' result registers have +1,328.7 ps
+  (corrected word, arrival 651.9 ps: the macro's 218 ps access, the tile
+  multiplexer and the decode) and +1,487.0 ps (codeword-zero flag); in the
+  pixel memory alone (``make synth-unit UNIT=lsn_pixmem`` on 3cf02f0,
+  21,054 cells, 918 flops, 80 macros, 152 s) the 128-bit decode of a bank
+  into its result registers has +1,167.6 ps (``ce_s2``, arrival 813 ps).
+  The pixel memory's worst path alone is +141.3 ps, from the ``mbist_id``
+  input (600 ps of input delay) to a macro tile's row register; the pixel
+  memory was not synthesized alone before the change, so no figure of it
+  compares.
+* lsn_kbank alone at 3cf02f0: 1,116 cells, 82 flops, 4 macros, +553.5 ps
+  (1,064 cells and 88 flops at 2f2af17, same slack, the path from the
+  ``mbist_id`` input to ``inj_done``).
 
 Kernel path area
 ----------------
