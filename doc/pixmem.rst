@@ -45,15 +45,16 @@ g        request decode by bank, round-robin grant, address and requester
          bank address, reader index; one shared 128-bit write-data register,
          since at most one write happens per cycle)
 g+1      SRAM access (``lsn_ram_1p_ecc`` en/we/addr/wdata from ``_s1``)
-g+2      codeword register inside the ECC wrapper
-g+3      ECC decode (inside the wrapper) and the per-reader bank select;
+g+2      ECC decode of the codeword the RAM drives, inside the wrapper, into
+         its result registers (corrected line, ce, ue)
+g+3      the per-reader bank select of the wrapper's result registers;
          ``rd_valid[f]`` high, ``rd_data`` corrected
 =======  ==================================================================
 
 So ``rd_valid[f]`` is high exactly ``LSN_PM_RD_LAT = 3`` cycles after the
 cycle of ``rd_gnt[f]``, once per grant; ``rd_data`` is valid only in that
-cycle and comes from the decoder through a BANKS:1 select, so the reader
-registers it with no logic in front. Each reader has a 3-stage shift of
+cycle and comes from the wrapper's result registers through a BANKS:1
+select, so the reader registers it with no logic in front. Each reader has a 3-stage shift of
 (granted, bank index) that picks the bank. A write granted in cycle g
 reaches the RAM in g+1; a read of the same bank granted in g+1 or later
 reaches the RAM after it and returns the new line (the writer position moves
@@ -63,7 +64,7 @@ Errors and injection
 --------------------
 
 * ``ce_ev``/``ue_ev`` (sources ``LSN_ES_PM_CE``/``_UE``): from flops, one
-  cycle after the decode cycle of a read with a corrected/uncorrectable
+  cycle after the result cycle (g+3) of a read with a corrected/uncorrectable
   error; ``err_addr`` = the line address ``{bank address, bank}``
   zero-extended to 40 bits. If several banks report in one cycle, one event
   is raised with the address of the lowest bank with an uncorrectable error,
