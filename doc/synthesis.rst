@@ -766,6 +766,35 @@ flow's logs and metrics as the steps ended:
   started again on the same clone at 19:04 (``make`` redoes detailed
   routing onwards from ``5_1_grt.odb``; the figures above stand).
 
+Fourth layout, the two-block INT8 MAC group: ``make pnr PART=lsn_part_macgrp
+PNR_CFG=dm PNR_CORES=3`` (``nice -n 5`` at the start, later reniced to 0)
+on a clone of commit 3cf02f0 (source hash ``047c3b109dd6``: the MAC group of
+two INT8 MAC blocks with operand isolation on the banks' codeword-zero flag
+and the banks' ECC decode in the SRAM stage), started at 23:29 UTC on
+2026-12-19, the only flow on the machine, beside other engineers'
+simulations (load average 22 to 34 on 8 cores). Figures of the flow's logs
+and metrics (``logs/.../*.json``) as the steps ended:
+
+* Synthesis (flat): 19,591 cells (``synth_stat.txt``) with 8 macros
+  (``fakeram7_256x32``, two per bank half); Yosys 2 min 18 s.
+* Floorplan (``2_1_floorplan.json``) 1 min 15 s: 19,877 standard cells
+  (2,727 um2) and 8 macros (2,809 um2), utilization 0.402, die 14,763 um2
+  (about 121.5 um square); setup worst slack +500.7 ps at WC before
+  placement (ideal clocks, no wire), above the +300 ps of architecture
+  section 12; hold -61.5 ps before any repair.
+* Macro placement 3 min 55 s; tapcells and power grid 36 s; pin placement
+  (a placement without pins, then the pins) 2 min 7 s; global placement
+  (``3_3_place_gp.json``) 9 min 22 s: 20,618 standard cells,
+  utilization 0.402, setup +243.8 ps at WC (placement parasitics, ideal
+  clocks), hold -46.0 ps; resizing 2 min 55 s (same figures); detailed
+  placement 2 min 21 s, no violation, setup +230.3 ps, hold -46.6 ps (272
+  hold violations before the clock tree).
+* Clock tree and repair (``4_1_cts.json``) 3 min 52 s: 21,908 standard
+  cells with 987 hold buffers (274 endpoints with hold violations before
+  the repair), no setup buffer; setup worst +200.9 ps, hold worst
+  +0.034 ps.
+* Global route: running when this page was last written.
+
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
 the BC corner then times the macros with that view was not checked.
