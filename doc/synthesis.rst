@@ -793,7 +793,14 @@ and metrics (``logs/.../*.json``) as the steps ended:
   cells with 987 hold buffers (274 endpoints with hold violations before
   the repair), no setup buffer; setup worst +200.9 ps, hold worst
   +0.034 ps.
-* Global route: running when this page was last written.
+* Global route and its repair (``5_1_grt.json``) 36 min 38 s (peak
+  1.5 GB): wire length 145,674 um, no overflow left (``Total 0`` in the
+  congestion report of ``5_1_grt.log``), no antenna violation; no setup
+  violation to repair, 13 hold buffers; 21,921 standard cells; setup worst
+  +144.2 ps, hold worst +0.167 ps (global-route parasitics). The third
+  layout (INT16 group of four) had +26.5 ps here.
+* Detailed route (``5_2_route``): started at about 00:40 (pin access);
+  running when this page was last written.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
