@@ -794,8 +794,9 @@ and metrics (``logs/.../*.json``) as the steps ended:
   the repair), no setup buffer; setup worst +200.9 ps, hold worst
   +0.034 ps.
 * Global route and its repair (``5_1_grt.json``) 36 min 38 s (peak
-  1.5 GB): wire length 145,674 um, no overflow left (``Total 0`` in the
-  congestion report of ``5_1_grt.log``), no antenna violation; no setup
+  0.9 GB): wire length 145,674 um, no overflow (0 in every layer and in
+  total, 10.1% of the routing resource used, ``5_1_grt.log``), no antenna
+  violation; no setup
   violation to repair, 13 hold buffers; 21,921 standard cells; setup worst
   +144.2 ps, hold worst +0.167 ps (global-route parasitics). The third
   layout (INT16 group of four) had +26.5 ps here.
