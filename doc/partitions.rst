@@ -308,7 +308,10 @@ group would be about 40,600 cells, above the 40,000-cell limit. The group
 is therefore ``LSN_MG_BLKS`` = 2 MAC blocks and a slice has ``LSN_MG_NUM``
 = 8 groups: about 2 x 9,769 + 1,500 = 21,000 cells and 8 kernel-bank macros
 (driver-monitor: two 256 x 32 macros per bank half) per group, an estimate
-from the unit figures; the two-block group has not been synthesized.
+from the unit figures. Measured since: 21,031 cells with its 8 macros
+(``make synth-unit UNIT=lsn_part_macgrp``, hierarchy kept) and 19,591 cells
+flat in the synthesis step of ``make pnr``, both on commit 3cf02f0
+(synthesis page).
 ``lsn_part_slice`` only connects them.
 
 * Broadcast: the controller's broadcast registers (``bc_*``) drive the
