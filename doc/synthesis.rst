@@ -800,7 +800,7 @@ and metrics (``logs/.../*.json``) as the steps ended:
   violation to repair, 13 hold buffers; 21,921 standard cells; setup worst
   +144.2 ps, hold worst +0.167 ps (global-route parasitics). The third
   layout (INT16 group of four) had +26.5 ps here.
-* Detailed route (``5_2_route``): started at about 00:40 (pin access);
+* Detailed route (``5_2_route``): started at 00:36 (pin access);
   running when this page was last written.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
