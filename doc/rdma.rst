@@ -520,6 +520,20 @@ policy; commit 741c52d, dv/run_tests.py):
   98.2% on driver-monitor (before 94.3% to 98.0%). The free ID chosen at
   the grant and the later free of dropped slots move individual bursts by
   a cycle; every figure stays above the 90% target.
+* Top level (dv/run_tests.py through the top-level bench): on
+  driver-monitor at commit 741c52d top_3x3_directed, top_abort_restart
+  (abort with reads outstanding, then a restart: the drop engine's frees),
+  top_kpass_pf, top_kpass_nopf, top_kpath_rand_s1, top_kpath_nopf,
+  top_kpath_pf, top_kpath_abort_pf and the five top_kfmt tests passed;
+  top_kpath_rand_s2 failed on its cover bins as listed on the known-issues
+  page. On front-camera at commit bbde2e6 (same read DMA) top_3x3_directed,
+  top_kpass_pf, top_kpass_nopf, top_kpath_rand_s2, top_kpath_pf,
+  top_kpath_abort_pf and the five top_kfmt tests passed; top_kpath_nopf
+  failed as listed (its dense layer's kernel blob overlaps the test's
+  output region, the same values as before the change) and
+  top_kpath_rand_s1 stopped at the bench's randomization of chain 2.
+  ``make perf`` (top_perf_groups, the read figures of the README) was not
+  run.
 * Not run: synthesis of the read DMA (the paths above are not timed).
 
 Verification
