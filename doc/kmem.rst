@@ -177,7 +177,18 @@ KERNEL_BASE added in n+3: one add per stage). A write in cycle n itself is
 of a step that passed its checks (the chunk of a failing step is dropped
 in the expander), so the writes before the error are a prefix of the
 part's writes; a SHORT part's last write is among them. The beat taken in
-cycle n, if any, is counted in the CRC as before.
+cycle n, if any, is counted in the CRC as before. What moved out of the
+cycle of the checks: the word-offset add of the expander's error (it
+returns the step's offset and the offset in the step apart), the add of
+the part's first byte, the address candidates' selects, and the checks'
+gating of the beat, write and part-end enables and of the state (these
+now use the registered error). The loader alone (make synth-unit
+UNIT=lsn_kmem_loader, driver-monitor) had -387.4 ps at WC before
+placement at commit 2f2af17 on the path from the expander's step words
+through its set-bit count and both adds to the offset register, and
+-85 ps to -50 ps through the checks into the state and the write enables;
+the loader of commit bbde2e6 has not been synthesized. kmem_* (both
+configurations) passed on it.
 
 Overrun of a compressed part. The maps of a part *overrun* it when they
 claim more values than the part holds: a segment (usually the last) whose
