@@ -564,6 +564,12 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   idp_rate@fc 11,268 against 11,203 (pass start to the last eos), idp_g2@dm
   1,174 against 1,092, idp_g8@dm 1,228 against 1,151 (the group switches
   wait on the longer fetch loop), idp_i8_rate@fc 11,233 against 11,199.
+* Top level, driver-monitor, through ``lsn_npu`` (``python3 dv/run_tests.py
+  -k '^top_(3x3_directed|random_s[12]|i8_.*|err_.*|kpath_pf|mbist|inj_.*|abort_.*|qch.*|resident)@dm$'``):
+  39 of 39 passed (top_3x3_directed, top_random_s1 and s2, the seven
+  top_i8 layers, every top_err test including the INT8 stream errors and
+  the pixel-memory overflow, top_kpath_pf, top_mbist, top_inj_once_kbank
+  and par, top_abort_restart, top_qch, top_resident).
 * ``syn/bnd_check.tcl`` with ``LSN_BND_TOPS`` set to the five input-side
   wrappers: every one PASS in both configurations (driver-monitor output
   bits checked: lsn_part_input 367, lsn_part_unpack 286, lsn_part_pmem
