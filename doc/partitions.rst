@@ -570,6 +570,9 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   top_i8 layers, every top_err test including the INT8 stream errors and
   the pixel-memory overflow, top_kpath_pf, top_mbist, top_inj_once_kbank
   and par, top_abort_restart, top_qch, top_resident).
+* ``make elab`` (``ELAB_JOBS=2``) on the tree of commit a0a92ff (the RTL of
+  bd19f24): every elaboration check and every wrapper's boundary check
+  passed in both configurations, the input side's with the counts below.
 * ``syn/bnd_check.tcl`` with ``LSN_BND_TOPS`` set to the five input-side
   wrappers: every one PASS in both configurations (driver-monitor output
   bits checked: lsn_part_input 367, lsn_part_unpack 286, lsn_part_pmem
