@@ -570,6 +570,21 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   top_i8 layers, every top_err test including the INT8 stream errors and
   the pixel-memory overflow, top_kpath_pf, top_mbist, top_inj_once_kbank
   and par, top_abort_restart, top_qch, top_resident).
+* Performance, front-camera, through ``lsn_npu`` (``python3
+  dv/run_tests.py -k '^top_perf(|_groups|_i8|_kernel|_dens32)@fc$'``, RTL
+  of bd19f24), against the README's figures of the tree before the cut:
+  top_perf MAC-active 99.92% (99.91%), with 256 input maps in two groups
+  99.99% (99.98%), 25% against 100% density 31.34% (31.33%; 94,194 against
+  300,567 core cycles), read utilization 93.89% (93.89%), write-beat
+  utilization 95.61% (99.91%: 2,176 W beats in 2,276 bus cycles);
+  top_perf_groups read utilization 93.89 / 92.00 / 90.44 / 91.56% for 1 /
+  2 / 4 / 8 groups (unchanged); top_perf_i8 99.93%, 54.24% and 99.87%
+  (unchanged); top_perf_kernel 99.94%, 30.46% and 42.75% (unchanged).
+  Every target is met. The write-beat layer (1x1, 3 in, K=8, 32 stripes of
+  one row) loses about 4 core cycles per stripe change to the row-FSM
+  boundary: the control sees the row FSM's done one cycle late, its launch
+  and row starts reach the FSM one cycle late, and the first line's read
+  takes one cycle more for the grant and one for the answer.
 * ``make elab`` (``ELAB_JOBS=2``) on the tree of commit a0a92ff (the RTL of
   bd19f24): every elaboration check and every wrapper's boundary check
   passed in both configurations, the input side's with the counts below.
