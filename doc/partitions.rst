@@ -581,10 +581,14 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   2 / 4 / 8 groups (unchanged); top_perf_i8 99.93%, 54.24% and 99.87%
   (unchanged); top_perf_kernel 99.94%, 30.46% and 42.75% (unchanged).
   Every target is met. The write-beat layer (1x1, 3 in, K=8, 32 stripes of
-  one row) loses about 4 core cycles per stripe change to the row-FSM
-  boundary: the control sees the row FSM's done one cycle late, its launch
-  and row starts reach the FSM one cycle late, and the first line's read
-  takes one cycle more for the grant and one for the answer.
+  one row each) took about 98 bus cycles more, about 4 core cycles per
+  stripe. The cause is inferred from the boundary, not traced: at each
+  stripe change the control sees the row FSM's done one cycle late, the
+  launch and the row starts reach the FSM one cycle late, and the first
+  line's read takes one cycle more for the grant and one for the answer.
+  A launch copy loaded from the control's next-state decode and a done
+  flop loaded from the row FSM's next state would take back two of them;
+  not built.
 * ``make elab`` (``ELAB_JOBS=2``) on the tree of commit a0a92ff (the RTL of
   bd19f24): every elaboration check and every wrapper's boundary check
   passed in both configurations, the input side's with the counts below.
