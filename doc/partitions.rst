@@ -570,6 +570,7 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   top_i8 layers, every top_err test including the INT8 stream errors and
   the pixel-memory overflow, top_kpath_pf, top_mbist, top_inj_once_kbank
   and par, top_abort_restart, top_qch, top_resident).
+* Top level, front-camera, the same set and ``top_i8_k8``: 40 of 40 passed.
 * Performance, front-camera, through ``lsn_npu`` (``python3
   dv/run_tests.py -k '^top_perf(|_groups|_i8|_kernel|_dens32)@fc$'``, RTL
   of bd19f24), against the README's figures of the tree before the cut:
@@ -579,7 +580,8 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   utilization 95.61% (99.91%: 2,176 W beats in 2,276 bus cycles);
   top_perf_groups read utilization 93.89 / 92.00 / 90.44 / 91.56% for 1 /
   2 / 4 / 8 groups (unchanged); top_perf_i8 99.93%, 54.24% and 99.87%
-  (unchanged); top_perf_kernel 99.94%, 30.46% and 42.75% (unchanged).
+  (unchanged); top_perf_kernel 99.94%, 30.46% and 42.75% (unchanged);
+  top_perf_dens32 26.39% (26.38%; 310,559 against 1,176,599 core cycles).
   Every target is met. The write-beat layer (1x1, 3 in, K=8, 32 stripes of
   one row each) took about 98 bus cycles more, about 4 core cycles per
   stripe. The cause is inferred from the boundary, not traced: at each
