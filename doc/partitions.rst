@@ -502,8 +502,8 @@ Status collection. ``lsn_part_pmem`` collects the row FSMs' and the
 allocator's status flops: ``inp_idle`` is the AND of its own units' idle
 levels, the eight row FSMs' ``idle`` and ``alloc_idle``, registered once
 more (two cycles after the row FSMs' state, inside the drain's 32-cycle
-wait); ``zero_skip`` and ``stall_input`` OR the row FSMs' flops into the
-control's existing flops. Events, injection filters and the MBIST read-data
+wait); ``zero_skip`` and ``stall_input`` are the OR of the row FSMs' flops
+(and the control's lookup stall), through the existing output register. Events, injection filters and the MBIST read-data
 register are unchanged (the row FSMs and the allocator have no RAM).
 
 Unpacker boundary (lsn_part_unpack <-> lsn_part_pmem). ``lsn_unpack_pack``
@@ -528,8 +528,9 @@ a write and the hazard rules of the IDP are unchanged.
   returns no credit. A format error clears the line assembly, the link
   register and the credits at once and the far queue one cycle later
   (``wq_err``, a flop); a credit that comes back in the cycle after a clear
-  is ignored. A line taken from the queue in that one cycle is written
-  (the unit drops it); the layer is aborted after a format error anyway.
+  is ignored. In that one cycle the queue's head may still be written, one
+  line more than in the unit; the layer is aborted after a format error
+  anyway.
 * Tracker writes leave through one register (``trk_wr_*``), one cycle later
   than in the unit, as do the queue entries, so a pair's tracker write still
   comes before its first line is written and the writer position moves to
