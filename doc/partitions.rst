@@ -564,7 +564,9 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   ``unpack_*`` 64 of 64 passed. Cycles against the tree's ``lsn_idp``:
   idp_rate@fc 11,268 against 11,203 (pass start to the last eos), idp_g2@dm
   1,174 against 1,092, idp_g8@dm 1,228 against 1,151 (the group switches
-  wait on the longer fetch loop), idp_i8_rate@fc 11,233 against 11,199.
+  wait on the longer fetch loop), idp_i8_rate@fc 11,233 against 11,199,
+  idp_k1@fc (five stripes of one 1x1 row) 623 against 603, 4 cycles per
+  stripe.
 * Top level, driver-monitor, through ``lsn_npu`` (``python3 dv/run_tests.py
   -k '^top_(3x3_directed|random_s[12]|i8_.*|err_.*|kpath_pf|mbist|inj_.*|abort_.*|qch.*|resident)@dm$'``):
   39 of 39 passed (top_3x3_directed, top_random_s1 and s2, the seven
