@@ -592,8 +592,11 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   launch and the row starts reach the FSM one cycle late, and the first
   line's read takes one cycle more for the grant and one for the answer.
   A launch copy loaded from the control's next-state decode and a done
-  flop loaded from the row FSM's next state would take back two of them;
-  not built.
+  flop loaded from the row FSM's next state (no done guard then) were
+  tried in the boundary emulation of the unit benches only (94 of 94
+  passed): idp_k1@fc 620 against 623 cycles, idp_rate@fc 11,259 against
+  11,268, idp_g8@dm 1,241 against 1,228; they take back less than a cycle
+  per stripe and are not built.
 * ``make elab`` (``ELAB_JOBS=2``) on the tree of commit a0a92ff (the RTL of
   bd19f24): every elaboration check and every wrapper's boundary check
   passed in both configurations, the input side's with the counts below.
