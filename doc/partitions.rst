@@ -505,8 +505,8 @@ Status collection. ``lsn_part_pmem`` collects the row FSMs' and the
 allocator's status flops: ``inp_idle`` is the AND of its own units' idle
 levels, the eight row FSMs' ``idle`` and ``alloc_idle``, registered once
 more (two cycles after the row FSMs' state, inside the drain's 32-cycle
-wait); ``zero_skip`` and ``stall_input`` OR the row FSMs' flops into the
-control's existing flops. Events, injection filters and the MBIST read-data
+wait); ``zero_skip`` and ``stall_input`` are the OR of the row FSMs' flops
+(and the control's lookup stall), through the existing output register. Events, injection filters and the MBIST read-data
 register are unchanged (the row FSMs and the allocator have no RAM).
 
 Unpacker boundary (lsn_part_unpack <-> lsn_part_pmem). ``lsn_unpack_pack``
@@ -531,8 +531,9 @@ a write and the hazard rules of the IDP are unchanged.
   returns no credit. A format error clears the line assembly, the link
   register and the credits at once and the far queue one cycle later
   (``wq_err``, a flop); a credit that comes back in the cycle after a clear
-  is ignored. A line taken from the queue in that one cycle is written
-  (the unit drops it); the layer is aborted after a format error anyway.
+  is ignored. In that one cycle the queue's head may still be written, one
+  line more than in the unit; the layer is aborted after a format error
+  anyway.
 * Tracker writes leave through one register (``trk_wr_*``), one cycle later
   than in the unit, as do the queue entries, so a pair's tracker write still
   comes before its first line is written and the writer position moves to
@@ -566,7 +567,42 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   ``unpack_*`` 64 of 64 passed. Cycles against the tree's ``lsn_idp``:
   idp_rate@fc 11,268 against 11,203 (pass start to the last eos), idp_g2@dm
   1,174 against 1,092, idp_g8@dm 1,228 against 1,151 (the group switches
-  wait on the longer fetch loop), idp_i8_rate@fc 11,233 against 11,199.
+  wait on the longer fetch loop), idp_i8_rate@fc 11,233 against 11,199,
+  idp_k1@fc (five stripes of one 1x1 row) 623 against 603, 4 cycles per
+  stripe.
+* Top level, driver-monitor, through ``lsn_npu`` (``python3 dv/run_tests.py
+  -k '^top_(3x3_directed|random_s[12]|i8_.*|err_.*|kpath_pf|mbist|inj_.*|abort_.*|qch.*|resident)@dm$'``):
+  39 of 39 passed (top_3x3_directed, top_random_s1 and s2, the seven
+  top_i8 layers, every top_err test including the INT8 stream errors and
+  the pixel-memory overflow, top_kpath_pf, top_mbist, top_inj_once_kbank
+  and par, top_abort_restart, top_qch, top_resident).
+* Top level, front-camera, the same set and ``top_i8_k8``: 40 of 40 passed.
+* Performance, front-camera, through ``lsn_npu`` (``python3
+  dv/run_tests.py -k '^top_perf(|_groups|_i8|_kernel|_dens32)@fc$'``, RTL
+  of bd19f24), against the README's figures of the tree before the cut:
+  top_perf MAC-active 99.92% (99.91%), with 256 input maps in two groups
+  99.99% (99.98%), 25% against 100% density 31.34% (31.33%; 94,194 against
+  300,567 core cycles), read utilization 93.89% (93.89%), write-beat
+  utilization 95.61% (99.91%: 2,176 W beats in 2,276 bus cycles);
+  top_perf_groups read utilization 93.89 / 92.00 / 90.44 / 91.56% for 1 /
+  2 / 4 / 8 groups (unchanged); top_perf_i8 99.93%, 54.24% and 99.87%
+  (unchanged); top_perf_kernel 99.94%, 30.46% and 42.75% (unchanged);
+  top_perf_dens32 26.39% (26.38%; 310,559 against 1,176,599 core cycles).
+  Every target is met. The write-beat layer (1x1, 3 in, K=8, 32 stripes of
+  one row each) took about 98 bus cycles more, about 4 core cycles per
+  stripe. The cause is inferred from the boundary, not traced: at each
+  stripe change the control sees the row FSM's done one cycle late, the
+  launch and the row starts reach the FSM one cycle late, and the first
+  line's read takes one cycle more for the grant and one for the answer.
+  A launch copy loaded from the control's next-state decode and a done
+  flop loaded from the row FSM's next state (no done guard then) were
+  tried in the boundary emulation of the unit benches only (94 of 94
+  passed): idp_k1@fc 620 against 623 cycles, idp_rate@fc 11,259 against
+  11,268, idp_g8@dm 1,241 against 1,228; they take back less than a cycle
+  per stripe and are not built.
+* ``make elab`` (``ELAB_JOBS=2``) on the tree of commit a0a92ff (the RTL of
+  bd19f24): every elaboration check and every wrapper's boundary check
+  passed in both configurations, the input side's with the counts below.
 * ``syn/bnd_check.tcl`` with ``LSN_BND_TOPS`` set to the five input-side
   wrappers: every one PASS in both configurations (driver-monitor output
   bits checked: lsn_part_input 367, lsn_part_unpack 286, lsn_part_pmem
