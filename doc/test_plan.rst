@@ -624,9 +624,10 @@ run; the RTL of main at 2f2af17):
   top_cnt_write and top_kpath_rand with seeds 1 to 6 passed, every
   kernel-path cover bin hit on every seed (top_kpath_rand_s3 to _s6 through
   ``dv/tests/run_top.py --seed N``, not registered).
-* Top level, front-camera: top_kfmt_ovr, top_cnt_write (STALL_BARRIER 478
-  against the derived bound of 324) and top_kpath_rand_s1, _s2 passed, no
-  kernel-path cover bin missed.
+* Top level, front-camera: top_kpath_nopf (with the builder's new layout),
+  top_kfmt_ovr, top_cnt_write (STALL_BARRIER 478 against the derived bound
+  of 324) and top_kpath_rand with seeds 1 to 4 passed, no kernel-path cover
+  bin missed on any seed (seeds 3 and 4 through ``dv/tests/run_top.py``).
 
 Partition boundary cells
 ------------------------
