@@ -1203,8 +1203,11 @@ builds and into keeping every job slot busy:
 - The model's C++ goes into a fixed number of files (``--output-groups``: 2
   for a unit bench, 8 for the top-level bench), so the generated files do
   not depend on the job count; the job count is left out of the bench
-  stamps. Unit benches compile their fast-path code with ``-O1`` instead of
-  Verilator's ``-Os``: their runs take well under a second each.
+  stamps. Every bench compiles its fast-path code with ``-O1`` instead of
+  Verilator's ``-Os``: a third of the compile time, the same run time (the
+  top-level bench of driver-monitor: 446 against 1,104 CPU seconds of
+  compile; top_random_s1 62.3 against 64.3 s, top_cover 37.6 against
+  36.4 s, each run's coverage data byte for byte the same).
 - ccache (``bash .ci/run``) serves the runtime objects that every bench
   compiles alike and, in ``make mutants``, every file of a mutant's bench
   that the mutation leaves unchanged: the mutants build their benches as

@@ -127,6 +127,8 @@ def netlist_flist(cfg, sim_dir, part, netlist):
 
 MODELS_F = "rtl/common/asap7/asap7_models.f"
 OUTPUT_GROUPS = 8
+# C++ optimization of the model's fast-path code (Verilator's OPT_FAST, by default -Os)
+OPT_FAST = "-O1"
 
 
 def build(cfg, sim_dir, unit_sva, netlist=None):
@@ -144,7 +146,7 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O1", "-j", jobs,
            "--output-groups", str(OUTPUT_GROUPS), "--Mdir", os.path.join(sim_dir, "obj")] + [
            f"-I{d}" for d in INC] + ["-f", flist] + sva + DV + cov + [
-           "--top-module", "tb_top", "-o", "sim"]
+           "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST, "--top-module", "tb_top", "-o", "sim"]
     h = hashlib.sha256(" ".join(vbuild.stamp_words(cmd)).encode())
     srcs = file_list(f"rtl/lsn_{cfg}.f") + sva + DV + (file_list(MODELS_F) if netlist else [])
     for d in INC:
