@@ -1193,7 +1193,9 @@ builds and into keeping every job slot busy:
 - ``dv/run_tests.py`` groups the tests that build the same bench (a
   Verilator test's build key, a Python driver and its configuration). The
   family's opener builds the bench; its other tests start when the opener
-  has finished, so no job slot waits on a build lock. The openers start
+  has passed, so no job slot waits on a build lock (when the opener fails,
+  the family's next test opens it again). An opener's time limit adds the
+  bench build's limit (``--build-timeout``) to the driver's. The openers start
   first, the top-level bench of front-camera first (its build is the
   longest single step of the run), then the other tests, longest first by
   the times of an earlier run (``--times``; each run writes

@@ -366,8 +366,10 @@ def run_all(tests, openers, args, on_result):
     """Run the tests in the given order on args.jobs job slots. A test takes one slot; an
     opener takes up to opener_slots() of the free slots, and its bench build compiles that
     many files at a time (a Python driver's builds get the count through LSN_BUILD_JOBS).
-    A family's other tests start once its opener has finished; the first test in order
-    that may start starts as soon as a slot is free."""
+    A family's other tests start once its opener has passed; when it fails, the family's
+    next test in order opens it again. An opener's time limit adds the build time limit
+    to the driver's. The first test in order that may start starts as soon as a slot is
+    free."""
     cv = threading.Condition()
     state = dict(free=args.jobs, running=0)
     done_fams = set()
@@ -378,7 +380,9 @@ def run_all(tests, openers, args, on_result):
         # compile jobs of a build: its slots; a single-job run (dv/mutants/run.py starts
         # many) compiles four at a time, as each of its builds is the run's only work
         cjobs = slots if args.jobs > 1 else 4
-        res = run_one(t, args.build, cjobs, args.timeout, args.coverage, drv_timeout,
+        # an opener's Python driver builds the bench first: its limit adds the build's
+        limit = drv_timeout + (args.build_timeout if opener else 0)
+        res = run_one(t, args.build, cjobs, args.timeout, args.coverage, limit,
                       args.build_timeout, build_env=cjobs if opener else None)
         with cv:
             try:
@@ -387,7 +391,15 @@ def run_all(tests, openers, args, on_result):
                 state["free"] += slots
                 state["running"] -= 1
                 if opener:
-                    done_fams.add(bench_family(t))
+                    # a failed opener may have left no bench: the family's next test opens
+                    # it again (with the slots and the build's time), the others still wait
+                    fam = bench_family(t)
+                    nxt = None if res[1] else next(
+                        (x for x in pending if bench_family(x) == fam), None)
+                    if nxt is None:
+                        done_fams.add(fam)
+                    else:
+                        openers[fam] = nxt["id"]
                 cv.notify_all()
 
     with cv:
