@@ -1232,7 +1232,9 @@ builds and into keeping every job slot busy:
 - ``dv/run_tests.py`` groups the tests that build the same bench (a
   Verilator test's build key, a Python driver and its configuration). The
   family's opener builds the bench; its other tests start when the opener
-  has finished, so no job slot waits on a build lock. The openers start
+  has passed, so no job slot waits on a build lock (when the opener fails,
+  the family's next test opens it again). An opener's time limit adds the
+  bench build's limit (``--build-timeout``) to the driver's. The openers start
   first, the top-level bench of front-camera first (its build is the
   longest single step of the run), then the other tests, longest first by
   the times of an earlier run (``--times``; each run writes
@@ -1242,8 +1244,11 @@ builds and into keeping every job slot busy:
 - The model's C++ goes into a fixed number of files (``--output-groups``: 2
   for a unit bench, 8 for the top-level bench), so the generated files do
   not depend on the job count; the job count is left out of the bench
-  stamps. Unit benches compile their fast-path code with ``-O1`` instead of
-  Verilator's ``-Os``: their runs take well under a second each.
+  stamps. Every bench compiles its fast-path code with ``-O1`` instead of
+  Verilator's ``-Os``: a third of the compile time, the same run time (the
+  top-level bench of driver-monitor: 446 against 1,104 CPU seconds of
+  compile; top_random_s1 62.3 against 64.3 s, top_cover 37.6 against
+  36.4 s, each run's coverage data byte for byte the same).
 - ccache (``bash .ci/run``) serves the runtime objects that every bench
   compiles alike and, in ``make mutants``, every file of a mutant's bench
   that the mutation leaves unchanged: the mutants build their benches as
