@@ -466,9 +466,9 @@ def main():
                     help="seconds per bench build (a build on a loaded machine has taken over "
                     "15 minutes)")
     ap.add_argument("--driver-timeout", type=int, default=3600,
-                    help="seconds for a Python test, which may build its bench first (the "
-                    "top-level bench build alone takes 5 to 15 minutes, over 30 on a loaded "
-                    "machine)")
+                    help="seconds for a Python test; the opener of a bench family, which "
+                    "builds the bench first, gets --build-timeout more (the top-level bench "
+                    "build has taken over an hour on two cores of a loaded machine)")
     ap.add_argument("--order", default="",
                     help="file of test ids, one a line: these start first, in that order")
     ap.add_argument("--times", default=DEFAULT_TIMES,
