@@ -368,8 +368,8 @@ def run_all(tests, openers, args, on_result):
     many files at a time (a Python driver's builds get the count through LSN_BUILD_JOBS).
     A family's other tests start once its opener has passed; when it fails, the family's
     next test in order opens it again. An opener's time limit adds the build time limit
-    to the driver's. The first test in order that may start starts as soon as a slot is
-    free."""
+    to the driver's (--opener-extra). The first test in order that may start starts as
+    soon as a slot is free."""
     cv = threading.Condition()
     state = dict(free=args.jobs, running=0)
     done_fams = set()
@@ -381,7 +381,8 @@ def run_all(tests, openers, args, on_result):
         # many) compiles four at a time, as each of its builds is the run's only work
         cjobs = slots if args.jobs > 1 else 4
         # an opener's Python driver builds the bench first: its limit adds the build's
-        limit = drv_timeout + (args.build_timeout if opener else 0)
+        extra = args.build_timeout if args.opener_extra is None else args.opener_extra
+        limit = drv_timeout + (extra if opener else 0)
         res = run_one(t, args.build, cjobs, args.timeout, args.coverage, limit,
                       args.build_timeout, build_env=cjobs if opener else None)
         with cv:
@@ -469,6 +470,9 @@ def main():
                     help="seconds for a Python test; the opener of a bench family, which "
                     "builds the bench first, gets --build-timeout more (the top-level bench "
                     "build has taken over an hour on two cores of a loaded machine)")
+    ap.add_argument("--opener-extra", type=int, default=None,
+                    help="seconds added to the driver limit of a family's opener (default: "
+                    "--build-timeout; dv/mutants/run.py gives 0, its limits cover the build)")
     ap.add_argument("--order", default="",
                     help="file of test ids, one a line: these start first, in that order")
     ap.add_argument("--times", default=DEFAULT_TIMES,

@@ -379,7 +379,8 @@ class Scheduler:
                 log = os.path.join(m.wdir, "logs", tid.replace("@", "_") + ".log")
                 cmd = [sys.executable, "dv/run_tests.py", "-k", f"^{re.escape(tid)}$",
                        "-j", "1", "--coverage", "--build", os.path.join(m.wdir, "build"),
-                       "--timeout", str(limit), "--driver-timeout", str(limit)]
+                       "--timeout", str(limit), "--driver-timeout", str(limit),
+                       "--opener-extra", "0"]
                 fh = open(log, "w")
                 fh.write("$ " + " ".join(cmd) + "\n")
                 fh.flush()
