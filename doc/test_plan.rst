@@ -1209,7 +1209,11 @@ builds and into keeping every job slot busy:
   Verilator's ``-Os``: a third of the compile time, the same run time (the
   top-level bench of driver-monitor: 446 against 1,104 CPU seconds of
   compile; top_random_s1 62.3 against 64.3 s, top_cover 37.6 against
-  36.4 s, each run's coverage data byte for byte the same).
+  36.4 s, each run's coverage data byte for byte the same). In ``make test``
+  of ``bash .ci/run`` with two jobs on two cores of the loaded machine (nice
+  5), the front-camera top-level bench built in 602 s (Verilator 101 s, the
+  C++ 493 s; commit a2365d6); at ``-Os`` (commit fc55597) the same build had
+  not finished when its first test timed out after 3,600 s.
 - ccache (``bash .ci/run``) serves the runtime objects that every bench
   compiles alike and, in ``make mutants``, every file of a mutant's bench
   that the mutation leaves unchanged: the mutants build their benches as
