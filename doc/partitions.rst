@@ -3,7 +3,8 @@ Partitions and registered boundaries
 
 The block is laid out in partitions (architecture section 12): the host
 side, the input side, per slice one slice-controller partition and
-``LSN_MG_NUM`` = 8 MAC-group partitions, and PRE with the kernel loader. This page fixes the
+``LSN_MG_NUM`` = 8 MAC-group partitions, and the PRE side: the kernel loader, one
+column partition per slice, PRE's reduction and its encoder. This page fixes the
 partition wrappers, what crosses between them, the boundary cells that carry
 it, the latency each boundary adds and the timing budgets of the layout. It
 is the contract for ``rtl/top``; the unit pages and the interfaces page are
@@ -22,9 +23,12 @@ Q-channel) follow the integration page, not this rule. One partition
 output is not a flop's: the MAC group's ``mbist_rdata`` is its kernel banks'
 raw MBIST read data (macro outputs through the read-select gates), which the
 slice controller registers (section Slice: controller and MAC groups); a
-flop in the group would add a cycle to the MBIST read latency. ``make elab``
+flop in the group would add a cycle to the MBIST read latency. The
+``mbist_rdata`` outputs of ``lsn_part_pcol`` and ``lsn_part_kload`` are
+exempt for the same reason: their RAMs' raw read data, which
+``lsn_part_pred`` ORs and registers (section PRE side). ``make elab``
 checks the rule on each wrapper in both configurations and fails on any
-partition output driven by anything but a flop, apart from that exemption.
+partition output driven by anything but a flop, apart from those exemptions.
 
 Wrappers (rtl/top)
 ------------------
@@ -52,9 +56,20 @@ lsn_part_macgrp   two MAC blocks with their kernel banks, the group's copy
                   clock gate and kernel-bank injection filter; one module for
                   every group of every slice: ``slice_idx`` and ``grp_idx``
                   are inputs tied by lsn_part_slice
-lsn_part_pre      lsn_pre, lsn_kmem_loader, the kernel-stream and
-                  word-stream skid buffers, one kernel-write bus copy per
-                  slice
+lsn_part_kload    lsn_kmem_loader (with lsn_kmem_wexp), PRE's bias file
+                  (lsn_pre_biasrf) and its parity injection filter, the
+                  kernel stream's receiving skid buffer, one kernel-write
+                  bus copy per slice (section PRE side)
+lsn_part_pcol     the column buffers of one slice (16 RAMs, their SEC-DED
+                  encoders), their read and decode (stages s1, s2); one
+                  module for every slice: ``slice_idx`` is an input tied
+                  by lsn_npu (section PRE side)
+lsn_part_pred     PRE's scheduler, fill counts and ``credit_ret`` flops, the
+                  lane select, reduction tree, rescale, pool state and
+                  chunk FIFO, the SEC-DED event merge and injection filter,
+                  the PRE-side MBIST read-data register and status levels
+lsn_part_penc     PRE's output path (aligner, encoder, pack) and the
+                  word-stream skid buffer
 ================  ==========================================================
 
 Control from the host side
@@ -73,7 +88,7 @@ the skid buffers' clear window), ``LSN_CP_INP``, ``LSN_CP_PRE`` and
 A copy a group does not use (layer_start of the read DMA, the boundary cells
 and the input side; pass_start of the boundary cells) has no load and is
 removed by synthesis. ``lsn_part_host`` registers one copy of the three
-pulses per receiving partition (input, PRE, each slice) from its group's
+pulses per receiving partition (input, PRE side, each slice) from its group's
 copy, so every datapath unit sees them ``LSN_BND_CTL_LAT`` = 1 cycle after
 the host-side units (rdma, wdma), as before the copies. The configuration buses leave seq's registers unregistered again:
 they are stable from before ``layer_start`` / ``pass_start`` until the
@@ -104,15 +119,15 @@ On a valid/ready link from the host side to a datapath partition the
 receiver's window has to be open in the cycle the sender is cleared: a
 sender cleared in T withdraws its offered beat in T+1 without a handshake,
 which the receiver may only see inside its window. The kernel stream is the
-one such link (rdma -> host skid -> PRE skid): the host side sends ``kd_clr``
+one such link (rdma -> host skid -> kernel-loader skid): the host side sends ``kd_clr``
 (seq's ``LSN_CP_BND`` flush copy, the flop that opens the host-side window)
-with the link, and the PRE partition's receiving skid buffer is cleared by
+with the link, and the kernel-loader partition's receiving skid buffer is cleared by
 the window of ``kd_clr`` (T..T+2) as well as by its own (T+1..T+3), so both
 ends of the link open their windows in cycle T. This matters when the
 loader has stopped taking beats at the flush (state ERR after a kernel
 format error; any back-pressure): the host skid buffer is then full and
 offering. The word stream runs the other way and needs nothing: its sender
-(PRE, T+1..T+3) withdraws at the earliest in T+2, inside the host-side
+(lsn_part_penc, T+1..T+3) withdraws at the earliest in T+2, inside the host-side
 receiver's window T..T+2.
 
 Group stream (rdma -> unpack)
@@ -201,11 +216,11 @@ Kernel stream and word stream
 
 Both are valid/ready streams with one ``lsn_skid_buf`` at each end: the
 sender's skid buffer drives valid and payload from flops, the receiver's
-drives ready from a flop. Kernel stream: rdma -> skid (host) -> skid (PRE
-partition) -> loader; payload ``{kd_gen, kd_last, kd_data}``. Word stream: PRE ->
-skid (PRE partition) -> skid (host) -> wdma; payload ``{wd_last, wd_count,
+drives ready from a flop. Kernel stream: rdma -> skid (host) -> skid
+(lsn_part_kload) -> loader; payload ``{kd_gen, kd_last, kd_data}``. Word stream: PRE ->
+skid (lsn_part_penc) -> skid (host) -> wdma; payload ``{wd_last, wd_count,
 wd_words}``. Each skid buffer is cleared by its partition's clear window;
-the kernel stream's receiver in the PRE partition also by the window of
+the kernel stream's receiver in lsn_part_kload also by the window of
 ``kd_clr`` (section Clear windows).
 The order between ``pre_pass_done`` and the words is kept: wdma reports its
 pass done only after it has taken ``wd_last``.
@@ -215,7 +230,7 @@ side sends ``kp_start`` through one copy flop (``pre_kp_start``, in the same
 stage as ``pre_pass_start``, so the loader sees both pulses in one cycle when
 they come together) and ``kp_np_m1``, ``kp_half``, ``kp_last`` unregistered
 from seq's command registers (stable from ``kp_start`` to the next one).
-The loader's ``kl_kend`` and ``kd_stop`` leave the PRE partition from one
+The loader's ``kl_kend`` and ``kd_stop`` leave lsn_part_kload from one
 flop each, like ``kl_pass_done``, and go to seq and rdma with no further
 flop; its format event ``kf_ev`` / ``kf_addr`` leaves from a flop and is
 registered once more on the host side, like the other datapath events.
@@ -223,7 +238,7 @@ registered once more on the host side, like the other datapath events.
 Kernel-write bus (loader -> slices)
 -----------------------------------
 
-``lsn_part_pre`` registers the kernel-write bus (``kw_valid``, ``kw_slice``,
+``lsn_part_kload`` registers the kernel-write bus (``kw_valid``, ``kw_slice``,
 ``kw_be``, ``kw_addr``, ``kw_half`` as ``slc_kwr_half``, ``kw_data``) and
 ``kl_pass_done`` once per slice, in
 the same stage, so a slice never sees the pass's kernels done before the
@@ -231,9 +246,9 @@ last write. Each slice's copy goes to its eight MAC groups (wires); a group
 takes a beat for its slice with a byte enable of its blocks into its own
 copy register (the slice's former kernel-write register, same stage) and
 writes its banks from there. The column hand-off (``hand_valid``,
-``hand_data``) already leaves the MAC blocks from flops; ``credit_ret`` already leaves PRE's
-column buffers from a flop per slice (cleared by flush) and goes to the port
-with no further stage, so a credit returns as fast as without the boundary
+``hand_data``) already leaves the MAC blocks from flops; ``credit_ret`` leaves
+PRE's credit flops in lsn_part_pred, one per slice (cleared by flush), and
+goes to the port with no further stage (section PRE side), so a credit returns as fast as without the boundary
 (an extra stage was measured to cost write-beat utilization: 96.16% against
 99.63%, ``make perf``, front-camera).
 
@@ -330,7 +345,7 @@ from the unit figures; the two-block group has not been synthesized.
   and of the pass bus bit ``PC_KHALF`` (loaded at ``pass_start``), like the
   broadcast copy; the INT8 copy drives ``in_int8`` of its MAC blocks, the
   KHALF copy ``rd_half`` of its banks. The kernel-write bus copy carries
-  ``kwr_half`` (kmem page; from the PRE partition's per-slice kernel-write
+  ``kwr_half`` (kmem page; from lsn_part_kload's per-slice kernel-write
   copy) into the group's kernel-write register, which drives the banks'
   ``wr_half``.
 * Per-instance ties: a group takes ``slice_idx`` and ``grp_idx`` as inputs
@@ -363,6 +378,215 @@ from the unit figures; the two-block group has not been synthesized.
   layer_start and pass_start (so the group's flops see them whatever the
   broadcast did), MBIST, a bank event (so that it falls), reset,
   ``cg_disable``; ``scan_mode`` forces every gate on.
+
+PRE side: kernel loader, column partitions, reduction and encoder
+-----------------------------------------------------------------
+
+The former PRE partition (lsn_pre with the kernel loader, about 107,000
+cells at commit e1fe03a in flops, about 87,000 estimated with its RAMs and
+more with INT8 and the expander) is cut at registered points of PRE's
+pipeline into four partition kinds. PRE's stages are the ones of the PRE
+page (section Pipeline); the cut adds two stages between the scheduler and
+the reduction tree and none in any loop that sets a rate.
+
+* ``lsn_part_kload``: the loader and its expander, the bias file (written
+  by the loader inside the partition; read by requests from
+  ``lsn_part_pred``), the kernel stream's receiving skid buffer, the
+  per-slice kernel-write copies and ``kl_pass_done`` copies (section
+  Kernel-write bus), and the loader's status, CRC, ``kd_stop`` and format
+  event flops. It replaces lsn_part_pre towards the host side and the
+  slices for everything of the kernel path.
+* ``lsn_part_pcol``, one per slice: the slice's 16 column-buffer RAMs with
+  their encoders and write pointer, and the read of the slice's 4 codewords
+  of a unit: RAM access, the 4:1 select into decoder order (s1), the four
+  SEC-DED decoders and the map-order select (s2), registered.
+* ``lsn_part_pred``: the scheduler with the fill count of every slice, the
+  ``credit_ret`` flops, the read command to the column partitions, the lane
+  select, the reduction tree, the bias add, rounding, shift, saturation and
+  ReLU, the pool state, the chunk FIFO with its read pipeline, the SEC-DED
+  event merge of PRE and the PRE injection filter, ``pre_pass_done``, and
+  the collection of the PRE side's idle, progress, stall and MBIST levels.
+* ``lsn_part_penc``: lsn_pre_out (aligner, encoder, pack) behind the chunk
+  link's receiving skid buffer, and the word stream's sending skid buffer.
+
+``lsn_part_host`` keeps its ports: its PRE copies of ``flush``,
+``pass_start``, ``layer_start``, ``kp_start`` and of the MBIST bus (all
+from flops) fan out to the four kinds, so every PRE-side partition sees a
+pulse in the same cycle (T+1 after seq). Each host-side input of the former
+PRE partition comes from the one partition that makes it (table below).
+
+Crossings and their latency (every output from a flop, apart from the two
+MBIST read-data exemptions below):
+
+======================  ==============  =====================================
+link                    from -> to      kind, latency
+======================  ==============  =====================================
+hand-off                slices -> pcol  ``hand_data`` of slice s to pcol s,
+                        and pred        ``hand_valid`` of every slice to every
+                                        pcol and to pred (wires from the MAC
+                                        groups' flops); as before
+``credit_ret``          pred -> slices  from pred's credit flops, no stage
+                                        added: the credit loop is unchanged
+read command            pred -> pcol    ``rc_valid``, ``rc_g``, ``rc_row``,
+                                        ``rc_ptr``, ``rc_consume``: the
+                                        scheduler's s0 decision registered;
+                                        the RAMs take the address one cycle
+                                        later than before
+column data             pcol -> pred    16 x 32 decoded values in map order
+                                        and 4 + 4 ce/ue flags per slice, from
+                                        the s2 register
+bias request            pred -> kload   ``br_valid``, ``br_grp``, ``br_cnt``,
+                                        ``br_bank``, registered in s0
+bias data               kload -> pred   the bias file's registered 16 words
+                                        (rd_data), LEAD cycles after the
+                                        request
+chunk link              pred -> penc    valid/ready, ``lsn_skid_buf`` at each
+                                        end, payload the 263-bit chunk
+``wr_cycle``            pred -> pcol    flop: a chunk (or pool-state) RAM
+                                        write of pred in this cycle
+penc status             penc -> pred    flops: ``last_acc`` (the bundle with
+                                        ``wd_last`` accepted), idle, output
+                                        stall, progress
+kload status            kload -> pred   flops: idle, progress
+MBIST read data         pcol, kload     raw (exemption), ORed and registered
+                        -> pred         in pred
+======================  ==============  =====================================
+
+Latency in PRE's pipeline: the scheduler decides in s0 as before; the read
+command reaches the column partitions in s0+1 and the RAMs take the address
+at the end of s0+1 (before: s0); s1 and s2 follow one cycle later than
+before, the s2 register is the column partition's output; pred's lane select
+register (new, stage s3) picks lane j's slice ``(q << CLUSTER_LOG2) + j`` for
+j < K and zero otherwise; the tree, the bias add, the rescale and the pool
+stage follow two cycles later than before. The bias request leaves pred in
+s0 and the bias file in kload is read with ``LEAD`` = LV + 4 cycles from the
+registered request, so its words reach pred's bias add (s5+LV) in step. A
+unit issued in cycle t writes its chunk at the end of t+LV+8; the chunk slot
+loop is LV+13 cycles (16 on front-camera), below the 32 slots, so slots do
+not limit one unit per cycle. The two stages only lengthen the latency from
+hand-off to output words.
+
+Credit loop: the hand-off reaches pred (``hand_valid``, its fill count) and
+pcol (the RAM write) in the same cycle as before; pred decides in s0 as
+before and its credit flop drives ``credit_ret`` in the next cycle, so the
+loop stays 10 cycles (PRE page, Column buffers and credits). Reuse of a
+buffer: the RAMs read a buffer one cycle after its credit left pred (the
+credit flop and the read-command flop are loaded in the same cycle); the
+slice's next hand-off into it reaches pcol at the earliest 8 cycles after
+that, so a read still never meets a write of the same word. pcol keeps its
+own write pointer and a guard count (+1 per hand-off of its slice, -1 per
+``rc_consume`` of an active slice, one cycle after pred's): a hand-off while
+the guard is at 4 is ignored, as pred's fill count ignores one without a
+credit; the two differ only for a hand-off without a credit, which the
+checker flags.
+
+Events: pcol registers, per decoder, the ce/ue flags of the unit it read
+(only a slice of the unit's cluster reads and reports; flush drops them).
+pred takes the first failing slice and decoder in the PRE page's order
+(lane ascending, then decoder), forms the address from the unit's group,
+row and buffer (carried in pred's tag pipeline) and merges it with the
+chunk FIFO's events in the merge register, in the cycle of the former merge
+register: a decode in cycle D still gives the event at D+2 and
+``fault_ce`` / ``fault_ue`` 7 cycles after the decode. Bias parity: the bias
+file's ``par_ev`` is registered once in kload, as in the former partition.
+
+Injection with ONCE (PRE page, Injection; kind LSN_INJ_PRE): every
+SEC-DED write of PRE in one cycle is corrupted, and with ONCE exactly one
+write cycle, wherever its words are. The column partitions and pred each
+hold an lsn_bnd_inj filter fed with the same request; each filter's
+``done_unit`` is the same *write cycle* term, computed in every partition
+from inputs of that cycle: ``|hand_valid`` (any slice hands off) or
+``wr_cycle`` (pred writes its chunk FIFO or pool state; a flop of pred that
+is loaded in the cycle before such a write), AND a non-zero request, AND
+not ``scan_en``. All filters therefore mask from the same cycle and a ONCE
+request corrupts the writes of one cycle only. Only pred's filter drives
+``inj_done_pre``. The bias parity filter is in kload, beside the bias file.
+
+Clear windows: all four kinds see flush in the same cycle. The chunk link's
+skid buffers are cleared by their partition's window (a sender cleared in
+T+1 withdraws in T+2, inside the receiver's window T+1..T+3). The read
+command, the column partitions' s1/s2 valids, the bias request and the
+``wr_cycle`` flop are cleared by flush itself, as the stages they replace.
+The kernel stream's receiver (kload) keeps both windows (its own and
+``kd_clr``'s, section Clear windows).
+
+Status: ``pre_pass_done`` leaves pred: pred sets its pass-done flop when
+``last_acc`` (from penc's flop) has been seen and every column is consumed,
+and registers it once more to the port; it rises one cycle later than
+before, and seq's ``LSN_BND_DONE_LAT`` still holds (every PRE-side
+partition clears its state at pass_start in T+1). ``pre_idle`` leaves pred's
+flop: pred's own idle (scheduler, fill counts, read and tag pipelines,
+chunk FIFO, the chunk link's sender) AND kload's and penc's idle flops, each
+of which includes its link inputs in flight (``kd_valid``, the chunk link's
+valid); it falls one cycle later than before after work reaches kload or
+penc from the host side, which is busy itself in that cycle. ``pre_progress``
+and ``stall_output`` are pred's flops of the OR of its own term and kload's /
+penc's flops; ``stall_output`` keeps the alignment of its two terms (two
+flops each, as before). ``stall_kernel``, ``kl_*``, ``kd_stop`` and the
+kernel format event leave kload's flops as before.
+
+MBIST: the PRE identifiers of the PRE page are unchanged. The column
+partitions and kload take the PRE copy of the bus; a column partition
+passes ``mbist_en`` to its RAMs only when ``mbist_id`` is
+``LSN_MB_ID_PRE + slice_idx`` (its RAMs carry the constant identifier
+``LSN_MB_ID_PRE``). Their read data is the RAM wrappers' raw MBIST data (a
+RAM output ANDed with the wrapper's read flop, ORed over the partition's
+RAMs), unregistered; pred ORs it with its own RAMs' raw data and registers
+the result in the cycle of the former PRE partition's read-data flop, so the
+read latency stays ``LSN_MBIST_RD_LAT``. These two ports
+(``lsn_part_pcol`` and ``lsn_part_kload`` ``mbist_rdata``) are exempt from
+the registered-boundary rule for the reason of the MAC group's: a flop would
+add a cycle to the read latency. They are timed with the default output
+budget (the layout constraints are not changed): macro clock-to-output, one
+AND and an OR of 16 (pcol) or 16 (kload) words must settle in 0.30 of the
+period.
+
+Clock gating: the former PRE partition had no clock gate of its own; the
+four kinds keep none (PRE runs whenever a layer runs).
+
+Size estimates (driver-monitor, C = 2; no synthesis of these partitions has
+been run, every figure below is an estimate): from the e1fe03a synthesis
+(synthesis page) and a count of the cells the present RTL adds, with a
+SEC-DED encoder of 128 data bits counted as about 600 two-input gates, a
+decoder as about 1,100, a RAM wrapper's port multiplexers and read-data
+gates as about 300 cells for a 137-bit word, and a flop with its enable
+multiplexer as about 1.5 cells.
+
+==============  ===========  ================================================
+partition       cells        how
+==============  ===========  ================================================
+lsn_part_pcol   about        16 encoders 9,600; 4 decoders 4,400; 16 RAM
+                25,000       wrappers 4,800; s1 select and registers 2,200;
+                             s2 map-order select and output flops 1,800;
+                             MBIST read-data OR 2,100; pointers, guard,
+                             filter 300; 48 macros (``fakeregfile_32x46``)
+lsn_part_kload  about        loader 3,339 (e1fe03a); expander about 6,000;
+                16,000       bias file about 4,000 (16 RAM wrappers of 33
+                             bits, write select, parity, read register); two
+                             kernel-write copies 900; skid buffer and status
+                             flops 600; 16 macros (``fakeregfile_128x64``)
+lsn_part_pred   about        of the e1fe03a PRE, without the column buffers,
+                31,000       chunk FIFO, bias file and output path: rescale
+                             15,393, tree, pool, scheduler and events about
+                             6,600; chunk FIFO in RAMs about 5,000; lane
+                             select stage 2,000; INT8 pool groups and
+                             saturation 800; tag pipeline, read command,
+                             bias request, chunk skid buffer, MBIST OR and
+                             status 1,600; 7 macros
+lsn_part_penc   about        aligner about 4,500, encoder about 9,000 (INT8
+                21,000       included), pack about 7,000, the two skid
+                             buffers 800
+==============  ===========  ================================================
+
+The output path has no figure of its own in the e1fe03a run; it is
+estimated from its registers and select trees. The pool state in a RAM
+(PRE page, Pool state) adds about 3,000 cells to lsn_part_pred on
+driver-monitor (SEC-DED of 256 bits and the forwarding registers against
+the 1,024 flops it replaces), about 34,000 in all, above the 32,000 aimed
+at and below the 40,000-cell limit.
+
+Front-camera (not a layout target): lsn_part_pcol is the same module per
+slice; lsn_part_pred grows with C (the lane select and the tree: 8 lanes).
 
 Layout budgets
 --------------

@@ -6,15 +6,24 @@ partial sums of each cluster, adds the per-map bias, rescales, applies ReLU
 and the optional 2x2 max-pool, and encodes the stored output rows into the
 feature-map stream (sparsity-map segments, each followed by its non-zero
 values; NullHop paper, section III-D; architecture page, sections 3 and 4).
-Files in ``rtl/pre/`` (list in ``pre.f``): ``lsn_pre`` (top, configuration,
-error-event merge), ``lsn_pre_colbuf`` (column-buffer RAMs, their encoders,
-fill counts, credits), ``lsn_pre_coldec`` (column read: lane select, SEC-DED
-decode, events), ``lsn_pre_sched`` (column and unit scheduler),
-``lsn_pre_reduce`` (cluster tree), ``lsn_pre_biasrf`` (bias file RAMs,
-parity), ``lsn_pre_rescale`` (bias add, rounding, shift, saturation, ReLU),
-``lsn_pre_pool`` (max-pool state), ``lsn_pre_ckfifo`` (chunk FIFO RAMs,
-SEC-DED, read pipeline), ``lsn_pre_align`` (pixels to segments),
-``lsn_pre_encoder`` (compaction), ``lsn_pre_pack`` (word bundles).
+Files in ``rtl/pre/`` (list in ``pre.f``): ``lsn_pre`` (the unit: one
+``lsn_pre_colslice`` per slice, ``lsn_pre_red``, ``lsn_pre_biasrf`` and
+``lsn_pre_out``, connected as the partitions connect them),
+``lsn_pre_colslice`` (one slice's column-buffer RAMs, their encoders and
+write pointer, the read of its 4 codewords, SEC-DED decode), ``lsn_pre_red``
+(configuration, scheduler, reduction, rescale, pool, chunk FIFO, event
+merge, status), ``lsn_pre_fill`` (fill counts, read pointer, credits, the
+read command), ``lsn_pre_lanesel`` (lane select, the column-buffer events),
+``lsn_pre_sched`` (column and unit scheduler), ``lsn_pre_reduce`` (cluster
+tree), ``lsn_pre_biasrf`` (bias file RAMs, parity), ``lsn_pre_rescale``
+(bias add, rounding, shift, saturation, ReLU), ``lsn_pre_pool`` (pool state
+RAMs, forwarding, max), ``lsn_pre_ckfifo`` (chunk FIFO RAMs, SEC-DED, read
+pipeline), ``lsn_pre_out`` with ``lsn_pre_align`` (pixels to segments),
+``lsn_pre_encoder`` (compaction) and ``lsn_pre_pack`` (word bundles). The
+partition wrappers (partitions page, PRE side) hold these blocks:
+``lsn_part_pcol`` one ``lsn_pre_colslice``, ``lsn_part_pred``
+``lsn_pre_red``, ``lsn_part_kload`` ``lsn_pre_biasrf`` beside the loader,
+``lsn_part_penc`` ``lsn_pre_out``.
 
 Terms of this page: C slices, K = 2^CLUSTER_LOG2 lanes, Np' maps in the pass
 (``PC_NP_M1 + 1``), Q = ceil(Np'/16) map groups. Slice s is lane ``s mod K``
@@ -132,7 +141,7 @@ Storage
 
 The architecture's storage rule (section 12: an array of 1,024 bits or more
 read or written one entry at a time sits behind the RAM wrappers) applies
-to three arrays of PRE. They are built from the plain ``lsn_ram_1r1w``
+to four arrays of PRE. They are built from the plain ``lsn_ram_1r1w``
 wrapper (one read and one write per cycle; scan and MBIST ports), with the
 SEC-DED cells ``lsn_secded_enc`` / ``lsn_secded_dec`` (common cells page,
 SEC-DED code) or a parity bit composed around it. The ECC forms of the
@@ -152,6 +161,9 @@ chunk FIFO          2: half 0 (pixels 0..7),  CHUNK_DEPTH  137,      SEC-DED
 bias file           16 banks, one per entry   BIAS_DEPTH   33        parity
                     position in a map group   (128; 4M/16
                                               used)
+pool state          2: half 0 (pixels 0..7),  POOL_DEPTH   137       SEC-DED
+                    half 1 (pixels 8..15)     (32; 2C
+                                              used)
 ==================  ========================  ===========  ========  ============
 
 Word counts: the wrapper keeps a RAM of 4,096 raw bits or fewer in flops
@@ -160,13 +172,13 @@ Technology mapping). The depths above are the smallest that take each RAM
 out of flops: 32 x 137 and 32 x 144 bits (three and four
 ``fakeregfile_32x46`` each) and 128 x 33 bits (one ``fakeregfile_128x64``).
 The column buffers use 4 of their 32 words (``LSN_PRE_CREDITS`` buffers per
-slice) and the bias RAMs 4M/16 of 128 (two bias banks of 2M entries: 8 on
+slice), the pool state 2C of 32 (section Pool state) and the bias RAMs 4M/16 of 128 (two bias banks of 2M entries: 8 on
 driver-monitor, 32 on front-camera); the other words are never written or read functionally (MBIST
 tests all of them).
 
-What stays in flops, and why: the pool state (2C x 16 x 16 bits, read,
-compared and written for a whole map group every cycle: read in parallel);
-the lane registers behind the column-buffer read and the 16 biases of a unit
+What stays in flops, and why: the pool state's two forwarding registers
+(the states written in the last two cycles, 2 x 256 bits, compared and
+read in parallel); the lane registers behind the column-buffer read and the 16 biases of a unit
 (pipeline registers, read in parallel by the adders); the chunk FIFO's read
 pipeline (a codeword and a decoded chunk: two entries of a stalling
 pipeline); the aligner's 15 held pixels and the pack word buffer (32 x 16 =
@@ -205,12 +217,14 @@ C .. 7     none (front-camera has C =   --
            2..7 unused)
 8          chunk FIFO (2 RAMs)          [5] half, [4:0] word
 9          bias file (16 banks)         [10:7] bank b, [6:0] word
+10         pool state (2 RAMs)          [5] half, [4:0] word
 =========  ===========================  ====================================
 
 Address bits above the fields are ignored. Within an identifier, PRE gates
 ``mbist_en`` of each RAM with its field value, so exactly one RAM of the
 group is selected; every RAM of the group carries the group's MB_ID. The
-raw word is the stored codeword (column buffers and chunk FIFO) or
+raw word is the stored codeword (column buffers, chunk FIFO and pool
+state) or
 {parity, value} (bias file), zero-extended to 144 bits. MBIST is meant for an
 idle block: a functional access to a RAM while MBIST selects it is lost
 (wrapper rule). ``scan_en`` reaches every RAM wrapper.
@@ -218,34 +232,47 @@ idle block: a functional access to a RAM while MBIST selects it is lost
 Pipeline
 --------
 
-One unit enters per cycle; stages s0 to sLV+6 do not stall (back-pressure is
+One unit enters per cycle; stages s0 to sLV+8 do not stall (back-pressure is
 handled by slot credits in front of the chunk FIFO). ``LV = log2(C)`` tree
-levels.
+levels. The stages are laid out for the partition cut (partitions page,
+section PRE side): s1 and s4 are the registers of the boundaries between
+the scheduler's partition and the column partitions.
 
 =========  ==================================================================
 stage      work (each fits 2.0 ns: at most one 32-bit add, one SRAM access or
            one ECC decode)
 =========  ==================================================================
 s0         scheduler: column ready = every active slice holds it; issue unit
-           (q, r); read enable of the row-r RAMs (4 quarters) of slices
-           ``qK .. qK+K-1`` at word ``rp`` (the column's buffer)
-s1         SRAM access; lane j (j < K) selects the 4 row-r codewords of
-           slice ``qK + j`` (a C:1 select by q, a 2:1 by r); lanes j >= K
-           take the all-zero codeword (a valid codeword of zero data);
-           registered per lane (4 x 137 bits)
-s2         SEC-DED decode, 4 decoders per lane; the corrected values are
-           registered per lane (16 x 32 bits); the ce/ue flags of the unit
-           give the column-buffer event (section Error behaviour)
-s3..s2+LV  reduction tree over C lanes, one add per level, modular int32.
-           The bias banks are read in s1+LV (group q of the unit); their
-           16 words are registered in s2+LV
-s3+LV      bias add (modular); parity check of the 16 biases read
-s4+LV      rounding add, 33 bits
-s5+LV      arithmetic shift by SHIFT, saturation to int16, ReLU
-s6+LV      pool: read, max and write the pool state of group q; a unit that
-           ends a window writes a chunk (16 pixels, count, row end, pass
-           end) into the chunk FIFO: both halves encoded and written at the
-           FIFO's write pointer at the end of the cycle
+           (g, r); the read command {unit, g, r, buffer ``rp``, consume} and
+           the bias request are registered
+s1         read command: each slice of the unit's slice group ``q`` (slices
+           ``qK .. qK+K-1``) enables its 4 RAMs of the unit (row r; INT16 set
+           0, all quarters; INT8 section) at word ``rp``; the RAMs take the
+           address at the end of s1
+s2         SRAM access; each reading slice selects its 4 codewords in
+           decoder order (a 4:1 select by mode, r and h), registered per
+           slice (4 x 137 bits)
+s3         SEC-DED decode, 4 decoders per slice; the corrected values are
+           put in map order and registered per slice (16 x 32 bits), with
+           the ce/ue flags of each decoder
+s4         lane select: lane j (j < K) takes the values of slice
+           ``qK + j`` (a C:1 select by q); lanes j >= K take zero; registered
+           per lane (16 x 32 bits); the ce/ue flags of the unit give the
+           column-buffer event (section Error behaviour)
+s5..s4+LV  reduction tree over C lanes, one add per level, modular int32.
+           The bias banks are read in s3+LV (group g of the unit); their
+           16 words are registered in s4+LV
+s5+LV      bias add (modular); parity check of the 16 biases read
+s6+LV      rounding add, 33 bits; pool-state read of group g issued (units
+           that do not start a window)
+s7+LV      arithmetic shift by SHIFT, saturation to int16, ReLU; pool-state
+           words read and decoded (SEC-DED), registered
+s8+LV      pool: max with the pool state of group g (the decoded word, or
+           the word written in one of the two cycles before, forwarded) and
+           write of the new state; a unit that ends a window writes a chunk
+           (16 pixels, count, row end, pass end) into the chunk FIFO instead:
+           both halves encoded and written at the FIFO's write pointer at the
+           end of the cycle
 f0..f2     chunk FIFO read pipeline (section Chunk FIFO): RAM read, codeword
            register, SEC-DED decode into the chunk register
 e0         aligner: appends the chunk to up to 15 held pixels of the row and
@@ -257,28 +284,42 @@ pack       word buffer (32 words): appends a group of 1..17 words, emits up
 =========  ==================================================================
 
 The sum sees log2(K) adds in the tree (levels above log2(K) add zero lanes)
-plus the bias add; the latency is fixed at LV+3 stages from s0 to the bias
+plus the bias add; the latency is fixed at LV+5 stages from s0 to the bias
 add for every K. A unit issued in cycle t is written into the chunk FIFO at
-the end of cycle t+LV+6; the earliest the aligner can take it is cycle
-t+LV+10 (read in t+LV+7, codeword register at the end of t+LV+8, chunk
-register at the end of t+LV+9). A unit is issued only while a chunk FIFO
-slot is free for it (slot counter: CHUNK_DEPTH after reset and flush, -1 at
-the issue of a unit that ends a window, +1 when the aligner takes a chunk),
-so the FIFO never overflows and the non-stalling pipeline never loses a
-unit. The slot loop is LV+11 cycles (14 on front-camera), below the 32
-slots, so the slots do not limit the rate of one unit per cycle.
+the end of cycle t+LV+8; the earliest the aligner can take it is cycle
+t+LV+12 (read in t+LV+9, codeword register at the end of t+LV+10, chunk
+register at the end of t+LV+11); in the partitioned block the chunk link's
+two skid buffers (partitions page) add two cycles before the aligner. A
+unit is issued only while a chunk FIFO slot is free for it (slot counter:
+CHUNK_DEPTH after reset and flush, -1 at the issue of a unit that ends a
+window, +1 when a chunk leaves the chunk register, taken by the aligner or
+by the chunk link), so the FIFO never overflows and the non-stalling
+pipeline never loses a unit. The slot loop is LV+13 cycles (16 on
+front-camera), below the 32 slots, so the slots do not limit the rate of one
+unit per cycle.
 
 Column buffers and credits
 --------------------------
 
 Per slice four buffers (parameter ``CREDITS``, equal to the controllers'
-credit count) in the slice's 8 column-buffer RAMs (section Storage), a fill
+credit count) in the slice's column-buffer RAMs (section Storage), a fill
 count (0..4) and a 2-bit write pointer; one read pointer ``rp`` for all
 slices (all active slices hold column n in buffer ``n mod 4``). A hand-off
 encodes and writes buffer ``wp`` and increments the fill; lanes may be up to
 three columns apart. The RAM write is at the end of the hand-off cycle, so a
 column handed off in cycle t can be read from cycle t+1, as with flop
 buffers.
+
+The fill counts, the read pointer and the credits are the scheduler's
+(``lsn_pre_fill``, with the scheduler); each slice's column logic
+(``lsn_pre_colslice``) keeps its own write pointer and a *guard* count of
+its buffers: +1 per hand-off it writes, -1 per consume of the column
+(``rc_consume`` of the read command, one cycle after the scheduler's fill
+count). A hand-off is written only while the slice is active and its guard
+is below 4; the fill count ignores a hand-off while it is 4. The two agree
+for every hand-off that has a credit (a credit reaches the slice at the
+earliest with the consume seen by the guard); a hand-off without a credit is
+a protocol error that the checker flags.
 
 Four buffers cover the credit loop: a hand-off leaves the controller in
 cycle t, reaches PRE as ``hand_valid`` in t+7 (slice broadcast and MAC
@@ -287,12 +328,15 @@ counted by the controller in t+10, so with four credits a slice can hand
 off one column per 2.5 cycles, faster than the 17 words per column of a
 16-map layer leave through the write DMA (about 2.7 core cycles); two
 credits would limit it to one column per 5 cycles. The RAM read latency is
-not in this loop: the RAM takes the read address at the end of s0, so a
-buffer may be overwritten from the next cycle on, and ``credit_ret`` still
-pulses in the cycle after the column's last read (s0 of its last unit),
-from the same flop as with flop buffers. The loop, and with it the
-hand-off rate, is unchanged; the two cycles of RAM access and decode only
-lengthen the latency from hand-off to output words.
+not in this loop: ``credit_ret`` pulses in the cycle after the column's last
+unit was issued (s0 of its last unit), from the credit flop, and the RAMs
+take that unit's read address at the end of the same cycle (s1, from the
+read-command register loaded with the credit flop). A slice that gets the
+credit hands off its next column into that buffer at the earliest 8 cycles
+later (one cycle to count the credit, 7 to reach PRE), so the buffer is
+never overwritten before its last read. The loop, and with it the hand-off
+rate, is unchanged; the four cycles of read command, RAM access, decode and
+lane select only lengthen the latency from hand-off to output words.
 
 The scheduler starts column n when every active slice has fill >= 1, issues
 its Q*R units (R = 2 in row-pair mode when the stripe's row 1 exists, else
@@ -340,7 +384,7 @@ the bank of pass p) of ``MB`` = 2M entries each (INT8 passes carry up to
 words (section Storage). Parameters: ``M`` = entries per bank (2*LSN_M),
 ``GW`` = log2(M/16) (the map-group index width: 4 on front-camera, 2 on
 driver-monitor), ``DEPTH`` (128, at least 2^(GW+1)), ``LEAD`` (cycles from
-request to data, LV+3). Entry e of bank k is RAM ``e mod 16`` at word
+request to data, LV+4: the request arrives registered, in s1). Entry e of bank k is RAM ``e mod 16`` at word
 ``{k, e >> 4}`` (bit GW the bank), as ``{parity, value}``.
 
 * Write (from the loader): a beat writes, for each j with ``bias_be[j]``
@@ -352,11 +396,12 @@ request to data, LV+3). Entry e of bank k is RAM ``e mod 16`` at word
   inverted, and ``inj_par_done`` pulses in that cycle.
 * Read: ``req_valid``, ``req_grp`` (GW bits: entries ``16g .. 16g+15``),
   ``req_cnt`` (valid entries of the unit, 1..16) and ``req_bank`` (the
-  pass's ``PC_KHALF``, registered by PRE at ``pass_start``), issued with the
-  unit in s0; the request is delayed LEAD-2 cycles and reads word
-  ``{req_bank, g}`` of all 16 RAMs in s1+LV; the 16 words are registered in
-  s2+LV (``rd_data``, LEAD cycles after the request) and used by the bias add
-  in s3+LV, where the parity of the ``req_cnt`` valid entries is checked:
+  pass's ``PC_KHALF``, registered by PRE at ``pass_start``), decided with
+  the unit in s0 and registered (the bias file sees it in s1; the bias file
+  is in the kernel-loader partition, partitions page); the request is
+  delayed LEAD-2 cycles and reads word ``{req_bank, g}`` of all 16 RAMs in
+  s3+LV; the 16 words are registered in s4+LV (``rd_data``, LEAD cycles
+  after the request) and used by the bias add in s5+LV, where the parity of the ``req_cnt`` valid entries is checked:
   ``par_ev`` one cycle after ``rd_data``, ``par_addr`` = the lowest failing
   entry ``16g + i`` (GW+4 bits meaningful; the bank is not part of it).
 * Hazard: a read and a write of one word never meet in one cycle: without
@@ -371,14 +416,48 @@ request to data, LV+3). Entry e of bank k is RAM ``e mod 16`` at word
 Pool state
 ----------
 
-A register ``P[q][i]`` (16 bits) per map holds the running maximum of the
-current window of map 16q+i. Units of a column come in order q = 0..Q-1,
-r = 0 then 1. A unit with *first* (even column, or any column without POOL,
-and r = 0) takes its values; other units take the maximum with ``P[q]``. A
-unit with *last* (odd column or column WCV-1, and the last row of the stripe;
-every unit without POOL) writes the result as a chunk instead. Read, max and
-write of ``P[q]`` are in one stage, so consecutive units of one group need no
-forwarding. Without POOL the chunk is the unit itself.
+The pool state ``P[g][i]`` (16 bits per map) holds the running maximum of
+the current window of map 16g+i. Units of a column come in order g =
+0..G-1, r = 0 then 1. A unit with *first* (even column, or any column
+without POOL, and r = 0) takes its values; other units take the maximum with
+``P[g]``. A unit with *last* (odd column or column WCV-1, and the last row of
+the stripe; every unit without POOL) writes the result as a chunk instead of
+the state. Without POOL the chunk is the unit itself and the state is
+neither read nor written.
+
+Storage (``lsn_pre_pool``; architecture section 12: 2C x 16 x 16 bits, read
+and written one group per cycle): two ``lsn_ram_1r1w`` of ``POOL_DEPTH``
+(32) words of 137 bits, half h (h = 0: pixels 0..7, h = 1: pixels 8..15) of
+group g at word g, each half the codeword of its 128 bits
+(``lsn_secded_enc #(128)``, layout ``{p, c[7:0], data[127:0]}``); 2C words
+are used (4 on driver-monitor, 16 on front-camera). 32 x 137 bits is the
+smallest depth that takes the RAM out of flops (three ``fakeregfile_32x46``
+per half).
+
+* Write: the unit in the pool stage (s8+LV) that does not have *last*
+  writes both halves of word g with its result at the end of the cycle.
+* Read: a unit without *first* reads word g of both halves: the read is
+  issued with the unit in s6+LV (the RAMs take the address at the end of that
+  cycle); s7+LV decodes the two codewords (SEC-DED) and registers the 16
+  values and the flags. The read is not issued when the pool stage writes
+  the same word in that cycle (the wrapper forbids a read and a write of one
+  word in a cycle; the value comes from the forwarding below).
+* Forwarding: a word written in the cycle of the read or in the cycle after
+  it is not in the value read. The pool stage keeps the state written in
+  each of the last two cycles (``{valid, g, 16 values}``, two registers of
+  256 bits); a unit without *first* in cycle n takes the state written in
+  n-1 if its g matches, else the one written in n-2 if its g matches, else
+  the decoded word. The choice is made in s7+LV and registered with the
+  decoded word.
+* Errors: the decoded word's ce/ue flags count only when the word is used
+  (no forwarding hit); an unused or unissued read reports nothing. Events
+  and addresses are in section Error behaviour (pool-state words after the
+  chunk FIFO's).
+* Flush: the forwarding registers are emptied and the state is not cleared:
+  every window starts with a unit with *first*, which writes ``P[g]``
+  before any unit reads it.
+* MBIST: identifier ``LSN_MB_ID_PRE + 10``, ``mbist_addr[5]`` the half,
+  ``[4:0]`` the word.
 
 Encoder
 -------
@@ -433,16 +512,18 @@ Error behaviour
 ---------------
 
 Bias file (parity, source BIAS_PAR). Each unit checks the parity of the
-entries of its valid maps (16q+i < Np') in s3+LV; a mismatch gives
+entries of its valid maps (16q+i < Np') in s5+LV; a mismatch gives
 ``par_ev`` (registered, one pulse per unit) with ``par_addr`` = the lowest
 failing entry index ``16q + i``. The value is used as read; safety raises the
 fault and seq flushes.
 
-Column buffers and chunk FIFO (SEC-DED, sources PRE_CE and PRE_UE). Check
-points: the column-buffer decoders in s2 (4 per lane, every read of a unit,
-lanes j < K; lanes j >= K decode the zero codeword and never report) and the
-chunk FIFO decoders at the advance that moves a chunk from B into C (both
-halves, each chunk once). A single-bit error is corrected (the corrected
+Column buffers, chunk FIFO and pool state (SEC-DED, sources PRE_CE and
+PRE_UE). Check points: the column-buffer decoders in s3 (4 per slice, every
+read of a unit by the K slices of its cluster; the other slices do not read
+and never report), the chunk FIFO decoders at the advance that moves a
+chunk from B into C (both halves, each chunk once) and the pool-state
+decoders in s7+LV (both halves, for a unit that uses the word read: no
+*first* and no forwarding hit). A single-bit error is corrected (the corrected
 value goes on; a flipped check or parity bit leaves the data unchanged) and
 counts as corrected; a double-bit error, or a syndrome outside the code, is
 uncorrectable and the data pass uncorrected (safety raises the fault and seq
@@ -450,12 +531,14 @@ flushes). ``ecc_ce_ev`` pulses in a cycle after one with at least one
 corrected read, ``ecc_ue_ev`` after one with at least one uncorrectable read;
 both can pulse in one cycle. Each has its own address register, loaded with
 its event and held otherwise. Timing: a column-buffer word decoded in cycle D
-(s2) gives the event in D+2 (a register after the decoders, then the merge
-register); a chunk decoded in cycle D likewise in D+2. Several failing words
-in one cycle give one event per class, with the address of the first in
-this order: column buffers before the chunk FIFO; lane (slice) ascending;
-quarter ascending; half 0 before half 1. At the top level the event crosses
-the PRE partition's output flop and the host side's register, so
+(s3) gives the event in D+2 (the slice's flag register after the decoders,
+then the merge register, which also takes the first failing slice and
+decoder); a chunk or pool-state word decoded in cycle D likewise in D+2.
+Several failing words in one cycle give one event per class, with the
+address of the first in this order: column buffers before the chunk FIFO
+before the pool state; lane (slice) ascending; decoder ascending; half 0
+before half 1. At the top level the event crosses the output flop of PRE's
+reduction partition and the host side's register, so
 ``fault_ce`` / ``fault_ue`` rise 7 cycles after the decode (safety page,
 Error pipeline).
 
@@ -466,27 +549,32 @@ bits; ``PRE_EA_W = 9 + C_W`` bits are meaningful and cross the partition):
 bits                      value
 ========================  ===================================================
 4:0                       word: the column buffer (0..3, plus 16 for a set-1
-                          RAM: bit 4 = set t) or the chunk entry (0..31)
+                          RAM: bit 4 = set t), the chunk entry (0..31) or the
+                          pool-state group g (0..2C-1)
 7:5                       RAM in its group: column buffer ``4r + k`` (row,
-                          quarter); chunk FIFO: the half (0 or 1)
-8                         0: column buffers, 1: chunk FIFO
-8+C_W:9                   slice (column buffers); 0 for the chunk FIFO
+                          quarter); chunk FIFO: the half (0 or 1); pool
+                          state: 2 + the half (2 or 3)
+8                         0: column buffers, 1: chunk FIFO or pool state
+8+C_W:9                   slice (column buffers); 0 otherwise
 ========================  ===================================================
 
-So {bit 4, bits 7:5, 3'b000, bits 1:0} (column buffers) or bits 7:0
-(chunk FIFO) are the MBIST address of the failing word and its MBIST
-identifier is ``LSN_MB_ID_PRE`` + slice (bit 8 clear) or ``LSN_MB_ID_PRE`` +
-8 (bit 8 set).
+So {bit 4, bits 7:5, 3'b000, bits 1:0} (column buffers) or bits 5:0
+(chunk FIFO, pool state) are the MBIST address of the failing word and its
+MBIST identifier is ``LSN_MB_ID_PRE`` + slice (bit 8 clear),
+``LSN_MB_ID_PRE`` + 8 (bit 8 set, bit 6 clear) or ``LSN_MB_ID_PRE`` + 10
+(bits 8 and 6 set).
 
 Injection (kind LSN_INJ_PRE). While ``inj_ecc`` is not zero, every codeword
 PRE writes into its SEC-DED RAMs is stored with code bit 0 inverted
 (``inj_ecc = 01``: data bit 0, a correctable error) or code bits 0 and 1
 inverted (``inj_ecc[1]`` set: data bits 0 and 1, uncorrectable), as the ECC
 wrappers do (common cells page, ECC RAM wrappers): the 8 words of every
-hand-off of that cycle and both halves of a chunk written in that cycle.
-``inj_ecc_done`` is high in every such write cycle (combinational: a
-column-buffer or chunk write AND ``|inj_ecc``). With ONCE, safety (through
-the partition's injection filter) drops the request after the first
+hand-off of that cycle (16 in INT8 mode), both halves of a chunk and both
+halves of a pool-state word written in that cycle. ``inj_ecc_done`` is high
+in every such write cycle (combinational: a hand-off of any slice, or a
+chunk or pool-state write, AND ``|inj_ecc``, outside scan). With ONCE,
+safety (through the partitions' injection filters, which all mask from the
+same cycle: partitions page, PRE side) drops the request after the first
 ``inj_ecc_done``, so exactly the words of one write cycle are corrupted.
 MBIST writes are never corrupted. A corrupted column word is read once per
 unit of its row: each read reports (a correctable injection into a column
@@ -503,11 +591,14 @@ per cycle and pack 8 words per cycle when ``wd_ready`` is high: the 1x1
 layer with 16 output maps and K = 8 (Q = R = 1) can hand one column per 2.5
 cycles (four credits over the 10-cycle credit loop, see above), 17 words per
 column, so PRE sends 6.8 words per core cycle against the write DMA's 6.4,
-and the back-pressure reaches the slices through the credits. The RAMs add
-five cycles of latency (two in the column read, three in the chunk FIFO)
-and no cycle to any loop that sets a rate: the credit loop, the chunk slot
-loop (LV+11 cycles against 32 slots) and the chunk FIFO's read pipeline
-(one chunk per cycle).
+and the back-pressure reaches the slices through the credits. The RAMs and
+the partition cut add nine cycles of latency (read command, RAM access,
+decode and lane select in the column read; two in the pool-state read,
+which runs beside the rescale; three in the chunk FIFO; two in the chunk
+link of the partitioned block) and no cycle to any loop that sets a rate:
+the credit loop, the chunk slot loop (LV+13 cycles against 32 slots), the
+pool state (one group per cycle, with forwarding) and the chunk FIFO's read
+pipeline (one chunk per cycle).
 ``stall_output`` counts cycles in which a column is partly handed (some
 active slice holds it, not all) or ``wd_valid`` waits for ``wd_ready``.
 
@@ -662,10 +753,10 @@ words; a corrupted word is read (and reported, one PRE_CE or PRE_UE per
 read) by each unit of its row and half. The chunk FIFO and its events are
 unchanged.
 
-Partition. ``lsn_part_pre`` takes ``slc_hand_data`` with the same layout
-(``C*16*LSN_HAND_W`` bits, from the MAC blocks' flops) and passes it to
-``lsn_pre``; every output of the partition still leaves a flop
-(``slc_credit_ret`` from the column buffers' credit flops).
+Partition. Slice s's part of ``slc_hand_data`` (same layout,
+``16*LSN_HAND_W`` bits, from the MAC blocks' flops) goes to its column
+partition; ``slc_credit_ret`` leaves the reduction partition's credit flops
+(partitions page, PRE side).
 
 Checker additions (``dv/sva/lsn_pre_chk.sv``): no set-1 column-buffer RAM
 is written in INT16 mode; no unit is issued with g >= G; in INT8 mode every
@@ -699,6 +790,17 @@ handshake, ``wd_count``, the credits of every slice, one ``wd_last`` per
 pass, the chunk FIFO's count against its pointers and slots, and that no
 column-buffer RAM is read at an empty buffer or written at a full one.
 Lint: ``verilator --lint-only -Wall`` on both configurations.
+
+Pool state in RAMs and the partition cut, to be tested from this page
+(not yet written): row-pair layers with G = 1 and G = 2 (a unit reading the
+state written one and two cycles before: forwarding), POOL with and without
+POOL_CEIL, INT8 with 2C groups; a correctable and an uncorrectable
+injection into pool-state writes (address ``0x140 + 32h + g`` class, one
+event per read that uses the word, none for a forwarded read); MBIST of
+identifier ``LSN_MB_ID_PRE + 10``; the events' order when a column-buffer,
+a chunk and a pool-state word fail in one cycle; with ONCE, a layer whose
+first PRE write cycle holds hand-offs of two slices (both corrupted, none
+after); the rate cases above with the two added stages.
 
 The SEC-DED checks, the ECC injection, the error addresses and MBIST of the
 PRE RAMs are to be tested by unit tests written from this page; they are not
