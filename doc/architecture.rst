@@ -138,7 +138,9 @@ decisions (section 12) and holds nothing else but the two reset
 synchronizers: ``lsn_part_host`` (crossings, registers, Q-channel, sequencer,
 both DMAs, safety), ``lsn_part_input`` (unpacker, pixel memory, tracker, IDP
 manager, allocator), one ``lsn_part_slice`` per slice (controller, kernel
-banks, MAC blocks) and ``lsn_part_pre`` (PRE and the kernel loader). Every
+banks, MAC blocks) and ``lsn_part_preside`` (the PRE side: the kernel
+loader with the bias file, a column partition per slice, PRE's reduction and
+its encoder, partitions page). Every
 signal from one partition to another leaves a flip-flop: control pulses reach
 the datapath partitions one cycle after the host-side units, the group and
 lane streams run on credit links, the kernel and word streams through a skid

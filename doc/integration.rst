@@ -13,8 +13,9 @@ Top-level parameters
 synchronizers and the layout partitions of the partitions page, and no other
 logic: the host side (``lsn_part_host``: crossings, registers, Q-channel,
 sequencer, DMAs, safety), the input side (``lsn_part_input``), one
-``lsn_part_slice`` per slice and PRE with the kernel loader
-(``lsn_part_pre``). Every signal between two partitions leaves a flip-flop;
+``lsn_part_slice`` per slice and the PRE side (``lsn_part_preside``: the
+kernel loader, a column partition per slice, PRE's reduction and its
+encoder). Every signal between two partitions leaves a flip-flop;
 the ports of ``lsn_npu`` are driven as this page says. The configuration is chosen by one
 define on the tool command line: ``LSN_CFG_FRONT_CAMERA`` (default) or
 ``LSN_CFG_DRIVER_MONITOR``; the file lists ``rtl/lsn_fc.f`` and

@@ -60,10 +60,14 @@ lsn_part_kload    lsn_kmem_loader (with lsn_kmem_wexp), PRE's bias file
                   (lsn_pre_biasrf) and its parity injection filter, the
                   kernel stream's receiving skid buffer, one kernel-write
                   bus copy per slice (section PRE side)
+lsn_part_preside  no layout and no logic of its own: lsn_part_kload, one
+                  lsn_part_pcol per slice, lsn_part_pred and lsn_part_penc,
+                  connected by wires; its ports are those of the former PRE
+                  partition (section PRE side)
 lsn_part_pcol     the column buffers of one slice (16 RAMs, their SEC-DED
-                  encoders), their read and decode (stages s1, s2); one
+                  encoders), their read and decode (stages s2, s3); one
                   module for every slice: ``slice_idx`` is an input tied
-                  by lsn_npu (section PRE side)
+                  by lsn_part_preside (section PRE side)
 lsn_part_pred     PRE's scheduler, fill counts and ``credit_ret`` flops, the
                   lane select, reduction tree, rescale, pool state and
                   chunk FIFO, the SEC-DED event merge and injection filter,
@@ -394,12 +398,12 @@ the reduction tree and none in any loop that sets a rate.
   ``lsn_part_pred``), the kernel stream's receiving skid buffer, the
   per-slice kernel-write copies and ``kl_pass_done`` copies (section
   Kernel-write bus), and the loader's status, CRC, ``kd_stop`` and format
-  event flops. It replaces lsn_part_pre towards the host side and the
-  slices for everything of the kernel path.
+  event flops. It serves the host side and the slices for everything of the
+  kernel path, as the former PRE partition did.
 * ``lsn_part_pcol``, one per slice: the slice's 16 column-buffer RAMs with
   their encoders and write pointer, and the read of the slice's 4 codewords
-  of a unit: RAM access, the 4:1 select into decoder order (s1), the four
-  SEC-DED decoders and the map-order select (s2), registered.
+  of a unit: RAM access, the 4:1 select into decoder order (s2), the four
+  SEC-DED decoders and the map-order select (s3), registered.
 * ``lsn_part_pred``: the scheduler with the fill count of every slice, the
   ``credit_ret`` flops, the read command to the column partitions, the lane
   select, the reduction tree, the bias add, rounding, shift, saturation and
@@ -409,6 +413,9 @@ the reduction tree and none in any loop that sets a rate.
 * ``lsn_part_penc``: lsn_pre_out (aligner, encoder, pack) behind the chunk
   link's receiving skid buffer, and the word stream's sending skid buffer.
 
+``lsn_part_preside`` holds the four kinds (one lsn_part_pcol per slice, its
+``slice_idx`` tied there) and only connects them; ``lsn_npu`` instantiates
+it in place of the former PRE partition, with the same ports.
 ``lsn_part_host`` keeps its ports: its PRE copies of ``flush``,
 ``pass_start``, ``layer_start``, ``kp_start`` and of the MBIST bus (all
 from flops) fan out to the four kinds, so every PRE-side partition sees a
@@ -434,9 +441,10 @@ read command            pred -> pcol    ``rc_valid``, ``rc_g``, ``rc_row``,
                                         later than before
 column data             pcol -> pred    16 x 32 decoded values in map order
                                         and 4 + 4 ce/ue flags per slice, from
-                                        the s2 register
+                                        the s3 register
 bias request            pred -> kload   ``br_valid``, ``br_grp``, ``br_cnt``,
-                                        ``br_bank``, registered in s0
+                                        ``br_bank``: the s0 decision
+                                        registered (s1)
 bias data               kload -> pred   the bias file's registered 16 words
                                         (rd_data), LEAD cycles after the
                                         request
@@ -452,19 +460,20 @@ MBIST read data         pcol, kload     raw (exemption), ORed and registered
                         -> pred         in pred
 ======================  ==============  =====================================
 
-Latency in PRE's pipeline: the scheduler decides in s0 as before; the read
-command reaches the column partitions in s0+1 and the RAMs take the address
-at the end of s0+1 (before: s0); s1 and s2 follow one cycle later than
-before, the s2 register is the column partition's output; pred's lane select
-register (new, stage s3) picks lane j's slice ``(q << CLUSTER_LOG2) + j`` for
-j < K and zero otherwise; the tree, the bias add, the rescale and the pool
-stage follow two cycles later than before. The bias request leaves pred in
-s0 and the bias file in kload is read with ``LEAD`` = LV + 4 cycles from the
-registered request, so its words reach pred's bias add (s5+LV) in step. A
-unit issued in cycle t writes its chunk at the end of t+LV+8; the chunk slot
-loop is LV+13 cycles (16 on front-camera), below the 32 slots, so slots do
-not limit one unit per cycle. The two stages only lengthen the latency from
-hand-off to output words.
+Latency in PRE's pipeline (stage names of the PRE page, section Pipeline):
+the scheduler decides in s0 as before; its decision is registered as the
+read command (s1), so the column partitions' RAMs take the address at the
+end of s1 (before the cut: s0); the RAM access and the select into decoder
+order (s2) and the decode (s3) follow, the s3 register being the column
+partition's output; pred's lane select register (s4, new) picks lane j's
+slice ``(q << CLUSTER_LOG2) + j`` for j < K and zero otherwise; the tree,
+the bias add, the rescale and the pool stage follow two cycles later than
+before the cut. The bias request leaves pred registered in s1 and the bias
+file in kload answers ``LEAD`` = LV + 4 cycles later, in step with pred's
+bias add (s5+LV). A unit issued in cycle t writes its chunk at the end of
+t+LV+8; the chunk slot loop is LV+13 cycles (16 on front-camera), below the
+32 slots, so slots do not limit one unit per cycle. The two stages only
+lengthen the latency from hand-off to output words.
 
 Credit loop: the hand-off reaches pred (``hand_valid``, its fill count) and
 pcol (the RAM write) in the same cycle as before; pred decides in s0 as

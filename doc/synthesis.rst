@@ -96,8 +96,11 @@ commands, per configuration:
 
 * ``read_slang`` reads ``rtl/lsn_<cfg>.f`` as the elaboration check does
   (``--single-unit``, the list's defines, no ``LSN_ASAP7``) with
-  ``lsn_part_host``, ``lsn_part_input``, ``lsn_part_slice`` and
-  ``lsn_part_pre`` as top modules, then ``proc``, ``flatten`` and
+  the partition wrappers of the partitions page (``lsn_part_host``,
+  ``lsn_part_input``, ``lsn_part_slice``, ``lsn_part_sctl``,
+  ``lsn_part_macgrp``; the PRE side's ``lsn_part_preside``,
+  ``lsn_part_kload``, ``lsn_part_pcol``, ``lsn_part_pred`` and
+  ``lsn_part_penc``) as top modules, then ``proc``, ``flatten`` and
   ``memory_collect``. ``lsn_part_slice`` has its default ``SLICE_IDX`` = 0.
 * Logic more than three cells back from every output is deleted, to save
   time. A bit whose driver would fold to a wire only through deeper logic is
@@ -137,10 +140,20 @@ lsn_part_host  ``fault_ce``, ``fault_ue``                fault ports of
                                                          lsn_npu
 lsn_part_host  ``qaccept_n``, ``qdeny``, ``qactive``     Q-channel ports of
                                                          lsn_npu
+lsn_part_pcol  ``mbist_rdata``                           column-buffer RAM
+                                                         read data, registered
+                                                         in lsn_part_pred
+                                                         (MBIST latency)
+lsn_part_kload ``mbist_rdata``                           bias-file RAM read
+                                                         data, registered in
+                                                         lsn_part_pred (MBIST
+                                                         latency)
 =============  ========================================  ====================
 
-These ports leave the block, not to another partition; the integration page
-gives their timing. ``mbist_rdata`` is also a port of lsn_npu, but
+The host-side ports leave the block, not to another partition; the
+integration page gives their timing. The two PRE-side ports are the raw
+read data of their RAMs, which ``lsn_part_pred`` ORs and registers in the
+stage of the former PRE partition's flop (partitions page, PRE side). ``mbist_rdata`` is also a port of lsn_npu, but
 lsn_part_host registers it (partitions page, Events, injection, performance
 and MBIST), so it is checked.
 

@@ -8,7 +8,9 @@
 # an input fed through, an undriven bit and any logic cell fail alike.
 set cfg $::env(LSN_CFG)
 set dir $::env(LSN_BND_DIR)
-set tops {lsn_part_host lsn_part_input lsn_part_slice lsn_part_sctl lsn_part_macgrp lsn_part_pre}
+set tops {lsn_part_host lsn_part_input lsn_part_slice lsn_part_sctl lsn_part_macgrp}
+# PRE side (partitions page, PRE side)
+lappend tops lsn_part_preside lsn_part_kload lsn_part_pcol lsn_part_pred lsn_part_penc
 if {[info exists ::env(LSN_BND_TOPS)]} {
   set tops $::env(LSN_BND_TOPS)
 }
@@ -24,6 +26,9 @@ set exempt {
   lsn_part_host qactive   "Q-channel port of lsn_npu (integration page)"
   lsn_part_macgrp mbist_rdata* "kernel-bank macro read data, registered in lsn_part_sctl (MBIST latency)"
 }
+# PRE side: raw RAM read data, registered in lsn_part_pred (MBIST latency)
+lappend exempt lsn_part_pcol mbist_rdata* "column-buffer RAM read data, registered in lsn_part_pred (MBIST latency)"
+lappend exempt lsn_part_kload mbist_rdata* "bias-file RAM read data, registered in lsn_part_pred (MBIST latency)"
 set ff_types {$dff $dffe $adff $adffe $aldff $aldffe $sdff $sdffe $sdffce $dffsr $dffsre}
 
 # Names of the selected objects of a module, written by select -write.

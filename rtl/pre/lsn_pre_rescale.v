@@ -6,7 +6,9 @@
 //             2. t = a + 2^(SHIFT-1) if SHIFT > 0     exact, 33 bits
 //             3. t >>> SHIFT, saturate to int16 (INT8 mode: to
 //                [-128, 127], sign-extended to 16 bits), ReLU
-// Latency:  3 cycles, no stall. An opaque TAG_W-bit tag travels along.
+// Latency:  3 cycles, no stall. An opaque TAG_W-bit tag travels along;
+//           s1_* show the unit of stage 1 (for the pool-state read) and
+//           s2_valid that of stage 2 (a unit leaves in the next cycle).
 // ----------------------------------------------------------------------------
 module lsn_pre_rescale #(
     parameter integer TAG_W = 8
@@ -27,6 +29,10 @@ module lsn_pre_rescale #(
     output wire             out_valid,
     output wire [16*16-1:0] out_val,
     output wire [TAG_W-1:0] out_tag,
+    // units inside the pipeline
+    output wire             s1_valid,
+    output wire [TAG_W-1:0] s1_tag,
+    output wire             s2_valid,
     output wire             busy        // a unit in flight
 );
 
@@ -133,6 +139,9 @@ module lsn_pre_rescale #(
   assign out_valid = valid_s3;
   assign out_val   = act_s3;
   assign out_tag   = tag_s3;
+  assign s1_valid  = valid_s1;
+  assign s1_tag    = tag_s1;
+  assign s2_valid  = valid_s2;
   assign busy      = valid_s1 || valid_s2 || valid_s3;
 
 endmodule

@@ -1,5 +1,6 @@
-rtl/pre/lsn_pre_colbuf.v
-rtl/pre/lsn_pre_coldec.v
+rtl/pre/lsn_pre_colslice.v
+rtl/pre/lsn_pre_fill.v
+rtl/pre/lsn_pre_lanesel.v
 rtl/pre/lsn_pre_sched.v
 rtl/pre/lsn_pre_reduce.v
 rtl/pre/lsn_pre_biasrf.v
@@ -10,4 +11,5 @@ rtl/pre/lsn_pre_align.v
 rtl/pre/lsn_pre_encoder.v
 rtl/pre/lsn_pre_pack.v
 rtl/pre/lsn_pre_out.v
+rtl/pre/lsn_pre_red.v
 rtl/pre/lsn_pre.v

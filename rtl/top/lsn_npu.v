@@ -7,7 +7,7 @@
 // lsn_config.vh. This level holds the two reset synchronizers and the
 // partitions of the partitions page, and nothing else: the host side
 // (lsn_part_host), the input side (lsn_part_input), one lsn_part_slice per
-// slice and PRE with the kernel loader (lsn_part_pre). Ports and their
+// slice and the PRE side (lsn_part_preside). Ports and their
 // semantics: the integration page.
 // Latency: a layer's; see the unit pages. Handshakes: AXI4, APB4, AMBA
 // Q-channel; irq and the fault outputs are levels from flops.
@@ -542,8 +542,8 @@ module lsn_npu (
     end
   endgenerate
 
-  // ------------------------------------------------------------------ PRE and kernel loader
-  lsn_part_pre #(
+  // ------------------------------------------------------------------ PRE side
+  lsn_part_preside #(
       .LCW      (LC_W),
       .PCW      (PC_W),
       .AXI_DW   (LSN_AXI_DW),
@@ -551,7 +551,7 @@ module lsn_npu (
       .KB_AW    (LSN_KB_AW),
       .BIAS_EA_W(BIAS_EA_W),
       .PRE_EA_W (PRE_EA_W)
-  ) u_part_pre (
+  ) u_part_preside (
       .clk              (clk_core),
       .rst_n            (rst_core_sync_n),
       .layer_cfg        (layer_cfg),

@@ -8,5 +8,9 @@ rtl/top/lsn_part_input.v
 rtl/top/lsn_part_sctl.v
 rtl/top/lsn_part_macgrp.v
 rtl/top/lsn_part_slice.v
-rtl/top/lsn_part_pre.v
+rtl/top/lsn_part_kload.v
+rtl/top/lsn_part_pcol.v
+rtl/top/lsn_part_pred.v
+rtl/top/lsn_part_penc.v
+rtl/top/lsn_part_preside.v
 rtl/top/lsn_npu.v

@@ -1,26 +1,26 @@
 // ----------------------------------------------------------------------------
-// lsn_part_pre: the PRE partition (partitions page).
+// lsn_part_kload: the kernel-loader partition of the PRE side (partitions
+// page, PRE side).
 //
-// lsn_pre and lsn_kmem_loader; the receiving skid buffer of the kernel
-// stream ({kd_gen, kd_last, kd_data}) and the sending skid buffer of the word
-// stream; one registered copy of the kernel-write bus (with its half) and of
-// kl_pass_done per slice, in the same stage; kl_kend, kd_stop and the kernel
-// format event from one flop each; the bias parity and SEC-DED injection filters.
-// Latency: kernel stream in -> loader one cycle (skid); PRE -> word stream
-// out one cycle (skid); loader kernel write -> slice one cycle; status
-// levels, events, MBIST read data and performance bits one output flop.
-// credit_ret leaves PRE's column buffers from their own flop, one per slice
-// (cleared by flush), and goes to the port with no logic: no cycle is added
-// to the credit loop, which the output rate of 1x1 layers depends on.
-// Handshakes: kd_* and wd_* are valid/ready, every link output from a flop
-// (lsn_skid_buf drives valid, payload and ready from flops); the column
-// hand-off is credit based.
-// Clear: the skid buffers and kernel-write copies by this partition's window
-// (LSN_BND_CLR_LEN from its flush); the kernel stream's receiver also by the
-// window of kd_clr, the host-side flush that clears the sender a cycle earlier.
+// lsn_kmem_loader and PRE's bias file (lsn_pre_biasrf, written by the loader
+// here, read by lsn_part_pred's registered requests); the kernel stream's
+// receiving skid buffer; one registered copy of the kernel-write bus (with
+// its half) and of kl_pass_done per slice, in the same stage; kl_kend,
+// kd_stop, the kernel format event and the bias parity event from one flop
+// each; the bias parity injection filter.
+// Latency: kernel stream in -> loader one cycle (skid); loader kernel write
+// -> slice one cycle; bias request -> bias words LEAD = LV + 4 cycles (the
+// bias file's register); status levels, events and performance bits one
+// output flop. mbist_rdata is the bias file's raw MBIST read data,
+// unregistered (lsn_part_pred registers it; exempt from the
+// registered-boundary rule).
+// Handshakes: kd_* valid/ready, every link output from a flop (lsn_skid_buf);
+// the bias request is a pipelined valid.
+// Clear: the skid buffer and kernel-write copies by this partition's window;
+// the kernel stream's receiver also by the window of kd_clr.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
-module lsn_part_pre #(
+module lsn_part_kload #(
     parameter integer LCW       = 409,                          // LC_W of lsn_defs.vh
     parameter integer PCW       = 140,                          // PC_W of lsn_defs.vh
     parameter integer AXI_DW    = `LSN_AXI_DW,
@@ -29,8 +29,7 @@ module lsn_part_pre #(
     parameter integer C_W       = (C > 1) ? $clog2(C) : 1,
     // bias-file event address bits that cross: the entry index
     parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
-    // PRE SEC-DED event address bits that cross: {slice, unit, RAM, word}
-    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
+    parameter integer GW        = $clog2(`LSN_NUM_SLICES) + 1   // PRE unit-group index width
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -53,12 +52,6 @@ module lsn_part_pre #(
     input  wire                 kd_gen,
     input  wire                 kd_clr,             // sender's clear (host-side flush copy)
     output wire                 kd_stop,
-    // word stream to the host side
-    output wire                 wd_valid,
-    input  wire                 wd_ready,
-    output wire [        127:0] wd_words,
-    output wire [          3:0] wd_count,
-    output wire                 wd_last,
     // kernel-write bus copies and kernel state, one per slice
     output wire [        C-1:0] slc_kw_valid,
     output wire [    C*C_W-1:0] slc_kw_slice,
@@ -67,65 +60,50 @@ module lsn_part_pre #(
     output wire [        C-1:0] slc_kwr_half,
     output wire [    C*256-1:0] slc_kw_data,
     output wire [        C-1:0] slc_kl_pass_done,
-    // column hand-off from the slices
-    input  wire [        C-1:0] slc_hand_valid,
-    input  wire [ C*16*128-1:0] slc_hand_data,      // LSN_HAND_W bits per MAC block
-    output wire [        C-1:0] slc_credit_ret,
     // status levels to seq
     output wire                 kl_pass_done,
-    output wire                 pre_pass_done,
     output wire [         31:0] kl_kernel_crc,
     output wire [         31:0] kl_kend,
-    output wire                 pre_idle,
     // kernel blob format event
     output wire                 kf_ev,
     output wire [         39:0] kf_addr,
-    // error event and injection
+    // bias file: requests of lsn_part_pred and the biases LEAD cycles later
+    input  wire                 br_valid,
+    input  wire [       GW-1:0] br_grp,
+    input  wire [          4:0] br_cnt,
+    input  wire                 br_bank,
+    output wire [    16*32-1:0] bias_rd,
+    // bias parity event and injection
     output wire                 bias_par_ev,
     output wire [BIAS_EA_W-1:0] bias_par_addr,
     input  wire                 inj_par_bias,
     output wire                 inj_par_done_bias,
     input  wire                 par_once,
-    // PRE SEC-DED events and injection (column buffers, chunk FIFO)
-    output wire                 pre_ce_ev,
-    output wire [ PRE_EA_W-1:0] pre_ce_addr,
-    output wire                 pre_ue_ev,
-    output wire [ PRE_EA_W-1:0] pre_ue_addr,
-    input  wire [          1:0] inj_ecc_pre,
-    output wire                 inj_done_pre,
-    input  wire                 inj_once,
-    // test: PRE's RAMs
+    // test: the bias file's RAMs
     input  wire                 scan_en,
     input  wire                 mbist_en,
     input  wire [          7:0] mbist_id,
     input  wire [         15:0] mbist_addr,
     input  wire                 mbist_we,
     input  wire [        143:0] mbist_wdata,
-    output wire [        143:0] mbist_rdata,
-    // performance and progress
-    output wire                 stall_output,
+    output wire [        143:0] mbist_rdata,        // raw (exempt)
+    // performance and progress; levels to lsn_part_pred
     output wire                 stall_kernel,
-    output wire                 pre_progress
+    output wire                 kl_idle_out,        // nothing held, no load running
+    output wire                 kl_progress         // a kernel beat taken
 );
   `include "lsn_defs.vh"
 
-  localparam integer AW = 40;  // event address width
   localparam integer KD_W = AXI_DW + 2;  // {kd_gen, kd_last, kd_data}
-  localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
+  localparam integer LV = $clog2(C);  // PRE's tree levels
 
   generate
     if (LCW != LC_W || PCW != PC_W || AXI_DW != LSN_AXI_DW || C != LSN_C ||
         KB_AW != LSN_KB_AW) begin : g_bad_param
-      $error("lsn_part_pre: parameters differ from lsn_defs.vh");
+      $error("lsn_part_kload: parameters differ from lsn_defs.vh");
     end
-    if (BIAS_EA_W != $clog2(LSN_C) + 5) begin : g_bad_ea
-      $error("lsn_part_pre: the bias-file entry index differs from PRE's");
-    end
-    if (LSN_HAND_W != 128) begin : g_bad_hand
-      $error("lsn_part_pre: the hand-off must carry 128 bits per MAC block");
-    end
-    if (PRE_EA_W != $clog2(LSN_C) + 9) begin : g_bad_pre_ea
-      $error("lsn_part_pre: the PRE SEC-DED event address differs from PRE's");
+    if (BIAS_EA_W != $clog2(LSN_C) + 5 || GW != $clog2(LSN_C) + 1) begin : g_bad_ea
+      $error("lsn_part_kload: the bias-file entry index or group width differs from PRE's");
     end
   endgenerate
 
@@ -182,8 +160,8 @@ module lsn_part_pre #(
   );
 
   // ------------------------------------------------------------------ bias parity injection filter
-  wire pre_inj_par;
-  wire pre_inj_par_done;
+  wire bf_inj_par;
+  wire bf_inj_par_done;
 
   lsn_bnd_inj #(
       .W(1)
@@ -193,24 +171,8 @@ module lsn_part_pre #(
       .req_in   (inj_par_bias),
       .once     (par_once),
       .done_out (inj_par_done_bias),
-      .req_unit (pre_inj_par),
-      .done_unit(pre_inj_par_done)
-  );
-
-  // ------------------------------------------------------------------ PRE SEC-DED injection filter
-  wire [1:0] pre_inj_ecc;
-  wire       pre_inj_ecc_done;
-
-  lsn_bnd_inj #(
-      .W(2)
-  ) u_inj_ecc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_in   (inj_ecc_pre),
-      .once     (inj_once),
-      .done_out (inj_done_pre),
-      .req_unit (pre_inj_ecc),
-      .done_unit(pre_inj_ecc_done)
+      .req_unit (bf_inj_par),
+      .done_unit(bf_inj_par_done)
   );
 
   // ------------------------------------------------------------------ kernel loader
@@ -278,83 +240,43 @@ module lsn_part_pre #(
       .kf_addr      (kl_kf_addr)
   );
 
-  // ------------------------------------------------------------------ PRE
-  wire [ C-1:0] pre_credit_ret;
-  wire          pre_wd_valid;
-  wire          pre_wd_ready;
-  wire [ 127:0] pre_wd_words;
-  wire [   3:0] pre_wd_count;
-  wire          pre_wd_last;
-  wire          pre_done;
-  wire          pre_unit_idle;
-  wire          pre_par;
-  wire [AW-1:0] pre_par_addr;
-  wire          pre_stall;
-  wire          pre_ce;
-  wire [AW-1:0] pre_ce_addr_u;
-  wire          pre_ue;
-  wire [AW-1:0] pre_ue_addr_u;
-  wire [ 143:0] pre_mbist_rdata;
+  // ------------------------------------------------------------------ bias file
+  // The loader writes a pass's biases before kl_pass_done; the read requests
+  // arrive registered from lsn_part_pred (its stage s1), so the file reads
+  // LV + 4 cycles after the request to meet PRE's bias add (PRE page).
+  wire        bf_par_ev;
+  wire [39:0] bf_par_addr;
 
-  lsn_pre #(
-      .LCW(LCW),
-      .PCW(PCW),
-      .C  (C)
-  ) u_pre (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .layer_cfg    (layer_cfg),
-      .pass_cfg     (pass_cfg),
-      .pass_start   (pass_start),
-      .pre_pass_done(pre_done),
-      .pre_idle     (pre_unit_idle),
-      .hand_valid   (slc_hand_valid),
-      .hand_data    (slc_hand_data),
-      .credit_ret   (pre_credit_ret),
-      .bias_valid   (bias_valid),
-      .bias_base    (bias_base),
-      .bias_bank    (bias_bank),
-      .bias_be      (bias_be),
-      .bias_data    (bias_data),
-      .wd_valid     (pre_wd_valid),
-      .wd_ready     (pre_wd_ready),
-      .wd_words     (pre_wd_words),
-      .wd_count     (pre_wd_count),
-      .wd_last      (pre_wd_last),
-      .par_ev       (pre_par),
-      .par_addr     (pre_par_addr),
-      .inj_par      (pre_inj_par),
-      .inj_par_done (pre_inj_par_done),
-      .ecc_ce_ev    (pre_ce),
-      .ecc_ce_addr  (pre_ce_addr_u),
-      .ecc_ue_ev    (pre_ue),
-      .ecc_ue_addr  (pre_ue_addr_u),
-      .inj_ecc      (pre_inj_ecc),
-      .inj_ecc_done (pre_inj_ecc_done),
-      .stall_output (pre_stall),
-      .scan_en      (scan_en),
-      .mbist_en     (mbist_en),
-      .mbist_id     (mbist_id),
-      .mbist_addr   (mbist_addr),
-      .mbist_we     (mbist_we),
-      .mbist_wdata  (mbist_wdata),
-      .mbist_rdata  (pre_mbist_rdata)
-  );
-
-  // ------------------------------------------------------------------ word stream sender
-  lsn_skid_buf #(
-      .WIDTH(WD_W)
-  ) u_wd_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr_win),
-      .in_valid (pre_wd_valid),
-      .in_ready (pre_wd_ready),
-      .in_data  ({pre_wd_last, pre_wd_count, pre_wd_words}),
-      .out_valid(wd_valid),
-      .out_ready(wd_ready),
-      .out_data ({wd_last, wd_count, wd_words})
+  lsn_pre_biasrf #(
+      .M    (2 * LSN_M),
+      .GW   (GW),
+      .DEPTH(128),
+      .LEAD (LV + 4)
+  ) u_biasrf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clr         (flush),
+      .bias_valid  (bias_valid),
+      .bias_base   (bias_base),
+      .bias_bank   (bias_bank),
+      .bias_be     (bias_be),
+      .bias_data   (bias_data),
+      .inj_par     (bf_inj_par),
+      .inj_par_done(bf_inj_par_done),
+      .req_valid   (br_valid),
+      .req_grp     (br_grp),
+      .req_cnt     (br_cnt),
+      .req_bank    (br_bank),
+      .rd_data     (bias_rd),
+      .par_ev      (bf_par_ev),
+      .par_addr    (bf_par_addr),
+      .scan_en     (scan_en),
+      .mbist_en    (mbist_en),
+      .mbist_id    (mbist_id),
+      .mbist_addr  (mbist_addr),
+      .mbist_we    (mbist_we),
+      .mbist_wdata (mbist_wdata),
+      .mbist_rdata (mbist_rdata)
   );
 
   // ------------------------------------------------------------------ per-slice copies
@@ -408,50 +330,44 @@ module lsn_part_pre #(
 
   assign slc_kw_valid     = kw_valid_q;
   assign slc_kl_pass_done = kl_done_sl_q;
-  assign slc_credit_ret   = pre_credit_ret;
 
   // ------------------------------------------------------------------ output register
-  reg kl_done_q;
-  reg pre_done_q;
-  reg [31:0] crc_q;
-  reg [31:0] kend_q;
-  reg kd_stop_q;
-  reg kf_q;
-  reg [39:0] kf_addr_q;
-  reg idle_q;
-  reg par_q;
-  reg [BIAS_EA_W-1:0] par_addr_q;
-  reg stall_output_q;
-  reg stall_kernel_q;
-  reg progress_q;
+  reg                  kl_done_q;
+  reg  [         31:0] crc_q;
+  reg  [         31:0] kend_q;
+  reg                  kd_stop_q;
+  reg                  kf_q;
+  reg  [         39:0] kf_addr_q;
+  reg                  idle_q;
+  reg                  par_q;
+  reg  [BIAS_EA_W-1:0] par_addr_q;
+  reg                  stall_kernel_q;
+  reg                  progress_q;
 
-  wire          idle_d = pre_unit_idle && kl_idle && !kd_valid && !kl_kd_valid && !wd_valid &&
-      !(|kw_valid_q);
-  wire progress_d = (kl_kd_valid && kl_kd_ready) || (pre_wd_valid && pre_wd_ready);
+  // nothing held: the loader idle, no beat on the link or in the skid
+  // buffer, no kernel write on its way to a slice
+  wire                 idle_d = kl_idle && !kd_valid && !kl_kd_valid && !(|kw_valid_q);
+  wire                 progress_d = kl_kd_valid && kl_kd_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kl_done_q      <= 1'b0;
-      pre_done_q     <= 1'b0;
       crc_q          <= 32'd0;
       kend_q         <= 32'd0;
       kd_stop_q      <= 1'b0;
       kf_q           <= 1'b0;
       idle_q         <= 1'b1;
       par_q          <= 1'b0;
-      stall_output_q <= 1'b0;
       stall_kernel_q <= 1'b0;
       progress_q     <= 1'b0;
     end else begin
       kl_done_q      <= kl_done;
-      pre_done_q     <= pre_done;
       crc_q          <= kl_crc;
       kend_q         <= kl_kend_u;
       kd_stop_q      <= kl_kd_stop;
       kf_q           <= kl_kf_ev;
       idle_q         <= idle_d;
-      par_q          <= pre_par;
-      stall_output_q <= pre_stall;
+      par_q          <= bf_par_ev;
       stall_kernel_q <= kl_stall;
       progress_q     <= progress_d;
     end
@@ -459,58 +375,23 @@ module lsn_part_pre #(
 
   // Event address, valid with its event: only the entry index crosses (the
   // host side zero-extends it), so that no port bit is a constant.
-  wire unused_ea_bits = ^pre_par_addr[AW-1:BIAS_EA_W];
+  wire unused_ea_bits = ^bf_par_addr[39:BIAS_EA_W];
 
   always @(posedge clk) begin
-    if (pre_par) par_addr_q <= pre_par_addr[BIAS_EA_W-1:0];
+    if (bf_par_ev) par_addr_q <= bf_par_addr[BIAS_EA_W-1:0];
     if (kl_kf_ev) kf_addr_q <= kl_kf_addr;
   end
 
-  // PRE SEC-DED events, their addresses (only the meaningful bits cross; the
-  // host side zero-extends them) and the MBIST read data: one flop each
-  reg pre_ce_q;
-  reg pre_ue_q;
-  reg [PRE_EA_W-1:0] pre_ce_addr_q;
-  reg [PRE_EA_W-1:0] pre_ue_addr_q;
-  reg [143:0] mbist_rdata_q;
-
-  wire unused_pre_ea_bits = ^{pre_ce_addr_u[AW-1:PRE_EA_W], pre_ue_addr_u[AW-1:PRE_EA_W]};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_ce_q      <= 1'b0;
-      pre_ue_q      <= 1'b0;
-      mbist_rdata_q <= 144'd0;
-    end else begin
-      pre_ce_q      <= pre_ce;
-      pre_ue_q      <= pre_ue;
-      mbist_rdata_q <= pre_mbist_rdata;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pre_ce) pre_ce_addr_q <= pre_ce_addr_u[PRE_EA_W-1:0];
-    if (pre_ue) pre_ue_addr_q <= pre_ue_addr_u[PRE_EA_W-1:0];
-  end
-
-  assign pre_ce_ev     = pre_ce_q;
-  assign pre_ce_addr   = pre_ce_addr_q;
-  assign pre_ue_ev     = pre_ue_q;
-  assign pre_ue_addr   = pre_ue_addr_q;
-  assign mbist_rdata   = mbist_rdata_q;
-
   assign kl_pass_done  = kl_done_q;
-  assign pre_pass_done = pre_done_q;
   assign kl_kernel_crc = crc_q;
   assign kl_kend       = kend_q;
   assign kd_stop       = kd_stop_q;
   assign kf_ev         = kf_q;
   assign kf_addr       = kf_addr_q;
-  assign pre_idle      = idle_q;
+  assign kl_idle_out   = idle_q;
   assign bias_par_ev   = par_q;
   assign bias_par_addr = par_addr_q;
-  assign stall_output  = stall_output_q;
   assign stall_kernel  = stall_kernel_q;
-  assign pre_progress  = progress_q;
+  assign kl_progress   = progress_q;
 
 endmodule

@@ -1,0 +1,550 @@
+// ----------------------------------------------------------------------------
+// lsn_pre_red: PRE scheduler, reduction, rescale, pool and chunk FIFO (the
+// part of PRE between the column RAMs, the bias file and the output path).
+//
+// Function: counts the slices' columns and returns their credits, schedules
+//           one unit (16 maps of one conv row) per cycle and sends its read
+//           command to the column RAMs (lsn_pre_colslice) and its bias
+//           request to the bias file; selects the cluster's lanes from the
+//           slices' decoded values, sums them, adds the bias, rescales,
+//           pools and writes chunks into the chunk FIFO, whose head is the
+//           chunk stream to the output path. Merges the SEC-DED events of
+//           the column RAMs, the chunk FIFO and the pool state.
+// Pipeline: s0 schedule; s1 read command and bias request (registered); the
+//           column RAMs answer in s4; s4 lane select; s5..s4+LV tree; s5+LV
+//           bias add (bias words LEAD = LV+4 after the request); s6+LV
+//           rounding; s7+LV shift/saturate/ReLU; s8+LV pool -> chunk FIFO.
+// Handshakes: hand-off with credits; chunk stream valid/ready; pass_done
+//           from the cycle after last_acc (the wd_last bundle accepted) and
+//           every column consumed, to pass_start; flush clears all.
+// ----------------------------------------------------------------------------
+module lsn_pre_red #(
+    parameter integer LCW         = 409,              // LC_W of lsn_defs.vh
+    parameter integer PCW         = 140,              // PC_W of lsn_defs.vh
+    parameter integer C           = `LSN_NUM_SLICES,
+    parameter integer CHUNK_DEPTH = 32,               // chunk FIFO entries
+    parameter integer CREDITS     = 4,                // column buffers per slice
+    parameter integer POOL_DEPTH  = 32                // pool-state RAM words
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    // sequencer
+    input  wire                       flush,
+    input  wire [            LCW-1:0] layer_cfg,
+    input  wire [            PCW-1:0] pass_cfg,
+    input  wire                       pass_start,
+    output wire                       pass_done,    // from a flop
+    output wire                       idle,         // this part holds nothing (flops)
+    // column hand-off from the slices (fill counts) and credits
+    input  wire [              C-1:0] hand_valid,
+    output wire [              C-1:0] credit_ret,
+    // read command to the column RAMs (from flops)
+    output wire                       rc_valid,
+    output wire [    $clog2(C)+1-1:0] rc_g,
+    output wire                       rc_row,
+    output wire [$clog2(CREDITS)-1:0] rc_ptr,
+    output wire                       rc_consume,
+    // decoded column values and flags of every slice (s4)
+    input  wire [        C*16*32-1:0] col_data,
+    input  wire [            C*4-1:0] col_ce,
+    input  wire [            C*4-1:0] col_ue,
+    // bias request (from flops) and the biases LEAD cycles later
+    output wire                       br_valid,
+    output wire [    $clog2(C)+1-1:0] br_grp,
+    output wire [                4:0] br_cnt,
+    output wire                       br_bank,
+    input  wire [          16*32-1:0] bias_rd,
+    // chunks to the output path
+    output wire                       ck_valid,
+    input  wire                       ck_ready,
+    output wire [              262:0] ck_data,      // {pass_end, row_end, cnt, 16 pixels}
+    input  wire                       last_acc,     // pulse: the wd_last bundle was accepted
+    // safety: SEC-DED of the column RAMs, chunk FIFO and pool state
+    output wire                       ecc_ce_ev,
+    output wire [    9+$clog2(C)-1:0] ecc_ce_addr,
+    output wire                       ecc_ue_ev,
+    output wire [    9+$clog2(C)-1:0] ecc_ue_addr,
+    input  wire [                1:0] inj_ecc,
+    output wire                       inj_wr,       // a chunk or pool-state write this cycle
+    output wire                       wr_cycle,     // flop: a unit in the pool stage (it writes)
+    output wire                       col_stall,    // a column is partly handed
+    // test
+    input  wire                       scan_en,
+    input  wire                       mbist_en,
+    input  wire [                7:0] mbist_id,
+    input  wire [               15:0] mbist_addr,
+    input  wire                       mbist_we,
+    input  wire [              143:0] mbist_wdata,
+    output wire [              143:0] mbist_rdata   // raw OR of the chunk FIFO and pool state
+);
+
+  `include "lsn_defs.vh"
+
+  localparam integer QW = $clog2(C);  // slice-group index width
+  localparam integer GW = QW + 1;  // unit-group index width (2C groups in INT8 mode)
+  localparam integer NV = 16;  // values per unit
+  // unit tag through reduce and rescale: {pass_end, row_end, cnt, last, first, g}
+  localparam integer TG_G = 0;
+  localparam integer TG_FIRST = GW;
+  localparam integer TG_LAST = GW + 1;
+  localparam integer TG_CNT = GW + 2;
+  localparam integer TG_ROWEND = GW + 7;
+  localparam integer TG_PASSEND = GW + 8;
+  localparam integer TAG_W = GW + 9;
+  // chunk FIFO entry: {pass_end, row_end, cnt, 16 pixels}
+  localparam integer CK_VAL = 0;
+  localparam integer CK_CNT = NV * 16;
+  localparam integer CK_ROWEND = CK_CNT + 5;
+  localparam integer CK_PASSEND = CK_ROWEND + 1;
+  localparam integer CK_W = CK_PASSEND + 1;
+  localparam integer PW = $clog2(CREDITS);  // column-buffer pointer width
+  localparam integer EA_W = 9 + QW;  // SEC-DED event address bits
+
+  generate
+    if (C < 2 || C > 8 || (C & (C - 1)) != 0 || C != LSN_C) begin : g_bad_c
+      $error("lsn_pre_red: C must be LSN_NUM_SLICES (2, 4 or 8)");
+    end
+    if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
+      $error("lsn_pre_red: LCW/PCW differ from LC_W/PC_W");
+    end
+    if (CK_W != 263) begin : g_bad_ck
+      $error("lsn_pre_red: the chunk FIFO word must be 263 bits");
+    end
+    // lsn_ctrl starts every slice with CRED_MAX = 4 credits
+    if (CREDITS != LSN_PRE_CREDITS) begin : g_bad_credits
+      $error("lsn_pre_red: CREDITS must equal the controllers' CRED_MAX (4)");
+    end
+  endgenerate
+
+  // ------------------------------------------------------------ configuration
+  wire    [           1:0] cfg_clog2 = layer_cfg[LC_CLOG2+:LC_CLOG2_W];
+  wire    [           4:0] cfg_shift = layer_cfg[LC_SHIFT+:LC_SHIFT_W];
+  wire                     cfg_relu = layer_cfg[LC_RELU];
+  wire                     cfg_pool = layer_cfg[LC_POOL];
+  wire                     cfg_int8 = layer_cfg[LC_INT8];
+  wire    [           9:0] cfg_hcv_m1 = layer_cfg[LC_HCV_M1+:LC_HCV_M1_W];
+  wire    [           9:0] cfg_wcv_m1 = layer_cfg[LC_WCV_M1+:LC_WCV_M1_W];
+  wire    [           9:0] cfg_ho_m1 = layer_cfg[LC_HO_M1+:LC_HO_M1_W];
+  wire    [           9:0] cfg_wo_m1 = layer_cfg[LC_WO_M1+:LC_WO_M1_W];
+  wire    [           9:0] cfg_nstr_m1 = layer_cfg[LC_NSTR_M1+:LC_NSTR_M1_W];
+  wire    [LC_NP_M1_W-1:0] cfg_np_m1 = pass_cfg[PC_NP_M1+:PC_NP_M1_W];
+
+  // the other fields of the buses are for other units; NP_M1 bits above
+  // 4+QW (INT16) or 4+GW (INT8) are zero once the descriptor passed
+  // validation (Np' <= M/K or 2M/K) and are not used
+  wire                     unused_cfg = &{1'b0, layer_cfg, pass_cfg, cfg_np_m1};
+
+  // pass-derived values, registered at pass_start (pass_cfg is valid then)
+  reg     [        GW-1:0] g_last_q;
+  reg     [           4:0] cnt_last_q;
+  reg     [         C-1:0] active_q;
+  reg     [         C-1:0] active_d;
+  reg                      khalf_q;
+
+  integer                  s;
+
+  // slice s is active iff its slice group q = s >> CLUSTER_LOG2 holds a map
+  // of the pass: 16q < Np' (INT16) or 32q < Np' (INT8)
+  always @(*) begin
+    for (s = 0; s < C; s = s + 1) begin
+      active_d[s] = ((s[QW-1:0] >> cfg_clog2) <= (cfg_int8 ? cfg_np_m1[5+:QW] : cfg_np_m1[4+:QW]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g_last_q   <= {GW{1'b0}};
+      cnt_last_q <= 5'd0;
+      active_q   <= {C{1'b0}};
+      khalf_q    <= 1'b0;
+    end else if (flush) begin
+      active_q <= {C{1'b0}};
+      khalf_q  <= 1'b0;
+    end else if (pass_start) begin
+      g_last_q   <= cfg_int8 ? cfg_np_m1[4+:GW] : {1'b0, cfg_np_m1[4+:QW]};
+      cnt_last_q <= {1'b0, cfg_np_m1[3:0]} + 5'd1;
+      active_q   <= active_d;
+      // bias bank of the pass (next-pass prefetch writes the other one)
+      khalf_q    <= pass_cfg[PC_KHALF];
+    end
+  end
+
+  // ------------------------------------------------------------ s0: schedule
+  wire          col_ready;
+  wire          col_partial;
+  wire          colbuf_empty;
+  wire          consume;
+  wire          chunk_pop;
+  wire          iss_valid;
+  wire [GW-1:0] iss_g;
+  wire          iss_row;
+  wire          iss_first;
+  wire          iss_last;
+  wire [   4:0] iss_cnt;
+  wire          iss_row_end;
+  wire          iss_pass_end;
+  wire          sched_running;
+  wire          sched_ending;
+
+  lsn_pre_sched #(
+      .QW   (GW),
+      .SLOTS(CHUNK_DEPTH)
+  ) u_sched (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .pass_start  (pass_start),
+      .pool        (cfg_pool),
+      .hcv_m1      (cfg_hcv_m1),
+      .wcv_m1      (cfg_wcv_m1),
+      .ho_m1       (cfg_ho_m1),
+      .wo_m1       (cfg_wo_m1),
+      .nstr_m1     (cfg_nstr_m1),
+      .q_last      (g_last_q),
+      .cnt_last    (cnt_last_q),
+      .col_ready   (col_ready),
+      .consume     (consume),
+      .chunk_pop   (chunk_pop),
+      .iss_valid   (iss_valid),
+      .iss_q       (iss_g),
+      .iss_row     (iss_row),
+      .iss_first   (iss_first),
+      .iss_last    (iss_last),
+      .iss_cnt     (iss_cnt),
+      .iss_row_end (iss_row_end),
+      .iss_pass_end(iss_pass_end),
+      .running     (sched_running),
+      .ending      (sched_ending)
+  );
+
+  lsn_pre_fill #(
+      .C  (C),
+      .GW (GW),
+      .NCB(CREDITS)
+  ) u_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (flush || pass_start),
+      .flush      (flush),
+      .clog2      (cfg_clog2),
+      .int8       (cfg_int8),
+      .active     (active_q),
+      .hand_valid (hand_valid),
+      .credit_ret (credit_ret),
+      .rd_en      (iss_valid),
+      .rd_g       (iss_g),
+      .rd_row     (iss_row),
+      .consume    (consume),
+      .rc_valid   (rc_valid),
+      .rc_g       (rc_g),
+      .rc_row     (rc_row),
+      .rc_ptr     (rc_ptr),
+      .rc_consume (rc_consume),
+      .col_ready  (col_ready),
+      .col_partial(col_partial),
+      .empty      (colbuf_empty)
+  );
+
+  // bias request of the unit, registered with the read command
+  reg          br_valid_q;
+  reg [GW-1:0] br_grp_q;
+  reg [   4:0] br_cnt_q;
+  reg          br_bank_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      br_valid_q <= 1'b0;
+    end else begin
+      br_valid_q <= iss_valid && !flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (iss_valid) begin
+      br_grp_q  <= iss_g;
+      br_cnt_q  <= iss_cnt;
+      br_bank_q <= khalf_q;
+    end
+  end
+
+  assign br_valid = br_valid_q;
+  assign br_grp   = br_grp_q;
+  assign br_cnt   = br_cnt_q;
+  assign br_bank  = br_bank_q;
+
+  // ------------------------------------------------------------ s4: lane select
+  wire               valid_s5;
+  wire [  TAG_W-1:0] tag_s5;
+  wire [C*NV*32-1:0] lane_data_s5;
+  wire               cb_ce_ev;
+  wire [   EA_W-1:0] cb_ce_addr;
+  wire               cb_ue_ev;
+  wire [   EA_W-1:0] cb_ue_addr;
+  wire               cb_busy;
+
+  lsn_pre_lanesel #(
+      .C    (C),
+      .GW   (GW),
+      .PW   (PW),
+      .TAG_W(TAG_W),
+      .EA_W (EA_W)
+  ) u_lanesel (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .clog2    (cfg_clog2),
+      .int8     (cfg_int8),
+      .iss_valid(iss_valid),
+      .iss_tag  ({iss_pass_end, iss_row_end, iss_cnt, iss_last, iss_first, iss_g}),
+      .rc_valid (rc_valid),
+      .rc_g     (rc_g),
+      .rc_row   (rc_row),
+      .rc_ptr   (rc_ptr),
+      .col_data (col_data),
+      .col_ce   (col_ce),
+      .col_ue   (col_ue),
+      .out_valid(valid_s5),
+      .out_data (lane_data_s5),
+      .out_tag  (tag_s5),
+      .ce_ev    (cb_ce_ev),
+      .ce_addr  (cb_ce_addr),
+      .ue_ev    (cb_ue_ev),
+      .ue_addr  (cb_ue_addr),
+      .busy     (cb_busy)
+  );
+
+  // ------------------------------------------------------------ s5..s4+LV: reduction
+  wire             red_pre_valid;
+  wire [TAG_W-1:0] red_pre_tag;
+  wire             red_valid;
+  wire [NV*32-1:0] red_sum;
+  wire [TAG_W-1:0] red_tag;
+  wire             red_busy;
+
+  lsn_pre_reduce #(
+      .C    (C),
+      .TAG_W(TAG_W)
+  ) u_reduce (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (flush),
+      .in_valid (valid_s5),
+      .in_data  (lane_data_s5),
+      .in_tag   (tag_s5),
+      .pre_valid(red_pre_valid),
+      .pre_tag  (red_pre_tag),
+      .out_valid(red_valid),
+      .out_sum  (red_sum),
+      .out_tag  (red_tag),
+      .busy     (red_busy)
+  );
+
+  // ------------------------------------------------------------ rescale
+  wire             rsc_valid;
+  wire [NV*16-1:0] rsc_val;
+  wire [TAG_W-1:0] rsc_tag;
+  wire             rsc_s1_valid;
+  wire [TAG_W-1:0] rsc_s1_tag;
+  wire             rsc_s2_valid;
+  wire             rsc_busy;
+
+  lsn_pre_rescale #(
+      .TAG_W(TAG_W)
+  ) u_rescale (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (flush),
+      .shift    (cfg_shift),
+      .relu     (cfg_relu),
+      .int8     (cfg_int8),
+      .in_valid (red_valid),
+      .in_sum   (red_sum),
+      .in_bias  (bias_rd),
+      .in_tag   (red_tag),
+      .out_valid(rsc_valid),
+      .out_val  (rsc_val),
+      .out_tag  (rsc_tag),
+      .s1_valid (rsc_s1_valid),
+      .s1_tag   (rsc_s1_tag),
+      .s2_valid (rsc_s2_valid),
+      .busy     (rsc_busy)
+  );
+
+  // a unit in the pool stage writes the chunk FIFO or the pool state: this
+  // flop is the pool stage's valid, for the other partitions' injection
+  // filters (partitions page, PRE side)
+  reg wr_cycle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_cycle_q <= 1'b0;
+    end else begin
+      wr_cycle_q <= rsc_s2_valid && !flush;
+    end
+  end
+
+  assign wr_cycle = wr_cycle_q;
+
+  // ------------------------------------------------------------ pool, chunk FIFO
+  wire            ck_wr_valid;
+  wire [CK_W-1:0] ck_wr_data;
+  wire            ck_wr_ready;
+  wire            pool_ce_ev;
+  wire [EA_W-1:0] pool_ce_addr;
+  wire            pool_ue_ev;
+  wire [EA_W-1:0] pool_ue_addr;
+  wire            pool_inj_done;
+  wire [   143:0] pool_mbist_rdata;
+  wire            pool_in_valid = rsc_valid && !flush;
+
+  lsn_pre_pool #(
+      .QW   (GW),
+      .DEPTH(POOL_DEPTH),
+      .EA_W (EA_W)
+  ) u_pool (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clr           (flush),
+      .rd_valid      (rsc_s1_valid),
+      .rd_q          (rsc_s1_tag[TG_G+:GW]),
+      .rd_first      (rsc_s1_tag[TG_FIRST]),
+      .in_valid      (pool_in_valid),
+      .in_val        (rsc_val),
+      .in_q          (rsc_tag[TG_G+:GW]),
+      .in_first      (rsc_tag[TG_FIRST]),
+      .in_last       (rsc_tag[TG_LAST]),
+      .in_cnt        (rsc_tag[TG_CNT+:5]),
+      .in_row_end    (rsc_tag[TG_ROWEND]),
+      .in_pass_end   (rsc_tag[TG_PASSEND]),
+      .chunk_valid   (ck_wr_valid),
+      .chunk_val     (ck_wr_data[CK_VAL+:NV*16]),
+      .chunk_cnt     (ck_wr_data[CK_CNT+:5]),
+      .chunk_row_end (ck_wr_data[CK_ROWEND]),
+      .chunk_pass_end(ck_wr_data[CK_PASSEND]),
+      .ce_ev         (pool_ce_ev),
+      .ce_addr       (pool_ce_addr),
+      .ue_ev         (pool_ue_ev),
+      .ue_addr       (pool_ue_addr),
+      .inj_ecc       (inj_ecc),
+      .inj_done      (pool_inj_done),
+      .scan_en       (scan_en),
+      .mbist_en      (mbist_en),
+      .mbist_id      (mbist_id),
+      .mbist_addr    (mbist_addr),
+      .mbist_we      (mbist_we),
+      .mbist_wdata   (mbist_wdata),
+      .mbist_rdata   (pool_mbist_rdata)
+  );
+
+  // never full on a write: the scheduler reserved the slot at issue
+  wire            ck_idle;
+  wire            ck_ce_ev;
+  wire [EA_W-1:0] ck_ce_addr;
+  wire            ck_ue_ev;
+  wire [EA_W-1:0] ck_ue_addr;
+  wire            ck_inj_done;
+  wire [   143:0] ck_mbist_rdata;
+
+  lsn_pre_ckfifo #(
+      .DEPTH(CHUNK_DEPTH),
+      .EA_W (EA_W)
+  ) u_ckfifo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (flush),
+      .wr_valid   (ck_wr_valid),
+      .wr_data    (ck_wr_data),
+      .wr_ready   (ck_wr_ready),
+      .rd_valid   (ck_valid),
+      .rd_ready   (ck_ready),
+      .rd_data    (ck_data),
+      .ce_ev      (ck_ce_ev),
+      .ce_addr    (ck_ce_addr),
+      .ue_ev      (ck_ue_ev),
+      .ue_addr    (ck_ue_addr),
+      .idle       (ck_idle),
+      .inj_ecc    (inj_ecc),
+      .inj_done   (ck_inj_done),
+      .scan_en    (scan_en),
+      .mbist_en   (mbist_en),
+      .mbist_id   (mbist_id),
+      .mbist_addr (mbist_addr),
+      .mbist_we   (mbist_we),
+      .mbist_wdata(mbist_wdata),
+      .mbist_rdata(ck_mbist_rdata)
+  );
+
+  assign chunk_pop = ck_valid && ck_ready;
+
+  // ------------------------------------------------------------ status
+  reg  last_sent_q;
+  reg  pass_done_q;
+  wire last_sent;
+
+  // the pass is done when its last bundle is accepted and every column is
+  // consumed: columns that feed no stored pixel (cut stripe or column
+  // without POOL_CEIL) may still arrive after the last word
+  assign last_sent = last_sent_q || last_acc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_sent_q <= 1'b0;
+      pass_done_q <= 1'b0;
+    end else begin
+      if (flush || pass_start) begin
+        last_sent_q <= 1'b0;
+        pass_done_q <= 1'b0;
+      end else begin
+        last_sent_q <= last_sent;
+        // done in the cycle of the last column's credit_ret at the latest
+        if (last_sent && (!sched_running || sched_ending)) begin
+          pass_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pass_done = pass_done_q;
+  assign col_stall = sched_running && col_partial;
+  assign idle = !sched_running && colbuf_empty && !cb_busy && !red_busy && !rsc_busy && ck_idle;
+
+  // ------------------------------------------------------------ SEC-DED events
+  // one event per class and cycle; the column RAMs' address before the chunk
+  // FIFO's before the pool state's when several report in one cycle
+  reg             ce_q;
+  reg             ue_q;
+  reg  [EA_W-1:0] ce_addr_q;
+  reg  [EA_W-1:0] ue_addr_q;
+  wire            any_ce = cb_ce_ev || ck_ce_ev || pool_ce_ev;
+  wire            any_ue = cb_ue_ev || ck_ue_ev || pool_ue_ev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce_q <= 1'b0;
+      ue_q <= 1'b0;
+    end else begin
+      ce_q <= any_ce && !flush;
+      ue_q <= any_ue && !flush;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (any_ce) ce_addr_q <= cb_ce_ev ? cb_ce_addr : (ck_ce_ev ? ck_ce_addr : pool_ce_addr);
+    if (any_ue) ue_addr_q <= cb_ue_ev ? cb_ue_addr : (ck_ue_ev ? ck_ue_addr : pool_ue_addr);
+  end
+
+  assign ecc_ce_ev   = ce_q;
+  assign ecc_ce_addr = ce_addr_q;
+  assign ecc_ue_ev   = ue_q;
+  assign ecc_ue_addr = ue_addr_q;
+  assign inj_wr      = ck_wr_valid || pool_in_valid;
+  assign mbist_rdata = ck_mbist_rdata | pool_mbist_rdata;
+
+  // wr_ready is covered by the slot counter (checker: no write while full);
+  // the injection done of the chunk FIFO and pool state is inj_wr with the
+  // request, formed by the user for every PRE RAM together
+  wire unused_fifo = &{1'b0, ck_wr_ready, ck_inj_done, pool_inj_done};
+  // the bias read has its own request line from s0
+  wire unused_tag = &{1'b0, red_pre_valid, red_pre_tag};
+
+endmodule
