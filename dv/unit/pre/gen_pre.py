@@ -4,7 +4,8 @@
     gen_pre.py --case <name> --config fc|dm --out <folder> [--seed N]
 
 Cases: k1 k2 k4 k8 shift relu sat wrap pool_floor pool_ceil zero wo1 multipass
-nstr flush reset parity bias_range backpressure dense rate ecc rand rand_abort;
+nstr flush reset parity bias_range backpressure dense rate ecc rand rand_abort
+pool_ecc pool_fwd (pool state: its SEC-DED cases, forwarding at full rate);
 INT8 mode (the PRE page, section INT8 mode): i8_k1 i8_k2 i8_k4 i8_k8 i8_shift
 i8_relu i8_sat i8_pool_floor i8_pool_ceil i8_zero i8_dense i8_backpressure
 i8_flush i8_parity i8_bias i8_mixed i8_rate i8_rate256 i8_ecc i8_rand
@@ -587,6 +588,35 @@ def case_passes(name, C, rng):
         return [P(K=2, np=M // 2, hcv=3, wcv=4, shift=4),
                 P(K=2, np=M // 2, hcv=4, wcv=4, pool=1, ceil=0, shift=3),
                 P(K=1, np=24, hcv=3, wcv=3, shift=2)]
+    if name == "pool_ecc":
+        # pool-state cases of tb_pre_pool.svh: every pool pass has row pairs in stripe 0 and
+        # WCV >= 2; G = 1, 2 (both modes) and 2C (INT8, K = 1); a pass without POOL last
+        return [P(K=1, np=16, hcv=4, wcv=4, pool=1, ceil=0, shift=2),
+                P(K=1, np=24, hcv=4, wcv=5, pool=1, ceil=1, shift=3),
+                P(K=kmax, np=16, hcv=3, wcv=4, pool=1, ceil=1, shift=1, relu=1),
+                P(K=1, np=2 * M, hcv=4, wcv=4, pool=1, ceil=0, shift=2, int8=1),
+                P(K=2, np=24, hcv=2, wcv=3, pool=1, ceil=1, shift=4, int8=1),
+                P(K=1, np=24, hcv=3, wcv=3, shift=2)]
+    if name == "pool_fwd":
+        # back-to-back units of one pool-state group (the PRE page, Pool state: forwarding
+        # of the states written one and two cycles before): every slice hands at once and
+        # at full rate, G = 1, 2, 3 and 2C (INT8), row pairs and odd bottoms, a flush under
+        # traffic followed by a pool pass with the same groups
+        return [P(K=1, np=16, hcv=6, wcv=9, pool=1, ceil=1, shift=2, hand=100, ready=100),
+                P(K=1, np=32, hcv=5, wcv=8, pool=1, ceil=1, shift=3, hand=100, ready=100,
+                  kind="neg", density=0.8),
+                P(K=1, np=min(48, M), hcv=4, wcv=7, pool=1, ceil=0, shift=1, hand=100,
+                  ready=100),
+                P(K=kmax, np=16, hcv=7, wcv=6, pool=1, ceil=1, hand=100, ready=100,
+                  kind="dense"),
+                P(K=1, np=24, hcv=6, wcv=6, pool=1, ceil=0, hand=100, ready=60, abort="flush",
+                  abort_at=5),
+                P(K=1, np=24, hcv=6, wcv=6, pool=1, ceil=0, shift=2, hand=100, ready=100),
+                P(K=1, np=2 * M, hcv=5, wcv=5, pool=1, ceil=1, shift=2, hand=100, ready=100,
+                  int8=1),
+                P(K=2, np=32, hcv=4, wcv=6, pool=1, ceil=0, shift=3, hand=100, ready=100,
+                  int8=1, kind="neg", density=0.9),
+                P(K=1, np=17, hcv=3, wcv=3, pool=1, ceil=1, hand=100, ready=100, int8=1)]
     if name == "rand":
         return [rand_pass(rng, C, M) for _ in range(6)]
     if name == "rand_abort":

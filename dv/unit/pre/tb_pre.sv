@@ -390,7 +390,7 @@ module tb_pre;
     @(negedge clk) rst_n = 1'b1;
     repeat (3) @(negedge clk);
     if (!pre_idle) err("pre_idle low after reset");
-    if (ecc_scn == "mbist") mbist_idle_rw();
+    if (ecc_scn == "mbist" || ecc_scn == "mbist_inj") mbist_idle_rw();
 
     pidx = 0;
     for (int p = 0; p < npass; p++) begin

@@ -11,11 +11,16 @@
 //                 whose lanes (slices qK..qK+K-1) hold a corrupted slice,
 //                 one event of the class with address {slice of the
 //                 lowest such lane, 0, RAM 4r (quarter 0), word 0}, each
-//                 between 4 cycles after the column's first unit and 3
-//                 cycles after its credit_ret; no other event. cb_ce runs
+//                 between 5 cycles after the column's first unit and 4
+//                 cycles after its credit_ret (read command in s1, decode
+//                 in s3, event 2 cycles after the decode); no other event. cb_ce runs
 //                 on the row-pair pass (R = 2) and its words must be exact
 //                 (corrected); cb_ue on the single-row pass, whose words
 //                 are not compared.
+//   cb_two        cb_ce with every active slice handing column 0 of the
+//                 row-pair pass in the same first cycle: the one write
+//                 cycle of the request (ONCE) corrupts the words of all of
+//                 them, none after (one inj_ecc_done); events as cb_ce.
 //   ck_ce, ck_ue  single-row pass after reset: the slices hand only column
 //                 0; after its credit_ret inj_ecc is raised, so the next
 //                 write is the chunk of column 0's first unit at chunk
@@ -26,15 +31,20 @@
 //                 its write cycle + 3 at the earliest).
 //   mbist         idle after reset: one random raw word into a random word
 //                 of every RAM (column buffers of each slice: row, quarter;
-//                 chunk FIFO halves; bias banks) by its identifier and
+//                 chunk FIFO halves; bias banks; pool-state halves) by its
+//                 identifier and
 //                 field, then read back one cycle after each read (data
 //                 zero-extended to 144 bits, zero in the other cycles), the
 //                 same read with an address bit above the fields, and the
-//                 identifiers without a RAM read zero; after the first pass
+//                 identifiers without a RAM (C..7, and 11, the first after
+//                 the pool state) read zero; after the first pass
 //                 the column buffers of the last four columns read as the
 //                 SEC-DED codewords (secded_ref.svh) of the handed data and
 //                 the bias banks as {even parity, value} of the entries
 //                 written.
+//   mbist_inj     mbist with inj_ecc non-zero (01, 10 or 11) during the
+//                 MBIST writes: they are never corrupted (the words read
+//                 back exact) and raise no inj_ecc_done.
 // INT8 passes (the PRE page, section INT8 mode, Storage and test): a hand-off
 // writes 16 words per slice (both sets); unit (g, r) reads RAMs (0, r, 2h),
 // (0, r, 2h+1), (1, r, 2h), (1, r, 2h+1) of its lanes (h = g & 1, slice group
@@ -47,7 +57,8 @@
 //                 Expected: one PRE_CE, address 0x010 (slice 0, RAM 4r + k =
 //                 0, word 0 + 16 for set 1: the unit (g 0, r 0) finds it in
 //                 decoder order after the clean set-0 words), words exact.
-// Every pass without an injection must raise no ECC event.
+// Every pass without an injection must raise no ECC event. The pool-state
+// scenarios (pool_*) are in tb_pre_pool.svh.
 // --------------------------------------------------------------------------
 `include "secded_ref.svh"
 
@@ -58,13 +69,15 @@ function automatic string ecc_plusarg();
 endfunction
 
 string ecc_scn = ecc_plusarg();
-int ecc_pass = (ecc_scn == "cb_ce") ? 1 : 0;  // the pass that gets the injection
+int ecc_pass = (ecc_scn == "cb_ce" || ecc_scn == "cb_two") ? 1 : 0;  // the pass injected
 localparam int MB_PRE = LSN_MB_ID_PRE;
 localparam int CBW = 137;  // column-buffer and chunk half-0 raw word
 localparam int CK1W = 144;  // chunk half-1 raw word
 localparam int BIW = 33;  // bias word
+localparam int POOL_DEPTH = 32;  // pool-state words per half (the PRE page, Pool state)
 
 int n_ecc_done = 0;
+bit inj_hold = 1'b0;  // the request is held over several write cycles (no ONCE)
 int inj_cyc = -1;
 logic [C-1:0] inj_slices = '0;
 int t_cr0 = -1;  // the pass's first credit_ret (column 0)
@@ -78,7 +91,7 @@ always @(posedge clk) begin
       n_ecc_done++;
       inj_cyc = cyc;
       inj_slices = hand_valid & cur_act;
-      inj_ecc <= 2'b00;  // ONCE: the request is dropped after its first write
+      if (!inj_hold) inj_ecc <= 2'b00;  // ONCE: the request is dropped after its first write
     end
     if (ecc_ce_ev) begin
       ce_q.push_back(longint'(ecc_ce_addr));
@@ -93,7 +106,7 @@ always @(posedge clk) begin
 end
 
 function automatic bit scn_cb();
-  return ecc_scn == "cb_ce" || ecc_scn == "cb_ue";
+  return ecc_scn == "cb_ce" || ecc_scn == "cb_ue" || ecc_scn == "cb_two";
 endfunction
 
 function automatic bit scn_ck();
@@ -121,9 +134,13 @@ task automatic ecc_before_hand(input int p);
   ue_t.delete();
   n_done0 = n_ecc_done;
   inj_slices = '0;
+  pool_before_hand(p);
   if (p != ecc_pass) return;
   if (scn_cb()) begin
-    inj_ecc = (ecc_scn == "cb_ce") ? 2'b01 : ue_req();
+    inj_ecc = (ecc_scn == "cb_ue") ? ue_req() : 2'b01;
+    // cb_two: every active slice hands column 0 in the first cycle, so the one
+    // write cycle of the request holds the hand-offs of all of them
+    if (ecc_scn == "cb_two") cur_hand_pct = 100;
     skip_words = scn_ue();
     $display("%s: pass %0d: inj_ecc %b before the first hand-off", name, p, inj_ecc);
   end
@@ -158,6 +175,7 @@ endtask
 
 task automatic ecc_during_pass(input int p);
   int n;
+  pool_during_pass(p);
   if (p == ecc_pass && ecc_scn == "cb_set1") ecc_set1_flip(p);
   if (p != ecc_pass || !scn_ck()) return;
   n = 0;
@@ -205,6 +223,10 @@ task automatic ecc_after_pass(input int p);
   longint exp[$];
   int tq[$];
   int k, q_n, r_n, i8;
+  if (ps_applies(p)) begin
+    pool_after_pass(p);
+    return;
+  end
   if (p == ecc_pass && ecc_scn == "cb_set1") begin
     exp.push_back(40'h010);
     cmp_events("PRE_CE", ce_q, exp);
@@ -213,12 +235,12 @@ task automatic ecc_after_pass(input int p);
              ue_q.size());
     return;
   end
-  if (p != ecc_pass || !(scn_cb() || scn_ck())) begin
+  if (p != ecc_pass || !(scn_cb() || scn_ck()) || scn_pool()) begin
     if (ce_q.size() != 0 || ue_q.size() != 0)
       err($sformatf(
           "%0d PRE_CE and %0d PRE_UE events in a pass without injection", ce_q.size(), ue_q.size()
           ));
-    if (ecc_scn == "mbist" && p == 0) mbist_after_pass();
+    if ((ecc_scn == "mbist" || ecc_scn == "mbist_inj") && p == 0) mbist_after_pass();
     return;
   end
   hand_limit = 1 << 30;
@@ -231,6 +253,9 @@ task automatic ecc_after_pass(input int p);
   tq  = scn_ue() ? ue_t : ce_t;
   if (scn_cb()) begin
     if (inj_slices == '0) err("cb injection: inj_ecc_done in a cycle without hand-off");
+    if (ecc_scn == "cb_two" && inj_slices != cur_act)
+      err($sformatf("cb_two: slices %b handed in the write cycle, expected all active (%b)",
+                    inj_slices, cur_act));
     for (int q = 0; q < q_n; q++)
     for (int r = 0; r < r_n; r++) begin
       int sf = -1;
@@ -243,14 +268,14 @@ task automatic ecc_after_pass(input int p);
              k, q_n, r_n, exp.size());
     foreach (tq[i]) begin
       int t = tq[i];
-      if (t < t_cr0 - q_n * r_n + 4 || t > t_cr0 + 3)
+      if (t < t_cr0 - q_n * r_n + 5 || t > t_cr0 + 4)
         err($sformatf(
             "event in cycle %0d, column 0 freed in %0d (%0d units): window %0d..%0d",
             t,
             t_cr0,
             q_n * r_n,
-            t_cr0 - q_n * r_n + 4,
-            t_cr0 + 3
+            t_cr0 - q_n * r_n + 5,
+            t_cr0 + 4
             ));
     end
   end else begin
@@ -274,7 +299,8 @@ task automatic ecc_after_pass(input int p);
 endtask
 
 task automatic ecc_final();
-  if (ecc_scn != "" && ecc_scn != "mbist" && ecc_scn != "cb_set1" && !scn_cb() && !scn_ck())
+  if (ecc_scn != "" && ecc_scn != "mbist" && ecc_scn != "mbist_inj" && ecc_scn != "cb_set1" &&
+      !scn_cb() && !scn_ck() && !scn_pool())
     err($sformatf("unknown +ecc=%s", ecc_scn));
   if (inj_ecc != 2'b00) err("inj_ecc still set at the end");
 endtask
@@ -319,6 +345,7 @@ typedef struct {
 task automatic mbist_idle_rw();
   mb_t q[$];
   logic [143:0] v;
+  int n0;
   for (int s = 0; s < C; s++)
     for (int t = 0; t < 2; t++)
       for (int r = 0; r < 2; r++)
@@ -327,17 +354,27 @@ task automatic mbist_idle_rw();
   for (int h = 0; h < 2; h++)
     q.push_back('{MB_PRE + 8, (h << 5) | $urandom_range(0, 31), h ? CK1W : CBW, '0});
   for (int b = 0; b < 16; b++) q.push_back('{MB_PRE + 9, (b << 7) | $urandom_range(0, 127), BIW, '0});
+  for (int h = 0; h < 2; h++)
+    q.push_back('{MB_PRE + 10, (h << 5) | $urandom_range(0, POOL_DEPTH - 1), CBW, '0});
+  // mbist_inj: an injection request stands during the MBIST writes, which are
+  // never corrupted and are no write cycle of inj_ecc_done
+  if (ecc_scn == "mbist_inj") inj_ecc = 2'($urandom_range(1, 3));
+  n0 = n_ecc_done;
   foreach (q[i]) begin
     logic [143:0] d = {$urandom, $urandom, $urandom, $urandom, $urandom};
     q[i].d = d & ((144'h1 << q[i].w) - 1);
     mb_write(q[i].id, q[i].a, q[i].d);
   end
+  if (n_ecc_done != n0)
+    err($sformatf("%0d inj_ecc_done during MBIST writes with inj_ecc %b", n_ecc_done - n0, inj_ecc));
+  inj_ecc = 2'b00;
   foreach (q[i]) begin
     mb_read(q[i].id, q[i].a, v);
     if (v !== q[i].d)
       err($sformatf("MBIST id %02h addr %04h: read %h, wrote %h", q[i].id, q[i].a, v, q[i].d));
     // an address bit above the fields is ignored
-    mb_read(q[i].id, q[i].a | 16'h8000 | ((q[i].id == MB_PRE + 8) ? 16'h0040 : 16'h0000), v);
+    mb_read(q[i].id, q[i].a | 16'h8000 | ((q[i].id >= MB_PRE + 8 && q[i].id != MB_PRE + 9) ?
+                                          16'h0040 : 16'h0000), v);
     if (v !== q[i].d)
       err($sformatf(
           "MBIST id %02h addr %04h with bit 15 set: read %h, wrote %h", q[i].id, q[i].a, v, q[i].d
@@ -348,8 +385,8 @@ task automatic mbist_idle_rw();
     mb_read(id, $urandom_range(0, 255), v);
     if (v !== '0) err($sformatf("MBIST id %02h (no RAM) read %h", id, v));
   end
-  mb_read(MB_PRE + 10, 0, v);
-  if (v !== '0) err($sformatf("MBIST id %02h (not PRE's) read %h", MB_PRE + 10, v));
+  mb_read(MB_PRE + 11, 0, v);
+  if (v !== '0) err($sformatf("MBIST id %02h (not PRE's) read %h", MB_PRE + 11, v));
   $display("%s: MBIST: %0d RAMs written and read back, unused identifiers read zero", name,
            q.size());
 endtask
@@ -407,3 +444,5 @@ task automatic mbist_after_pass();
   $display("%s: MBIST after pass 0: %0d words of the column buffers and the bias file checked",
            name, nchk);
 endtask
+
+`include "tb_pre_pool.svh"
