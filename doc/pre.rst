@@ -842,3 +842,23 @@ passed (996 output bits) on a merge of this branch with the kernel path's
 and the slice side's branches before they were integrated. Not run on this
 commit by this unit: the INT8 top-level tests and the INT8 figures of
 top_perf_i8 (they need the INT8 input side), synthesis, ``make elab``.
+
+What has been run on the partitioned PRE (the partitions page's PRE side,
+the pool state in RAMs), on commit cef1629 of its branch: Verilator
+``--lint-only -Wall`` and slang on ``lsn_pre``, the five PRE-side wrappers
+and ``lsn_npu`` in both configurations (clean); the boundary check
+(``syn/bnd_check.tcl``, driver-monitor) of ``lsn_part_kload`` (1,203 output
+bits checked, 144 exempt), ``lsn_part_pcol`` (520, 144 exempt),
+``lsn_part_pred`` (454) and ``lsn_part_penc`` (139): PASS. PRE unit tests
+``-k '^(tb_pre|pre_)'`` (111 tests, both configurations): 99 passed, among
+them ``pre_rate@fc``, ``pre_i8_rate@fc``, ``pre_i8_rate256@fc``, the pooling,
+flush, reset and random cases; 12 failed, each on an expectation that this
+page changed: the column-buffer event window of ``pre_ecc_cb_ce``,
+``pre_ecc_cb_ue``, ``pre_i8_ecc_cb_ce`` and ``pre_i8_ecc_cb_ue`` (the event
+comes one cycle later after the column is freed: the decode is in s3) and
+the MBIST identifier ``LSN_MB_ID_PRE + 10``, which ``pre_mbist`` and
+``pre_i8_mbist`` expect to read zero and which is now the pool state
+(both configurations each). Top level, driver-monitor: top_3x3_directed,
+top_mbist, top_err_pre_ce, top_err_pre_ue, top_err_bias_par and
+top_inj_once_par passed. Not run: synthesis and layout of the new
+partitions (their sizes on the partitions page are estimates).
