@@ -113,6 +113,22 @@ pooling on odd sizes, floor and ceil              pre_pool_floor, pre_pool_ceil,
 PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       runs
 injection, addresses; MBIST of every              _ck_ue, pre_mbist (fc, dm)
 PRE RAM, stored codewords
+PRE pool-state RAMs: single and double errors     pre_pool_mb_ce, _mb_ue, _inj_ce,     runs
+(MBIST), held and ONCE injection into pool-state  _inj_ue, _once_ce, _once_ue,
+writes, no event for a forwarded read, addresses  pre_i8_pool_mb_ue_range (fails:
+0x140 + 32h + g, the event window; MBIST of both  the checker's INT8 range property
+halves, stored codewords                          meets uncorrected pool data),
+                                                  pre_mbist (fc, dm)
+PRE pool-state forwarding: units of one group     pre_pool_fwd (fc, dm)                runs
+one and two cycles apart at full hand-off rate,
+G = 1, 2, 3 and 2C (INT8), flush under traffic
+PRE ONCE injection into the hand-offs of every    pre_ecc_cb_two, pre_mbist_inj        runs
+slice in one cycle; MBIST writes under an         (fc, dm)
+injection request are not corrupted
+PRE ONCE injection across the PRE-side            pre_side_once (fc, dm; bench of      runs
+partitions: one write cycle (hand-offs of two     lsn_part_preside, tb_pre_side)
+slices), none after; without ONCE every write
+cycle
 cluster reduction when Nout < M                   pre_k2/k4/k8, ctrl_cluster           runs
 kernel load, placement, kernel CRC                kmem_loader*, kmem_kbank             runs
 tap iteration, hand-off, credits, lockstep        ctrl_*, mac_*                        runs
@@ -434,6 +450,36 @@ PRE_UE through ``lsn_npu`` (a K = 2 layer whose lane 1 hands off first:
 address 0x200) with the checks of the other top-level error tests;
 ``top_mbist`` also reads the descriptor slots, the head-buffer RAM and
 PRE's RAMs.
+
+PRE pool state (``dv/unit/pre/tb_pre_pool.svh``, case ``pool_ecc``: pool
+passes with row pairs in stripe 0, G = 1, 2 and 2C in INT8). In each pass the
+slices hand column 0 only, whose units all write the state. ``pre_pool_mb_ce``
+and ``_mb_ue`` read both halves of every group by MBIST (each a clean
+codeword), invert one or two random bits of one word and let column 1 read it
+(no forwarding after the gap): one event at ``0x140 + 32h + g`` inside the
+window of column 1's units (decode in s7+LV, event two cycles later).
+``pre_pool_inj_ce``/``_ue`` hold ``inj_ecc`` over column 0's G*R pool-state
+writes (G <= 2): ``inj_ecc_done`` in exactly those cycles, the words stored
+with code bit 0 (or bits 0 and 1) inverted, no event for the reads of column
+0's second row (forwarded), G events from column 1. ``pre_pool_once_ce``/``_ue``
+drop the request after its first write: the corrupted word is read only
+forwarded and written again, so the pass has no event and exact words in both
+classes. ``pre_i8_pool_mb_ue_range`` makes two pixels of an INT8 pool word
+16384 or more; the uncorrected state reaches a chunk, where the bound
+checker's INT8 range property fires. ``pre_pool_fwd`` runs pooled passes at
+full hand-off rate (expected words from ``pre_model.py``, cross-checked with
+``dv/model/pre_ref.py``). The unit order within a column (g or r outer) is
+not relied on: forwarding is asserted only where G <= 2 makes it hold for
+either order.
+``pre_side_once`` (``dv/unit/pre/tb_pre_side.sv``) runs ``lsn_part_preside``
+with the kernel path idle on a K = 2 pooled layer whose two slices hand every
+column in the same cycle: with ``inj_once`` and a request held over the pass,
+one ``inj_done_pre``, the two events of column 0's units (lowest lane: slice
+0) and, by MBIST, column 0's words of both slices corrupted and every later
+buffer clean (single and double request, the second after the request was
+seen low); without ``inj_once`` all 12 write cycles (4 hand-off cycles, 8
+pool-state or chunk writes) are corrupted. Output words and bias parity are
+not checked there (no kernel pass, no bias write).
 
 IDP. The IDP page adds no RAM (IDP_CE, IDP_UE, LSN_INJ_IDP and
 LSN_MB_ID_IDP stay unused), so there is no IDP error test.

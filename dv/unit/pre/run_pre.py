@@ -4,6 +4,9 @@
 Called by dv/run_tests.py (test type 'python'):
     run_pre.py --config fc|dm --build <folder> --case <name> [--seed N] [--ecc <scenario>]
 
+The case "side" builds and runs tb_pre_side.sv instead (lsn_part_preside, its
+ONCE injection across the PRE-side partitions; no case files).
+
 The case files (gen_pre.py) go to <build>/case. The bench (rtl/pre/pre.f, the
 bound checkers, tb_pre.sv) is built by dv/lib/vbuild.py with the runner's
 Verilator command, once per configuration in <build>/../_bin, locked against
@@ -23,6 +26,9 @@ import vbuild  # noqa: E402
 
 BENCH = ["rtl/pre/pre.f", "dv/sva/lsn_sync_fifo_chk.sv", "dv/sva/lsn_pre_chk.sv",
          "dv/unit/pre/tb_pre.sv"]
+BENCH_SIDE = ["rtl/pre/pre.f", "rtl/kmem/kmem.f", "rtl/top/lsn_bnd_clr.v", "rtl/top/lsn_bnd_inj.v",
+              "rtl/top/lsn_part_kload.v", "rtl/top/lsn_part_pcol.v", "rtl/top/lsn_part_pred.v",
+              "rtl/top/lsn_part_penc.v", "rtl/top/lsn_part_preside.v", "dv/unit/pre/tb_pre_side.sv"]
 
 
 def main():
@@ -37,6 +43,12 @@ def main():
     name = f"pre_{a.case}_s{a.seed}_{a.config}"
     if a.ecc:
         name = f"pre_{a.case}_{a.ecc}_{a.config}"
+    if a.case == "side":
+        ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre_side", BENCH_SIDE,
+                                  [f"+name={name}"],
+                                  vargs=["-Idv/unit/pre", "-Idv/unit/common"], seed=a.seed,
+                                  timeout=a.timeout)
+        return 0 if ok else 1
     case_dir = os.path.join(os.path.abspath(a.build), "case")
     gen = [sys.executable, os.path.join(HERE, "gen_pre.py"), "--case", a.case,
            "--config", a.config, "--out", case_dir, "--seed", str(a.seed)]

@@ -107,16 +107,22 @@ endtask
 
 // SEC-DED codeword of the page's layout read by MBIST: the XOR pattern that
 // makes it clean must be flip
-task automatic ps_check_word(input int g, input int h, input logic [143:0] flip,
-                             input string what);
+task automatic ps_check_word(input int g, input int h, input logic [143:0] flip, input string what);
   logic [143:0] v;
   logic [255:0] d, cw;
   mb_read(MB_PRE + 10, (h << 5) | g, v);
   d  = {128'b0, v[127:0] ^ flip[127:0]};
   cw = secded_ref_encode(d, 128);
   if ({v[143:137], v[136:0] ^ flip[136:0]} !== {7'b0, cw[136:0]})
-    err($sformatf("%s: pool state group %0d half %0d: MBIST word %h is not a clean codeword %s %h",
-                  what, g, h, v, "after the XOR with", flip));
+    err($sformatf(
+        "%s: pool state group %0d half %0d: MBIST word %h is not a clean codeword %s %h",
+        what,
+        g,
+        h,
+        v,
+        "after the XOR with",
+        flip
+        ));
 endtask
 
 task automatic ps_wait(input string what, input int lim, ref int n);
@@ -127,7 +133,7 @@ endtask
 task automatic pool_during_pass(input int p);
   int n, gsel, hsel, b0, b1, nexp;
   logic [143:0] v;
-  logic [1:0] req;
+  logic [  1:0] req;
   if (!ps_applies(p)) return;
   nexp = ps_g(p) * 2;  // column 0's pool-state writes: G units, rows 0 and 1
   if (scn_pool_inj()) begin
@@ -148,11 +154,15 @@ task automatic pool_during_pass(input int p);
              inj_hold ? "held" : "ONCE");
     n = 0;
     while (n_ecc_done - n_done0 < (inj_hold ? nexp : 1) && n <= 2000)
-      ps_wait("the pool-state writes of column 0", 2000, n);
+    ps_wait("the pool-state writes of column 0", 2000, n);
     repeat (PS_GAP) @(negedge clk);
     if (n_ecc_done - n_done0 != (inj_hold ? nexp : 1))
-      err($sformatf("%0d inj_ecc_done cycles, expected %0d (%s)", n_ecc_done - n_done0,
-                    inj_hold ? nexp : 1, inj_hold ? "column 0's pool-state writes" : "ONCE"));
+      err($sformatf(
+          "%0d inj_ecc_done cycles, expected %0d (%s)",
+          n_ecc_done - n_done0,
+          inj_hold ? nexp : 1,
+          inj_hold ? "column 0's pool-state writes" : "ONCE"
+          ));
     if (ps_done_hand != 0) err($sformatf("%0d inj_ecc_done cycles with a hand-off", ps_done_hand));
     inj_ecc  = 2'b00;
     inj_hold = 1'b0;
@@ -161,12 +171,12 @@ task automatic pool_during_pass(input int p);
   while (t_cr0 < 0) ps_wait("column 0's credit_ret", 20000, n);
   repeat (PS_GAP) @(negedge clk);
   for (int g = 0; g < ps_g(p); g++)
-  for (int h = 0; h < 2; h++) begin
-    logic [143:0] f;
-    f = '0;
-    if (scn_pool_inj() && !scn_pool_once()) f = scn_pool_ue() ? 144'h3 : 144'h1;
-    ps_check_word(g, h, f, "after column 0");
-  end
+    for (int h = 0; h < 2; h++) begin
+      logic [143:0] f;
+      f = '0;
+      if (scn_pool_inj() && !scn_pool_once()) f = scn_pool_ue() ? 144'h3 : 144'h1;
+      ps_check_word(g, h, f, "after column 0");
+    end
   if (ecc_scn == "pool_mb_ce" || ecc_scn == "pool_mb_ue" || ecc_scn == "pool_mb_ue8") begin
     gsel = $urandom_range(0, ps_g(p) - 1);
     hsel = $urandom_range(0, 1);
@@ -206,7 +216,7 @@ function automatic int ps_bit8(input int i);
 endfunction
 
 task automatic pool_after_pass(input int p);
-  int tq[$];
+  int tq [$];
   int gr;
   if (!ps_applies(p)) return;
   hand_limit = 1 << 30;
@@ -223,8 +233,13 @@ task automatic pool_after_pass(input int p);
   if (ps_t_cr1 < 0 && tq.size() != 0) err("events, but no credit_ret of column 1");
   foreach (tq[i])
     if (tq[i] < ps_t_cr1 - gr + LV + 9 || tq[i] > ps_t_cr1 + LV + 8)
-      err($sformatf("pool-state event in cycle %0d: column 1 freed in %0d, window %0d..%0d",
-                    tq[i], ps_t_cr1, ps_t_cr1 - gr + LV + 9, ps_t_cr1 + LV + 8));
+      err($sformatf(
+          "pool-state event in cycle %0d: column 1 freed in %0d, window %0d..%0d",
+          tq[i],
+          ps_t_cr1,
+          ps_t_cr1 - gr + LV + 9,
+          ps_t_cr1 + LV + 8
+          ));
   $display("%s: pass %0d: G=%0d, %0d PRE_CE, %0d PRE_UE events checked (%0d expected)", name, p,
            ps_g(p), ce_q.size(), ue_q.size(), ps_exp_addr.size());
   skip_words = 1'b0;
