@@ -601,7 +601,8 @@ def case_passes(name, C, rng):
         # back-to-back units of one pool-state group (the PRE page, Pool state: forwarding
         # of the states written one and two cycles before): every slice hands at once and
         # at full rate, G = 1, 2, 3 and 2C (INT8), row pairs and odd bottoms, a flush under
-        # traffic followed by a pool pass with the same groups
+        # traffic followed by a pool pass with the same groups; two passes with G = 1 and
+        # random hand-off gaps (units of one group two and more cycles apart across columns)
         return [P(K=1, np=16, hcv=6, wcv=9, pool=1, ceil=1, shift=2, hand=100, ready=100),
                 P(K=1, np=32, hcv=5, wcv=8, pool=1, ceil=1, shift=3, hand=100, ready=100,
                   kind="neg", density=0.8),
@@ -616,7 +617,10 @@ def case_passes(name, C, rng):
                   int8=1),
                 P(K=2, np=32, hcv=4, wcv=6, pool=1, ceil=0, shift=3, hand=100, ready=100,
                   int8=1, kind="neg", density=0.9),
-                P(K=1, np=17, hcv=3, wcv=3, pool=1, ceil=1, hand=100, ready=100, int8=1)]
+                P(K=1, np=17, hcv=3, wcv=3, pool=1, ceil=1, hand=100, ready=100, int8=1),
+                # G = 1 with hand-off gaps: the next column one or more cycles late
+                P(K=1, np=16, hcv=4, wcv=10, pool=1, ceil=0, shift=2, hand=30, ready=100),
+                P(K=2, np=16, hcv=5, wcv=8, pool=1, ceil=1, shift=1, hand=40, ready=100)]
     if name == "rand":
         return [rand_pass(rng, C, M) for _ in range(6)]
     if name == "rand_abort":

@@ -135,6 +135,7 @@ task automatic ecc_before_hand(input int p);
   n_done0 = n_ecc_done;
   inj_slices = '0;
   pool_before_hand(p);
+  fwd_before_hand();
   if (p != ecc_pass) return;
   if (scn_cb()) begin
     inj_ecc = (ecc_scn == "cb_ue") ? ue_req() : 2'b01;
@@ -223,6 +224,7 @@ task automatic ecc_after_pass(input int p);
   longint exp[$];
   int tq[$];
   int k, q_n, r_n, i8;
+  fwd_after_pass(p);
   if (ps_applies(p)) begin
     pool_after_pass(p);
     return;
@@ -299,8 +301,9 @@ task automatic ecc_after_pass(input int p);
 endtask
 
 task automatic ecc_final();
+  fwd_final();
   if (ecc_scn != "" && ecc_scn != "mbist" && ecc_scn != "mbist_inj" && ecc_scn != "cb_set1" &&
-      !scn_cb() && !scn_ck() && !scn_pool())
+      ecc_scn != "fwd_cover" && !scn_cb() && !scn_ck() && !scn_pool())
     err($sformatf("unknown +ecc=%s", ecc_scn));
   if (inj_ecc != 2'b00) err("inj_ecc still set at the end");
 endtask

@@ -244,3 +244,53 @@ task automatic pool_after_pass(input int p);
            ps_g(p), ce_q.size(), ue_q.size(), ps_exp_addr.size());
   skip_words = 1'b0;
 endtask
+
+// --------------------------------------------------------------------------
+// fwd_cover (case pool_fwd): the forwarding distances the stimulus reached.
+// A column's units are issued in the GR cycles before its credit_ret, so in a
+// pooled pass with G = 1 the first unit (0, 0) of an odd column x reads the
+// state that the last unit of column x-1 wrote d = (its first issue) - (the
+// last issue of column x-1) cycles before; d = 1 and 2 are the forwarded
+// reads of the PRE page (Pool state), d >= 3 reads the RAM. Units (0, 1) read
+// at d = 1 in every row-pair column. Required over the case: at least one
+// read at d = 1 and one at d = 2 across columns.
+// --------------------------------------------------------------------------
+int fw_tcr[$];
+int fw_d  [4];
+always @(posedge clk) if (rst_n && credit_ret != '0) fw_tcr.push_back(cyc);
+
+task automatic fwd_before_hand();
+  fw_tcr.delete();
+endtask
+
+task automatic fwd_after_pass(input int p);
+  int hcv, wcv, ho, wo, n, r_y, r_p;
+  if (ecc_scn != "fwd_cover" || pv[p][4] == 0 || ps_g(p) != 1) return;
+  hcv = pv[p][6];
+  wcv = pv[p][7];
+  ho  = pv[p][8];
+  wo  = pv[p][9];
+  if (fw_tcr.size() != cur_ncols) begin
+    err($sformatf("fwd_cover: %0d credit_ret cycles for %0d columns", fw_tcr.size(), cur_ncols));
+    return;
+  end
+  for (int y = 0; y < ho; y++) begin
+    r_y = (2 * y + 1 < hcv) ? 2 : 1;
+    for (int x = 1; x < wcv && x < 2 * wo; x += 2) begin
+      int d;
+      n = y * wcv + x;
+      d = (fw_tcr[n] - r_y) - (fw_tcr[n-1] - 1);
+      fw_d[(d>=3)?3 : (d<0?0 : d)]++;
+    end
+  end
+  $display("%s: pass %0d: cross-column forwarding distances so far: d=1 %0d, d=2 %0d, d>=3 %0d",
+           name, p, fw_d[1], fw_d[2], fw_d[3]);
+endtask
+
+task automatic fwd_final();
+  if (ecc_scn != "fwd_cover") return;
+  if (fw_d[0] != 0) err($sformatf("fwd_cover: %0d overlapping columns", fw_d[0]));
+  if (fw_d[1] == 0 || fw_d[2] == 0)
+    err($sformatf("fwd_cover: forwarding distances d=1 %0d, d=2 %0d: both needed", fw_d[1], fw_d[2]
+        ));
+endtask
