@@ -467,8 +467,13 @@ forwarded and written again, so the pass has no event and exact words in both
 classes. ``pre_i8_pool_mb_ue_range`` makes two pixels of an INT8 pool word
 16384 or more; the uncorrected state reaches a chunk, where the bound
 checker's INT8 range property fires. ``pre_pool_fwd`` runs pooled passes at
-full hand-off rate (expected words from ``pre_model.py``, cross-checked with
-``dv/model/pre_ref.py``). The unit order within a column (g or r outer) is
+full hand-off rate and two G = 1 passes with random hand-off gaps (expected
+words from ``pre_model.py``, cross-checked with ``dv/model/pre_ref.py``); from
+the columns' ``credit_ret`` cycles (a column's units are issued in the GR
+cycles before it) it counts how far apart the last unit of an even column and
+the first of the next odd column were issued when G = 1, and needs at least
+one read of the state written one cycle and one written two cycles before
+(both forwarded). The unit order within a column (g or r outer) is
 not relied on: forwarding is asserted only where G <= 2 makes it hold for
 either order.
 ``pre_side_once`` (``dv/unit/pre/tb_pre_side.sv``) runs ``lsn_part_preside``
