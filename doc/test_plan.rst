@@ -122,6 +122,9 @@ halves, stored codewords                          meets uncorrected pool data),
 PRE pool-state forwarding: units of one group     pre_pool_fwd (fc, dm)                runs
 one and two cycles apart at full hand-off rate,
 G = 1, 2, 3 and 2C (INT8), flush under traffic
+PRE events of two classes of words in one cycle:  pre_ecc_order (fc, dm)               runs
+a column-buffer and a pool-state word decoded
+together give one event, the column buffer's
 PRE ONCE injection into the hand-offs of every    pre_ecc_cb_two, pre_mbist_inj        runs
 slice in one cycle; MBIST writes under an         (fc, dm)
 injection request are not corrupted
@@ -476,6 +479,14 @@ one read of the state written one cycle and one written two cycles before
 (both forwarded). The unit order within a column (g or r outer) is
 not relied on: forwarding is asserted only where G <= 2 makes it hold for
 either order.
+``pre_ecc_order`` inverts a bit of pool-state word 0 by MBIST after column 0,
+then has columns 1 to c handed one per cycle with ``inj_ecc`` in column c's
+hand-off cycle only, so that column 1's first unit (pool-state decode in
+s7+LV) and a unit of column c issued LV+4 cycles later (column-buffer decode
+in s3) decode in one cycle; the issue cycles are taken from the columns'
+``credit_ret`` and the test fails if they miss. Expected: one PRE_CE for that
+cycle, with the column buffer's address, no pool-state event. The chunk FIFO
+is not part of that case.
 ``pre_side_once`` (``dv/unit/pre/tb_pre_side.sv``) runs ``lsn_part_preside``
 with the kernel path idle on a K = 2 pooled layer whose two slices hand every
 column in the same cycle: with ``inj_once`` and a request held over the pass,

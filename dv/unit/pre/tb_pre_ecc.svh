@@ -136,6 +136,7 @@ task automatic ecc_before_hand(input int p);
   inj_slices = '0;
   pool_before_hand(p);
   fwd_before_hand();
+  ord_before_hand(p);
   if (p != ecc_pass) return;
   if (scn_cb()) begin
     inj_ecc = (ecc_scn == "cb_ue") ? ue_req() : 2'b01;
@@ -177,6 +178,7 @@ endtask
 task automatic ecc_during_pass(input int p);
   int n;
   pool_during_pass(p);
+  ord_during_pass(p);
   if (p == ecc_pass && ecc_scn == "cb_set1") ecc_set1_flip(p);
   if (p != ecc_pass || !scn_ck()) return;
   n = 0;
@@ -225,6 +227,10 @@ task automatic ecc_after_pass(input int p);
   int tq[$];
   int k, q_n, r_n, i8;
   fwd_after_pass(p);
+  if (ord_applies(p)) begin
+    ord_after_pass(p);
+    return;
+  end
   if (ps_applies(p)) begin
     pool_after_pass(p);
     return;
@@ -303,7 +309,7 @@ endtask
 task automatic ecc_final();
   fwd_final();
   if (ecc_scn != "" && ecc_scn != "mbist" && ecc_scn != "mbist_inj" && ecc_scn != "cb_set1" &&
-      ecc_scn != "fwd_cover" && !scn_cb() && !scn_ck() && !scn_pool())
+      ecc_scn != "fwd_cover" && ecc_scn != "ord_cb_ps" && !scn_cb() && !scn_ck() && !scn_pool())
     err($sformatf("unknown +ecc=%s", ecc_scn));
   if (inj_ecc != 2'b00) err("inj_ecc still set at the end");
 endtask
@@ -369,7 +375,8 @@ task automatic mbist_idle_rw();
     mb_write(q[i].id, q[i].a, q[i].d);
   end
   if (n_ecc_done != n0)
-    err($sformatf("%0d inj_ecc_done during MBIST writes with inj_ecc %b", n_ecc_done - n0, inj_ecc));
+    err($sformatf("%0d inj_ecc_done during MBIST writes with inj_ecc %b", n_ecc_done - n0,
+                  inj_ecc));
   inj_ecc = 2'b00;
   foreach (q[i]) begin
     mb_read(q[i].id, q[i].a, v);

@@ -294,3 +294,89 @@ task automatic fwd_final();
     err($sformatf("fwd_cover: forwarding distances d=1 %0d, d=2 %0d: both needed", fw_d[1], fw_d[2]
         ));
 endtask
+
+// --------------------------------------------------------------------------
+// ord_cb_ps (case pool_ecc, pass 0: K = 1, G = 1, row pairs): a column-buffer
+// word and a pool-state word, both with a single error, decoded in one cycle
+// (the PRE page, Error behaviour: one event per class, the address of the
+// first in the order column buffers, chunk FIFO, pool state). The slices hand
+// column 0 only; 20 cycles after its credit_ret MBIST inverts one bit of half
+// 0 of pool-state word 0; then columns 1 .. c (c = 1 + (LV+4)/2) are handed
+// one per cycle and inj_ecc = 01 is raised in the hand-off cycle of column c
+// only (its 8 words). Column 1's unit (0, 0), issued in t, reads the pool word
+// (decode t+LV+7); column c's unit (0, (LV+4) mod 2), issued in t+LV+4, reads
+// the corrupted row-1 word (decode t+LV+7): expected, with w = c mod 4, one
+// PRE_CE {0, RAM 0, word w} from column c's row-0 unit when that unit reads
+// row 0, and one PRE_CE {0, RAM 4, word w} in t+LV+9 for the merged cycle, no
+// pool-state event, no PRE_UE, words exact. The issue cycles come from the
+// columns' credit_ret; a stimulus that misses the common cycle fails.
+// --------------------------------------------------------------------------
+localparam int ORD_C = 1 + (LV + 4) / 2;
+localparam int ORD_U = (LV + 4) % 2;
+
+function automatic bit ord_applies(input int p);
+  return ecc_scn == "ord_cb_ps" && p == 0;
+endfunction
+
+task automatic ord_before_hand(input int p);
+  if (ord_applies(p)) hand_limit = 1;
+endtask
+
+task automatic ord_during_pass(input int p);
+  int n;
+  logic [143:0] v;
+  if (!ord_applies(p)) return;
+  n = 0;
+  while (t_cr0 < 0) ps_wait("column 0's credit_ret", 20000, n);
+  repeat (PS_GAP) @(negedge clk);
+  mb_read(MB_PRE + 10, 0, v);
+  n = $urandom_range(0, CBW - 1);
+  v[n] = ~v[n];
+  mb_write(MB_PRE + 10, 0, v);
+  $display("%s: pass %0d: pool state word 0 half 0: bit %0d inverted; columns 1..%0d next", name,
+           p, n, ORD_C);
+  cur_hand_pct = 100;
+  hand_limit = ORD_C + 1;
+  n = 0;
+  while (!(col_idx[0] == ORD_C + 1 && hand_valid[0])) ps_wait("column c's hand-off", 2000, n);
+  inj_ecc = 2'b01;  // this cycle's write: column c's hand-off only
+  @(negedge clk);
+  if (inj_ecc != 2'b00) err("ord_cb_ps: no inj_ecc_done in column c's hand-off cycle");
+  inj_ecc = 2'b00;
+  repeat (PS_GAP) @(negedge clk);
+  hand_limit = 1 << 30;
+endtask
+
+task automatic ord_after_pass(input int p);
+  longint exp[$];
+  int t_b, t_a, w, hit;
+  if (!ord_applies(p)) return;
+  hand_limit = 1 << 30;
+  if (fw_tcr.size() <= ORD_C) begin
+    err("ord_cb_ps: too few credit_ret cycles");
+    return;
+  end
+  t_b = fw_tcr[1] - 2;  // column 1's first unit (two units per column)
+  t_a = fw_tcr[ORD_C] - 2 + ORD_U;
+  if (t_a - t_b != LV + 4)
+    err($sformatf(
+        "ord_cb_ps: stimulus: column %0d's unit issued %0d cycles after column 1's, needs %0d",
+        ORD_C,
+        t_a - t_b,
+        LV + 4
+        ));
+  w = ORD_C % 4;
+  exp.push_back(longint'(w));
+  exp.push_back(longint'(32'h80 | w));
+  cmp_events("PRE_CE", ce_q, exp);
+  if (ue_q.size() != 0) err($sformatf("%0d PRE_UE events for single errors", ue_q.size()));
+  if (n_ecc_done != n_done0 + 1) err($sformatf("%0d inj_ecc_done", n_ecc_done - n_done0));
+  hit = 0;
+  foreach (ce_q[i]) if (ce_q[i] == (32'h80 | w) && ce_t[i] == t_a + 5) hit = 1;
+  if (!hit)
+    err($sformatf(
+        "ord_cb_ps: no PRE_CE %03h in cycle %0d (the merged decode cycle + 2)", 32'h80 | w, t_a + 5
+        ));
+  $display("%s: pass %0d: %0d PRE_CE events checked (merged cycle %0d)", name, p, ce_q.size(),
+           t_a + 5);
+endtask
