@@ -105,8 +105,8 @@ task automatic pool_before_hand(input int p);
   skip_words = scn_pool_ue() && !scn_pool_once();
 endtask
 
-// SEC-DED codeword of the page's layout read by MBIST: the XOR pattern that
-// makes it clean must be flip
+// pool-state word read by MBIST: the word XOR flip must be a clean SEC-DED
+// codeword of the page's layout {p, c[7:0], data}
 task automatic ps_check_word(input int g, input int h, input logic [143:0] flip, input string what);
   logic [143:0] v;
   logic [255:0] d, cw;
@@ -168,7 +168,7 @@ task automatic pool_during_pass(input int p);
     inj_hold = 1'b0;
   end
   n = 0;
-  while (t_cr0 < 0) ps_wait("column 0's credit_ret", 20000, n);
+  while (t_cr0 < 0 && n <= 20000) ps_wait("column 0's credit_ret", 20000, n);
   repeat (PS_GAP) @(negedge clk);
   for (int g = 0; g < ps_g(p); g++)
     for (int h = 0; h < 2; h++) begin
@@ -327,7 +327,7 @@ task automatic ord_during_pass(input int p);
   logic [143:0] v;
   if (!ord_applies(p)) return;
   n = 0;
-  while (t_cr0 < 0) ps_wait("column 0's credit_ret", 20000, n);
+  while (t_cr0 < 0 && n <= 20000) ps_wait("column 0's credit_ret", 20000, n);
   repeat (PS_GAP) @(negedge clk);
   mb_read(MB_PRE + 10, 0, v);
   n = $urandom_range(0, CBW - 1);
@@ -338,7 +338,8 @@ task automatic ord_during_pass(input int p);
   cur_hand_pct = 100;
   hand_limit = ORD_C + 1;
   n = 0;
-  while (!(col_idx[0] == ORD_C + 1 && hand_valid[0])) ps_wait("column c's hand-off", 2000, n);
+  while (!(col_idx[0] == ORD_C + 1 && hand_valid[0]) && n <= 2000)
+    ps_wait("column c's hand-off", 2000, n);
   inj_ecc = 2'b01;  // this cycle's write: column c's hand-off only
   @(negedge clk);
   if (inj_ecc != 2'b00) err("ord_cb_ps: no inj_ecc_done in column c's hand-off cycle");
