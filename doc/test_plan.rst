@@ -497,6 +497,17 @@ seen low); without ``inj_once`` all 12 write cycles (4 hand-off cycles, 8
 pool-state or chunk writes) are corrupted. Output words and bias parity are
 not checked there (no kernel pass, no bias write).
 
+Run on commit b839672 (the partitioned PRE of commit cef1629 with these
+tests), ``python3 dv/run_tests.py -k '^(tb_pre|pre_)'``, both configurations:
+135 tests, 133 passed, among them the 12 that the PRE page's cut had changed
+(``pre_ecc_cb_ce``, ``_cb_ue``, ``pre_i8_ecc_cb_ce``, ``_cb_ue``, ``pre_mbist``,
+``pre_i8_mbist``), every new pool-state, order and partition case, and
+``pre_rate@fc``, ``pre_i8_rate@fc``, ``pre_i8_rate256@fc`` at 8.000 words per
+cycle; ``pre_pool_fwd`` reached cross-column distances of one and two cycles
+(driver-monitor 38 and 4, front-camera 37 and 2). ``pre_i8_pool_mb_ue_range``
+failed in both configurations on the checker's INT8 range property
+(``a_int8_range``), as described above. Not run: the top-level tests.
+
 IDP. The IDP page adds no RAM (IDP_CE, IDP_UE, LSN_INJ_IDP and
 LSN_MB_ID_IDP stay unused), so there is no IDP error test.
 ``idp_rate_g4`` and ``idp_rate_g8`` run the front-camera 3x3 target
