@@ -10,18 +10,19 @@
 //   pool_mb_ce, pool_mb_ue  20 cycles after column 0's credit_ret (its last
 //       pool-state write is LV+8 cycles after its last unit), MBIST reads
 //       both halves of every group g < G (each a clean SEC-DED codeword
-//       {p, c[7:0], data}) and writes back half h of group g (random) with
-//       one random bit (ce) or two (ue) inverted; the slices go on. Column 1
-//       (odd: no unit starts a window) reads word g with its unit (g, 0) long
-//       after the write (no forwarding): one event of the class, address
-//       0x140 + 32h + g; no event of the other class; ce: words exact.
+//       {p, c[7:0], data}) and writes back, for every g, half 0, half 1 or
+//       both (random) with one random bit (ce) or two (ue) inverted in each;
+//       the slices go on. Column 1 (odd: no unit starts a window) reads word
+//       g with its unit (g, 0) long after the write (no forwarding): G events
+//       of the class, addresses 0x140 + 32h + g (h = 0 when both halves
+//       fail); no event of the other class; ce: words exact.
 //       In INT8 passes pool_mb_ue takes the two bits from bits 6:0 of the
 //       pixels and the check bits (the uncorrected pixels stay INT8 values).
-//   pool_mb_ue8  pool_mb_ue on the INT8 passes only, pixels 0 and 1 of the
-//       half made 16384 or more: the uncorrected state passes the max into
-//       the chunk (the PRE page, Error behaviour: data pass uncorrected).
-//       Expected as pool_mb_ue; the checker's INT8 range property on chunk
-//       pixels meets such a chunk.
+//   pool_mb_ue8  pool_mb_ue on the INT8 passes only, one random group and
+//       half, pixels 0 and 1 of the half made 16384 or more: the uncorrected
+//       state passes the max into the chunk (the PRE page, Error behaviour:
+//       data pass uncorrected). Expected: one PRE_UE as in pool_mb_ue; the
+//       checker's INT8 range property on chunk pixels meets such a chunk.
 //   pool_inj_ce, pool_inj_ue  inj_ecc (01, or 10/11) raised in the cycle after
 //       column 0's last hand-off and held (no ONCE) until column 0's G*R
 //       pool-state writes are done: inj_ecc_done high in exactly G*R cycles,
@@ -131,9 +132,8 @@ task automatic ps_wait(input string what, input int lim, ref int n);
 endtask
 
 task automatic pool_during_pass(input int p);
-  int n, gsel, hsel, b0, b1, nexp;
-  logic [143:0] v;
-  logic [  1:0] req;
+  int n, gsel, hsel, nexp;
+  logic [1:0] req;
   if (!ps_applies(p)) return;
   nexp = ps_g(p) * 2;  // column 0's pool-state writes: G units, rows 0 and 1
   if (scn_pool_inj()) begin
@@ -177,37 +177,54 @@ task automatic pool_during_pass(input int p);
       if (scn_pool_inj() && !scn_pool_once()) f = scn_pool_ue() ? 144'h3 : 144'h1;
       ps_check_word(g, h, f, "after column 0");
     end
-  if (ecc_scn == "pool_mb_ce" || ecc_scn == "pool_mb_ue" || ecc_scn == "pool_mb_ue8") begin
+  ps_exp_addr.delete();
+  if (ecc_scn == "pool_mb_ce" || ecc_scn == "pool_mb_ue") begin
+    // every group: half 0, half 1 or both halves (then the event names half 0)
+    for (int g = 0; g < ps_g(p); g++) begin
+      int m;
+      m = $urandom_range(0, 2);
+      if (m != 1) ps_flip(p, g, 0);
+      if (m != 0) ps_flip(p, g, 1);
+      ps_exp_addr.push_back(PS_ADDR | 40'(32 * (m == 1) + g));
+    end
+  end
+  if (ecc_scn == "pool_mb_ue8") begin
     gsel = $urandom_range(0, ps_g(p) - 1);
     hsel = $urandom_range(0, 1);
-    b0   = $urandom_range(0, CBW - 1);
-    b1   = (b0 + 1 + $urandom_range(0, CBW - 2)) % CBW;
-    mb_read(MB_PRE + 10, (hsel << 5) | gsel, v);
-    if (ecc_scn == "pool_mb_ue" && pv[p][23] != 0) begin
-      // INT8: bits 6:0 of pixels or check bits, so that the uncorrected pixels
-      // stay INT8 values (bits 15:7 equal)
-      b0 = ps_bit8($urandom_range(0, 64));
-      b1 = ps_bit8($urandom_range(0, 64));
-      while (b1 == b0) b1 = ps_bit8($urandom_range(0, 64));
-    end
-    if (ecc_scn == "pool_mb_ue8") begin
-      // INT8: pixels 0 and 1 of the half made 16384 or more (bit 14 set on a
-      // non-negative pixel, bit 15 cleared on a negative one)
-      b0 = v[15] ? 15 : 14;
-      b1 = v[31] ? 31 : 30;
-    end
-    v[b0] = ~v[b0];
-    if (ecc_scn != "pool_mb_ce") v[b1] = ~v[b1];
-    mb_write(MB_PRE + 10, (hsel << 5) | gsel, v);
-    ps_exp_addr.delete();
+    ps_flip(p, gsel, hsel);
     ps_exp_addr.push_back(PS_ADDR | 40'(32 * hsel + gsel));
-    $display("%s: pass %0d: pool state group %0d half %0d: bit %0d%s inverted by MBIST", name, p,
-             gsel, hsel, b0, ecc_scn != "pool_mb_ce" ? $sformatf(" and %0d", b1) : "");
-  end else begin
-    ps_exp_addr.delete();
+  end
+  if (scn_pool_inj()) begin
     if (!scn_pool_once()) for (int g = 0; g < ps_g(p); g++) ps_exp_addr.push_back(PS_ADDR | 40'(g));
   end
   hand_limit = 1 << 30;
+endtask
+
+// pool_mb_*: one bit (ce) or two (ue) of half h of group g inverted by MBIST
+task automatic ps_flip(input int p, input int g, input int h);
+  int b0, b1;
+  logic [143:0] v;
+  b0 = $urandom_range(0, CBW - 1);
+  b1 = (b0 + 1 + $urandom_range(0, CBW - 2)) % CBW;
+  mb_read(MB_PRE + 10, (h << 5) | g, v);
+  if (ecc_scn == "pool_mb_ue" && pv[p][23] != 0) begin
+    // INT8: bits 6:0 of pixels or check bits, so that the uncorrected pixels
+    // stay INT8 values (bits 15:7 equal)
+    b0 = ps_bit8($urandom_range(0, 64));
+    b1 = ps_bit8($urandom_range(0, 64));
+    while (b1 == b0) b1 = ps_bit8($urandom_range(0, 64));
+  end
+  if (ecc_scn == "pool_mb_ue8") begin
+    // INT8: pixels 0 and 1 of the half made 16384 or more (bit 14 set on a
+    // non-negative pixel, bit 15 cleared on a negative one)
+    b0 = v[15] ? 15 : 14;
+    b1 = v[31] ? 31 : 30;
+  end
+  v[b0] = ~v[b0];
+  if (ecc_scn != "pool_mb_ce") v[b1] = ~v[b1];
+  mb_write(MB_PRE + 10, (h << 5) | g, v);
+  $display("%s: pass %0d: pool state group %0d half %0d: bit %0d%s inverted by MBIST", name, p, g,
+           h, b0, ecc_scn != "pool_mb_ce" ? $sformatf(" and %0d", b1) : "");
 endtask
 
 // bit i of 0..55: bit i mod 7 of pixel i / 7; 56..64: check and parity bits
