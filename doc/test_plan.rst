@@ -458,8 +458,9 @@ PRE pool state (``dv/unit/pre/tb_pre_pool.svh``, case ``pool_ecc``: pool
 passes with row pairs in stripe 0, G = 1, 2 and 2C in INT8). In each pass the
 slices hand column 0 only, whose units all write the state. ``pre_pool_mb_ce``
 and ``_mb_ue`` read both halves of every group by MBIST (each a clean
-codeword), invert one or two random bits of one word and let column 1 read it
-(no forwarding after the gap): one event at ``0x140 + 32h + g`` inside the
+codeword), invert one or two random bits in half 0, half 1 or both halves of
+every group and let column 1 read them (no forwarding after the gap): one
+event per group at ``0x140 + 32h + g`` (half 0 when both fail) inside the
 window of column 1's units (decode in s7+LV, event two cycles later).
 ``pre_pool_inj_ce``/``_ue`` hold ``inj_ecc`` over column 0's G*R pool-state
 writes (G <= 2): ``inj_ecc_done`` in exactly those cycles, the words stored
