@@ -418,7 +418,7 @@ Pool state
 
 The pool state ``P[g][i]`` (16 bits per map) holds the running maximum of
 the current window of map 16g+i. Units of a column come in order g =
-0..G-1, r = 0 then 1. A unit with *first* (even column, or any column
+0..G-1 and, for each g, r = 0 then 1 (g is the outer loop). A unit with *first* (even column, or any column
 without POOL, and r = 0) takes its values; other units take the maximum with
 ``P[g]``. A unit with *last* (odd column or column WCV-1, and the last row of
 the stripe; every unit without POOL) writes the result as a chunk instead of
@@ -450,7 +450,10 @@ per half).
   the decoded word. The choice is made in s7+LV and registered with the
   decoded word.
 * Errors: the decoded word's ce/ue flags count only when the word is used
-  (no forwarding hit); an unused or unissued read reports nothing. Events
+  (no forwarding hit); an unused or unissued read reports nothing. An
+  uncorrectable word passes uncorrected into the maximum, so the chunk of
+  that unit and later ones of the pass may hold a pixel outside the layer's
+  range (INT8: [-128, 127]); safety raises the fault and seq flushes. Events
   and addresses are in section Error behaviour (pool-state words after the
   chunk FIFO's).
 * Flush: the forwarding registers are emptied and the state is not cleared:
@@ -760,7 +763,8 @@ partition; ``slc_credit_ret`` leaves the reduction partition's credit flops
 
 Checker additions (``dv/sva/lsn_pre_chk.sv``): no set-1 column-buffer RAM
 is written in INT16 mode; no unit is issued with g >= G; in INT8 mode every
-pixel written into the chunk FIFO lies in [-128, 127]; every encoder group
+pixel written into the chunk FIFO lies in [-128, 127] (until an
+uncorrectable pool-state word is used in the pass); every encoder group
 has 1..9 words in INT8 mode and its last word's high byte is zero when the
 mask has an odd count.
 

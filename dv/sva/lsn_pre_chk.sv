@@ -15,7 +15,8 @@
 // defined. Outputs are never X after reset. INT8 mode (PRE page, INT8
 // mode): no set-1 column-buffer RAM is written in INT16 mode; no unit is
 // issued past the pass's last unit group; every pixel written into the chunk
-// FIFO of an INT8 layer lies in [-128, 127]; every encoder group of an INT8
+// FIFO of an INT8 layer lies in [-128, 127] (until an uncorrectable
+// pool-state word is used in the pass); every encoder group of an INT8
 // layer has 1 + ceil(nnz/2) words (1..9) and a zero pad byte when nnz is odd.
 // ----------------------------------------------------------------------------
 module lsn_pre_chk #(
@@ -64,7 +65,9 @@ module lsn_pre_chk #(
     input logic [  255:0] ck_wr_pix,
     input logic           grp_valid,
     input logic [17*16-1:0] grp_words,
-    input logic [    4:0] grp_n
+    input logic [    4:0] grp_n,
+    // pool state: an uncorrectable word used in this cycle's pool stage
+    input logic           pool_ue
 );
 
   localparam logic [2:0] CreditMax = 3'd4;  // column buffers per slice
@@ -174,9 +177,20 @@ module lsn_pre_chk #(
     end
   end
 
+  // An uncorrectable pool-state word passes uncorrected into the maximum
+  // (PRE page, Error behaviour): its unit's chunk (written in the cycle of
+  // the pool's event flag) and every later one of the pass may hold it.
+  logic pool_ue_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pool_ue_seen <= 1'b0;
+    else if (flush || pass_start) pool_ue_seen <= 1'b0;
+    else if (pool_ue) pool_ue_seen <= 1'b1;
+  end
+
   a_int8_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   int8 && ck_wr_valid |-> pix_range_bad == '0)
+                   int8 && ck_wr_valid && !pool_ue && !pool_ue_seen |-> pix_range_bad == '0)
   else $error("lsn_pre_chk: INT8 chunk pixel outside [-128, 127]");
 
   logic [4:0] grp_nnz;
@@ -285,5 +299,6 @@ bind lsn_pre lsn_pre_chk #(
     .ck_wr_pix    (u_red.ck_wr_data[255:0]),
     .grp_valid    (u_out.grp_valid),
     .grp_words    (u_out.grp_words),
-    .grp_n        (u_out.grp_n)
+    .grp_n        (u_out.grp_n),
+    .pool_ue      (u_red.pool_ue_ev)
 );
