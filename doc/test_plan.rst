@@ -463,7 +463,7 @@ every group and let column 1 read them (no forwarding after the gap): one
 event per group at ``0x140 + 32h + g`` (half 0 when both fail) inside the
 window of column 1's units (decode in s7+LV, event two cycles later).
 ``pre_pool_inj_ce``/``_ue`` hold ``inj_ecc`` over column 0's G*R pool-state
-writes (G <= 2): ``inj_ecc_done`` in exactly those cycles, the words stored
+writes: ``inj_ecc_done`` in exactly those cycles, the words stored
 with code bit 0 (or bits 0 and 1) inverted, no event for the reads of column
 0's second row (forwarded), G events from column 1. ``pre_pool_once_ce``/``_ue``
 drop the request after its first write: the corrupted word is read only
@@ -477,9 +477,10 @@ the columns' ``credit_ret`` cycles (a column's units are issued in the GR
 cycles before it) it counts how far apart the last unit of an even column and
 the first of the next odd column were issued when G = 1, and needs at least
 one read of the state written one cycle and one written two cycles before
-(both forwarded). The unit order within a column (g or r outer) is
-not relied on: forwarding is asserted only where G <= 2 makes it hold for
-either order.
+(both forwarded).
+Units of a column come g = 0..G-1 and, for each g, r = 0 then 1 (the PRE
+page, Pool state), so a unit (g, 1) reads the state written one cycle before
+(forwarded) for every G, INT8 with 2C groups included.
 ``pre_ecc_order`` inverts a bit of pool-state word 0 by MBIST after column 0,
 then has columns 1 to c handed one per cycle with ``inj_ecc`` in column c's
 hand-off cycle only, so that column 1's first unit (pool-state decode in

@@ -3,8 +3,10 @@
 // Storage, Pipeline, Error behaviour, Error addresses, Injection). Included
 // by tb_pre_ecc.svh; +ecc=<scenario> on the case pool_ecc. A scenario applies
 // to every pool pass of the case whose stripe 0 has row pairs (R = 2) and
-// WCV >= 2 (the injection scenarios only to passes with G = ceil(Np'/16) <=
-// 2); every other pass must raise no ECC event. In an applied pass the slices
+// WCV >= 2; every other pass must raise no ECC event. Units of a column come
+// g = 0..G-1 and, for each g, r = 0 then 1 (the PRE page, Pool state), so
+// unit (g, 1) reads the state of (g, 0) one cycle after it, forwarded, for
+// every G = ceil(Np'/16). In an applied pass the slices
 // hand column 0 only (even: its units start windows and write the state, no
 // chunk), then:
 //   pool_mb_ce, pool_mb_ue  20 cycles after column 0's credit_ret (its last
@@ -29,7 +31,7 @@
 //       none with a hand-off; MBIST then reads both halves of every g < G as
 //       codewords with code bit 0 (ce) or code bits 0 and 1 (ue) inverted.
 //       Column 0's units (g, 1) take the state of (g, 0) forwarded (written
-//       one or two cycles before, G <= 2): no event; column 1's units (g, 0)
+//       one cycle before): no event; column 1's units (g, 0)
 //       read the corrupted words: G events of the class, addresses 0x140 + g
 //       (half 0 before half 1); ce: words exact.
 //   pool_once_ce, pool_once_ue  as pool_inj, but the request is dropped after
@@ -82,7 +84,6 @@ endfunction
 // the pass gets the scenario
 function automatic bit ps_applies(input int p);
   if (!scn_pool() || pv[p][4] == 0 || ps_r0(p) != 2 || pv[p][7] < 2) return 1'b0;
-  if (scn_pool_inj() && ps_g(p) > 2) return 1'b0;
   if (ecc_scn == "pool_mb_ue8" && pv[p][23] == 0) return 1'b0;
   return 1'b1;
 endfunction
