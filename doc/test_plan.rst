@@ -115,14 +115,13 @@ injection, addresses; MBIST of every              _ck_ue, pre_mbist (fc, dm)
 PRE RAM, stored codewords
 PRE pool-state RAMs: single and double errors     pre_pool_mb_ce, _mb_ue, _inj_ce,     runs
 (MBIST), held and ONCE injection into pool-state  _inj_ue, _once_ce, _once_ue,
-writes, no event for a forwarded read, addresses  pre_i8_pool_mb_ue_range (fails:
-0x140 + 32h + g, the event window; MBIST of both  the checker's INT8 range property
-halves, stored codewords                          meets uncorrected pool data),
-                                                  pre_mbist (fc, dm)
+writes, no event for a forwarded read, addresses  pre_i8_pool_mb_ue_range,
+0x140 + 32h + g, the event window; MBIST of both  pre_mbist (fc, dm)
+halves, stored codewords
 PRE pool-state forwarding: units of one group     pre_pool_fwd (fc, dm)                runs
 one and two cycles apart at full hand-off rate,
 G = 1, 2, 3 and 2C (INT8), flush under traffic
-PRE events of two classes of words in one cycle:  pre_ecc_order (fc, dm)               runs
+PRE errors in words of two RAMs in one cycle:     pre_ecc_order (fc, dm)               runs
 a column-buffer and a pool-state word decoded
 together give one event, the column buffer's
 PRE ONCE injection into the hand-offs of every    pre_ecc_cb_two, pre_mbist_inj        runs
@@ -469,8 +468,9 @@ with code bit 0 (or bits 0 and 1) inverted, no event for the reads of column
 drop the request after its first write: the corrupted word is read only
 forwarded and written again, so the pass has no event and exact words in both
 classes. ``pre_i8_pool_mb_ue_range`` makes two pixels of an INT8 pool word
-16384 or more; the uncorrected state reaches a chunk, where the bound
-checker's INT8 range property fires. ``pre_pool_fwd`` runs pooled passes at
+16384 or more; the uncorrected state reaches a chunk (the PRE page: such a
+chunk may lie outside the INT8 range), and the bound checker must stay quiet
+after the uncorrectable read. ``pre_pool_fwd`` runs pooled passes at
 full hand-off rate and two G = 1 passes with random hand-off gaps (expected
 words from ``pre_model.py``, cross-checked with ``dv/model/pre_ref.py``); from
 the columns' ``credit_ret`` cycles (a column's units are issued in the GR
@@ -499,16 +499,17 @@ seen low); without ``inj_once`` all 12 write cycles (4 hand-off cycles, 8
 pool-state or chunk writes) are corrupted. Output words and bias parity are
 not checked there (no kernel pass, no bias write).
 
-Run on commit b839672 (the partitioned PRE of commit cef1629 with these
-tests), ``python3 dv/run_tests.py -k '^(tb_pre|pre_)'``, both configurations:
-135 tests, 133 passed, among them the 12 that the PRE page's cut had changed
-(``pre_ecc_cb_ce``, ``_cb_ue``, ``pre_i8_ecc_cb_ce``, ``_cb_ue``, ``pre_mbist``,
-``pre_i8_mbist``), every new pool-state, order and partition case, and
-``pre_rate@fc``, ``pre_i8_rate@fc``, ``pre_i8_rate256@fc`` at 8.000 words per
-cycle; ``pre_pool_fwd`` reached cross-column distances of one and two cycles
-(driver-monitor 38 and 4, front-camera 37 and 2). ``pre_i8_pool_mb_ue_range``
-failed in both configurations on the checker's INT8 range property
-(``a_int8_range``), as described above. Not run: the top-level tests.
+Run on commit f857284 (the partitioned PRE of commit cef1629 with the bound
+checker of commit dd713f9 and these tests), ``python3 dv/run_tests.py -k
+'^(tb_pre|pre_)'``, both configurations: 135 tests, all passed, among them the
+12 that the PRE page's cut had changed (``pre_ecc_cb_ce``, ``_cb_ue``,
+``pre_i8_ecc_cb_ce``, ``_cb_ue``, ``pre_mbist``, ``pre_i8_mbist``), every new
+pool-state, order and partition case, and ``pre_rate@fc``, ``pre_i8_rate@fc``,
+``pre_i8_rate256@fc`` at 8.000 words per cycle; ``pre_pool_fwd`` reached
+cross-column distances of one and two cycles (driver-monitor 38 and 4,
+front-camera 37 and 2). Before the checker change (commit b839672)
+``pre_i8_pool_mb_ue_range`` failed in both configurations on ``a_int8_range``
+and the other 133 passed. Not run: the top-level tests.
 
 IDP. The IDP page adds no RAM (IDP_CE, IDP_UE, LSN_INJ_IDP and
 LSN_MB_ID_IDP stay unused), so there is no IDP error test.

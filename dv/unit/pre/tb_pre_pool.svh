@@ -23,8 +23,9 @@
 //   pool_mb_ue8  pool_mb_ue on the INT8 passes only, one random group and
 //       half, pixels 0 and 1 of the half made 16384 or more: the uncorrected
 //       state passes the max into the chunk (the PRE page, Error behaviour:
-//       data pass uncorrected). Expected: one PRE_UE as in pool_mb_ue; the
-//       checker's INT8 range property on chunk pixels meets such a chunk.
+//       data pass uncorrected, so the chunk may lie outside the INT8 range).
+//       Expected: one PRE_UE as in pool_mb_ue, and the bound checker's INT8
+//       range property on chunk pixels quiet after the uncorrectable read.
 //   pool_inj_ce, pool_inj_ue  inj_ecc (01, or 10/11) raised in the cycle after
 //       column 0's last hand-off and held (no ONCE) until column 0's G*R
 //       pool-state writes are done: inj_ecc_done high in exactly G*R cycles,
