@@ -89,6 +89,9 @@ module lsn_pre_colslice #(
     if (NCB != 4) begin : g_bad_ncb
       $error("lsn_pre_colslice: NCB must be 4 (the controllers' credits)");
     end
+    if ((LSN_MB_ID_PRE % C) != 0) begin : g_bad_mb
+      $error("lsn_pre_colslice: LSN_MB_ID_PRE must be a multiple of C");
+    end
     if (CBD < 2 * NCB || CBD > 32 || (CBD & (CBD - 1)) != 0) begin : g_bad_cbd
       $error("lsn_pre_colslice: CBD must be a power of two from 2 * NCB to 32");
     end
@@ -157,10 +160,11 @@ module lsn_pre_colslice #(
   endgenerate
 
   // ------------------------------------------------------------ RAMs
-  wire [      CW-1:0] inj_mask;
-  wire [ NRAM*CW-1:0] ram_rdata;
+  wire [CW-1:0] inj_mask;
+  wire [NRAM*CW-1:0] ram_rdata;
   wire [NRAM*144-1:0] mb_rdata_ram;
-  wire                mb_hit = mbist_en && (mbist_id == (MB_PRE + {{(8 - SW) {1'b0}}, slice_idx}));
+  // LSN_MB_ID_PRE has its low SW bits zero: identifier = {its high bits, slice_idx}
+  wire mb_hit = mbist_en && (mbist_id[7:SW] == MB_PRE[7:SW]) && (mbist_id[SW-1:0] == slice_idx);
 
   assign inj_mask = inj_ecc[1] ? {{(CW - 2) {1'b0}}, 2'b11} :
       inj_ecc[0] ? {{(CW - 1) {1'b0}}, 1'b1} : {CW{1'b0}};
