@@ -499,7 +499,7 @@ seen low); without ``inj_once`` all 12 write cycles (4 hand-off cycles, 8
 pool-state or chunk writes) are corrupted. Output words and bias parity are
 not checked there (no kernel pass, no bias write).
 
-Run on commit 1dab141 (the partitioned PRE of commit cef1629 with the bound
+Run on commit fa21d59 (the partitioned PRE of commit 7124e5e with the bound
 checker of commit dd713f9 and these tests), ``python3 dv/run_tests.py -k
 '^(tb_pre|pre_)'``, both configurations: 135 tests, all passed, among them the
 12 that the PRE page's cut had changed (``pre_ecc_cb_ce``, ``_cb_ue``,
