@@ -113,6 +113,24 @@ pooling on odd sizes, floor and ceil              pre_pool_floor, pre_pool_ceil,
 PRE column buffers and chunk FIFO: SEC-DED,       pre_ecc_cb_ce, _cb_ue, _ck_ce,       runs
 injection, addresses; MBIST of every              _ck_ue, pre_mbist (fc, dm)
 PRE RAM, stored codewords
+PRE pool-state RAMs: single and double errors     pre_pool_mb_ce, _mb_ue, _inj_ce,     runs
+(MBIST), held and ONCE injection into pool-state  _inj_ue, _once_ce, _once_ue,
+writes, no event for a forwarded read, addresses  pre_i8_pool_mb_ue_range,
+0x140 + 32h + g, the event window; MBIST of both  pre_mbist (fc, dm)
+halves, stored codewords
+PRE pool-state forwarding: units of one group     pre_pool_fwd (fc, dm)                runs
+one and two cycles apart at full hand-off rate,
+G = 1, 2, 3 and 2C (INT8), flush under traffic
+PRE errors in words of two RAMs in one cycle:     pre_ecc_order (fc, dm)               runs
+a column-buffer and a pool-state word decoded
+together give one event, the column buffer's
+PRE ONCE injection into the hand-offs of every    pre_ecc_cb_two, pre_mbist_inj        runs
+slice in one cycle; MBIST writes under an         (fc, dm)
+injection request are not corrupted
+PRE ONCE injection across the PRE-side            pre_side_once (fc, dm; bench of      runs
+partitions: one write cycle (hand-offs of two     lsn_part_preside, tb_pre_side)
+slices), none after; without ONCE every write
+cycle
 cluster reduction when Nout < M                   pre_k2/k4/k8, ctrl_cluster           runs
 kernel load, placement, kernel CRC                kmem_loader*, kmem_kbank             runs
 tap iteration, hand-off, credits, lockstep        ctrl_*, mac_*                        runs
@@ -438,6 +456,64 @@ PRE_UE through ``lsn_npu`` (a K = 2 layer whose lane 1 hands off first:
 address 0x200) with the checks of the other top-level error tests;
 ``top_mbist`` also reads the descriptor slots, the head-buffer RAM and
 PRE's RAMs.
+
+PRE pool state (``dv/unit/pre/tb_pre_pool.svh``, case ``pool_ecc``: pool
+passes with row pairs in stripe 0, G = 1, 2 and 2C in INT8). In each pass the
+slices hand column 0 only, whose units all write the state. ``pre_pool_mb_ce``
+and ``_mb_ue`` read both halves of every group by MBIST (each a clean
+codeword), invert one or two random bits in half 0, half 1 or both halves of
+every group and let column 1 read them (no forwarding after the gap): one
+event per group at ``0x140 + 32h + g`` (half 0 when both fail) inside the
+window of column 1's units (decode in s7+LV, event two cycles later).
+``pre_pool_inj_ce``/``_ue`` hold ``inj_ecc`` over column 0's G*R pool-state
+writes: ``inj_ecc_done`` in exactly those cycles, the words stored
+with code bit 0 (or bits 0 and 1) inverted, no event for the reads of column
+0's second row (forwarded), G events from column 1. ``pre_pool_once_ce``/``_ue``
+drop the request after its first write: the corrupted word is read only
+forwarded and written again, so the pass has no event and exact words in both
+classes. ``pre_i8_pool_mb_ue_range`` makes two pixels of an INT8 pool word
+16384 or more; the uncorrected state reaches a chunk (the PRE page: such a
+chunk may lie outside the INT8 range), and the bound checker must stay quiet
+after the uncorrectable read. ``pre_pool_fwd`` runs pooled passes at
+full hand-off rate and two G = 1 passes with random hand-off gaps (expected
+words from ``pre_model.py``, cross-checked with ``dv/model/pre_ref.py``); from
+the columns' ``credit_ret`` cycles (a column's units are issued in the GR
+cycles before it) it counts how far apart the last unit of an even column and
+the first of the next odd column were issued when G = 1, and needs at least
+one read of the state written one cycle and one written two cycles before
+(both forwarded).
+Units of a column come g = 0..G-1 and, for each g, r = 0 then 1 (the PRE
+page, Pool state), so a unit (g, 1) reads the state written one cycle before
+(forwarded) for every G, INT8 with 2C groups included.
+``pre_ecc_order`` inverts a bit of pool-state word 0 by MBIST after column 0,
+then has columns 1 to c handed one per cycle with ``inj_ecc`` in column c's
+hand-off cycle only, so that column 1's first unit (pool-state decode in
+s7+LV) and a unit of column c issued LV+4 cycles later (column-buffer decode
+in s3) decode in one cycle; the issue cycles are taken from the columns'
+``credit_ret`` and the test fails if they miss. Expected: one PRE_CE for that
+cycle, with the column buffer's address, no pool-state event. The chunk FIFO
+is not part of that case.
+``pre_side_once`` (``dv/unit/pre/tb_pre_side.sv``) runs ``lsn_part_preside``
+with the kernel path idle on a K = 2 pooled layer whose two slices hand every
+column in the same cycle: with ``inj_once`` and a request held over the pass,
+one ``inj_done_pre``, the two events of column 0's units (lowest lane: slice
+0) and, by MBIST, column 0's words of both slices corrupted and every later
+buffer clean (single and double request, the second after the request was
+seen low); without ``inj_once`` all 12 write cycles (4 hand-off cycles, 8
+pool-state or chunk writes) are corrupted. Output words and bias parity are
+not checked there (no kernel pass, no bias write).
+
+Run on commit fa21d59 (the partitioned PRE of commit 7124e5e with the bound
+checker of commit dd713f9 and these tests), ``python3 dv/run_tests.py -k
+'^(tb_pre|pre_)'``, both configurations: 135 tests, all passed, among them the
+12 that the PRE page's cut had changed (``pre_ecc_cb_ce``, ``_cb_ue``,
+``pre_i8_ecc_cb_ce``, ``_cb_ue``, ``pre_mbist``, ``pre_i8_mbist``), every new
+pool-state, order and partition case, and ``pre_rate@fc``, ``pre_i8_rate@fc``,
+``pre_i8_rate256@fc`` at 8.000 words per cycle; ``pre_pool_fwd`` reached
+cross-column distances of one and two cycles (driver-monitor 38 and 4,
+front-camera 37 and 2). Before the checker change (commit b839672)
+``pre_i8_pool_mb_ue_range`` failed in both configurations on ``a_int8_range``
+and the other 133 passed. Not run: the top-level tests.
 
 IDP. The IDP page adds no RAM (IDP_CE, IDP_UE, LSN_INJ_IDP and
 LSN_MB_ID_IDP stay unused), so there is no IDP error test.

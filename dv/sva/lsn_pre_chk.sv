@@ -15,7 +15,8 @@
 // defined. Outputs are never X after reset. INT8 mode (PRE page, INT8
 // mode): no set-1 column-buffer RAM is written in INT16 mode; no unit is
 // issued past the pass's last unit group; every pixel written into the chunk
-// FIFO of an INT8 layer lies in [-128, 127]; every encoder group of an INT8
+// FIFO of an INT8 layer lies in [-128, 127] (until an uncorrectable
+// pool-state word is used in the pass); every encoder group of an INT8
 // layer has 1 + ceil(nnz/2) words (1..9) and a zero pad byte when nnz is odd.
 // ----------------------------------------------------------------------------
 module lsn_pre_chk #(
@@ -64,7 +65,9 @@ module lsn_pre_chk #(
     input logic [  255:0] ck_wr_pix,
     input logic           grp_valid,
     input logic [17*16-1:0] grp_words,
-    input logic [    4:0] grp_n
+    input logic [    4:0] grp_n,
+    // pool state: an uncorrectable word used in this cycle's pool stage
+    input logic           pool_ue
 );
 
   localparam logic [2:0] CreditMax = 3'd4;  // column buffers per slice
@@ -174,9 +177,20 @@ module lsn_pre_chk #(
     end
   end
 
+  // An uncorrectable pool-state word passes uncorrected into the maximum
+  // (PRE page, Error behaviour): its unit's chunk (written in the cycle of
+  // the pool's event flag) and every later one of the pass may hold it.
+  logic pool_ue_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pool_ue_seen <= 1'b0;
+    else if (flush || pass_start) pool_ue_seen <= 1'b0;
+    else if (pool_ue) pool_ue_seen <= 1'b1;
+  end
+
   a_int8_range :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-                   int8 && ck_wr_valid |-> pix_range_bad == '0)
+                   int8 && ck_wr_valid && !pool_ue && !pool_ue_seen |-> pix_range_bad == '0)
   else $error("lsn_pre_chk: INT8 chunk pixel outside [-128, 127]");
 
   logic [4:0] grp_nnz;
@@ -261,29 +275,30 @@ bind lsn_pre lsn_pre_chk #(
     .pre_pass_done(pre_pass_done),
     .pre_idle     (pre_idle),
     .par_ev       (par_ev),
-    .active_q     (active_q),
-    .ck_wr_valid  (ck_wr_valid),
-    .ck_wr_ready  (ck_wr_ready),
-    .cb_fill      (u_colbuf.fill_q),
-    .cb_rd_sel    (u_colbuf.rd_sel),
-    .cb_wr        (u_colbuf.wr),
-    .ck_wp        (u_ckfifo.wp_q),
-    .ck_rp        (u_ckfifo.rp_q),
-    .ck_cnt       (u_ckfifo.cnt_q),
-    .ck_rd_valid  (ck_rd_valid),
-    .ck_rd_ready  (ck_rd_ready),
-    .ck_rd_data   (ck_rd_data),
+    .active_q     (u_red.active_q),
+    .ck_wr_valid  (u_red.ck_wr_valid),
+    .ck_wr_ready  (u_red.ck_wr_ready),
+    .cb_fill      (u_red.u_fill.fill_q),
+    .cb_rd_sel    (u_red.u_fill.rd_sel),
+    .cb_wr        (u_red.u_fill.wr),
+    .ck_wp        (u_red.u_ckfifo.wp_q),
+    .ck_rp        (u_red.u_ckfifo.rp_q),
+    .ck_cnt       (u_red.u_ckfifo.cnt_q),
+    .ck_rd_valid  (ck_valid),
+    .ck_rd_ready  (ck_ready),
+    .ck_rd_data   (ck_data),
     .ecc_ce_ev    (ecc_ce_ev),
     .ecc_ue_ev    (ecc_ue_ev),
     .ecc_ce_addr  (ecc_ce_addr),
     .ecc_ue_addr  (ecc_ue_addr),
     .int8         (cfg_int8),
-    .cb_wr_set1   (u_colbuf.wr_set1),
-    .iss_valid    (iss_valid),
-    .iss_g        (iss_g),
-    .g_last       (g_last_q),
-    .ck_wr_pix    (ck_wr_data[255:0]),
+    .cb_wr_set1   (u_red.u_fill.wr_set1),
+    .iss_valid    (u_red.iss_valid),
+    .iss_g        (u_red.iss_g),
+    .g_last       (u_red.g_last_q),
+    .ck_wr_pix    (u_red.ck_wr_data[255:0]),
     .grp_valid    (u_out.grp_valid),
     .grp_words    (u_out.grp_words),
-    .grp_n        (u_out.grp_n)
+    .grp_n        (u_out.grp_n),
+    .pool_ue      (u_red.pool_ue_ev)
 );
