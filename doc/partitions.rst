@@ -32,11 +32,25 @@ Wrappers (rtl/top)
 ================  ==========================================================
 module            contents
 ================  ==========================================================
-lsn_part_host     lsn_host_side (crossings, regs, qch, seq, rdma, wdma,
-                  safety), the group-stream sender, the kernel-stream and
-                  word-stream boundary skid buffers, the control copies for
-                  every other partition, the MBIST bus register and the
-                  MBIST read-data combiner
+lsn_part_host     no layout and no logic of its own: lsn_part_bus,
+                  lsn_part_seq, lsn_part_rdma and lsn_part_wdma, connected
+                  by wires (section Host side)
+lsn_part_bus      the APB and AXI crossings (both clocks), the register
+                  block, the Q-channel, the synchronizers, safety with its
+                  error-event vector and injection routing, the collection of
+                  the datapath events, one skid buffer at the core end of
+                  each AXI channel
+lsn_part_seq      the sequencer, the layer-error code, the control copies
+                  for every datapath partition, the descriptor-slot
+                  injection filter, the skid buffers of its descriptor and
+                  write-back links
+lsn_part_rdma     the read DMA, the group-stream sender, the kernel-stream
+                  sending skid buffer, the ROB injection filter, the skid
+                  buffers of its AR, R and descriptor links
+lsn_part_wdma     the write DMA, the word-stream receiving skid buffer, the
+                  write-buffer injection filter, the skid buffers of its AW,
+                  W, B and write-back links, the MBIST bus copies of every
+                  partition and the MBIST read-data combiner
 lsn_part_input    unpack, pixmem, trk, idp, alloc, the group-stream receiver,
                   the lane senders
 lsn_part_slice    no layout and no logic of its own: one lsn_part_sctl and
@@ -290,6 +304,182 @@ Events, injection, performance and MBIST
   banks' raw read data unregistered; the slice controller ORs the eight and
   registers them in the cycle of the former slice partition's read-data
   flop, so the latency is unchanged.
+
+Host side
+---------
+
+The host side was one partition of about 132,000 cells on driver-monitor
+(synthesis page, commit e1fe03a: ``axi_cdc`` 18,063, ``rdma`` 51,804,
+``regs`` 2,161, ``safety`` 8,175, ``seq`` 27,715, ``wdma`` 20,138, and the
+boundary cells and copies), three times the limit. It is cut into four
+partitions; ``lsn_part_host`` keeps its ports toward ``lsn_npu`` and the
+other partitions and only connects the four, like ``lsn_part_slice``.
+
+Estimates (driver-monitor, cells after synthesis). They are estimates, not
+synthesis figures: each is the sum of the e1fe03a figures of the units it
+holds, plus the flops it adds at two cells per flop bit (the flop and its
+input multiplexer or enable). The units have changed since e1fe03a (the
+sequencer's descriptor buffer of 2,376 bits moved from flops into a RAM,
+the sequencer gained the region rules and the kernel passes, the read DMA
+its head-buffer RAM and leases); those changes are not in the figures.
+
+==============  =====================================================  ========
+partition       sum                                                    estimate
+==============  =====================================================  ========
+lsn_part_bus    axi_cdc 18,063, regs 2,161, safety 8,175, APB          31,000
+                crossing, Q-channel and synchronizers about 500, the
+                event collection about 1,200, five AXI skid buffers
+                (246 bits, two entries) about 1,000
+lsn_part_seq    seq 27,715, three skid buffers (descriptor request     28,700
+                33 bits, descriptor beats 66, write-back 120) about
+                900, control copies, event registers and the
+                injection filter about 100
+lsn_part_rdma   rdma 51,804, group-stream sender about 600, skid       54,000
+                buffers of the kernel stream, AR, R and the
+                descriptor links (about 420 bits) about 1,700
+lsn_part_wdma   wdma 20,138, skid buffers of the word stream, AW, W,   25,500
+                B and write-back (about 630 bits) about 1,400, MBIST
+                bus copies (seven of 169 bits) about 2,400 and the
+                read-data combiner about 1,300
+==============  =====================================================  ========
+
+So ``lsn_part_bus``, ``lsn_part_seq`` and ``lsn_part_wdma`` are within the
+40,000-cell limit with the margin the estimate needs (at most 32,000), and
+``lsn_part_rdma`` is not: the read DMA needs a cut of its own (section Read
+DMA: request side and response side). The bus partition holds the two
+clocks; the others run on the core clock only.
+
+Rules of the host-side links (all on the core clock):
+
+* A signal that leaves its unit from a flop (the sequencer's pulse copies,
+  configuration buses and command registers; the register block's
+  registers; safety's levels and pulses; the DMAs' status flops) goes to
+  the port with no further flop, so its timing is unchanged. A signal that
+  leaves its unit from logic is registered once at the partition output,
+  and its latency grows by one cycle (listed below). Constant bits (the
+  zero low bits of 128-byte aligned addresses, ``ar_len[7:4]``,
+  ``aw_len[7:4]``, the zero bits of the write-back data) do not cross; the
+  receiving partition ties them.
+* Every valid/ready link has an ``lsn_skid_buf`` at each end: the sender's
+  drives valid and payload from flops, the receiver's drives ready from a
+  flop. Each end adds one cycle; the rate stays one transfer a cycle.
+* The AXI channels between the bus partition and the DMAs (AR, R to
+  ``lsn_part_rdma``; AW, W, B to ``lsn_part_wdma``) are never cleared: a
+  transfer offered on an AXI channel completes (valid stability), and the
+  DMAs' flush handling is unchanged (rdma drops the R beats of dropped slots
+  as they arrive, wdma completes its issued bursts with WSTRB zero). An R
+  beat in the skid buffers is one more beat in flight.
+* The descriptor request and beats (seq <-> rdma) and the write-back
+  (seq -> wdma) take the clear window of their own partition at each end.
+  seq, rdma and wdma see flush in the same cycle T (each takes its own copy
+  of seq's flush flop, ``LSN_CP_RDMA``, ``LSN_CP_WDMA``, the sequencer's
+  own), so every window is T..T+2 and a sender cleared in T is seen
+  withdrawn only inside the receiver's window. The fetch engine of seq and
+  the descriptor client of rdma are cleared by the same flush, as before.
+* The group-stream sender and the kernel-stream sending skid buffer move
+  with the read DMA into ``lsn_part_rdma``; the word-stream receiving skid
+  buffer with the write DMA into ``lsn_part_wdma``. Their flush is the
+  partition's copy of seq's ``LSN_CP_BND`` flush flop, in cycle T as
+  before, and ``kd_clr`` is that flop, so the kernel-stream rule (section
+  Clear windows) is kept.
+* Injection: the requests of the ROB (``lsn_part_rdma``), the write
+  buffer (``lsn_part_wdma``) and the descriptor slots (``lsn_part_seq``)
+  pass an ``lsn_bnd_inj`` in the unit's partition (``ONCE_TAKE`` = 1, one
+  copy of each), like the datapath's; the done leaves from the filter's
+  flop.
+* MBIST: the copy of the gated bus for each of seq, rdma and wdma is a
+  flop of its own (the former host-side copy 0 is now three), each of the
+  three partitions registers the OR of its RAMs' read data (the cycle of
+  the former host-side delay flop), and the combiner ORs every partition's
+  flop into the ``mbist_rdata`` register. The read latency stays
+  ``LSN_MBIST_RD_LAT``. The combiner sits in ``lsn_part_wdma``, the
+  smallest of the four; the top-level MBIST port reaches it through
+  ``lsn_part_host``'s wires.
+
+What crosses, by link, and the latency it adds:
+
+==================================  ==============  =========================
+signals                             from -> to      boundary
+==================================  ==============  =========================
+AR; R                               rdma -> bus;    skid buffer at each end,
+                                    bus -> rdma     +2 cycles each way
+AW, W; B                            wdma -> bus;    skid buffer at each end,
+                                    bus -> wdma     +2 cycles each way
+``dsc_req`` (address [39:7]);       seq -> rdma;    skid buffer at each end,
+descriptor beats {err, last, data}  rdma -> seq     +2 cycles
+write-back {addr [39:4], data}      seq -> wdma     skid buffer at each end;
+                                                    ``wb_done`` from its flop
+``job_push``, ``job_head``,         bus -> seq      flops; ``job_head``
+``sw_abort``, ``qch_hold``,                         [39:7]
+``drain_limit``
+``job_full``, ``seq_busy``          seq -> bus      registered, +1 cycle
+``job_count``, chain and drain      seq -> bus      flops
+levels, interrupt events,
+last-layer registers
+``axi_timeout``, ``cg_disable``,    bus -> all      flops
+``watchdog_limit``
+``units_idle``                      seq -> bus      registered in seq, +1
+``fault_abort``; ``layer_active``   bus -> seq;     flops
+                                    seq -> bus
+error events and addresses          seq, rdma,      flops; the ROB events and
+                                    wdma -> bus     both timeouts registered,
+                                                    +1 cycle
+``rd_beat``, ``wr_beat``            DMAs -> bus     flops
+injection requests, ONCE levels;    bus -> units;   the filter in the unit's
+their done                          units -> bus    partition (above)
+``rd_idle`` with the sender's and   rdma -> seq     registered, +1 cycle
+the kernel skid buffer's state
+``wd_idle`` with the word skid      wdma -> seq     registered, +1 cycle
+buffer's state; ``wd_pass_done``,                   (``wd_pass_done`` and the
+byte count, output CRC                              byte count are flops; the
+                                                    CRC registered)
+seq's copies, ``layer_cfg``,        seq -> DMAs     flops
+``pass_cfg``, kernel-pass command
+MBIST bus copy; read data           wdma -> seq,    flops (above)
+                                    rdma; back
+==================================  ==============  =========================
+
+Consequences, each checked against the rule it touches:
+
+* Read round trip: 4 core cycles longer (AR and R skid buffers) against
+  the 256 beats of the ROB and the 256-beat lease, which cover about 200
+  cycles with a margin of 56 beats (read DMA page, Throughput).
+* A fault from a ROB event or an AXI timeout reaches ``fault_ce`` /
+  ``fault_ue`` 4 cycles after the event (3 before); the other host-side
+  sources keep 3, the datapath's 5 (safety page). The limit is 16.
+* ``job_full`` one cycle later: the register block pushes a job only on a
+  doorbell write while ``job_full`` is low, and two doorbell writes are more
+  than two core cycles apart (each APB write takes the request and response
+  synchronizers of the APB crossing), so a push never meets a stale
+  ``job_full``.
+* ``seq_busy`` and ``units_idle`` one cycle later at the Q-channel: after a
+  doorbell push ``seq_busy`` rises at most 2 cycles later, while the APB
+  activity level that the Q-channel also reads stays high through the APB
+  crossing's response synchronizer for longer; the datapath and the DMAs
+  leave idle only after seq has started a layer. The status bits BUSY and
+  IDLE follow one cycle later.
+* The pass-done levels and the idle levels of the DMAs stay within
+  ``LSN_BND_DONE_LAT`` and the drain's 32 cycles.
+
+Read DMA: request side and response side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read DMA alone is above the limit. Its cut follows its pipeline (read
+DMA page): a request side (the ten burst generators, the slot policy with
+counts, leases and the registered grant, the allocation and the AR skid
+buffer) and a response side (the slot table and R write stage, the ROB and
+its read scheduler, the head-buffer RAM with the staging regions, the
+output FIFOs and the group-stream sender). What would cross: the
+allocation (ID, client, length, burst address, registered; the response
+side takes it one cycle later than today, before any R of that ID can
+arrive), the free events and lease returns (registered events already, one
+cycle later at the counts: the eligibility only sees a slot or a lease
+free one cycle later, never one that is taken), the free-ID mask (the
+request side keeps its own mask: it clears a bit at allocation and sets it
+from the registered free event, so it is never newer than the slot table),
+the clears (flush, ``in_grp_done``, ``kd_stop``, starts) to both sides in
+the same cycle. Not built in this tree: ``lsn_part_rdma`` holds the whole
+read DMA.
 
 Slice: controller and MAC groups
 --------------------------------
