@@ -136,7 +136,8 @@ Top level and partitions
 ``lsn_npu`` is built from the layout partitions of the architecture
 decisions (section 12) and holds nothing else but the two reset
 synchronizers: ``lsn_part_host`` (crossings, registers, Q-channel, sequencer,
-both DMAs, safety), ``lsn_part_input`` (unpacker, pixel memory, tracker, IDP
+both DMAs, safety, in four partitions: bus, sequencer, read DMA, write DMA),
+``lsn_part_input`` (unpacker, pixel memory, tracker, IDP
 manager, allocator), one ``lsn_part_slice`` per slice (controller, kernel
 banks, MAC blocks) and ``lsn_part_pre`` (PRE and the kernel loader). Every
 signal from one partition to another leaves a flip-flop: control pulses reach

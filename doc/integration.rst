@@ -11,8 +11,9 @@ Top-level parameters
 
 ``lsn_npu`` has no parameters of its own. It holds the two reset
 synchronizers and the layout partitions of the partitions page, and no other
-logic: the host side (``lsn_part_host``: crossings, registers, Q-channel,
-sequencer, DMAs, safety), the input side (``lsn_part_input``), one
+logic: the host side (``lsn_part_host``, which connects its bus,
+sequencer, read DMA and write DMA partitions: crossings, registers,
+Q-channel, safety; sequencer; DMAs), the input side (``lsn_part_input``), one
 ``lsn_part_slice`` per slice and PRE with the kernel loader
 (``lsn_part_pre``). Every signal between two partitions leaves a flip-flop;
 the ports of ``lsn_npu`` are driven as this page says. The configuration is chosen by one
@@ -199,8 +200,8 @@ Test ports
 The MBIST port is sampled on ``clk_core``: one raw access per cycle to the RAM
 that ``mbist_id`` selects (the registers page lists the identifiers; PRE's
 RAMs answer to ``LSN_MB_ID_PRE`` + index, PRE page, Storage), only
-while MBIST_CTRL.PORT_ENABLE is set. The host-side partition registers the
-request once per partition that holds RAMs, and each partition registers its
+while MBIST_CTRL.PORT_ENABLE is set. The host side's write DMA partition
+registers the request once per partition that holds RAMs, and each partition registers its
 read data on the way back, so a read presented in cycle T returns its
 codeword on ``mbist_rdata`` in cycle T+4 (``LSN_MBIST_RD_LAT`` of
 ``lsn_defs.vh``) and ``mbist_rdata`` is zero in every other cycle; a write

@@ -86,7 +86,7 @@ the skid buffers' clear window), ``LSN_CP_INP``, ``LSN_CP_PRE`` and
 ``LSN_CP_SLC`` (the copy flops of the input side, of PRE and of the slices).
 A copy a group does not use (layer_start of the read DMA, the boundary cells
 and the input side; pass_start of the boundary cells) has no load and is
-removed by synthesis. ``lsn_part_host`` registers one copy of the three
+removed by synthesis. ``lsn_part_seq`` registers one copy of the three
 pulses per receiving partition (input, PRE, each slice) from its group's
 copy, so every datapath unit sees them ``LSN_BND_CTL_LAT`` = 1 cycle after
 the host-side units (rdma, wdma), as before the copies. The configuration buses leave seq's registers unregistered again:
@@ -294,7 +294,7 @@ Events, injection, performance and MBIST
   with no extra stage, so a write that sets ONCE and a request together is
   seen by every slice in one cycle. With ONCE clear every slice's filter
   passes the request through (continuous injection in every slice).
-* MBIST: ``lsn_part_host`` registers the gated MBIST bus (``mbist_en`` with
+* MBIST: ``lsn_part_wdma`` registers the gated MBIST bus (``mbist_en`` with
   ``MBIST_CTRL.PORT_ENABLE``, ``mbist_id``, ``mbist_addr``, ``mbist_we``,
   ``mbist_wdata``) once per partition. Each partition registers its
   OR-combined ``mbist_rdata``; the host side ORs them with its own (delayed
@@ -335,9 +335,9 @@ lsn_part_seq    seq 27,715, three skid buffers (descriptor request     28,700
                 900, control copies, event registers and the
                 injection filter about 100
 lsn_part_rdma   rdma 51,804, group-stream sender about 600, skid       54,000
-                buffers of the kernel stream, AR, R and the
+                buffers of the kernel stream, R and the
                 descriptor links (about 420 bits) about 1,700
-lsn_part_wdma   wdma 20,138, skid buffers of the word stream, AW, W,   25,500
+lsn_part_wdma   wdma 20,138, skid buffers of the word stream, W,       25,500
                 B and write-back (about 630 bits) about 1,400, MBIST
                 bus copies (seven of 169 bits) about 2,400 and the
                 read-data combiner about 1,300
@@ -362,7 +362,10 @@ Rules of the host-side links (all on the core clock):
   receiving partition ties them.
 * Every valid/ready link has an ``lsn_skid_buf`` at each end: the sender's
   drives valid and payload from flops, the receiver's drives ready from a
-  flop. Each end adds one cycle; the rate stays one transfer a cycle.
+  flop. Each end adds one cycle; the rate stays one transfer a cycle. AR
+  and AW already leave their DMA from flops (the read DMA's AR buffer, an
+  ``lsn_skid_buf``, and the write DMA's AW registers), so they have a
+  receiving skid buffer only.
 * The AXI channels between the bus partition and the DMAs (AR, R to
   ``lsn_part_rdma``; AW, W, B to ``lsn_part_wdma``) are never cleared: a
   transfer offered on an AXI channel completes (valid stability), and the
@@ -401,10 +404,16 @@ What crosses, by link, and the latency it adds:
 ==================================  ==============  =========================
 signals                             from -> to      boundary
 ==================================  ==============  =========================
-AR; R                               rdma -> bus;    skid buffer at each end,
-                                    bus -> rdma     +2 cycles each way
-AW, W; B                            wdma -> bus;    skid buffer at each end,
-                                    bus -> wdma     +2 cycles each way
+AR; R                               rdma -> bus;    AR: the read DMA's AR
+                                    bus -> rdma     buffer and a receiving
+                                                    skid buffer, +1 cycle;
+                                                    R: skid buffer at each
+                                                    end, +2 cycles
+AW, W; B                            wdma -> bus;    AW: the write DMA's AW
+                                    bus -> wdma     flops and a receiving
+                                                    skid buffer, +1 cycle;
+                                                    W, B: skid buffer at
+                                                    each end, +2 cycles
 ``dsc_req`` (address [39:7]);       seq -> rdma;    skid buffer at each end,
 descriptor beats {err, last, data}  rdma -> seq     +2 cycles
 write-back {addr [39:4], data}      seq -> wdma     skid buffer at each end;
@@ -441,7 +450,7 @@ MBIST bus copy; read data           wdma -> seq,    flops (above)
 
 Consequences, each checked against the rule it touches:
 
-* Read round trip: 4 core cycles longer (AR and R skid buffers) against
+* Read round trip: 3 core cycles longer (AR and R skid buffers) against
   the 256 beats of the ROB and the 256-beat lease, which cover about 200
   cycles with a margin of 56 beats (read DMA page, Throughput).
 * A fault from a ROB event or an AXI timeout reaches ``fault_ce`` /

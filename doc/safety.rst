@@ -75,9 +75,12 @@ unit's input (limit: 16 core cycles). At the top level an event of a
 datapath unit (pixel memory, tracker, kernel banks, controllers, bias file,
 PRE's column buffers and chunk FIFO) crosses two more flops on its way: its partition's output register
 and the host side's combining register (partitions page), so ``fault_ce`` /
-``fault_ue`` rise 5 cycles after the unit's event pulse; events of the
-host-side units (read and write DMA, sequencer) reach this unit directly and
-take 3 cycles. The kernel-bank event is itself registered once in the slice,
+``fault_ue`` rise 5 cycles after the unit's event pulse. The host-side
+units are in partitions of their own too (partitions page, Host side):
+their events leave the unit from flops and cross to this unit with no
+further stage, 3 cycles, except the read DMA's ROB events and both DMAs'
+response timeouts, which leave their unit from logic and are registered at
+their partition's output: 4 cycles. The kernel-bank event is itself registered once in the slice,
 after the bank's ECC decode. The kernel loader's blob format event (source
 KFORMAT, a layer error; its address is the blob byte of the kernel memory
 page's check) crosses the same two flops from the PRE partition and ends

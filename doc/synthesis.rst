@@ -96,8 +96,11 @@ commands, per configuration:
 
 * ``read_slang`` reads ``rtl/lsn_<cfg>.f`` as the elaboration check does
   (``--single-unit``, the list's defines, no ``LSN_ASAP7``) with
-  ``lsn_part_host``, ``lsn_part_input``, ``lsn_part_slice`` and
-  ``lsn_part_pre`` as top modules, then ``proc``, ``flatten`` and
+  the wrappers of ``syn/bnd_check.tcl``'s list (``lsn_part_host`` and the
+  host side's ``lsn_part_bus``, ``lsn_part_seq``, ``lsn_part_rdma``,
+  ``lsn_part_wdma``; ``lsn_part_input``; ``lsn_part_slice``,
+  ``lsn_part_sctl``, ``lsn_part_macgrp``; ``lsn_part_pre``) as top
+  modules, then ``proc``, ``flatten`` and
   ``memory_collect``. ``lsn_part_slice`` has its default ``SLICE_IDX`` = 0.
 * Logic more than three cells back from every output is deleted, to save
   time. A bit whose driver would fold to a wire only through deeper logic is
@@ -137,11 +140,14 @@ lsn_part_host  ``fault_ce``, ``fault_ue``                fault ports of
                                                          lsn_npu
 lsn_part_host  ``qaccept_n``, ``qdeny``, ``qactive``     Q-channel ports of
                                                          lsn_npu
+lsn_part_bus   the same ports as lsn_part_host above     the same: the bus
+                                                         partition drives
+                                                         them
 =============  ========================================  ====================
 
 These ports leave the block, not to another partition; the integration page
 gives their timing. ``mbist_rdata`` is also a port of lsn_npu, but
-lsn_part_host registers it (partitions page, Events, injection, performance
+lsn_part_wdma registers it (partitions page, Events, injection, performance
 and MBIST), so it is checked.
 
 Output: per wrapper ``bnd_check <cfg> <wrapper>: N output bits checked, M
@@ -226,7 +232,9 @@ first view's figures equal those of the first timing run.
 
 The instance paths in this run's figures are those of the tree it read,
 which had no partition wrappers. In the present tree ``u_host`` is
-``u_part_host.u_host_side`` (its units now under ``u_bus`` and ``u_eng``),
+in ``u_part_host``: ``u_part_bus.u_bus.u_axi_cdc``,
+``u_part_bus.u_bus.u_regs``, ``u_part_bus.u_safety.u_safety``,
+``u_part_seq.u_seq``, ``u_part_rdma.u_rdma`` and ``u_part_wdma.u_wdma``,
 and the units of ``u_dp`` are in ``u_part_input`` (``u_unpack``,
 ``u_pixmem``, ``u_trk``, ``u_idp``, ``u_alloc``),
 ``g_slice[s].u_part_slice.u_slice`` and ``u_part_pre`` (``u_pre``,

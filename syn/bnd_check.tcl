@@ -8,7 +8,7 @@
 # an input fed through, an undriven bit and any logic cell fail alike.
 set cfg $::env(LSN_CFG)
 set dir $::env(LSN_BND_DIR)
-set tops {lsn_part_host lsn_part_input lsn_part_slice lsn_part_sctl lsn_part_macgrp lsn_part_pre}
+set tops {lsn_part_host lsn_part_bus lsn_part_seq lsn_part_rdma lsn_part_wdma lsn_part_input lsn_part_slice lsn_part_sctl lsn_part_macgrp lsn_part_pre}
 if {[info exists ::env(LSN_BND_TOPS)]} {
   set tops $::env(LSN_BND_TOPS)
 }
@@ -22,6 +22,14 @@ set exempt {
   lsn_part_host qaccept_n "Q-channel port of lsn_npu (integration page)"
   lsn_part_host qdeny     "Q-channel port of lsn_npu (integration page)"
   lsn_part_host qactive   "Q-channel port of lsn_npu (integration page)"
+  lsn_part_bus m_axi_*    "AXI4 manager port of lsn_npu (integration page)"
+  lsn_part_bus s_apb_*    "APB4 target port of lsn_npu (integration page)"
+  lsn_part_bus irq        "interrupt port of lsn_npu (integration page)"
+  lsn_part_bus fault_ce   "fault port of lsn_npu (integration page)"
+  lsn_part_bus fault_ue   "fault port of lsn_npu (integration page)"
+  lsn_part_bus qaccept_n  "Q-channel port of lsn_npu (integration page)"
+  lsn_part_bus qdeny      "Q-channel port of lsn_npu (integration page)"
+  lsn_part_bus qactive    "Q-channel port of lsn_npu (integration page)"
   lsn_part_macgrp mbist_rdata* "kernel-bank macro read data, registered in lsn_part_sctl (MBIST latency)"
 }
 set ff_types {$dff $dffe $adff $adffe $aldff $aldffe $sdff $sdffe $sdffce $dffsr $dffsre}

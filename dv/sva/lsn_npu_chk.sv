@@ -170,8 +170,8 @@ bind lsn_npu lsn_npu_chk #(
 ) u_lsn_npu_chk (
     .clk             (clk_core),
     .rst_n           (rst_core_sync_n),
-    .err_en          (u_part_host.u_host_side.u_eng.u_safety.err_en_q),
-    .status_clr      (u_part_host.u_host_side.u_eng.u_safety.status_clr),
+    .err_en          (u_part_host.u_part_bus.u_safety.u_safety.err_en_q),
+    .status_clr      (u_part_host.u_part_bus.u_safety.u_safety.status_clr),
     .pm_ce           (pm_ce_ev),
     .pm_ue           (pm_ue_ev),
     .trk_ce          (trk_ce_ev),

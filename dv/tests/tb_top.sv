@@ -53,7 +53,7 @@ module tb_top;
 
   lsn_mbist_if mbi (.clk(clk_core));
 
-  assign tbi.err_ev = u_npu.u_part_host.u_host_side.u_eng.u_safety.err_ev;  // error tests
+  assign tbi.err_ev = u_npu.u_part_host.u_part_bus.u_safety.u_safety.err_ev;  // error tests
 
   lsn_npu u_npu (
       .clk_bus      (clk_bus),

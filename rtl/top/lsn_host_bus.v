@@ -84,7 +84,7 @@ module lsn_host_bus #(
     output wire            ar_ready,
     input  wire [ IDW-1:0] ar_id,
     input  wire [    39:0] ar_addr,
-    input  wire [     7:0] ar_len,
+    input  wire [     3:0] ar_len,            // bursts of up to 16 beats
     output wire            r_valid,
     input  wire            r_ready,
     output wire [ IDW-1:0] r_id,
@@ -95,7 +95,7 @@ module lsn_host_bus #(
     output wire            aw_ready,
     input  wire [ IDW-1:0] aw_id,
     input  wire [    39:0] aw_addr,
-    input  wire [     7:0] aw_len,
+    input  wire [     3:0] aw_len,
     input  wire            w_valid,
     output wire            w_ready,
     input  wire [  DW-1:0] w_data,
@@ -144,6 +144,12 @@ module lsn_host_bus #(
     output wire            mbist_port_enable
 );
   `include "lsn_defs.vh"
+
+  localparam integer AR_W = IDW + 40 + 4;  // {id, addr, len[3:0]}
+  localparam integer R_W = IDW + DW + 2 + 1;  // {id, data, resp, last}
+  localparam integer AW_W = IDW + 40 + 4;
+  localparam integer W_W = DW + DW / 8 + 1;  // {data, strb, last}
+  localparam integer B_W = IDW + 2;  // {id, resp}
 
   generate
     if (DW != LSN_AXI_DW || IDW != LSN_AXI_IDW) begin : g_bad_param
@@ -215,6 +221,32 @@ module lsn_host_bus #(
   );
 
   // ------------------------------------------------------------------ AXI crossing
+  wire            cdc_ar_valid;
+  wire            cdc_ar_ready;
+  wire [ IDW-1:0] cdc_ar_id;
+  wire [    39:0] cdc_ar_addr;
+  wire [     3:0] cdc_ar_len;
+  wire            cdc_r_valid;
+  wire            cdc_r_ready;
+  wire [ IDW-1:0] cdc_r_id;
+  wire [  DW-1:0] cdc_r_data;
+  wire [     1:0] cdc_r_resp;
+  wire            cdc_r_last;
+  wire            cdc_aw_valid;
+  wire            cdc_aw_ready;
+  wire [ IDW-1:0] cdc_aw_id;
+  wire [    39:0] cdc_aw_addr;
+  wire [     3:0] cdc_aw_len;
+  wire            cdc_w_valid;
+  wire            cdc_w_ready;
+  wire [  DW-1:0] cdc_w_data;
+  wire [DW/8-1:0] cdc_w_strb;
+  wire            cdc_w_last;
+  wire            cdc_b_valid;
+  wire            cdc_b_ready;
+  wire [ IDW-1:0] cdc_b_id;
+  wire [     1:0] cdc_b_resp;
+
   lsn_axi_cdc #(
       .DW (DW),
       .AW (40),
@@ -222,31 +254,31 @@ module lsn_host_bus #(
   ) u_axi_cdc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .ar_valid     (ar_valid),
-      .ar_ready     (ar_ready),
-      .ar_id        (ar_id),
-      .ar_addr      (ar_addr),
-      .ar_len       (ar_len),
-      .r_valid      (r_valid),
-      .r_ready      (r_ready),
-      .r_id         (r_id),
-      .r_data       (r_data),
-      .r_resp       (r_resp),
-      .r_last       (r_last),
-      .aw_valid     (aw_valid),
-      .aw_ready     (aw_ready),
-      .aw_id        (aw_id),
-      .aw_addr      (aw_addr),
-      .aw_len       (aw_len),
-      .w_valid      (w_valid),
-      .w_ready      (w_ready),
-      .w_data       (w_data),
-      .w_strb       (w_strb),
-      .w_last       (w_last),
-      .b_valid      (b_valid),
-      .b_ready      (b_ready),
-      .b_id         (b_id),
-      .b_resp       (b_resp),
+      .ar_valid     (cdc_ar_valid),
+      .ar_ready     (cdc_ar_ready),
+      .ar_id        (cdc_ar_id),
+      .ar_addr      (cdc_ar_addr),
+      .ar_len       ({4'd0, cdc_ar_len}),
+      .r_valid      (cdc_r_valid),
+      .r_ready      (cdc_r_ready),
+      .r_id         (cdc_r_id),
+      .r_data       (cdc_r_data),
+      .r_resp       (cdc_r_resp),
+      .r_last       (cdc_r_last),
+      .aw_valid     (cdc_aw_valid),
+      .aw_ready     (cdc_aw_ready),
+      .aw_id        (cdc_aw_id),
+      .aw_addr      (cdc_aw_addr),
+      .aw_len       ({4'd0, cdc_aw_len}),
+      .w_valid      (cdc_w_valid),
+      .w_ready      (cdc_w_ready),
+      .w_data       (cdc_w_data),
+      .w_strb       (cdc_w_strb),
+      .w_last       (cdc_w_last),
+      .b_valid      (cdc_b_valid),
+      .b_ready      (cdc_b_ready),
+      .b_id         (cdc_b_id),
+      .b_resp       (cdc_b_resp),
       .clk_bus      (clk_bus),
       .rst_bus_n    (rst_bus_n),
       .m_axi_arvalid(m_axi_arvalid),
@@ -286,6 +318,80 @@ module lsn_host_bus #(
       .m_axi_bready (m_axi_bready),
       .m_axi_bid    (m_axi_bid),
       .m_axi_bresp  (m_axi_bresp)
+  );
+
+  // ------------------------------------------------------------------ AXI skid buffers
+  // Core end of each AXI channel: the payload and valid toward a DMA
+  // partition leave the sending buffer's flops, the ready toward it the
+  // receiving buffer's flop. Never cleared (AXI valid stability).
+  lsn_skid_buf #(
+      .WIDTH(AR_W)
+  ) u_ar_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (ar_valid),
+      .in_ready (ar_ready),
+      .in_data  ({ar_id, ar_addr, ar_len}),
+      .out_valid(cdc_ar_valid),
+      .out_ready(cdc_ar_ready),
+      .out_data ({cdc_ar_id, cdc_ar_addr, cdc_ar_len})
+  );
+
+  lsn_skid_buf #(
+      .WIDTH(R_W)
+  ) u_r_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (cdc_r_valid),
+      .in_ready (cdc_r_ready),
+      .in_data  ({cdc_r_id, cdc_r_data, cdc_r_resp, cdc_r_last}),
+      .out_valid(r_valid),
+      .out_ready(r_ready),
+      .out_data ({r_id, r_data, r_resp, r_last})
+  );
+
+  lsn_skid_buf #(
+      .WIDTH(AW_W)
+  ) u_aw_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (aw_valid),
+      .in_ready (aw_ready),
+      .in_data  ({aw_id, aw_addr, aw_len}),
+      .out_valid(cdc_aw_valid),
+      .out_ready(cdc_aw_ready),
+      .out_data ({cdc_aw_id, cdc_aw_addr, cdc_aw_len})
+  );
+
+  lsn_skid_buf #(
+      .WIDTH(W_W)
+  ) u_w_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (w_valid),
+      .in_ready (w_ready),
+      .in_data  ({w_data, w_strb, w_last}),
+      .out_valid(cdc_w_valid),
+      .out_ready(cdc_w_ready),
+      .out_data ({cdc_w_data, cdc_w_strb, cdc_w_last})
+  );
+
+  lsn_skid_buf #(
+      .WIDTH(B_W)
+  ) u_b_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (1'b0),
+      .in_valid (cdc_b_valid),
+      .in_ready (cdc_b_ready),
+      .in_data  ({cdc_b_id, cdc_b_resp}),
+      .out_valid(b_valid),
+      .out_ready(b_ready),
+      .out_data ({b_id, b_resp})
   );
 
   // ------------------------------------------------------------------ register block

@@ -36,6 +36,9 @@ module lsn_host_collect #(
     input  wire [         39:0] fmt_addr,
     input  wire                 ovf_ev,
     input  wire [         39:0] ovf_addr,
+    // PRE: the kernel loader's blob format event
+    input  wire                 kf_ev,
+    input  wire [         39:0] kf_addr,
     // PRE
     input  wire                 bias_par_ev,
     input  wire [BIAS_EA_W-1:0] bias_par_addr,
@@ -57,6 +60,8 @@ module lsn_host_collect #(
     output wire [         39:0] fmt_addr_s1,
     output wire                 ovf_ev_s1,
     output wire [         39:0] ovf_addr_s1,
+    output wire                 kf_ev_s1,
+    output wire [         39:0] kf_addr_s1,
     output wire                 bias_par_ev_s1,
     output wire [         39:0] bias_par_addr_s1,
     output wire                 km_ce_ev_s1,
@@ -140,6 +145,8 @@ module lsn_host_collect #(
   reg [  AW-1:0] fmt_addr_q;
   reg            ovf_q;
   reg [  AW-1:0] ovf_addr_q;
+  reg            kf_q;
+  reg [  AW-1:0] kf_addr_q;
   reg            bias_par_q;
   reg [  AW-1:0] bias_addr_q;
   reg            km_ce_q;
@@ -156,6 +163,7 @@ module lsn_host_collect #(
       trk_ue_q        <= 1'b0;
       fmt_q           <= 1'b0;
       ovf_q           <= 1'b0;
+      kf_q            <= 1'b0;
       bias_par_q      <= 1'b0;
       km_ce_q         <= 1'b0;
       km_ue_q         <= 1'b0;
@@ -169,6 +177,7 @@ module lsn_host_collect #(
       trk_ue_q        <= trk_ue_ev;
       fmt_q           <= fmt_ev;
       ovf_q           <= ovf_ev;
+      kf_q            <= kf_ev;
       bias_par_q      <= bias_par_ev;
       km_ce_q         <= |slc_km_ce_ev;
       km_ue_q         <= |slc_km_ue_ev;
@@ -184,6 +193,7 @@ module lsn_host_collect #(
     if (trk_ce_ev || trk_ue_ev) trk_addr_q <= {{(AW - TRK_EA_W) {1'b0}}, trk_err_addr};
     if (fmt_ev) fmt_addr_q <= fmt_addr;
     if (ovf_ev) ovf_addr_q <= ovf_addr;
+    if (kf_ev) kf_addr_q <= kf_addr;
     if (bias_par_ev) bias_addr_q <= {{(AW - BIAS_EA_W) {1'b0}}, bias_par_addr};
     if ((|slc_km_ce_ev) || (|slc_km_ue_ev)) km_addr_q <= km_addr_sel;
     if (|slc_par_ev) par_addr_q <= par_addr_sel;
@@ -199,6 +209,8 @@ module lsn_host_collect #(
   assign fmt_addr_s1      = fmt_addr_q;
   assign ovf_ev_s1        = ovf_q;
   assign ovf_addr_s1      = ovf_addr_q;
+  assign kf_ev_s1         = kf_q;
+  assign kf_addr_s1       = kf_addr_q;
   assign bias_par_ev_s1   = bias_par_q;
   assign bias_par_addr_s1 = bias_addr_q;
   assign km_ce_ev_s1      = km_ce_q;

@@ -1,22 +1,19 @@
 // ----------------------------------------------------------------------------
-// lsn_part_host: the host-side partition (partitions page).
-//
-// lsn_host_side (crossings, registers, Q-channel, sequencer, DMAs, safety),
-// the group-stream sender (lsn_bnd_grp_tx), the sending skid buffer of the
-// kernel stream and the receiving skid buffer of the word stream, one copy of
-// layer_start / pass_start / flush per receiving partition (and of kp_start
-// for the PRE partition), the kernel loader's format event register, the MBIST bus
-// copies and read-data combiner (lsn_host_mbist), the collection of the
-// datapath partitions' events and performance bits (lsn_host_collect) and
-// their idle levels.
-// Latency: control pulses reach the other partitions LSN_BND_CTL_LAT (one)
-// cycle after the host-side units; datapath events are combined (OR, lowest
-// slice's address) and registered once before safety; MBIST reads return in
-// LSN_MBIST_RD_LAT cycles.
+// lsn_part_host: the host side (partitions page, Host side). No logic and no
+// layout of its own: the bus partition (lsn_part_bus: crossings, register
+// block, Q-channel, safety, event collection), the sequencer partition
+// (lsn_part_seq: sequencer, control copies for every datapath partition), the
+// read DMA partition (lsn_part_rdma: read DMA, group-stream sender, kernel-
+// stream skid buffer) and the write DMA partition (lsn_part_wdma: write DMA,
+// word-stream skid buffer, MBIST bus copies and read-data combiner),
+// connected by wires. Its ports toward lsn_npu and the other partitions are
+// those of the single host partition it replaces.
+// Latency: control pulses reach the datapath partitions LSN_BND_CTL_LAT (one)
+// cycle after the host-side units; datapath events are combined and
+// registered once before safety; MBIST reads return in LSN_MBIST_RD_LAT
+// cycles; each partition's page section gives the rest.
 // Handshakes: AXI4 and APB4 at the ports; credits on the group link;
 // valid/ready through skid buffers on the kernel and word streams.
-// Clear: the skid buffers take the host-side clear window, from seq's flush;
-// kd_clr carries that flush copy to the kernel stream's receiver.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_host #(
@@ -31,7 +28,10 @@ module lsn_part_host #(
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
     parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
-    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
+    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9,
+    // copies of the control pulses and of the MBIST bus per datapath partition kind
+    parameter integer N_INP     = 1,
+    parameter integer N_PRE     = 1
 ) (
     // clocks and synchronized resets
     input  wire                 clk_bus,
@@ -110,13 +110,13 @@ module lsn_part_host #(
     output wire [      PCW-1:0] pass_cfg,
     output wire                 cg_disable,
     // control copies, one per receiving partition
-    output wire                 inp_pass_start,
-    output wire                 inp_flush,
-    output wire                 pre_layer_start,
-    output wire                 pre_pass_start,
-    output wire                 pre_flush,
+    output wire [    N_INP-1:0] inp_pass_start,
+    output wire [    N_INP-1:0] inp_flush,
+    output wire [    N_PRE-1:0] pre_layer_start,
+    output wire [    N_PRE-1:0] pre_pass_start,
+    output wire [    N_PRE-1:0] pre_flush,
     // kernel-pass command to the kernel loader (PRE partition)
-    output wire                 pre_kp_start,
+    output wire [    N_PRE-1:0] pre_kp_start,
     output wire [          7:0] kp_np_m1,
     output wire                 kp_half,
     output wire                 kp_last,
@@ -196,12 +196,12 @@ module lsn_part_host #(
     output wire                 inj_once,
     output wire                 par_once,
     // MBIST bus copies: input side and slices, read data back from their flops
-    output wire                 inp_mbist_en,
-    output wire [          7:0] inp_mbist_id,
-    output wire [         15:0] inp_mbist_addr,
-    output wire                 inp_mbist_we,
-    output wire [        143:0] inp_mbist_wdata,
-    input  wire [        143:0] inp_mbist_rdata,
+    output wire [    N_INP-1:0] inp_mbist_en,
+    output wire [  N_INP*8-1:0] inp_mbist_id,
+    output wire [ N_INP*16-1:0] inp_mbist_addr,
+    output wire [    N_INP-1:0] inp_mbist_we,
+    output wire [N_INP*144-1:0] inp_mbist_wdata,
+    input  wire [N_INP*144-1:0] inp_mbist_rdata,
     output wire [        C-1:0] slc_mbist_en,
     output wire [      C*8-1:0] slc_mbist_id,
     output wire [     C*16-1:0] slc_mbist_addr,
@@ -215,99 +215,147 @@ module lsn_part_host #(
     input  wire [ PRE_EA_W-1:0] pre_ue_addr,
     output wire [          1:0] inj_ecc_pre,
     input  wire                 inj_done_pre,
-    output wire                 pre_mbist_en,
-    output wire [          7:0] pre_mbist_id,
-    output wire [         15:0] pre_mbist_addr,
-    output wire                 pre_mbist_we,
-    output wire [        143:0] pre_mbist_wdata,
-    input  wire [        143:0] pre_mbist_rdata
+    output wire [    N_PRE-1:0] pre_mbist_en,
+    output wire [  N_PRE*8-1:0] pre_mbist_id,
+    output wire [ N_PRE*16-1:0] pre_mbist_addr,
+    output wire [    N_PRE-1:0] pre_mbist_we,
+    output wire [N_PRE*144-1:0] pre_mbist_wdata,
+    input  wire [N_PRE*144-1:0] pre_mbist_rdata
 );
   `include "lsn_defs.vh"
 
-  localparam integer NCOPY = C + 3;  // MBIST copies: host side, input side, slices, PRE
-  localparam integer KD_W = DW + 2;  // {kd_gen, kd_last, kd_data}
-  localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
+  // Parameters are checked in each partition.
 
-  // The event-address widths and C1_W are checked in lsn_host_collect.
-  generate
-    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW || C != LSN_C)
-    begin : g_bad_param
-      $error("lsn_part_host: parameters differ from lsn_defs.vh");
-    end
-    if (LSN_MAX_GROUPS != 8 || LSN_BND_CTL_LAT != 1) begin : g_bad_bnd
-      $error("lsn_part_host: built for 8 groups and one control-copy stage");
-    end
-  endgenerate
+  // ------------------------------------------------------------------ links between the partitions
+  wire ar_ready;
+  wire r_valid;
+  wire [IDW-1:0] r_id;
+  wire [DW-1:0] r_data;
+  wire [1:0] r_resp;
+  wire r_last;
+  wire aw_ready;
+  wire w_ready;
+  wire b_valid;
+  wire [IDW-1:0] b_id;
+  wire [1:0] b_resp;
+  wire job_push;
+  wire [39:7] job_head;
+  wire sw_abort;
+  wire qch_hold;
+  wire [31:0] drain_limit;
+  wire mbist_port_enable;
+  wire [31:0] axi_timeout;
+  wire fault_abort;
+  wire inj_par_desc;
+  wire [1:0] inj_ecc_rob;
+  wire [1:0] inj_ecc_wbuf;
+  wire job_full;
+  wire [2:0] job_count;
+  wire seq_busy;
+  wire seq_chain_active;
+  wire seq_drain_tmo;
+  wire irq_layer_ev;
+  wire irq_chain_ev;
+  wire irq_abort_ev;
+  wire irq_error_ev;
+  wire last_ev;
+  wire [31:0] last_status;
+  wire [39:0] last_desc;
+  wire [31:0] last_out_bytes;
+  wire [31:0] last_out_crc;
+  wire [31:0] last_kernel_crc;
+  wire units_idle;
+  wire layer_active;
+  wire desc_err_ev;
+  wire [39:0] desc_err_addr;
+  wire desc_par_ev;
+  wire [39:0] desc_par_addr;
+  wire inj_par_done_desc;
+  wire rd_flush;
+  wire rd_pass_start;
+  wire rd_kp_start;
+  wire [31:0] kp_koff;
+  wire [31:0] kp_kbytes;
+  wire dsc_req_valid;
+  wire [39:7] dsc_req_addr;
+  wire dsc_ready;
+  wire wr_flush;
+  wire wr_layer_start;
+  wire wr_pass_start;
+  wire wb_valid;
+  wire [39:7] wb_addr;
+  wire [127:16] wb_data_hi;
+  wire [7:0] wb_data_lo;
+  wire [143:0] seq_mbist_rdata;
+  wire ar_valid;
+  wire [IDW-1:0] ar_id;
+  wire [39:0] ar_addr;
+  wire [3:0] ar_len;
+  wire r_ready;
+  wire dsc_req_ready;
+  wire dsc_valid;
+  wire [DW-1:0] dsc_data;
+  wire dsc_last;
+  wire dsc_err;
+  wire rd_beat;
+  wire rerr_ev;
+  wire [39:0] rerr_addr;
+  wire rd_tmo_ev;
+  wire [39:0] rd_tmo_addr;
+  wire rob_ce_ev;
+  wire rob_ue_ev;
+  wire [39:0] rob_err_addr;
+  wire inj_done_rob;
+  wire rdma_idle;
+  wire [143:0] rd_mbist_rdata;
+  wire aw_valid;
+  wire [IDW-1:0] aw_id;
+  wire [39:0] aw_addr;
+  wire [3:0] aw_len;
+  wire w_valid;
+  wire [DW-1:0] w_data;
+  wire [DW/8-1:0] w_strb;
+  wire w_last;
+  wire b_ready;
+  wire wb_ready;
+  wire wb_done;
+  wire wd_pass_done;
+  wire [31:0] wd_out_bytes;
+  wire [31:0] wd_out_crc;
+  wire wdma_idle;
+  wire wr_beat;
+  wire berr_ev;
+  wire [39:0] berr_addr;
+  wire wr_tmo_ev;
+  wire [39:0] wr_tmo_addr;
+  wire bound_ev;
+  wire [39:0] bound_addr;
+  wire wbuf_ce_ev;
+  wire wbuf_ue_ev;
+  wire [5:0] wbuf_err_addr;
+  wire inj_done_wbuf;
+  wire seq_mbist_en;
+  wire [7:0] seq_mbist_id;
+  wire [15:0] seq_mbist_addr;
+  wire seq_mbist_we;
+  wire [143:0] seq_mbist_wdata;
+  wire rd_mbist_en;
+  wire [7:0] rd_mbist_id;
+  wire [15:0] rd_mbist_addr;
+  wire rd_mbist_we;
+  wire [143:0] rd_mbist_wdata;
 
-  // ------------------------------------------------------------------ host side
-  localparam integer NCP = LSN_CP_NUM;  // seq's copies of its pulses (LSN_CP_*)
-  wire [      NCP-1:0] seq_layer_start;
-  wire [      NCP-1:0] seq_pass_start;
-  wire [      NCP-1:0] seq_flush;
-  wire [      NCP-1:0] seq_kp_start;
-  wire                 hs_kd_gen;
-  reg                  kf_q;
-  reg  [         39:0] kf_addr_q;
-  wire [          2:0] hs_in_sel;
-  wire [          7:0] hs_in_avail;
-  wire                 hs_in_valid;
-  wire                 hs_in_ready;
-  wire [       DW-1:0] hs_in_data;
-  wire                 hs_in_end;
-  wire [          7:0] hs_in_grp_done;
-  wire [          2:0] hs_rsv_grp;
-  wire                 hs_kd_valid;
-  wire                 hs_kd_ready;
-  wire [       DW-1:0] hs_kd_data;
-  wire                 hs_kd_last;
-  wire                 hs_wd_valid;
-  wire                 hs_wd_ready;
-  wire [        127:0] hs_wd_words;
-  wire [          3:0] hs_wd_count;
-  wire                 hs_wd_last;
-  wire                 dp_idle;
-  wire                 dp_progress;
-  wire                 mbist_port_enable;
-  wire [    NCOPY-1:0] mb_en;
-  wire [  NCOPY*8-1:0] mb_id;
-  wire [ NCOPY*16-1:0] mb_addr;
-  wire [    NCOPY-1:0] mb_we;
-  wire [NCOPY*144-1:0] mb_wdata;
-  wire [        143:0] hs_mbist_rdata;
-  // datapath events and performance bits, one cycle after the partition ports
-  wire                 pm_ce_ev_s1;
-  wire                 pm_ue_ev_s1;
-  wire [         39:0] pm_err_addr_s1;
-  wire                 trk_ce_ev_s1;
-  wire                 trk_ue_ev_s1;
-  wire [         39:0] trk_err_addr_s1;
-  wire                 fmt_ev_s1;
-  wire [         39:0] fmt_addr_s1;
-  wire                 ovf_ev_s1;
-  wire [         39:0] ovf_addr_s1;
-  wire                 bias_par_ev_s1;
-  wire [         39:0] bias_par_addr_s1;
-  wire                 km_ce_ev_s1;
-  wire                 km_ue_ev_s1;
-  wire [         39:0] km_err_addr_s1;
-  wire                 ctrl_par_ev_s1;
-  wire [         39:0] ctrl_par_addr_s1;
-  wire [     C1_W-1:0] mac_slices_s1;
-  wire                 stall_barrier_s1;
-  // PRE SEC-DED events, one cycle after the partition ports
-  wire                 pre_ce_ev_s1;
-  wire                 pre_ue_ev_s1;
-  wire [         39:0] pre_ce_addr_s1;
-  wire [         39:0] pre_ue_addr_s1;
-
-  lsn_host_side #(
-      .LCW (LCW),
-      .PCW (PCW),
-      .DW  (DW),
-      .IDW (IDW),
+  lsn_part_bus #(
+      .DW(DW),
+      .IDW(IDW),
+      .C(C),
       .C1_W(C1_W),
-      .NCP (NCP)
-  ) u_host_side (
+      .PM_EA_W(PM_EA_W),
+      .TRK_EA_W(TRK_EA_W),
+      .KM_EA_W(KM_EA_W),
+      .BIAS_EA_W(BIAS_EA_W),
+      .PRE_EA_W(PRE_EA_W)
+  ) u_part_bus (
       .clk_bus          (clk_bus),
       .rst_bus_n        (rst_bus_n),
       .clk              (clk),
@@ -364,303 +412,89 @@ module lsn_part_host #(
       .qaccept_n        (qaccept_n),
       .qdeny            (qdeny),
       .qactive          (qactive),
-      .mbist_en_raw     (mbist_en),
-      .mbist_port_enable(mbist_port_enable),
-      .cg_disable       (cg_disable),
       .fault_ce         (fault_ce),
       .fault_ue         (fault_ue),
-      .layer_cfg        (layer_cfg),
-      .pass_cfg         (pass_cfg),
-      .layer_start_cp   (seq_layer_start),
-      .pass_start_cp    (seq_pass_start),
-      .flush_cp         (seq_flush),
-      .kp_start_cp      (seq_kp_start),
-      .kp_np_m1         (kp_np_m1),
-      .kp_half          (kp_half),
-      .kp_last          (kp_last),
-      .kl_kend          (kl_kend),
-      .kl_pass_done     (kl_pass_done),
-      .idp_pass_done    (idp_pass_done),
-      .pre_pass_done    (pre_pass_done),
-      .trk_resident     (trk_resident),
-      .kl_kernel_crc    (kl_kernel_crc),
-      .dp_idle          (dp_idle),
-      .in_sel           (hs_in_sel),
-      .in_avail         (hs_in_avail),
-      .in_valid         (hs_in_valid),
-      .in_ready         (hs_in_ready),
-      .in_data          (hs_in_data),
-      .in_end           (hs_in_end),
-      .in_grp_done      (hs_in_grp_done),
-      .rsv_grp          (hs_rsv_grp),
-      .kd_valid         (hs_kd_valid),
-      .kd_ready         (hs_kd_ready),
-      .kd_data          (hs_kd_data),
-      .kd_last          (hs_kd_last),
-      .kd_gen           (hs_kd_gen),
-      .kd_stop          (kd_stop),
-      .wd_valid         (hs_wd_valid),
-      .wd_ready         (hs_wd_ready),
-      .wd_words         (hs_wd_words),
-      .wd_count         (hs_wd_count),
-      .wd_last          (hs_wd_last),
-      .pm_ce_ev         (pm_ce_ev_s1),
-      .pm_ue_ev         (pm_ue_ev_s1),
-      .pm_err_addr      (pm_err_addr_s1),
-      .km_ce_ev         (km_ce_ev_s1),
-      .km_ue_ev         (km_ue_ev_s1),
-      .km_err_addr      (km_err_addr_s1),
-      .trk_ce_ev        (trk_ce_ev_s1),
-      .trk_ue_ev        (trk_ue_ev_s1),
-      .trk_err_addr     (trk_err_addr_s1),
-      .ctrl_par_ev      (ctrl_par_ev_s1),
-      .ctrl_par_addr    (ctrl_par_addr_s1),
-      .bias_par_ev      (bias_par_ev_s1),
-      .bias_par_addr    (bias_par_addr_s1),
-      .fmt_ev           (fmt_ev_s1),
-      .fmt_addr         (fmt_addr_s1),
-      .ovf_ev           (ovf_ev_s1),
-      .ovf_addr         (ovf_addr_s1),
-      .kf_ev            (kf_q),
-      .kf_addr          (kf_addr_q),
-      .inj_ecc_pm       (inj_ecc_pm),
-      .inj_done_pm      (inj_done_pm),
-      .inj_ecc_km       (inj_ecc_km),
-      .inj_done_km      (|slc_inj_done),
-      .inj_ecc_trk      (inj_ecc_trk),
-      .inj_done_trk     (inj_done_trk),
-      .inj_par_ctrl     (inj_par_ctrl),
-      .inj_par_done_ctrl(|slc_inj_par_done),
-      .inj_par_bias     (inj_par_bias),
-      .inj_par_done_bias(inj_par_done_bias),
-      // PRE RAMs
-      .pre_ce_ev        (pre_ce_ev_s1),
-      .pre_ce_addr      (pre_ce_addr_s1),
-      .pre_ue_ev        (pre_ue_ev_s1),
-      .pre_ue_addr      (pre_ue_addr_s1),
-      .inj_ecc_pre      (inj_ecc_pre),
-      .inj_done_pre     (inj_done_pre),
-      .inj_once         (inj_once),
-      .par_once         (par_once),
-      .mac_slices       (mac_slices_s1),
-      .stall_input      (stall_input),
-      .stall_output     (stall_output),
-      .stall_kernel     (stall_kernel),
-      .stall_barrier    (stall_barrier_s1),
-      .zero_skip        (zero_skip),
-      .dp_progress      (dp_progress),
-      .scan_en          (scan_en),
-      .mbist_en         (mb_en[0]),
-      .mbist_id         (mb_id[7:0]),
-      .mbist_addr       (mb_addr[15:0]),
-      .mbist_we         (mb_we[0]),
-      .mbist_wdata      (mb_wdata[143:0]),
-      .mbist_rdata      (hs_mbist_rdata)
-  );
-
-  // ------------------------------------------------------------------ control copies
-  // One flop per receiving partition: every datapath unit sees layer_start,
-  // pass_start and flush LSN_BND_CTL_LAT cycle after rdma, wdma and safety.
-  // Each group of copy flops takes its own copy of seq's flop (LSN_CP_INP,
-  // _PRE, _SLC), so no seq flop drives more than one load group.
-  reg         inp_pass_start_q;
-  reg         inp_flush_q;
-  reg         pre_layer_start_q;
-  reg         pre_pass_start_q;
-  reg         pre_flush_q;
-  reg         pre_kp_start_q;
-  reg [C-1:0] slc_layer_start_q;
-  reg [C-1:0] slc_pass_start_q;
-  reg [C-1:0] slc_flush_q;
-
-  // keep: the copies have one input and would be merged into one flop by
-  // synthesis; each is meant to drive only its own partition.
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inp_pass_start_q  <= 1'b0;
-      inp_flush_q       <= 1'b0;
-      pre_layer_start_q <= 1'b0;
-      pre_pass_start_q  <= 1'b0;
-      pre_flush_q       <= 1'b0;
-      pre_kp_start_q    <= 1'b0;
-      slc_layer_start_q <= {C{1'b0}};
-      slc_pass_start_q  <= {C{1'b0}};
-      slc_flush_q       <= {C{1'b0}};
-    end else begin
-      inp_pass_start_q  <= seq_pass_start[LSN_CP_INP];
-      inp_flush_q       <= seq_flush[LSN_CP_INP];
-      pre_layer_start_q <= seq_layer_start[LSN_CP_PRE];
-      pre_pass_start_q  <= seq_pass_start[LSN_CP_PRE];
-      pre_flush_q       <= seq_flush[LSN_CP_PRE];
-      pre_kp_start_q    <= seq_kp_start[LSN_CP_PRE];
-      slc_layer_start_q <= {C{seq_layer_start[LSN_CP_SLC]}};
-      slc_pass_start_q  <= {C{seq_pass_start[LSN_CP_SLC]}};
-      slc_flush_q       <= {C{seq_flush[LSN_CP_SLC]}};
-    end
-  end
-
-  assign inp_pass_start  = inp_pass_start_q;
-  assign inp_flush       = inp_flush_q;
-  assign pre_layer_start = pre_layer_start_q;
-  assign pre_pass_start  = pre_pass_start_q;
-  assign pre_flush       = pre_flush_q;
-  assign pre_kp_start    = pre_kp_start_q;
-
-  // the kernel loader's format event, registered once on its way to safety
-  // like the other datapath events (lsn_host_collect)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) kf_q <= 1'b0;
-    else kf_q <= kf_ev;
-  end
-
-  always @(posedge clk) begin
-    if (kf_ev) kf_addr_q <= kf_addr;
-  end
-  assign slc_layer_start = slc_layer_start_q;
-  assign slc_pass_start  = slc_pass_start_q;
-  assign slc_flush       = slc_flush_q;
-
-  // copies without a load here: those of the read and write DMA (used inside
-  // the host side) and layer_start / pass_start copies of groups that take
-  // only flush (synthesis removes their flops)
-  wire unused_cp = ^{seq_layer_start[LSN_CP_RDMA], seq_layer_start[LSN_CP_WDMA],
-                     seq_layer_start[LSN_CP_BND], seq_layer_start[LSN_CP_INP],
-                     seq_pass_start[LSN_CP_RDMA], seq_pass_start[LSN_CP_WDMA],
-                     seq_pass_start[LSN_CP_BND], seq_flush[LSN_CP_RDMA], seq_flush[LSN_CP_WDMA],
-                     seq_kp_start[LSN_CP_RDMA], seq_kp_start[LSN_CP_WDMA],
-                     seq_kp_start[LSN_CP_BND], seq_kp_start[LSN_CP_INP],
-                     seq_kp_start[LSN_CP_SLC]};
-
-  // ------------------------------------------------------------------ group-stream sender
-  wire grp_tx_idle;
-
-  lsn_bnd_grp_tx #(
-      .DW   (DW),
-      .NGRP (LSN_MAX_GROUPS),
-      .DEPTH(LSN_BND_GRP_DEPTH)
-  ) u_grp_tx (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clr        (seq_flush[LSN_CP_BND]),
-      .in_sel     (hs_in_sel),
-      .in_avail   (hs_in_avail),
-      .in_valid   (hs_in_valid),
-      .in_ready   (hs_in_ready),
-      .in_data    (hs_in_data),
-      .in_end     (hs_in_end),
-      .in_grp_done(hs_in_grp_done),
-      .rsv_grp    (hs_rsv_grp),
-      .gx_valid   (gx_valid),
-      .gx_grp     (gx_grp),
-      .gx_data    (gx_data),
-      .gx_end     (gx_end),
-      .gx_credit  (gx_credit),
-      .gx_done    (gx_done),
-      .gx_rsv_grp (gx_rsv_grp),
-      .tx_idle    (grp_tx_idle)
-  );
-
-  // ------------------------------------------------------------------ stream skid buffers
-  wire clr_win;
-
-  lsn_bnd_clr #(
-      .W  (1),
-      .LEN(LSN_BND_CLR_LEN)
-  ) u_clr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr_pulse(seq_flush[LSN_CP_BND]),
-      .clr_win  (clr_win)
-  );
-
-  // The sending skid buffer of the kernel stream empties from the flush
-  // cycle on, so its valid can fall one cycle later without a handshake. The
-  // receiving skid buffer in the PRE partition opens its window in the same
-  // cycle from kd_clr (this flop, not the registered pre_flush copy), so
-  // that no offered beat is withdrawn outside the receiver's window.
-  assign kd_clr = seq_flush[LSN_CP_BND];
-
-  lsn_skid_buf #(
-      .WIDTH(KD_W)
-  ) u_kd_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr_win),
-      .in_valid (hs_kd_valid),
-      .in_ready (hs_kd_ready),
-      .in_data  ({hs_kd_gen, hs_kd_last, hs_kd_data}),
-      .out_valid(kd_valid),
-      .out_ready(kd_ready),
-      .out_data ({kd_gen, kd_last, kd_data})
-  );
-
-  lsn_skid_buf #(
-      .WIDTH(WD_W)
-  ) u_wd_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr_win),
-      .in_valid (wd_valid),
-      .in_ready (wd_ready),
-      .in_data  ({wd_last, wd_count, wd_words}),
-      .out_valid(hs_wd_valid),
-      .out_ready(hs_wd_ready),
-      .out_data ({hs_wd_last, hs_wd_count, hs_wd_words})
-  );
-
-  // ------------------------------------------------------------------ MBIST
-  lsn_host_mbist #(
-      .NCOPY(NCOPY)
-  ) u_mbist (
-      .clk              (clk),
-      .rst_n            (rst_n),
+      .ar_valid         (ar_valid),
+      .ar_ready         (ar_ready),
+      .ar_id            (ar_id),
+      .ar_addr          (ar_addr),
+      .ar_len           (ar_len),
+      .r_valid          (r_valid),
+      .r_ready          (r_ready),
+      .r_id             (r_id),
+      .r_data           (r_data),
+      .r_resp           (r_resp),
+      .r_last           (r_last),
+      .aw_valid         (aw_valid),
+      .aw_ready         (aw_ready),
+      .aw_id            (aw_id),
+      .aw_addr          (aw_addr),
+      .aw_len           (aw_len),
+      .w_valid          (w_valid),
+      .w_ready          (w_ready),
+      .w_data           (w_data),
+      .w_strb           (w_strb),
+      .w_last           (w_last),
+      .b_valid          (b_valid),
+      .b_ready          (b_ready),
+      .b_id             (b_id),
+      .b_resp           (b_resp),
+      .job_push         (job_push),
+      .job_head         (job_head),
+      .job_full         (job_full),
+      .job_count        (job_count),
+      .sw_abort         (sw_abort),
+      .qch_hold         (qch_hold),
+      .drain_limit      (drain_limit),
+      .seq_busy         (seq_busy),
+      .seq_chain_active (seq_chain_active),
+      .seq_drain_tmo    (seq_drain_tmo),
+      .irq_layer_ev     (irq_layer_ev),
+      .irq_chain_ev     (irq_chain_ev),
+      .irq_abort_ev     (irq_abort_ev),
+      .irq_error_ev     (irq_error_ev),
+      .last_ev          (last_ev),
+      .last_status      (last_status),
+      .last_desc        (last_desc),
+      .last_out_bytes   (last_out_bytes),
+      .last_out_crc     (last_out_crc),
+      .last_kernel_crc  (last_kernel_crc),
+      .units_idle       (units_idle),
       .mbist_en         (mbist_en),
       .mbist_port_enable(mbist_port_enable),
-      .mbist_id         (mbist_id),
-      .mbist_addr       (mbist_addr),
-      .mbist_we         (mbist_we),
-      .mbist_wdata      (mbist_wdata),
-      .mbist_rdata      (mbist_rdata),
-      .cp_en            (mb_en),
-      .cp_id            (mb_id),
-      .cp_addr          (mb_addr),
-      .cp_we            (mb_we),
-      .cp_wdata         (mb_wdata),
-      .host_rdata       (hs_mbist_rdata),
-      .part_rdata       ({pre_mbist_rdata, slc_mbist_rdata, inp_mbist_rdata})
-  );
-
-  // copy 0: the host side's own RAMs; 1: input side; 2..C+1: slices; C+2: PRE
-  assign inp_mbist_en    = mb_en[1];
-  assign inp_mbist_id    = mb_id[8+:8];
-  assign inp_mbist_addr  = mb_addr[16+:16];
-  assign inp_mbist_we    = mb_we[1];
-  assign inp_mbist_wdata = mb_wdata[144+:144];
-  assign slc_mbist_en    = mb_en[2+:C];
-  assign slc_mbist_id    = mb_id[16+:C*8];
-  assign slc_mbist_addr  = mb_addr[32+:C*16];
-  assign slc_mbist_we    = mb_we[2+:C];
-  assign slc_mbist_wdata = mb_wdata[288+:C*144];
-  assign pre_mbist_en    = mb_en[C+2];
-  assign pre_mbist_id    = mb_id[(C+2)*8+:8];
-  assign pre_mbist_addr  = mb_addr[(C+2)*16+:16];
-  assign pre_mbist_we    = mb_we[C+2];
-  assign pre_mbist_wdata = mb_wdata[(C+2)*144+:144];
-
-
-  // ------------------------------------------------------------------ datapath collection
-  lsn_host_collect #(
-      .C        (C),
-      .C1_W     (C1_W),
-      .PM_EA_W  (PM_EA_W),
-      .TRK_EA_W (TRK_EA_W),
-      .KM_EA_W  (KM_EA_W),
-      .BIAS_EA_W(BIAS_EA_W),
-      .PRE_EA_W (PRE_EA_W)
-  ) u_collect (
-      .clk              (clk),
-      .rst_n            (rst_n),
+      .cg_disable       (cg_disable),
+      .axi_timeout      (axi_timeout),
+      .layer_tag        (layer_cfg[LC_TAG+:LC_TAG_W]),
+      .layer_active     (layer_active),
+      .fault_abort      (fault_abort),
+      .desc_err_ev      (desc_err_ev),
+      .desc_err_addr    (desc_err_addr),
+      .desc_par_ev      (desc_par_ev),
+      .desc_par_addr    (desc_par_addr),
+      .inj_par_desc     (inj_par_desc),
+      .inj_par_done_desc(inj_par_done_desc),
+      .rd_beat          (rd_beat),
+      .rerr_ev          (rerr_ev),
+      .rerr_addr        (rerr_addr),
+      .rd_tmo_ev        (rd_tmo_ev),
+      .rd_tmo_addr      (rd_tmo_addr),
+      .rob_ce_ev        (rob_ce_ev),
+      .rob_ue_ev        (rob_ue_ev),
+      .rob_err_addr     (rob_err_addr),
+      .inj_ecc_rob      (inj_ecc_rob),
+      .inj_done_rob     (inj_done_rob),
+      .wr_beat          (wr_beat),
+      .berr_ev          (berr_ev),
+      .berr_addr        (berr_addr),
+      .wr_tmo_ev        (wr_tmo_ev),
+      .wr_tmo_addr      (wr_tmo_addr),
+      .bound_ev         (bound_ev),
+      .bound_addr       (bound_addr),
+      .wbuf_ce_ev       (wbuf_ce_ev),
+      .wbuf_ue_ev       (wbuf_ue_ev),
+      .wbuf_err_addr    (wbuf_err_addr),
+      .inj_ecc_wbuf     (inj_ecc_wbuf),
+      .inj_done_wbuf    (inj_done_wbuf),
       .pm_ce_ev         (pm_ce_ev),
       .pm_ue_ev         (pm_ue_ev),
       .pm_err_addr      (pm_err_addr),
@@ -671,47 +505,314 @@ module lsn_part_host #(
       .fmt_addr         (fmt_addr),
       .ovf_ev           (ovf_ev),
       .ovf_addr         (ovf_addr),
+      .inj_ecc_pm       (inj_ecc_pm),
+      .inj_done_pm      (inj_done_pm),
+      .inj_ecc_trk      (inj_ecc_trk),
+      .inj_done_trk     (inj_done_trk),
+      .stall_input      (stall_input),
+      .zero_skip        (zero_skip),
+      .inp_progress     (inp_progress),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),
-      .slc_km_ce_ev     (slc_km_ce_ev),
-      .slc_km_ue_ev     (slc_km_ue_ev),
-      .slc_km_err_addr  (slc_km_err_addr),
-      .slc_par_ev       (slc_par_ev),
-      .slc_mac_active   (slc_mac_active),
-      .slc_stall_barrier(slc_stall_barrier),
-      .pm_ce_ev_s1      (pm_ce_ev_s1),
-      .pm_ue_ev_s1      (pm_ue_ev_s1),
-      .pm_err_addr_s1   (pm_err_addr_s1),
-      .trk_ce_ev_s1     (trk_ce_ev_s1),
-      .trk_ue_ev_s1     (trk_ue_ev_s1),
-      .trk_err_addr_s1  (trk_err_addr_s1),
-      .fmt_ev_s1        (fmt_ev_s1),
-      .fmt_addr_s1      (fmt_addr_s1),
-      .ovf_ev_s1        (ovf_ev_s1),
-      .ovf_addr_s1      (ovf_addr_s1),
-      .bias_par_ev_s1   (bias_par_ev_s1),
-      .bias_par_addr_s1 (bias_par_addr_s1),
-      .km_ce_ev_s1      (km_ce_ev_s1),
-      .km_ue_ev_s1      (km_ue_ev_s1),
-      .km_err_addr_s1   (km_err_addr_s1),
-      .ctrl_par_ev_s1   (ctrl_par_ev_s1),
-      .ctrl_par_addr_s1 (ctrl_par_addr_s1),
-      .mac_slices_s1    (mac_slices_s1),
-      .stall_barrier_s1 (stall_barrier_s1),
-      // PRE RAMs
+      .inj_par_bias     (inj_par_bias),
+      .inj_par_done_bias(inj_par_done_bias),
       .pre_ce_ev        (pre_ce_ev),
       .pre_ce_addr      (pre_ce_addr),
       .pre_ue_ev        (pre_ue_ev),
       .pre_ue_addr      (pre_ue_addr),
-      .pre_ce_ev_s1     (pre_ce_ev_s1),
-      .pre_ce_addr_s1   (pre_ce_addr_s1),
-      .pre_ue_ev_s1     (pre_ue_ev_s1),
-      .pre_ue_addr_s1   (pre_ue_addr_s1)
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
+      .stall_output     (stall_output),
+      .stall_kernel     (stall_kernel),
+      .pre_progress     (pre_progress),
+      .slc_km_ce_ev     (slc_km_ce_ev),
+      .slc_km_ue_ev     (slc_km_ue_ev),
+      .slc_km_err_addr  (slc_km_err_addr),
+      .slc_par_ev       (slc_par_ev),
+      .inj_ecc_km       (inj_ecc_km),
+      .slc_inj_done     (slc_inj_done),
+      .inj_par_ctrl     (inj_par_ctrl),
+      .slc_inj_par_done (slc_inj_par_done),
+      .slc_mac_active   (slc_mac_active),
+      .slc_stall_barrier(slc_stall_barrier),
+      .inj_once         (inj_once),
+      .par_once         (par_once)
   );
 
-  // Idle: every partition idle (each from its flop), and nothing on the
-  // host side's link cells. Progress: any partition moved data.
-  assign dp_idle = inp_idle && pre_idle && (&slc_idle) && grp_tx_idle && !kd_valid && !hs_wd_valid;
-  assign dp_progress = inp_progress || pre_progress || (|slc_mac_active);
+  lsn_part_seq #(
+      .LCW(LCW),
+      .PCW(PCW),
+      .DW(DW),
+      .C(C),
+      .N_INP(N_INP),
+      .N_PRE(N_PRE)
+  ) u_part_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_push         (job_push),
+      .job_head         (job_head),
+      .job_full         (job_full),
+      .job_count        (job_count),
+      .sw_abort         (sw_abort),
+      .qch_hold         (qch_hold),
+      .drain_limit      (drain_limit),
+      .seq_busy         (seq_busy),
+      .seq_chain_active (seq_chain_active),
+      .seq_drain_tmo    (seq_drain_tmo),
+      .irq_layer_ev     (irq_layer_ev),
+      .irq_chain_ev     (irq_chain_ev),
+      .irq_abort_ev     (irq_abort_ev),
+      .irq_error_ev     (irq_error_ev),
+      .last_ev          (last_ev),
+      .last_status      (last_status),
+      .last_desc        (last_desc),
+      .last_out_bytes   (last_out_bytes),
+      .last_out_crc     (last_out_crc),
+      .last_kernel_crc  (last_kernel_crc),
+      .units_idle       (units_idle),
+      .fault_abort      (fault_abort),
+      .layer_active     (layer_active),
+      .desc_err_ev      (desc_err_ev),
+      .desc_err_addr    (desc_err_addr),
+      .desc_par_ev      (desc_par_ev),
+      .desc_par_addr    (desc_par_addr),
+      .inj_par_desc     (inj_par_desc),
+      .par_once         (par_once),
+      .inj_par_done_desc(inj_par_done_desc),
+      .layer_cfg        (layer_cfg),
+      .pass_cfg         (pass_cfg),
+      .rd_flush         (rd_flush),
+      .rd_pass_start    (rd_pass_start),
+      .rd_kp_start      (rd_kp_start),
+      .kp_koff          (kp_koff),
+      .kp_kbytes        (kp_kbytes),
+      .bnd_flush        (kd_clr),
+      .dsc_req_valid    (dsc_req_valid),
+      .dsc_req_ready    (dsc_req_ready),
+      .dsc_req_addr     (dsc_req_addr),
+      .dsc_valid        (dsc_valid),
+      .dsc_ready        (dsc_ready),
+      .dsc_data         (dsc_data),
+      .dsc_last         (dsc_last),
+      .dsc_err          (dsc_err),
+      .rdma_idle        (rdma_idle),
+      .wr_flush         (wr_flush),
+      .wr_layer_start   (wr_layer_start),
+      .wr_pass_start    (wr_pass_start),
+      .wb_valid         (wb_valid),
+      .wb_ready         (wb_ready),
+      .wb_addr          (wb_addr),
+      .wb_data_hi       (wb_data_hi),
+      .wb_data_lo       (wb_data_lo),
+      .wb_done          (wb_done),
+      .wd_pass_done     (wd_pass_done),
+      .wd_out_bytes     (wd_out_bytes),
+      .wd_out_crc       (wd_out_crc),
+      .bound_ev         (bound_ev),
+      .wdma_idle        (wdma_idle),
+      .inp_pass_start   (inp_pass_start),
+      .inp_flush        (inp_flush),
+      .idp_pass_done    (idp_pass_done),
+      .trk_resident     (trk_resident),
+      .inp_idle         (inp_idle),
+      .fmt_ev           (fmt_ev),
+      .ovf_ev           (ovf_ev),
+      .pre_layer_start  (pre_layer_start),
+      .pre_pass_start   (pre_pass_start),
+      .pre_flush        (pre_flush),
+      .pre_kp_start     (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
+      .kl_pass_done     (kl_pass_done),
+      .pre_pass_done    (pre_pass_done),
+      .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .pre_idle         (pre_idle),
+      .slc_layer_start  (slc_layer_start),
+      .slc_pass_start   (slc_pass_start),
+      .slc_flush        (slc_flush),
+      .slc_idle         (slc_idle),
+      .scan_en          (scan_en),
+      .mbist_en         (seq_mbist_en),
+      .mbist_id         (seq_mbist_id),
+      .mbist_addr       (seq_mbist_addr),
+      .mbist_we         (seq_mbist_we),
+      .mbist_wdata      (seq_mbist_wdata),
+      .mbist_rdata      (seq_mbist_rdata)
+  );
+
+  lsn_part_rdma #(
+      .LCW(LCW),
+      .PCW(PCW),
+      .DW (DW),
+      .IDW(IDW)
+  ) u_part_rdma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_flush     (rd_flush),
+      .rd_pass_start(rd_pass_start),
+      .rd_kp_start  (rd_kp_start),
+      .bnd_flush    (kd_clr),
+      .layer_cfg    (layer_cfg),
+      .pass_cfg     (pass_cfg),
+      .kp_koff      (kp_koff),
+      .kp_kbytes    (kp_kbytes),
+      .axi_timeout  (axi_timeout),
+      .ar_valid     (ar_valid),
+      .ar_ready     (ar_ready),
+      .ar_id        (ar_id),
+      .ar_addr      (ar_addr),
+      .ar_len       (ar_len),
+      .r_valid      (r_valid),
+      .r_ready      (r_ready),
+      .r_id         (r_id),
+      .r_data       (r_data),
+      .r_resp       (r_resp),
+      .r_last       (r_last),
+      .dsc_req_valid(dsc_req_valid),
+      .dsc_req_ready(dsc_req_ready),
+      .dsc_req_addr (dsc_req_addr),
+      .dsc_valid    (dsc_valid),
+      .dsc_ready    (dsc_ready),
+      .dsc_data     (dsc_data),
+      .dsc_last     (dsc_last),
+      .dsc_err      (dsc_err),
+      .kd_valid     (kd_valid),
+      .kd_ready     (kd_ready),
+      .kd_data      (kd_data),
+      .kd_last      (kd_last),
+      .kd_gen       (kd_gen),
+      .kd_stop      (kd_stop),
+      .gx_valid     (gx_valid),
+      .gx_grp       (gx_grp),
+      .gx_data      (gx_data),
+      .gx_end       (gx_end),
+      .gx_credit    (gx_credit),
+      .gx_done      (gx_done),
+      .gx_rsv_grp   (gx_rsv_grp),
+      .rd_beat      (rd_beat),
+      .rerr_ev      (rerr_ev),
+      .rerr_addr    (rerr_addr),
+      .rd_tmo_ev    (rd_tmo_ev),
+      .rd_tmo_addr  (rd_tmo_addr),
+      .rob_ce_ev    (rob_ce_ev),
+      .rob_ue_ev    (rob_ue_ev),
+      .rob_err_addr (rob_err_addr),
+      .inj_ecc_rob  (inj_ecc_rob),
+      .inj_once     (inj_once),
+      .inj_done_rob (inj_done_rob),
+      .rdma_idle    (rdma_idle),
+      .scan_en      (scan_en),
+      .mbist_en     (rd_mbist_en),
+      .mbist_id     (rd_mbist_id),
+      .mbist_addr   (rd_mbist_addr),
+      .mbist_we     (rd_mbist_we),
+      .mbist_wdata  (rd_mbist_wdata),
+      .mbist_rdata  (rd_mbist_rdata)
+  );
+
+  lsn_part_wdma #(
+      .LCW(LCW),
+      .PCW(PCW),
+      .DW(DW),
+      .IDW(IDW),
+      .C(C),
+      .N_INP(N_INP),
+      .N_PRE(N_PRE)
+  ) u_part_wdma (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_flush         (wr_flush),
+      .wr_layer_start   (wr_layer_start),
+      .wr_pass_start    (wr_pass_start),
+      .bnd_flush        (kd_clr),
+      .layer_cfg        (layer_cfg),
+      .pass_cfg         (pass_cfg),
+      .axi_timeout      (axi_timeout),
+      .aw_valid         (aw_valid),
+      .aw_ready         (aw_ready),
+      .aw_id            (aw_id),
+      .aw_addr          (aw_addr),
+      .aw_len           (aw_len),
+      .w_valid          (w_valid),
+      .w_ready          (w_ready),
+      .w_data           (w_data),
+      .w_strb           (w_strb),
+      .w_last           (w_last),
+      .b_valid          (b_valid),
+      .b_ready          (b_ready),
+      .b_id             (b_id),
+      .b_resp           (b_resp),
+      .wd_valid         (wd_valid),
+      .wd_ready         (wd_ready),
+      .wd_words         (wd_words),
+      .wd_count         (wd_count),
+      .wd_last          (wd_last),
+      .wb_valid         (wb_valid),
+      .wb_ready         (wb_ready),
+      .wb_addr          (wb_addr),
+      .wb_data_hi       (wb_data_hi),
+      .wb_data_lo       (wb_data_lo),
+      .wb_done          (wb_done),
+      .wd_pass_done     (wd_pass_done),
+      .wd_out_bytes     (wd_out_bytes),
+      .wd_out_crc       (wd_out_crc),
+      .wdma_idle        (wdma_idle),
+      .wr_beat          (wr_beat),
+      .berr_ev          (berr_ev),
+      .berr_addr        (berr_addr),
+      .wr_tmo_ev        (wr_tmo_ev),
+      .wr_tmo_addr      (wr_tmo_addr),
+      .bound_ev         (bound_ev),
+      .bound_addr       (bound_addr),
+      .wbuf_ce_ev       (wbuf_ce_ev),
+      .wbuf_ue_ev       (wbuf_ue_ev),
+      .wbuf_err_addr    (wbuf_err_addr),
+      .inj_ecc_wbuf     (inj_ecc_wbuf),
+      .inj_once         (inj_once),
+      .inj_done_wbuf    (inj_done_wbuf),
+      .scan_en          (scan_en),
+      .mbist_en         (mbist_en),
+      .mbist_port_enable(mbist_port_enable),
+      .mbist_id         (mbist_id),
+      .mbist_addr       (mbist_addr),
+      .mbist_we         (mbist_we),
+      .mbist_wdata      (mbist_wdata),
+      .mbist_rdata      (mbist_rdata),
+      .seq_mbist_en     (seq_mbist_en),
+      .seq_mbist_id     (seq_mbist_id),
+      .seq_mbist_addr   (seq_mbist_addr),
+      .seq_mbist_we     (seq_mbist_we),
+      .seq_mbist_wdata  (seq_mbist_wdata),
+      .seq_mbist_rdata  (seq_mbist_rdata),
+      .rd_mbist_en      (rd_mbist_en),
+      .rd_mbist_id      (rd_mbist_id),
+      .rd_mbist_addr    (rd_mbist_addr),
+      .rd_mbist_we      (rd_mbist_we),
+      .rd_mbist_wdata   (rd_mbist_wdata),
+      .rd_mbist_rdata   (rd_mbist_rdata),
+      .inp_mbist_en     (inp_mbist_en),
+      .inp_mbist_id     (inp_mbist_id),
+      .inp_mbist_addr   (inp_mbist_addr),
+      .inp_mbist_we     (inp_mbist_we),
+      .inp_mbist_wdata  (inp_mbist_wdata),
+      .inp_mbist_rdata  (inp_mbist_rdata),
+      .slc_mbist_en     (slc_mbist_en),
+      .slc_mbist_id     (slc_mbist_id),
+      .slc_mbist_addr   (slc_mbist_addr),
+      .slc_mbist_we     (slc_mbist_we),
+      .slc_mbist_wdata  (slc_mbist_wdata),
+      .slc_mbist_rdata  (slc_mbist_rdata),
+      .pre_mbist_en     (pre_mbist_en),
+      .pre_mbist_id     (pre_mbist_id),
+      .pre_mbist_addr   (pre_mbist_addr),
+      .pre_mbist_we     (pre_mbist_we),
+      .pre_mbist_wdata  (pre_mbist_wdata),
+      .pre_mbist_rdata  (pre_mbist_rdata)
+  );
 
 endmodule

@@ -1,8 +1,11 @@
 rtl/top/lsn_host_bus.v
-rtl/top/lsn_host_engines.v
-rtl/top/lsn_host_side.v
 rtl/top/lsn_host_mbist.v
 rtl/top/lsn_host_collect.v
+rtl/top/lsn_host_safety.v
+rtl/top/lsn_part_bus.v
+rtl/top/lsn_part_seq.v
+rtl/top/lsn_part_rdma.v
+rtl/top/lsn_part_wdma.v
 rtl/top/lsn_part_host.v
 rtl/top/lsn_part_input.v
 rtl/top/lsn_part_sctl.v
