@@ -366,6 +366,14 @@ Rules of the host-side links (all on the core clock):
   and AW already leave their DMA from flops (the read DMA's AR buffer, an
   ``lsn_skid_buf``, and the write DMA's AW registers), so they have a
   receiving skid buffer only.
+* Ports: the signals of one link travel as one vector (``rg_cmd``,
+  ``sq_stat``, ``sq_last``, ``sq_err``, ``rd_err``, ``wr_err``, ``rd_ctl``,
+  ``wr_ctl``, ``wd_stat``, ``inj_host``, the AXI payloads ``ar_pl`` to
+  ``b_pl``, the descriptor beat ``dsc_pl``, the write-back ``wb_pl``, the
+  MBIST bus copies ``*_mbist_cp``); the order of the fields and the widths
+  are the host-side section of ``rtl/include/lsn_bnd_defs.vh``, and each
+  partition checks the widths at elaboration. A field keeps its own flop:
+  a vector is only the concatenation of the senders' flop outputs.
 * The AXI channels between the bus partition and the DMAs (AR, R to
   ``lsn_part_rdma``; AW, W, B to ``lsn_part_wdma``) are never cleared: a
   transfer offered on an AXI channel completes (valid stability), and the

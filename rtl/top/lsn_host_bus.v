@@ -1,17 +1,17 @@
 // ----------------------------------------------------------------------------
-// lsn_host_bus: the bus-facing half of the host side.
+// lsn_host_bus: the bus-facing half of the host side (in lsn_part_bus).
 //
 // Bus domain: the bus halves of the APB crossing (lsn_apb_cdc) and the AXI
 // crossing (lsn_axi_cdc), and the synchronizer that brings irq to the bus
-// clock. Core domain: the core halves of both crossings, the register block
-// (lsn_regs), the Q-channel (lsn_qch) and the synchronizers of qreq_n and of
-// the APB activity level. The engines (lsn_host_engines) connect through the
-// core side of the AXI channels and the register block's sequencer, safety
-// and configuration ports.
-// Latency: the crossings' and the register block's own (their pages); this
-// module adds none.
+// clock. Core domain: the core halves of both crossings, one skid buffer at
+// the core end of each AXI channel (the read and write DMAs are in other
+// partitions), the register block (lsn_regs), the Q-channel (lsn_qch) and the
+// synchronizers of qreq_n and of the APB activity level.
+// Latency: the crossings' and the register block's own (their pages); each
+// AXI channel's skid buffer adds one cycle.
 // Handshakes: AXI4 and APB4 at the ports, valid/ready on the core-side AXI
-// channels, one-cycle pulses on the register events (interfaces page).
+// channels (skid buffers never cleared: a transfer offered on an AXI channel
+// completes), one-cycle pulses on the register events (interfaces page).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_bus #(
@@ -19,129 +19,120 @@ module lsn_host_bus #(
     parameter integer IDW = `LSN_AXI_IDW
 ) (
     // clocks and synchronized resets
-    input  wire            clk_bus,
-    input  wire            rst_bus_n,
-    input  wire            clk,
-    input  wire            rst_n,
+    input  wire              clk_bus,
+    input  wire              rst_bus_n,
+    input  wire              clk,
+    input  wire              rst_n,
     // AXI4 manager (bus domain)
-    output wire [ IDW-1:0] m_axi_arid,
-    output wire [    39:0] m_axi_araddr,
-    output wire [     7:0] m_axi_arlen,
-    output wire [     2:0] m_axi_arsize,
-    output wire [     1:0] m_axi_arburst,
-    output wire            m_axi_arlock,
-    output wire [     3:0] m_axi_arcache,
-    output wire [     2:0] m_axi_arprot,
-    output wire [     3:0] m_axi_arqos,
-    output wire            m_axi_arvalid,
-    input  wire            m_axi_arready,
-    input  wire [ IDW-1:0] m_axi_rid,
-    input  wire [  DW-1:0] m_axi_rdata,
-    input  wire [     1:0] m_axi_rresp,
-    input  wire            m_axi_rlast,
-    input  wire            m_axi_rvalid,
-    output wire            m_axi_rready,
-    output wire [ IDW-1:0] m_axi_awid,
-    output wire [    39:0] m_axi_awaddr,
-    output wire [     7:0] m_axi_awlen,
-    output wire [     2:0] m_axi_awsize,
-    output wire [     1:0] m_axi_awburst,
-    output wire            m_axi_awlock,
-    output wire [     3:0] m_axi_awcache,
-    output wire [     2:0] m_axi_awprot,
-    output wire [     3:0] m_axi_awqos,
-    output wire            m_axi_awvalid,
-    input  wire            m_axi_awready,
-    output wire [  DW-1:0] m_axi_wdata,
-    output wire [DW/8-1:0] m_axi_wstrb,
-    output wire            m_axi_wlast,
-    output wire            m_axi_wvalid,
-    input  wire            m_axi_wready,
-    input  wire [ IDW-1:0] m_axi_bid,
-    input  wire [     1:0] m_axi_bresp,
-    input  wire            m_axi_bvalid,
-    output wire            m_axi_bready,
+    output wire [   IDW-1:0] m_axi_arid,
+    output wire [      39:0] m_axi_araddr,
+    output wire [       7:0] m_axi_arlen,
+    output wire [       2:0] m_axi_arsize,
+    output wire [       1:0] m_axi_arburst,
+    output wire              m_axi_arlock,
+    output wire [       3:0] m_axi_arcache,
+    output wire [       2:0] m_axi_arprot,
+    output wire [       3:0] m_axi_arqos,
+    output wire              m_axi_arvalid,
+    input  wire              m_axi_arready,
+    input  wire [   IDW-1:0] m_axi_rid,
+    input  wire [    DW-1:0] m_axi_rdata,
+    input  wire [       1:0] m_axi_rresp,
+    input  wire              m_axi_rlast,
+    input  wire              m_axi_rvalid,
+    output wire              m_axi_rready,
+    output wire [   IDW-1:0] m_axi_awid,
+    output wire [      39:0] m_axi_awaddr,
+    output wire [       7:0] m_axi_awlen,
+    output wire [       2:0] m_axi_awsize,
+    output wire [       1:0] m_axi_awburst,
+    output wire              m_axi_awlock,
+    output wire [       3:0] m_axi_awcache,
+    output wire [       2:0] m_axi_awprot,
+    output wire [       3:0] m_axi_awqos,
+    output wire              m_axi_awvalid,
+    input  wire              m_axi_awready,
+    output wire [    DW-1:0] m_axi_wdata,
+    output wire [  DW/8-1:0] m_axi_wstrb,
+    output wire              m_axi_wlast,
+    output wire              m_axi_wvalid,
+    input  wire              m_axi_wready,
+    input  wire [   IDW-1:0] m_axi_bid,
+    input  wire [       1:0] m_axi_bresp,
+    input  wire              m_axi_bvalid,
+    output wire              m_axi_bready,
     // APB4 target (bus domain)
-    input  wire            s_apb_psel,
-    input  wire            s_apb_penable,
-    input  wire            s_apb_pwrite,
-    input  wire [    11:0] s_apb_paddr,
-    input  wire [    31:0] s_apb_pwdata,
-    input  wire [     3:0] s_apb_pstrb,
-    input  wire [     2:0] s_apb_pprot,
-    output wire [    31:0] s_apb_prdata,
-    output wire            s_apb_pready,
-    output wire            s_apb_pslverr,
+    input  wire              s_apb_psel,
+    input  wire              s_apb_penable,
+    input  wire              s_apb_pwrite,
+    input  wire [      11:0] s_apb_paddr,
+    input  wire [      31:0] s_apb_pwdata,
+    input  wire [       3:0] s_apb_pstrb,
+    input  wire [       2:0] s_apb_pprot,
+    output wire [      31:0] s_apb_prdata,
+    output wire              s_apb_pready,
+    output wire              s_apb_pslverr,
     // interrupt (bus domain)
-    output wire            irq,
+    output wire              irq,
     // Q-channel (qreq_n asynchronous, the rest core domain)
-    input  wire            qreq_n,
-    output wire            qaccept_n,
-    output wire            qdeny,
-    output wire            qactive,
-    // AXI channels, core side of the crossing
-    input  wire            ar_valid,
-    output wire            ar_ready,
-    input  wire [ IDW-1:0] ar_id,
-    input  wire [    39:0] ar_addr,
-    input  wire [     3:0] ar_len,            // bursts of up to 16 beats
-    output wire            r_valid,
-    input  wire            r_ready,
-    output wire [ IDW-1:0] r_id,
-    output wire [  DW-1:0] r_data,
-    output wire [     1:0] r_resp,
-    output wire            r_last,
-    input  wire            aw_valid,
-    output wire            aw_ready,
-    input  wire [ IDW-1:0] aw_id,
-    input  wire [    39:0] aw_addr,
-    input  wire [     3:0] aw_len,
-    input  wire            w_valid,
-    output wire            w_ready,
-    input  wire [  DW-1:0] w_data,
-    input  wire [DW/8-1:0] w_strb,
-    input  wire            w_last,
-    output wire            b_valid,
-    input  wire            b_ready,
-    output wire [ IDW-1:0] b_id,
-    output wire [     1:0] b_resp,
+    input  wire              qreq_n,
+    output wire              qaccept_n,
+    output wire              qdeny,
+    output wire              qactive,
+    // AXI channels, core side, through the skid buffers (payloads as
+    // lsn_bnd_defs.vh, Host side)
+    input  wire              ar_valid,
+    output wire              ar_ready,
+    input  wire [  IDW+43:0] ar_pl,             // {id, addr, len[3:0]}
+    output wire              r_valid,
+    input  wire              r_ready,
+    output wire [IDW+DW+2:0] r_pl,              // {id, data, resp, last}
+    input  wire              aw_valid,
+    output wire              aw_ready,
+    input  wire [  IDW+43:0] aw_pl,             // {id, addr, len[3:0]}
+    input  wire              w_valid,
+    output wire              w_ready,
+    input  wire [ DW+DW/8:0] w_pl,              // {data, strb, last}
+    output wire              b_valid,
+    input  wire              b_ready,
+    output wire [   IDW+1:0] b_pl,              // {id, resp}
     // register block: job queue and sequencer status
-    output wire            job_push,
-    output wire [    39:0] job_head,
-    input  wire            job_full,
-    input  wire [     2:0] job_count,
-    output wire            sw_abort,
-    output wire            qch_hold,
-    output wire [    31:0] drain_limit,
-    input  wire            seq_busy,
-    input  wire            seq_chain_active,
-    input  wire            seq_drain_tmo,
-    input  wire            irq_layer_ev,
-    input  wire            irq_chain_ev,
-    input  wire            irq_abort_ev,
-    input  wire            irq_error_ev,
-    input  wire            last_ev,
-    input  wire [    31:0] last_status,
-    input  wire [    39:0] last_desc,
-    input  wire [    31:0] last_out_bytes,
-    input  wire [    31:0] last_out_crc,
-    input  wire [    31:0] last_kernel_crc,
+    output wire              job_push,
+    output wire [      39:0] job_head,
+    input  wire              job_full,
+    input  wire [       2:0] job_count,
+    output wire              sw_abort,
+    output wire              qch_hold,
+    output wire [      31:0] drain_limit,
+    input  wire              seq_busy,
+    input  wire              seq_chain_active,
+    input  wire              seq_drain_tmo,
+    input  wire              irq_layer_ev,
+    input  wire              irq_chain_ev,
+    input  wire              irq_abort_ev,
+    input  wire              irq_error_ev,
+    input  wire              last_ev,
+    input  wire [      31:0] last_status,
+    input  wire [      39:0] last_desc,
+    input  wire [      31:0] last_out_bytes,
+    input  wire [      31:0] last_out_crc,
+    input  wire [      31:0] last_kernel_crc,
     // register block: safety register port and fault interrupt
-    output wire            sreg_wr,
-    output wire            sreg_rd,
-    output wire [    11:0] sreg_addr,
-    output wire [    31:0] sreg_wdata,
-    output wire [     3:0] sreg_strb,
-    input  wire [    31:0] sreg_rdata,
-    input  wire            sreg_slverr,
-    input  wire            irq_fault_ev,
+    output wire              sreg_wr,
+    output wire              sreg_rd,
+    output wire [      11:0] sreg_addr,
+    output wire [      31:0] sreg_wdata,
+    output wire [       3:0] sreg_strb,
+    input  wire [      31:0] sreg_rdata,
+    input  wire              sreg_slverr,
+    input  wire              irq_fault_ev,
     // register block: configuration and status levels
-    input  wire            units_idle,
-    input  wire            mbist_en,
-    output wire            cg_disable,
-    output wire [    31:0] watchdog_limit,
-    output wire [    31:0] axi_timeout,
-    output wire            mbist_port_enable
+    input  wire              units_idle,
+    input  wire              mbist_en,
+    output wire              cg_disable,
+    output wire [      31:0] watchdog_limit,
+    output wire [      31:0] axi_timeout,
+    output wire              mbist_port_enable
 );
   `include "lsn_defs.vh"
 
@@ -332,7 +323,7 @@ module lsn_host_bus #(
       .clr      (1'b0),
       .in_valid (ar_valid),
       .in_ready (ar_ready),
-      .in_data  ({ar_id, ar_addr, ar_len}),
+      .in_data  (ar_pl),
       .out_valid(cdc_ar_valid),
       .out_ready(cdc_ar_ready),
       .out_data ({cdc_ar_id, cdc_ar_addr, cdc_ar_len})
@@ -349,7 +340,7 @@ module lsn_host_bus #(
       .in_data  ({cdc_r_id, cdc_r_data, cdc_r_resp, cdc_r_last}),
       .out_valid(r_valid),
       .out_ready(r_ready),
-      .out_data ({r_id, r_data, r_resp, r_last})
+      .out_data (r_pl)
   );
 
   lsn_skid_buf #(
@@ -360,7 +351,7 @@ module lsn_host_bus #(
       .clr      (1'b0),
       .in_valid (aw_valid),
       .in_ready (aw_ready),
-      .in_data  ({aw_id, aw_addr, aw_len}),
+      .in_data  (aw_pl),
       .out_valid(cdc_aw_valid),
       .out_ready(cdc_aw_ready),
       .out_data ({cdc_aw_id, cdc_aw_addr, cdc_aw_len})
@@ -374,7 +365,7 @@ module lsn_host_bus #(
       .clr      (1'b0),
       .in_valid (w_valid),
       .in_ready (w_ready),
-      .in_data  ({w_data, w_strb, w_last}),
+      .in_data  (w_pl),
       .out_valid(cdc_w_valid),
       .out_ready(cdc_w_ready),
       .out_data ({cdc_w_data, cdc_w_strb, cdc_w_last})
@@ -391,7 +382,7 @@ module lsn_host_bus #(
       .in_data  ({cdc_b_id, cdc_b_resp}),
       .out_valid(b_valid),
       .out_ready(b_ready),
-      .out_data ({b_id, b_resp})
+      .out_data (b_pl)
   );
 
   // ------------------------------------------------------------------ register block

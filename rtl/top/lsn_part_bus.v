@@ -92,55 +92,27 @@ module lsn_part_bus #(
     // faults (core domain)
     output wire                 fault_ce,
     output wire                 fault_ue,
-    // core-side AXI channels: AR and R to the read DMA partition
+    // core-side AXI channels to the read DMA partition (AR, R) and the write
+    // DMA partition (AW, W, B); payloads as lsn_bnd_defs.vh, Host side
     input  wire                 ar_valid,
     output wire                 ar_ready,
-    input  wire [      IDW-1:0] ar_id,
-    input  wire [         39:0] ar_addr,
-    input  wire [          3:0] ar_len,             // bursts of up to 16 beats
+    input  wire [     IDW+43:0] ar_pl,              // LSN_HB_AX_W: {id, addr, len[3:0]}
     output wire                 r_valid,
     input  wire                 r_ready,
-    output wire [      IDW-1:0] r_id,
-    output wire [       DW-1:0] r_data,
-    output wire [          1:0] r_resp,
-    output wire                 r_last,
-    // core-side AXI channels: AW, W and B to the write DMA partition
+    output wire [   IDW+DW+2:0] r_pl,               // LSN_HB_R_W: {id, data, resp, last}
     input  wire                 aw_valid,
     output wire                 aw_ready,
-    input  wire [      IDW-1:0] aw_id,
-    input  wire [         39:0] aw_addr,
-    input  wire [          3:0] aw_len,
+    input  wire [     IDW+43:0] aw_pl,              // LSN_HB_AX_W
     input  wire                 w_valid,
     output wire                 w_ready,
-    input  wire [       DW-1:0] w_data,
-    input  wire [     DW/8-1:0] w_strb,
-    input  wire                 w_last,
+    input  wire [    DW+DW/8:0] w_pl,               // LSN_HB_W_W: {data, strb, last}
     output wire                 b_valid,
     input  wire                 b_ready,
-    output wire [      IDW-1:0] b_id,
-    output wire [          1:0] b_resp,
-    // register block and sequencer: job queue, status, interrupt events
-    output wire                 job_push,
-    output wire [         39:7] job_head,
-    input  wire                 job_full,
-    input  wire [          2:0] job_count,
-    output wire                 sw_abort,
-    output wire                 qch_hold,
-    output wire [         31:0] drain_limit,
-    input  wire                 seq_busy,
-    input  wire                 seq_chain_active,
-    input  wire                 seq_drain_tmo,
-    input  wire                 irq_layer_ev,
-    input  wire                 irq_chain_ev,
-    input  wire                 irq_abort_ev,
-    input  wire                 irq_error_ev,
-    input  wire                 last_ev,
-    input  wire [         31:0] last_status,
-    input  wire [         39:0] last_desc,
-    input  wire [         31:0] last_out_bytes,
-    input  wire [         31:0] last_out_crc,
-    input  wire [         31:0] last_kernel_crc,
-    input  wire                 units_idle,
+    output wire [      IDW+1:0] b_pl,               // LSN_HB_B_W: {id, resp}
+    // register block and sequencer partition
+    output wire [         67:0] rg_cmd,             // LSN_HB_CMD_W: job queue, abort, drain
+    input  wire [         12:0] sq_stat,            // LSN_HB_STAT_W: status, interrupt events
+    input  wire [        168:0] sq_last,            // LSN_HB_LAST_W: last-layer registers
     // register block: configuration levels
     input  wire                 mbist_en,           // top-level MBIST request (status bit)
     output wire                 mbist_port_enable,
@@ -148,38 +120,16 @@ module lsn_part_bus #(
     output wire [         31:0] axi_timeout,
     // safety: sequencer
     input  wire [         15:0] layer_tag,
-    input  wire                 layer_active,
     output wire                 fault_abort,
-    input  wire                 desc_err_ev,
-    input  wire [         39:0] desc_err_addr,
-    input  wire                 desc_par_ev,
-    input  wire [         39:0] desc_par_addr,
-    output wire                 inj_par_desc,
-    input  wire                 inj_par_done_desc,
+    input  wire [         81:0] sq_err,             // LSN_HB_SQERR_W: descriptor events
     // safety: read DMA
-    input  wire                 rd_beat,
-    input  wire                 rerr_ev,
-    input  wire [         39:0] rerr_addr,
-    input  wire                 rd_tmo_ev,
-    input  wire [         39:0] rd_tmo_addr,
-    input  wire                 rob_ce_ev,
-    input  wire                 rob_ue_ev,
-    input  wire [         39:0] rob_err_addr,
-    output wire [          1:0] inj_ecc_rob,
-    input  wire                 inj_done_rob,
+    input  wire [        124:0] rd_err,             // LSN_HB_RDERR_W: events, R beats
     // safety: write DMA
-    input  wire                 wr_beat,
-    input  wire                 berr_ev,
-    input  wire [         39:0] berr_addr,
-    input  wire                 wr_tmo_ev,
-    input  wire [         39:0] wr_tmo_addr,
-    input  wire                 bound_ev,
-    input  wire [         39:0] bound_addr,
-    input  wire                 wbuf_ce_ev,
-    input  wire                 wbuf_ue_ev,
-    input  wire [          5:0] wbuf_err_addr,      // write-buffer row
-    output wire [          1:0] inj_ecc_wbuf,
-    input  wire                 inj_done_wbuf,
+    input  wire [        131:0] wr_err,             // LSN_HB_WRERR_W: events, W beats
+    // safety: injection requests and done pulses of the sequencer's, the
+    // read DMA's and the write DMA's RAMs
+    output wire [          4:0] inj_host,           // LSN_HB_INJ_W: {wbuf, rob, desc}
+    input  wire [          2:0] inj_host_done,      // {wbuf, rob, desc}
     // input side: events, injection, performance
     input  wire                 pm_ce_ev,
     input  wire                 pm_ue_ev,
@@ -230,16 +180,83 @@ module lsn_part_bus #(
     output wire                 par_once
 );
   `include "lsn_defs.vh"
+  `include "lsn_bnd_defs.vh"
 
   // The event-address widths and C1_W are checked in lsn_host_collect.
   generate
     if (DW != LSN_AXI_DW || IDW != LSN_AXI_IDW || C != LSN_C) begin : g_bad_param
       $error("lsn_part_bus: parameters differ from lsn_defs.vh");
     end
+    if (LSN_HB_CMD_W != 68 || LSN_HB_STAT_W != 13 || LSN_HB_LAST_W != 169 ||
+        LSN_HB_SQERR_W != 82 || LSN_HB_RDERR_W != 125 || LSN_HB_WRERR_W != 132 ||
+        LSN_HB_AX_W != IDW + 44 || LSN_HB_R_W != IDW + DW + 3 || LSN_HB_W_W != DW + DW / 8 + 1 ||
+        LSN_HB_B_W != IDW + 2 || LSN_HB_INJ_W != 5) begin : g_bad_links
+      $error("lsn_part_bus: link widths differ from lsn_bnd_defs.vh");
+    end
   endgenerate
 
+  // ------------------------------------------------------------------ link fields
+  // lsn_bnd_defs.vh, Host side: the same concatenations as in the senders
+  wire        job_push;
+  wire [39:7] job_head;
+  wire        sw_abort;
+  wire        qch_hold;
+  wire [31:0] drain_limit;
+  wire        job_full;
+  wire [ 2:0] job_count;
+  wire        seq_busy;
+  wire        seq_chain_active;
+  wire        seq_drain_tmo;
+  wire        irq_layer_ev;
+  wire        irq_chain_ev;
+  wire        irq_abort_ev;
+  wire        irq_error_ev;
+  wire        units_idle;
+  wire        layer_active;
+  wire        last_ev;
+  wire [31:0] last_status;
+  wire [39:0] last_desc;
+  wire [31:0] last_out_bytes;
+  wire [31:0] last_out_crc;
+  wire [31:0] last_kernel_crc;
+  wire        desc_err_ev;
+  wire [39:0] desc_err_addr;
+  wire        desc_par_ev;
+  wire [39:0] desc_par_addr;
+  wire        rd_beat;
+  wire        rerr_ev;
+  wire [39:0] rerr_addr;
+  wire        rd_tmo_ev;
+  wire [39:0] rd_tmo_addr;
+  wire        rob_ce_ev;
+  wire        rob_ue_ev;
+  wire [39:0] rob_err_addr;
+  wire        wr_beat;
+  wire        berr_ev;
+  wire [39:0] berr_addr;
+  wire        wr_tmo_ev;
+  wire [39:0] wr_tmo_addr;
+  wire        bound_ev;
+  wire [39:0] bound_addr;
+  wire        wbuf_ce_ev;
+  wire        wbuf_ue_ev;
+  wire [ 5:0] wbuf_err_addr;
+
+  // chain heads are 128-byte aligned: bits 6:0 do not cross
+  wire [39:0] job_head_reg;
+  wire        unused_job_head = ^job_head_reg[6:0];
+  assign job_head = job_head_reg[39:7];
+  assign rg_cmd = {drain_limit, qch_hold, sw_abort, job_head, job_push};
+  assign {layer_active, units_idle, irq_error_ev, irq_abort_ev, irq_chain_ev, irq_layer_ev,
+          seq_drain_tmo, seq_chain_active, seq_busy, job_count, job_full} = sq_stat;
+  assign {last_kernel_crc, last_out_crc, last_out_bytes, last_desc, last_status, last_ev} = sq_last;
+  assign {desc_par_addr, desc_par_ev, desc_err_addr, desc_err_ev} = sq_err;
+  assign {rob_err_addr, rob_ue_ev, rob_ce_ev, rd_tmo_addr, rd_tmo_ev, rerr_addr, rerr_ev,
+          rd_beat} = rd_err;
+  assign {wbuf_err_addr, wbuf_ue_ev, wbuf_ce_ev, bound_addr, bound_ev, wr_tmo_addr, wr_tmo_ev,
+          berr_addr, berr_ev, wr_beat} = wr_err;
+
   // ------------------------------------------------------------------ crossings and registers
-  wire [39:0] job_head_full;
   wire        sreg_wr;
   wire        sreg_rd;
   wire [11:0] sreg_addr;
@@ -312,31 +329,21 @@ module lsn_part_bus #(
       .qactive          (qactive),
       .ar_valid         (ar_valid),
       .ar_ready         (ar_ready),
-      .ar_id            (ar_id),
-      .ar_addr          (ar_addr),
-      .ar_len           (ar_len),
+      .ar_pl            (ar_pl),
       .r_valid          (r_valid),
       .r_ready          (r_ready),
-      .r_id             (r_id),
-      .r_data           (r_data),
-      .r_resp           (r_resp),
-      .r_last           (r_last),
+      .r_pl             (r_pl),
       .aw_valid         (aw_valid),
       .aw_ready         (aw_ready),
-      .aw_id            (aw_id),
-      .aw_addr          (aw_addr),
-      .aw_len           (aw_len),
+      .aw_pl            (aw_pl),
       .w_valid          (w_valid),
       .w_ready          (w_ready),
-      .w_data           (w_data),
-      .w_strb           (w_strb),
-      .w_last           (w_last),
+      .w_pl             (w_pl),
       .b_valid          (b_valid),
       .b_ready          (b_ready),
-      .b_id             (b_id),
-      .b_resp           (b_resp),
+      .b_pl             (b_pl),
       .job_push         (job_push),
-      .job_head         (job_head_full),
+      .job_head         (job_head_reg),
       .job_full         (job_full),
       .job_count        (job_count),
       .sw_abort         (sw_abort),
@@ -370,10 +377,6 @@ module lsn_part_bus #(
       .axi_timeout      (axi_timeout),
       .mbist_port_enable(mbist_port_enable)
   );
-
-  // chain heads are 128-byte aligned: the low bits do not cross
-  assign job_head = job_head_full[39:7];
-  wire            unused_job_head = ^job_head_full[6:0];
 
   // ------------------------------------------------------------------ datapath events
   // datapath events and performance bits, one cycle after the partition ports
@@ -525,14 +528,14 @@ module lsn_part_bus #(
       .inj_done_km      (|slc_inj_done),
       .inj_ecc_trk      (inj_ecc_trk),
       .inj_done_trk     (inj_done_trk),
-      .inj_ecc_rob      (inj_ecc_rob),
-      .inj_done_rob     (inj_done_rob),
-      .inj_ecc_wbuf     (inj_ecc_wbuf),
-      .inj_done_wbuf    (inj_done_wbuf),
+      .inj_ecc_rob      (inj_host[LSN_HB_INJ_ROB+:2]),
+      .inj_done_rob     (inj_host_done[1]),
+      .inj_ecc_wbuf     (inj_host[LSN_HB_INJ_WBUF+:2]),
+      .inj_done_wbuf    (inj_host_done[2]),
       .inj_ecc_pre      (inj_ecc_pre),
       .inj_done_pre     (inj_done_pre),
-      .inj_par_desc     (inj_par_desc),
-      .inj_par_done_desc(inj_par_done_desc),
+      .inj_par_desc     (inj_host[LSN_HB_INJ_DESC]),
+      .inj_par_done_desc(inj_host_done[0]),
       .inj_par_ctrl     (inj_par_ctrl),
       .inj_par_done_ctrl(|slc_inj_par_done),
       .inj_par_bias     (inj_par_bias),

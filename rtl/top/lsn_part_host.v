@@ -1,19 +1,13 @@
 // ----------------------------------------------------------------------------
-// lsn_part_host: the host side (partitions page, Host side). No logic and no
-// layout of its own: the bus partition (lsn_part_bus: crossings, register
-// block, Q-channel, safety, event collection), the sequencer partition
-// (lsn_part_seq: sequencer, control copies for every datapath partition), the
-// read DMA partition (lsn_part_rdma: read DMA, group-stream sender, kernel-
-// stream skid buffer) and the write DMA partition (lsn_part_wdma: write DMA,
-// word-stream skid buffer, MBIST bus copies and read-data combiner),
-// connected by wires. Its ports toward lsn_npu and the other partitions are
-// those of the single host partition it replaces.
-// Latency: control pulses reach the datapath partitions LSN_BND_CTL_LAT (one)
-// cycle after the host-side units; datapath events are combined and
-// registered once before safety; MBIST reads return in LSN_MBIST_RD_LAT
-// cycles; each partition's page section gives the rest.
-// Handshakes: AXI4 and APB4 at the ports; credits on the group link;
-// valid/ready through skid buffers on the kernel and word streams.
+// lsn_part_host: the host side (partitions page, Host side), with no logic
+// and no layout of its own: lsn_part_bus (crossings, register block,
+// Q-channel, safety, event collection), lsn_part_seq (sequencer, control
+// copies for the datapath), lsn_part_rdma (read DMA, group-stream sender) and
+// lsn_part_wdma (write DMA, MBIST bus copies and read-data combiner),
+// connected by wires; its ports are those of the former single host partition.
+// Latency and handshakes: each partition's header and the partitions page
+// (control pulses LSN_BND_CTL_LAT after the host-side units, MBIST reads in
+// LSN_MBIST_RD_LAT; AXI4 and APB4 at the ports, credits on the group link).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_host #(
@@ -223,138 +217,69 @@ module lsn_part_host #(
     input  wire [N_PRE*144-1:0] pre_mbist_rdata
 );
   `include "lsn_defs.vh"
+  `include "lsn_bnd_defs.vh"
 
-  // Parameters are checked in each partition.
-
-  // ------------------------------------------------------------------ links between the partitions
-  wire ar_ready;
-  wire r_valid;
-  wire [IDW-1:0] r_id;
-  wire [DW-1:0] r_data;
-  wire [1:0] r_resp;
-  wire r_last;
-  wire aw_ready;
-  wire w_ready;
-  wire b_valid;
-  wire [IDW-1:0] b_id;
-  wire [1:0] b_resp;
-  wire job_push;
-  wire [39:7] job_head;
-  wire sw_abort;
-  wire qch_hold;
-  wire [31:0] drain_limit;
-  wire mbist_port_enable;
-  wire [31:0] axi_timeout;
-  wire fault_abort;
-  wire inj_par_desc;
-  wire [1:0] inj_ecc_rob;
-  wire [1:0] inj_ecc_wbuf;
-  wire job_full;
-  wire [2:0] job_count;
-  wire seq_busy;
-  wire seq_chain_active;
-  wire seq_drain_tmo;
-  wire irq_layer_ev;
-  wire irq_chain_ev;
-  wire irq_abort_ev;
-  wire irq_error_ev;
-  wire last_ev;
-  wire [31:0] last_status;
-  wire [39:0] last_desc;
-  wire [31:0] last_out_bytes;
-  wire [31:0] last_out_crc;
-  wire [31:0] last_kernel_crc;
-  wire units_idle;
-  wire layer_active;
-  wire desc_err_ev;
-  wire [39:0] desc_err_addr;
-  wire desc_par_ev;
-  wire [39:0] desc_par_addr;
-  wire inj_par_done_desc;
-  wire rd_flush;
-  wire rd_pass_start;
-  wire rd_kp_start;
-  wire [31:0] kp_koff;
-  wire [31:0] kp_kbytes;
-  wire dsc_req_valid;
-  wire [39:7] dsc_req_addr;
-  wire dsc_ready;
-  wire wr_flush;
-  wire wr_layer_start;
-  wire wr_pass_start;
-  wire wb_valid;
-  wire [39:7] wb_addr;
-  wire [127:16] wb_data_hi;
-  wire [7:0] wb_data_lo;
-  wire [143:0] seq_mbist_rdata;
+  // Parameters are checked in each partition; link fields: lsn_bnd_defs.vh, Host side.
+  // bus <-> read DMA (AR, R) and write DMA (AW, W, B)
   wire ar_valid;
-  wire [IDW-1:0] ar_id;
-  wire [39:0] ar_addr;
-  wire [3:0] ar_len;
+  wire ar_ready;
+  wire [IDW+43:0] ar_pl;
+  wire r_valid;
   wire r_ready;
-  wire dsc_req_ready;
-  wire dsc_valid;
-  wire [DW-1:0] dsc_data;
-  wire dsc_last;
-  wire dsc_err;
-  wire rd_beat;
-  wire rerr_ev;
-  wire [39:0] rerr_addr;
-  wire rd_tmo_ev;
-  wire [39:0] rd_tmo_addr;
-  wire rob_ce_ev;
-  wire rob_ue_ev;
-  wire [39:0] rob_err_addr;
-  wire inj_done_rob;
-  wire rdma_idle;
-  wire [143:0] rd_mbist_rdata;
+  wire [IDW+DW+2:0] r_pl;
   wire aw_valid;
-  wire [IDW-1:0] aw_id;
-  wire [39:0] aw_addr;
-  wire [3:0] aw_len;
+  wire aw_ready;
+  wire [IDW+43:0] aw_pl;
   wire w_valid;
-  wire [DW-1:0] w_data;
-  wire [DW/8-1:0] w_strb;
-  wire w_last;
+  wire w_ready;
+  wire [DW+DW/8:0] w_pl;
+  wire b_valid;
   wire b_ready;
+  wire [IDW+1:0] b_pl;
+  // bus <-> sequencer: register block and safety
+  wire [67:0] rg_cmd;
+  wire [12:0] sq_stat;
+  wire [168:0] sq_last;
+  wire [81:0] sq_err;
+  wire fault_abort;
+  // bus -> every host partition; events and injection back
+  wire [31:0] axi_timeout;
+  wire mbist_port_enable;
+  wire [4:0] inj_host;
+  wire [2:0] inj_host_done;
+  wire [124:0] rd_err;
+  wire [131:0] wr_err;
+  // sequencer <-> read DMA
+  wire [66:0] rd_ctl;
+  wire dsc_req_valid;
+  wire dsc_req_ready;
+  wire [39:7] dsc_req_addr;
+  wire dsc_valid;
+  wire dsc_ready;
+  wire [DW+1:0] dsc_pl;
+  wire rdma_idle;
+  // sequencer <-> write DMA
+  wire [2:0] wr_ctl;
+  wire wb_valid;
   wire wb_ready;
-  wire wb_done;
-  wire wd_pass_done;
-  wire [31:0] wd_out_bytes;
-  wire [31:0] wd_out_crc;
-  wire wdma_idle;
-  wire wr_beat;
-  wire berr_ev;
-  wire [39:0] berr_addr;
-  wire wr_tmo_ev;
-  wire [39:0] wr_tmo_addr;
-  wire bound_ev;
-  wire [39:0] bound_addr;
-  wire wbuf_ce_ev;
-  wire wbuf_ue_ev;
-  wire [5:0] wbuf_err_addr;
-  wire inj_done_wbuf;
-  wire seq_mbist_en;
-  wire [7:0] seq_mbist_id;
-  wire [15:0] seq_mbist_addr;
-  wire seq_mbist_we;
-  wire [143:0] seq_mbist_wdata;
-  wire rd_mbist_en;
-  wire [7:0] rd_mbist_id;
-  wire [15:0] rd_mbist_addr;
-  wire rd_mbist_we;
-  wire [143:0] rd_mbist_wdata;
+  wire [152:0] wb_pl;
+  wire [66:0] wd_stat;
+  // write DMA (MBIST bus copies) <-> sequencer, read DMA
+  wire [169:0] seq_mbist_cp;
+  wire [143:0] seq_mbist_rdata;
+  wire [169:0] rd_mbist_cp;
+  wire [143:0] rd_mbist_rdata;
 
   lsn_part_bus #(
-      .DW(DW),
-      .IDW(IDW),
-      .C(C),
-      .C1_W(C1_W),
-      .PM_EA_W(PM_EA_W),
-      .TRK_EA_W(TRK_EA_W),
-      .KM_EA_W(KM_EA_W),
+      .DW       (DW),
+      .IDW      (IDW),
+      .C        (C),
+      .C1_W     (C1_W),
+      .PM_EA_W  (PM_EA_W),
+      .TRK_EA_W (TRK_EA_W),
+      .KM_EA_W  (KM_EA_W),
       .BIAS_EA_W(BIAS_EA_W),
-      .PRE_EA_W(PRE_EA_W)
+      .PRE_EA_W (PRE_EA_W)
   ) u_part_bus (
       .clk_bus          (clk_bus),
       .rst_bus_n        (rst_bus_n),
@@ -416,85 +341,33 @@ module lsn_part_host #(
       .fault_ue         (fault_ue),
       .ar_valid         (ar_valid),
       .ar_ready         (ar_ready),
-      .ar_id            (ar_id),
-      .ar_addr          (ar_addr),
-      .ar_len           (ar_len),
+      .ar_pl            (ar_pl),
       .r_valid          (r_valid),
       .r_ready          (r_ready),
-      .r_id             (r_id),
-      .r_data           (r_data),
-      .r_resp           (r_resp),
-      .r_last           (r_last),
+      .r_pl             (r_pl),
       .aw_valid         (aw_valid),
       .aw_ready         (aw_ready),
-      .aw_id            (aw_id),
-      .aw_addr          (aw_addr),
-      .aw_len           (aw_len),
+      .aw_pl            (aw_pl),
       .w_valid          (w_valid),
       .w_ready          (w_ready),
-      .w_data           (w_data),
-      .w_strb           (w_strb),
-      .w_last           (w_last),
+      .w_pl             (w_pl),
       .b_valid          (b_valid),
       .b_ready          (b_ready),
-      .b_id             (b_id),
-      .b_resp           (b_resp),
-      .job_push         (job_push),
-      .job_head         (job_head),
-      .job_full         (job_full),
-      .job_count        (job_count),
-      .sw_abort         (sw_abort),
-      .qch_hold         (qch_hold),
-      .drain_limit      (drain_limit),
-      .seq_busy         (seq_busy),
-      .seq_chain_active (seq_chain_active),
-      .seq_drain_tmo    (seq_drain_tmo),
-      .irq_layer_ev     (irq_layer_ev),
-      .irq_chain_ev     (irq_chain_ev),
-      .irq_abort_ev     (irq_abort_ev),
-      .irq_error_ev     (irq_error_ev),
-      .last_ev          (last_ev),
-      .last_status      (last_status),
-      .last_desc        (last_desc),
-      .last_out_bytes   (last_out_bytes),
-      .last_out_crc     (last_out_crc),
-      .last_kernel_crc  (last_kernel_crc),
-      .units_idle       (units_idle),
+      .b_pl             (b_pl),
+      .rg_cmd           (rg_cmd),
+      .sq_stat          (sq_stat),
+      .sq_last          (sq_last),
       .mbist_en         (mbist_en),
       .mbist_port_enable(mbist_port_enable),
       .cg_disable       (cg_disable),
       .axi_timeout      (axi_timeout),
       .layer_tag        (layer_cfg[LC_TAG+:LC_TAG_W]),
-      .layer_active     (layer_active),
       .fault_abort      (fault_abort),
-      .desc_err_ev      (desc_err_ev),
-      .desc_err_addr    (desc_err_addr),
-      .desc_par_ev      (desc_par_ev),
-      .desc_par_addr    (desc_par_addr),
-      .inj_par_desc     (inj_par_desc),
-      .inj_par_done_desc(inj_par_done_desc),
-      .rd_beat          (rd_beat),
-      .rerr_ev          (rerr_ev),
-      .rerr_addr        (rerr_addr),
-      .rd_tmo_ev        (rd_tmo_ev),
-      .rd_tmo_addr      (rd_tmo_addr),
-      .rob_ce_ev        (rob_ce_ev),
-      .rob_ue_ev        (rob_ue_ev),
-      .rob_err_addr     (rob_err_addr),
-      .inj_ecc_rob      (inj_ecc_rob),
-      .inj_done_rob     (inj_done_rob),
-      .wr_beat          (wr_beat),
-      .berr_ev          (berr_ev),
-      .berr_addr        (berr_addr),
-      .wr_tmo_ev        (wr_tmo_ev),
-      .wr_tmo_addr      (wr_tmo_addr),
-      .bound_ev         (bound_ev),
-      .bound_addr       (bound_addr),
-      .wbuf_ce_ev       (wbuf_ce_ev),
-      .wbuf_ue_ev       (wbuf_ue_ev),
-      .wbuf_err_addr    (wbuf_err_addr),
-      .inj_ecc_wbuf     (inj_ecc_wbuf),
-      .inj_done_wbuf    (inj_done_wbuf),
+      .sq_err           (sq_err),
+      .rd_err           (rd_err),
+      .wr_err           (wr_err),
+      .inj_host         (inj_host),
+      .inj_host_done    (inj_host_done),
       .pm_ce_ev         (pm_ce_ev),
       .pm_ue_ev         (pm_ue_ev),
       .pm_err_addr      (pm_err_addr),
@@ -551,67 +424,31 @@ module lsn_part_host #(
   ) u_part_seq (
       .clk              (clk),
       .rst_n            (rst_n),
-      .job_push         (job_push),
-      .job_head         (job_head),
-      .job_full         (job_full),
-      .job_count        (job_count),
-      .sw_abort         (sw_abort),
-      .qch_hold         (qch_hold),
-      .drain_limit      (drain_limit),
-      .seq_busy         (seq_busy),
-      .seq_chain_active (seq_chain_active),
-      .seq_drain_tmo    (seq_drain_tmo),
-      .irq_layer_ev     (irq_layer_ev),
-      .irq_chain_ev     (irq_chain_ev),
-      .irq_abort_ev     (irq_abort_ev),
-      .irq_error_ev     (irq_error_ev),
-      .last_ev          (last_ev),
-      .last_status      (last_status),
-      .last_desc        (last_desc),
-      .last_out_bytes   (last_out_bytes),
-      .last_out_crc     (last_out_crc),
-      .last_kernel_crc  (last_kernel_crc),
-      .units_idle       (units_idle),
+      .rg_cmd           (rg_cmd),
+      .sq_stat          (sq_stat),
+      .sq_last          (sq_last),
+      .sq_err           (sq_err),
       .fault_abort      (fault_abort),
-      .layer_active     (layer_active),
-      .desc_err_ev      (desc_err_ev),
-      .desc_err_addr    (desc_err_addr),
-      .desc_par_ev      (desc_par_ev),
-      .desc_par_addr    (desc_par_addr),
-      .inj_par_desc     (inj_par_desc),
+      .inj_par_desc     (inj_host[LSN_HB_INJ_DESC]),
       .par_once         (par_once),
-      .inj_par_done_desc(inj_par_done_desc),
+      .inj_par_done_desc(inj_host_done[0]),
       .layer_cfg        (layer_cfg),
       .pass_cfg         (pass_cfg),
-      .rd_flush         (rd_flush),
-      .rd_pass_start    (rd_pass_start),
-      .rd_kp_start      (rd_kp_start),
-      .kp_koff          (kp_koff),
-      .kp_kbytes        (kp_kbytes),
+      .rd_ctl           (rd_ctl),
       .bnd_flush        (kd_clr),
       .dsc_req_valid    (dsc_req_valid),
       .dsc_req_ready    (dsc_req_ready),
       .dsc_req_addr     (dsc_req_addr),
       .dsc_valid        (dsc_valid),
       .dsc_ready        (dsc_ready),
-      .dsc_data         (dsc_data),
-      .dsc_last         (dsc_last),
-      .dsc_err          (dsc_err),
+      .dsc_pl           (dsc_pl),
       .rdma_idle        (rdma_idle),
-      .wr_flush         (wr_flush),
-      .wr_layer_start   (wr_layer_start),
-      .wr_pass_start    (wr_pass_start),
+      .wr_ctl           (wr_ctl),
       .wb_valid         (wb_valid),
       .wb_ready         (wb_ready),
-      .wb_addr          (wb_addr),
-      .wb_data_hi       (wb_data_hi),
-      .wb_data_lo       (wb_data_lo),
-      .wb_done          (wb_done),
-      .wd_pass_done     (wd_pass_done),
-      .wd_out_bytes     (wd_out_bytes),
-      .wd_out_crc       (wd_out_crc),
-      .bound_ev         (bound_ev),
-      .wdma_idle        (wdma_idle),
+      .wb_pl            (wb_pl),
+      .wd_stat          (wd_stat),
+      .bound_ev         (wr_err[LSN_HB_WRERR_BOUND]),
       .inp_pass_start   (inp_pass_start),
       .inp_flush        (inp_flush),
       .idp_pass_done    (idp_pass_done),
@@ -637,11 +474,7 @@ module lsn_part_host #(
       .slc_flush        (slc_flush),
       .slc_idle         (slc_idle),
       .scan_en          (scan_en),
-      .mbist_en         (seq_mbist_en),
-      .mbist_id         (seq_mbist_id),
-      .mbist_addr       (seq_mbist_addr),
-      .mbist_we         (seq_mbist_we),
-      .mbist_wdata      (seq_mbist_wdata),
+      .mbist_cp         (seq_mbist_cp),
       .mbist_rdata      (seq_mbist_rdata)
   );
 
@@ -653,34 +486,23 @@ module lsn_part_host #(
   ) u_part_rdma (
       .clk          (clk),
       .rst_n        (rst_n),
-      .rd_flush     (rd_flush),
-      .rd_pass_start(rd_pass_start),
-      .rd_kp_start  (rd_kp_start),
+      .rd_ctl       (rd_ctl),
       .bnd_flush    (kd_clr),
       .layer_cfg    (layer_cfg),
       .pass_cfg     (pass_cfg),
-      .kp_koff      (kp_koff),
-      .kp_kbytes    (kp_kbytes),
       .axi_timeout  (axi_timeout),
       .ar_valid     (ar_valid),
       .ar_ready     (ar_ready),
-      .ar_id        (ar_id),
-      .ar_addr      (ar_addr),
-      .ar_len       (ar_len),
+      .ar_pl        (ar_pl),
       .r_valid      (r_valid),
       .r_ready      (r_ready),
-      .r_id         (r_id),
-      .r_data       (r_data),
-      .r_resp       (r_resp),
-      .r_last       (r_last),
+      .r_pl         (r_pl),
       .dsc_req_valid(dsc_req_valid),
       .dsc_req_ready(dsc_req_ready),
       .dsc_req_addr (dsc_req_addr),
       .dsc_valid    (dsc_valid),
       .dsc_ready    (dsc_ready),
-      .dsc_data     (dsc_data),
-      .dsc_last     (dsc_last),
-      .dsc_err      (dsc_err),
+      .dsc_pl       (dsc_pl),
       .kd_valid     (kd_valid),
       .kd_ready     (kd_ready),
       .kd_data      (kd_data),
@@ -694,24 +516,13 @@ module lsn_part_host #(
       .gx_credit    (gx_credit),
       .gx_done      (gx_done),
       .gx_rsv_grp   (gx_rsv_grp),
-      .rd_beat      (rd_beat),
-      .rerr_ev      (rerr_ev),
-      .rerr_addr    (rerr_addr),
-      .rd_tmo_ev    (rd_tmo_ev),
-      .rd_tmo_addr  (rd_tmo_addr),
-      .rob_ce_ev    (rob_ce_ev),
-      .rob_ue_ev    (rob_ue_ev),
-      .rob_err_addr (rob_err_addr),
-      .inj_ecc_rob  (inj_ecc_rob),
+      .rd_err       (rd_err),
+      .inj_ecc_rob  (inj_host[LSN_HB_INJ_ROB+:2]),
       .inj_once     (inj_once),
-      .inj_done_rob (inj_done_rob),
+      .inj_done_rob (inj_host_done[1]),
       .rdma_idle    (rdma_idle),
       .scan_en      (scan_en),
-      .mbist_en     (rd_mbist_en),
-      .mbist_id     (rd_mbist_id),
-      .mbist_addr   (rd_mbist_addr),
-      .mbist_we     (rd_mbist_we),
-      .mbist_wdata  (rd_mbist_wdata),
+      .mbist_cp     (rd_mbist_cp),
       .mbist_rdata  (rd_mbist_rdata)
   );
 
@@ -726,27 +537,20 @@ module lsn_part_host #(
   ) u_part_wdma (
       .clk              (clk),
       .rst_n            (rst_n),
-      .wr_flush         (wr_flush),
-      .wr_layer_start   (wr_layer_start),
-      .wr_pass_start    (wr_pass_start),
+      .wr_ctl           (wr_ctl),
       .bnd_flush        (kd_clr),
       .layer_cfg        (layer_cfg),
       .pass_cfg         (pass_cfg),
       .axi_timeout      (axi_timeout),
       .aw_valid         (aw_valid),
       .aw_ready         (aw_ready),
-      .aw_id            (aw_id),
-      .aw_addr          (aw_addr),
-      .aw_len           (aw_len),
+      .aw_pl            (aw_pl),
       .w_valid          (w_valid),
       .w_ready          (w_ready),
-      .w_data           (w_data),
-      .w_strb           (w_strb),
-      .w_last           (w_last),
+      .w_pl             (w_pl),
       .b_valid          (b_valid),
       .b_ready          (b_ready),
-      .b_id             (b_id),
-      .b_resp           (b_resp),
+      .b_pl             (b_pl),
       .wd_valid         (wd_valid),
       .wd_ready         (wd_ready),
       .wd_words         (wd_words),
@@ -754,27 +558,12 @@ module lsn_part_host #(
       .wd_last          (wd_last),
       .wb_valid         (wb_valid),
       .wb_ready         (wb_ready),
-      .wb_addr          (wb_addr),
-      .wb_data_hi       (wb_data_hi),
-      .wb_data_lo       (wb_data_lo),
-      .wb_done          (wb_done),
-      .wd_pass_done     (wd_pass_done),
-      .wd_out_bytes     (wd_out_bytes),
-      .wd_out_crc       (wd_out_crc),
-      .wdma_idle        (wdma_idle),
-      .wr_beat          (wr_beat),
-      .berr_ev          (berr_ev),
-      .berr_addr        (berr_addr),
-      .wr_tmo_ev        (wr_tmo_ev),
-      .wr_tmo_addr      (wr_tmo_addr),
-      .bound_ev         (bound_ev),
-      .bound_addr       (bound_addr),
-      .wbuf_ce_ev       (wbuf_ce_ev),
-      .wbuf_ue_ev       (wbuf_ue_ev),
-      .wbuf_err_addr    (wbuf_err_addr),
-      .inj_ecc_wbuf     (inj_ecc_wbuf),
+      .wb_pl            (wb_pl),
+      .wd_stat          (wd_stat),
+      .wr_err           (wr_err),
+      .inj_ecc_wbuf     (inj_host[LSN_HB_INJ_WBUF+:2]),
       .inj_once         (inj_once),
-      .inj_done_wbuf    (inj_done_wbuf),
+      .inj_done_wbuf    (inj_host_done[2]),
       .scan_en          (scan_en),
       .mbist_en         (mbist_en),
       .mbist_port_enable(mbist_port_enable),
@@ -783,17 +572,9 @@ module lsn_part_host #(
       .mbist_we         (mbist_we),
       .mbist_wdata      (mbist_wdata),
       .mbist_rdata      (mbist_rdata),
-      .seq_mbist_en     (seq_mbist_en),
-      .seq_mbist_id     (seq_mbist_id),
-      .seq_mbist_addr   (seq_mbist_addr),
-      .seq_mbist_we     (seq_mbist_we),
-      .seq_mbist_wdata  (seq_mbist_wdata),
+      .seq_mbist_cp     (seq_mbist_cp),
       .seq_mbist_rdata  (seq_mbist_rdata),
-      .rd_mbist_en      (rd_mbist_en),
-      .rd_mbist_id      (rd_mbist_id),
-      .rd_mbist_addr    (rd_mbist_addr),
-      .rd_mbist_we      (rd_mbist_we),
-      .rd_mbist_wdata   (rd_mbist_wdata),
+      .rd_mbist_cp      (rd_mbist_cp),
       .rd_mbist_rdata   (rd_mbist_rdata),
       .inp_mbist_en     (inp_mbist_en),
       .inp_mbist_id     (inp_mbist_id),

@@ -23,81 +23,58 @@ module lsn_part_rdma #(
     parameter integer DW  = `LSN_AXI_DW,
     parameter integer IDW = `LSN_AXI_IDW
 ) (
-    input  wire           clk,
-    input  wire           rst_n,
+    input wire clk,
+    input wire rst_n,
     // sequencer partition: control, configuration, kernel-pass command
-    input  wire           rd_flush,
-    input  wire           rd_pass_start,
-    input  wire           rd_kp_start,
-    input  wire           bnd_flush,
-    input  wire [LCW-1:0] layer_cfg,
-    input  wire [PCW-1:0] pass_cfg,
-    input  wire [   31:0] kp_koff,
-    input  wire [   31:0] kp_kbytes,
-    input  wire [   31:0] axi_timeout,    // register block
-    // AR and R to the bus partition
-    output wire           ar_valid,
-    input  wire           ar_ready,
-    output wire [IDW-1:0] ar_id,
-    output wire [   39:0] ar_addr,
-    output wire [    3:0] ar_len,
-    input  wire           r_valid,
-    output wire           r_ready,
-    input  wire [IDW-1:0] r_id,
-    input  wire [ DW-1:0] r_data,
-    input  wire [    1:0] r_resp,
-    input  wire           r_last,
+    input wire [66:0] rd_ctl,  // LSN_HB_RDCTL_W: {kp_kbytes, kp_koff, kp_start, pass_start, flush}
+    input wire bnd_flush,
+    input wire [LCW-1:0] layer_cfg,
+    input wire [PCW-1:0] pass_cfg,
+    input wire [31:0] axi_timeout,  // register block
+    // AR and R to the bus partition (payloads as lsn_bnd_defs.vh, Host side)
+    output wire ar_valid,
+    input wire ar_ready,
+    output wire [IDW+43:0] ar_pl,  // LSN_HB_AX_W: {id, addr, len[3:0]}
+    input wire r_valid,
+    output wire r_ready,
+    input wire [IDW+DW+2:0] r_pl,  // LSN_HB_R_W: {id, data, resp, last}
     // descriptor request and beats (sequencer partition)
-    input  wire           dsc_req_valid,
-    output wire           dsc_req_ready,
-    input  wire [   39:7] dsc_req_addr,
-    output wire           dsc_valid,
-    input  wire           dsc_ready,
-    output wire [ DW-1:0] dsc_data,
-    output wire           dsc_last,
-    output wire           dsc_err,
+    input wire dsc_req_valid,
+    output wire dsc_req_ready,
+    input wire [39:7] dsc_req_addr,
+    output wire dsc_valid,
+    input wire dsc_ready,
+    output wire [DW+1:0] dsc_pl,  // LSN_HB_DSC_W: {err, last, data}
     // kernel stream to PRE
-    output wire           kd_valid,
-    input  wire           kd_ready,
-    output wire [ DW-1:0] kd_data,
-    output wire           kd_last,
-    output wire           kd_gen,
-    input  wire           kd_stop,
+    output wire kd_valid,
+    input wire kd_ready,
+    output wire [DW-1:0] kd_data,
+    output wire kd_last,
+    output wire kd_gen,
+    input wire kd_stop,
     // group link to the input side
-    output wire           gx_valid,
-    output wire [    2:0] gx_grp,
-    output wire [ DW-1:0] gx_data,
-    output wire           gx_end,
-    input  wire [    7:0] gx_credit,
-    input  wire [    7:0] gx_done,
-    input  wire [    2:0] gx_rsv_grp,
+    output wire gx_valid,
+    output wire [2:0] gx_grp,
+    output wire [DW-1:0] gx_data,
+    output wire gx_end,
+    input wire [7:0] gx_credit,
+    input wire [7:0] gx_done,
+    input wire [2:0] gx_rsv_grp,
     // safety (bus partition): events, performance, injection
-    output wire           rd_beat,
-    output wire           rerr_ev,
-    output wire [   39:0] rerr_addr,
-    output wire           rd_tmo_ev,
-    output wire [   39:0] rd_tmo_addr,
-    output wire           rob_ce_ev,
-    output wire           rob_ue_ev,
-    output wire [   39:0] rob_err_addr,
-    input  wire [    1:0] inj_ecc_rob,
-    input  wire           inj_once,
-    output wire           inj_done_rob,   // filter flop
+    output wire [124:0] rd_err,  // LSN_HB_RDERR_W
+    input wire [1:0] inj_ecc_rob,
+    input wire inj_once,
+    output wire inj_done_rob,  // filter flop
     // status: every part of this partition idle (registered)
-    output wire           rdma_idle,
+    output wire rdma_idle,
     // test: this partition's copy of the MBIST bus, read data from a flop
-    input  wire           scan_en,
-    input  wire           mbist_en,
-    input  wire [    7:0] mbist_id,
-    input  wire [   15:0] mbist_addr,
-    input  wire           mbist_we,
-    input  wire [  143:0] mbist_wdata,
-    output wire [  143:0] mbist_rdata
+    input wire scan_en,
+    input wire [169:0] mbist_cp,  // LSN_HB_MB_W: {wdata, we, addr, id, en}
+    output wire [143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
+  `include "lsn_bnd_defs.vh"
 
-  localparam integer R_W = IDW + DW + 2 + 1;  // {id, data, resp, last}
-  localparam integer DD_W = DW + 2;  // {err, last, data}
   localparam integer KD_W = DW + 2;  // {kd_gen, kd_last, kd_data}
 
   generate
@@ -106,6 +83,11 @@ module lsn_part_rdma #(
     end
     if (LSN_MAX_GROUPS != 8) begin : g_bad_grp
       $error("lsn_part_rdma: built for 8 groups");
+    end
+    if (LSN_HB_RDCTL_W != 67 || LSN_HB_RDERR_W != 125 || LSN_HB_MB_W != 170 ||
+        LSN_HB_AX_W != IDW + 44 || LSN_HB_R_W != IDW + DW + 3 || LSN_HB_DSC_W != DW + 2)
+    begin : g_bad_links
+      $error("lsn_part_rdma: link widths differ from lsn_bnd_defs.vh");
     end
   endgenerate
 
@@ -147,6 +129,37 @@ module lsn_part_rdma #(
   wire [    1:0] u_inj_ecc;
   wire           u_inj_done;
   wire [  143:0] u_mbist_rdata;
+
+  // ------------------------------------------------------------------ link fields
+  // lsn_bnd_defs.vh, Host side: the same concatenations as at the other ends
+  wire           rd_flush;
+  wire           rd_pass_start;
+  wire           rd_kp_start;
+  wire [   31:0] kp_koff;
+  wire [   31:0] kp_kbytes;
+  wire           mbist_en;
+  wire [    7:0] mbist_id;
+  wire [   15:0] mbist_addr;
+  wire           mbist_we;
+  wire [  143:0] mbist_wdata;
+  wire [IDW-1:0] ar_id;
+  wire [   39:0] ar_addr;
+  wire           rd_beat;
+  wire           rerr_ev;
+  wire [   39:0] rerr_addr;
+  wire           rd_tmo_ev;
+  wire [   39:0] rd_tmo_addr;
+  wire           rob_ce_ev;
+  wire           rob_ue_ev;
+  wire [   39:0] rob_err_addr;
+
+  assign {kp_kbytes, kp_koff, rd_kp_start, rd_pass_start, rd_flush} = rd_ctl;
+  assign {mbist_wdata, mbist_we, mbist_addr, mbist_id, mbist_en} = mbist_cp;
+  // ar_len [7:4] is zero (bursts of up to 16 beats): only [3:0] crosses
+  assign ar_pl = {ar_id, ar_addr, u_ar_len[3:0]};
+  assign rd_err = {
+    rob_err_addr, rob_ue_ev, rob_ce_ev, rd_tmo_addr, rd_tmo_ev, rerr_addr, rerr_ev, rd_beat
+  };
 
   lsn_rdma #(
       .LCW(LCW),
@@ -217,8 +230,6 @@ module lsn_part_rdma #(
       .mbist_rdata  (u_mbist_rdata)
   );
 
-  // ar_len [7:4] is zero (bursts of up to 16 beats): only [3:0] crosses
-  assign ar_len = u_ar_len[3:0];
   wire unused_ar_len = ^u_ar_len[7:4];
 
   // ------------------------------------------------------------------ link skid buffers
@@ -238,14 +249,14 @@ module lsn_part_rdma #(
   );
 
   lsn_skid_buf #(
-      .WIDTH(R_W)
+      .WIDTH(LSN_HB_R_W)
   ) u_r_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (1'b0),
       .in_valid (r_valid),
       .in_ready (r_ready),
-      .in_data  ({r_id, r_data, r_resp, r_last}),
+      .in_data  (r_pl),
       .out_valid(r_rx_valid),
       .out_ready(u_r_ready),
       .out_data ({u_r_id, u_r_data, u_r_resp, u_r_last})
@@ -270,7 +281,7 @@ module lsn_part_rdma #(
   assign u_dsc_req_valid = dr_rx_valid;
 
   lsn_skid_buf #(
-      .WIDTH(DD_W)
+      .WIDTH(LSN_HB_DSC_W)
   ) u_dd_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -280,7 +291,7 @@ module lsn_part_rdma #(
       .in_data  ({u_dsc_err, u_dsc_last, u_dsc_data}),
       .out_valid(dd_tx_valid),
       .out_ready(dsc_ready),
-      .out_data ({dsc_err, dsc_last, dsc_data})
+      .out_data (dsc_pl)
   );
 
   assign dsc_valid = dd_tx_valid;

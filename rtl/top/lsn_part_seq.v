@@ -27,72 +27,35 @@ module lsn_part_seq #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
-    // register block (bus partition): job queue, status, interrupt events
-    input  wire             job_push,
-    input  wire [     39:7] job_head,
-    output wire             job_full,           // registered
-    output wire [      2:0] job_count,
-    input  wire             sw_abort,
-    input  wire             qch_hold,
-    input  wire [     31:0] drain_limit,
-    output wire             seq_busy,           // registered
-    output wire             seq_chain_active,
-    output wire             seq_drain_tmo,
-    output wire             irq_layer_ev,
-    output wire             irq_chain_ev,
-    output wire             irq_abort_ev,
-    output wire             irq_error_ev,
-    output wire             last_ev,
-    output wire [     31:0] last_status,
-    output wire [     39:0] last_desc,
-    output wire [     31:0] last_out_bytes,
-    output wire [     31:0] last_out_crc,
-    output wire [     31:0] last_kernel_crc,
-    output wire             units_idle,         // registered
-    // safety (bus partition)
+    // bus partition: register block and safety (links as lsn_bnd_defs.vh, Host side)
+    input  wire [     67:0] rg_cmd,             // LSN_HB_CMD_W: job queue, abort, drain
+    output wire [     12:0] sq_stat,            // LSN_HB_STAT_W: status (some registered)
+    output wire [    168:0] sq_last,            // LSN_HB_LAST_W: last-layer registers
+    output wire [     81:0] sq_err,             // LSN_HB_SQERR_W: descriptor events
     input  wire             fault_abort,
-    output wire             layer_active,
-    output wire             desc_err_ev,
-    output wire [     39:0] desc_err_addr,
-    output wire             desc_par_ev,
-    output wire [     39:0] desc_par_addr,
     input  wire             inj_par_desc,
     input  wire             par_once,
     output wire             inj_par_done_desc,  // filter flop
     // configuration to every partition
     output wire [  LCW-1:0] layer_cfg,
     output wire [  PCW-1:0] pass_cfg,
-    // read DMA partition: control, kernel-pass command, descriptor links, idle
-    output wire             rd_flush,
-    output wire             rd_pass_start,
-    output wire             rd_kp_start,
-    output wire [     31:0] kp_koff,
-    output wire [     31:0] kp_kbytes,
+    // read DMA partition: control and kernel-pass command, descriptor links, idle
+    output wire [     66:0] rd_ctl,             // LSN_HB_RDCTL_W
     output wire             bnd_flush,          // host-side boundary cells, kd_clr
     output wire             dsc_req_valid,
     input  wire             dsc_req_ready,
     output wire [     39:7] dsc_req_addr,
     input  wire             dsc_valid,
     output wire             dsc_ready,
-    input  wire [   DW-1:0] dsc_data,
-    input  wire             dsc_last,
-    input  wire             dsc_err,
+    input  wire [   DW+1:0] dsc_pl,             // LSN_HB_DSC_W: {err, last, data}
     input  wire             rdma_idle,          // the read DMA partition's idle flop
     // write DMA partition: control, write-back link, status
-    output wire             wr_flush,
-    output wire             wr_layer_start,
-    output wire             wr_pass_start,
+    output wire [      2:0] wr_ctl,             // LSN_HB_WRCTL_W
     output wire             wb_valid,
     input  wire             wb_ready,
-    output wire [     39:7] wb_addr,
-    output wire [   127:16] wb_data_hi,         // CRCs, byte count, status tag
-    output wire [      7:0] wb_data_lo,         // status code
-    input  wire             wb_done,
-    input  wire             wd_pass_done,
-    input  wire [     31:0] wd_out_bytes,
-    input  wire [     31:0] wd_out_crc,
+    output wire [    152:0] wb_pl,              // LSN_HB_WB_W
+    input  wire [     66:0] wd_stat,            // LSN_HB_WDST_W
     input  wire             bound_ev,
-    input  wire             wdma_idle,          // the write DMA partition's idle flop
     // input side: control copies, status, layer errors
     output wire [N_INP-1:0] inp_pass_start,
     output wire [N_INP-1:0] inp_flush,
@@ -122,19 +85,14 @@ module lsn_part_seq #(
     input  wire [    C-1:0] slc_idle,
     // test: this partition's copy of the MBIST bus, read data from a flop
     input  wire             scan_en,
-    input  wire             mbist_en,
-    input  wire [      7:0] mbist_id,
-    input  wire [     15:0] mbist_addr,
-    input  wire             mbist_we,
-    input  wire [    143:0] mbist_wdata,
+    input  wire [    169:0] mbist_cp,           // LSN_HB_MB_W: {wdata, we, addr, id, en}
     output wire [    143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
+  `include "lsn_bnd_defs.vh"
 
   localparam integer NCP = LSN_CP_NUM;
   localparam integer DR_W = 33;  // descriptor request: address [39:7]
-  localparam integer DD_W = DW + 2;  // descriptor beat: {err, last, data}
-  localparam integer WB_W = 33 + 112 + 8;  // write-back: {addr [39:7], data [127:16], data [7:0]}
 
   generate
     if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || C != LSN_C) begin : g_bad_param
@@ -143,7 +101,73 @@ module lsn_part_seq #(
     if (N_INP < 1 || N_PRE < 1 || LSN_BND_CTL_LAT != 1) begin : g_bad_copies
       $error("lsn_part_seq: at least one copy per partition kind, one copy stage");
     end
+    if (LSN_HB_CMD_W != 68 || LSN_HB_STAT_W != 13 || LSN_HB_LAST_W != 169 ||
+        LSN_HB_SQERR_W != 82 || LSN_HB_RDCTL_W != 67 || LSN_HB_WRCTL_W != 3 ||
+        LSN_HB_WDST_W != 67 || LSN_HB_DSC_W != DW + 2 || LSN_HB_WB_W != 153 ||
+        LSN_HB_MB_W != 170) begin : g_bad_links
+      $error("lsn_part_seq: link widths differ from lsn_bnd_defs.vh");
+    end
   endgenerate
+
+  // ------------------------------------------------------------------ link fields
+  // lsn_bnd_defs.vh, Host side: the same concatenations as in the receivers
+  wire         job_push;
+  wire [ 39:7] job_head;
+  wire         sw_abort;
+  wire         qch_hold;
+  wire [ 31:0] drain_limit;
+  wire [  2:0] job_count;
+  wire         seq_chain_active;
+  wire         seq_drain_tmo;
+  wire         irq_layer_ev;
+  wire         irq_chain_ev;
+  wire         irq_abort_ev;
+  wire         irq_error_ev;
+  wire         layer_active;
+  wire         last_ev;
+  wire [ 31:0] last_status;
+  wire [ 39:0] last_desc;
+  wire [ 31:0] last_out_bytes;
+  wire [ 31:0] last_out_crc;
+  wire [ 31:0] last_kernel_crc;
+  wire         desc_err_ev;
+  wire [ 39:0] desc_err_addr;
+  wire         desc_par_ev;
+  wire [ 39:0] desc_par_addr;
+  wire [ 31:0] kp_koff;
+  wire [ 31:0] kp_kbytes;
+  wire         wb_done;
+  wire         wd_pass_done;
+  wire         wdma_idle;
+  wire [ 31:0] wd_out_bytes;
+  wire [ 31:0] wd_out_crc;
+  wire         mbist_en;
+  wire [  7:0] mbist_id;
+  wire [ 15:0] mbist_addr;
+  wire         mbist_we;
+  wire [143:0] mbist_wdata;
+  reg          job_full_q;
+  reg          seq_busy_q;
+  reg          units_idle_q;
+
+  assign {drain_limit, qch_hold, sw_abort, job_head, job_push} = rg_cmd;
+  assign sq_stat = {
+    layer_active,
+    units_idle_q,
+    irq_error_ev,
+    irq_abort_ev,
+    irq_chain_ev,
+    irq_layer_ev,
+    seq_drain_tmo,
+    seq_chain_active,
+    seq_busy_q,
+    job_count,
+    job_full_q
+  };
+  assign sq_last = {last_kernel_crc, last_out_crc, last_out_bytes, last_desc, last_status, last_ev};
+  assign sq_err = {desc_par_addr, desc_par_ev, desc_err_addr, desc_err_ev};
+  assign {wd_out_crc, wd_out_bytes, wdma_idle, wd_pass_done, wb_done} = wd_stat;
+  assign {mbist_wdata, mbist_we, mbist_addr, mbist_id, mbist_en} = mbist_cp;
 
   // ------------------------------------------------------------------ sequencer
   wire [NCP-1:0] seq_layer_start;
@@ -268,13 +292,17 @@ module lsn_part_seq #(
 
   // Copies for the other host-side partitions leave seq's own flops: rdma
   // and wdma see the pulses in the same cycle as before the cut.
-  assign rd_flush       = seq_flush[LSN_CP_RDMA];
-  assign rd_pass_start  = seq_pass_start[LSN_CP_RDMA];
-  assign rd_kp_start    = seq_kp_start[LSN_CP_RDMA];
-  assign wr_flush       = seq_flush[LSN_CP_WDMA];
-  assign wr_layer_start = seq_layer_start[LSN_CP_WDMA];
-  assign wr_pass_start  = seq_pass_start[LSN_CP_WDMA];
-  assign bnd_flush      = seq_flush[LSN_CP_BND];
+  assign rd_ctl = {
+    kp_kbytes,
+    kp_koff,
+    seq_kp_start[LSN_CP_RDMA],
+    seq_pass_start[LSN_CP_RDMA],
+    seq_flush[LSN_CP_RDMA]
+  };
+  assign wr_ctl = {
+    seq_pass_start[LSN_CP_WDMA], seq_layer_start[LSN_CP_WDMA], seq_flush[LSN_CP_WDMA]
+  };
+  assign bnd_flush = seq_flush[LSN_CP_BND];
 
   // copies without a load (synthesis removes their flops)
   wire unused_cp = ^{seq_layer_start[LSN_CP_RDMA], seq_layer_start[LSN_CP_BND],
@@ -394,21 +422,21 @@ module lsn_part_seq #(
   );
 
   lsn_skid_buf #(
-      .WIDTH(DD_W)
+      .WIDTH(LSN_HB_DSC_W)
   ) u_dd_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (clr_win),
       .in_valid (dsc_valid),
       .in_ready (dsc_ready),
-      .in_data  ({dsc_err, dsc_last, dsc_data}),
+      .in_data  (dsc_pl),
       .out_valid(dd_rx_valid),
       .out_ready(s_dsc_ready),
       .out_data ({s_dsc_err, s_dsc_last, s_dsc_data})
   );
 
   lsn_skid_buf #(
-      .WIDTH(WB_W)
+      .WIDTH(LSN_HB_WB_W)
   ) u_wb_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -418,7 +446,7 @@ module lsn_part_seq #(
       .in_data  ({s_wb_addr[39:7], s_wb_data[127:16], s_wb_data[7:0]}),
       .out_valid(wb_tx_valid),
       .out_ready(wb_ready),
-      .out_data ({wb_addr, wb_data_hi, wb_data_lo})
+      .out_data (wb_pl)
   );
 
   assign dsc_req_valid = dr_tx_valid;
@@ -443,9 +471,6 @@ module lsn_part_seq #(
   // Idle: every partition idle (each from its flop) and nothing on this
   // partition's links. seq reads it directly; the register block and the
   // Q-channel one cycle later.
-  reg job_full_q;
-  reg seq_busy_q;
-  reg units_idle_q;
   reg [143:0] mbist_rdata_q;
 
   assign seq_units_idle = inp_idle && pre_idle && (&slc_idle) && rdma_idle && wdma_idle &&
@@ -465,9 +490,6 @@ module lsn_part_seq #(
     end
   end
 
-  assign job_full    = job_full_q;
-  assign seq_busy    = seq_busy_q;
-  assign units_idle  = units_idle_q;
   assign mbist_rdata = mbist_rdata_q;
 
 endmodule

@@ -28,28 +28,21 @@ module lsn_part_wdma #(
     input  wire                 clk,
     input  wire                 rst_n,
     // sequencer partition: control and configuration
-    input  wire                 wr_flush,
-    input  wire                 wr_layer_start,
-    input  wire                 wr_pass_start,
+    input  wire [          2:0] wr_ctl,             // LSN_HB_WRCTL_W
     input  wire                 bnd_flush,
     input  wire [      LCW-1:0] layer_cfg,
     input  wire [      PCW-1:0] pass_cfg,
     input  wire [         31:0] axi_timeout,        // register block
-    // AW, W and B to the bus partition
+    // AW, W and B to the bus partition (payloads as lsn_bnd_defs.vh, Host side)
     output wire                 aw_valid,
     input  wire                 aw_ready,
-    output wire [      IDW-1:0] aw_id,
-    output wire [         39:0] aw_addr,
-    output wire [          3:0] aw_len,
+    output wire [     IDW+43:0] aw_pl,              // LSN_HB_AX_W: {id, addr, len[3:0]}
     output wire                 w_valid,
     input  wire                 w_ready,
-    output wire [       DW-1:0] w_data,
-    output wire [     DW/8-1:0] w_strb,
-    output wire                 w_last,
+    output wire [    DW+DW/8:0] w_pl,               // LSN_HB_W_W: {data, strb, last}
     input  wire                 b_valid,
     output wire                 b_ready,
-    input  wire [      IDW-1:0] b_id,
-    input  wire [          1:0] b_resp,
+    input  wire [      IDW+1:0] b_pl,               // LSN_HB_B_W: {id, resp}
     // word stream from PRE
     input  wire                 wd_valid,
     output wire                 wd_ready,
@@ -59,25 +52,10 @@ module lsn_part_wdma #(
     // write-back and status (sequencer partition)
     input  wire                 wb_valid,
     output wire                 wb_ready,
-    input  wire [         39:7] wb_addr,
-    input  wire [       127:16] wb_data_hi,
-    input  wire [          7:0] wb_data_lo,
-    output wire                 wb_done,
-    output wire                 wd_pass_done,
-    output wire [         31:0] wd_out_bytes,
-    output wire [         31:0] wd_out_crc,         // registered
-    output wire                 wdma_idle,          // registered
+    input  wire [        152:0] wb_pl,              // LSN_HB_WB_W
+    output wire [         66:0] wd_stat,            // LSN_HB_WDST_W (some registered)
     // safety (bus partition): events, performance, injection
-    output wire                 wr_beat,
-    output wire                 berr_ev,
-    output wire [         39:0] berr_addr,
-    output wire                 wr_tmo_ev,
-    output wire [         39:0] wr_tmo_addr,
-    output wire                 bound_ev,
-    output wire [         39:0] bound_addr,
-    output wire                 wbuf_ce_ev,
-    output wire                 wbuf_ue_ev,
-    output wire [          5:0] wbuf_err_addr,
+    output wire [        131:0] wr_err,             // LSN_HB_WRERR_W
     input  wire [          1:0] inj_ecc_wbuf,
     input  wire                 inj_once,
     output wire                 inj_done_wbuf,      // filter flop
@@ -90,18 +68,11 @@ module lsn_part_wdma #(
     input  wire                 mbist_we,
     input  wire [        143:0] mbist_wdata,
     output wire [        143:0] mbist_rdata,
-    // MBIST bus copies (flops) and read data (from flops): sequencer, read DMA
-    output wire                 seq_mbist_en,
-    output wire [          7:0] seq_mbist_id,
-    output wire [         15:0] seq_mbist_addr,
-    output wire                 seq_mbist_we,
-    output wire [        143:0] seq_mbist_wdata,
+    // MBIST bus copies (flops, LSN_HB_MB_W) and read data (from flops):
+    // sequencer, read DMA
+    output wire [        169:0] seq_mbist_cp,
     input  wire [        143:0] seq_mbist_rdata,
-    output wire                 rd_mbist_en,
-    output wire [          7:0] rd_mbist_id,
-    output wire [         15:0] rd_mbist_addr,
-    output wire                 rd_mbist_we,
-    output wire [        143:0] rd_mbist_wdata,
+    output wire [        169:0] rd_mbist_cp,
     input  wire [        143:0] rd_mbist_rdata,
     // MBIST bus copies and read data: input side, slices, PRE
     output wire [    N_INP-1:0] inp_mbist_en,
@@ -124,6 +95,7 @@ module lsn_part_wdma #(
     input  wire [N_PRE*144-1:0] pre_mbist_rdata
 );
   `include "lsn_defs.vh"
+  `include "lsn_bnd_defs.vh"
 
   // MBIST copies: 0 this partition, 1 sequencer, 2 read DMA, then the input
   // side's, the slices' and PRE's
@@ -131,10 +103,7 @@ module lsn_part_wdma #(
   localparam integer CI = 3;  // first input-side copy
   localparam integer CS = 3 + N_INP;  // first slice copy
   localparam integer CP = 3 + N_INP + C;  // first PRE copy
-  localparam integer W_W = DW + DW / 8 + 1;  // {data, strb, last}
-  localparam integer B_W = IDW + 2;  // {id, resp}
   localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
-  localparam integer WB_W = 33 + 112 + 8;  // {addr [39:7], data [127:16], data [7:0]}
 
   generate
     if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW || C != LSN_C)
@@ -143,6 +112,11 @@ module lsn_part_wdma #(
     end
     if (N_INP < 1 || N_PRE < 1) begin : g_bad_copies
       $error("lsn_part_wdma: at least one MBIST copy per partition kind");
+    end
+    if (LSN_HB_WRCTL_W != 3 || LSN_HB_WRERR_W != 132 || LSN_HB_WDST_W != 67 ||
+        LSN_HB_WB_W != 153 || LSN_HB_MB_W != 170 || LSN_HB_AX_W != IDW + 44 ||
+        LSN_HB_W_W != DW + DW / 8 + 1 || LSN_HB_B_W != IDW + 2) begin : g_bad_links
+      $error("lsn_part_wdma: link widths differ from lsn_bnd_defs.vh");
     end
   endgenerate
 
@@ -164,9 +138,7 @@ module lsn_part_wdma #(
   wire                 u_wd_last;
   wire                 u_wb_valid;
   wire                 u_wb_ready;
-  wire [         39:7] u_wb_addr;
-  wire [       127:16] u_wb_data_hi;
-  wire [          7:0] u_wb_data_lo;
+  wire [        152:0] u_wb_pl;
   wire                 u_wd_idle;
   wire [         31:0] u_wd_out_crc;
   wire                 u_tmo_ev;
@@ -180,6 +152,48 @@ module lsn_part_wdma #(
   wire [ NCOPY*16-1:0] mb_addr;
   wire [    NCOPY-1:0] mb_we;
   wire [NCOPY*144-1:0] mb_wdata;
+
+  // ------------------------------------------------------------------ link fields
+  // lsn_bnd_defs.vh, Host side: the same concatenations as at the other ends
+  wire                 wr_flush;
+  wire                 wr_layer_start;
+  wire                 wr_pass_start;
+  wire [      IDW-1:0] aw_id;
+  wire [         39:0] aw_addr;
+  wire                 wb_done;
+  wire                 wd_pass_done;
+  wire [         31:0] wd_out_bytes;
+  wire                 wr_beat;
+  wire                 berr_ev;
+  wire [         39:0] berr_addr;
+  wire                 bound_ev;
+  wire [         39:0] bound_addr;
+  wire                 wbuf_ce_ev;
+  wire                 wbuf_ue_ev;
+  reg                  tmo_q;
+  reg  [         39:0] tmo_addr_q;
+  reg  [         31:0] crc_q;
+  reg                  idle_q;
+
+  assign {wr_pass_start, wr_layer_start, wr_flush} = wr_ctl;
+  // aw_len [7:4] and the write-buffer row's high address bits are zero:
+  // they do not cross
+  assign aw_pl = {aw_id, aw_addr, u_aw_len[3:0]};
+  assign wd_stat = {crc_q, wd_out_bytes, idle_q, wd_pass_done, wb_done};
+  assign wr_err = {
+    u_wbuf_err_addr[5:0],
+    wbuf_ue_ev,
+    wbuf_ce_ev,
+    bound_addr,
+    bound_ev,
+    tmo_addr_q,
+    tmo_q,
+    berr_addr,
+    berr_ev,
+    wr_beat
+  };
+  assign seq_mbist_cp = {mb_wdata[144+:144], mb_we[1], mb_addr[16+:16], mb_id[8+:8], mb_en[1]};
+  assign rd_mbist_cp = {mb_wdata[288+:144], mb_we[2], mb_addr[32+:16], mb_id[16+:8], mb_en[2]};
 
   lsn_wdma #(
       .LCW(LCW),
@@ -202,8 +216,8 @@ module lsn_part_wdma #(
       .wd_last      (u_wd_last),
       .wb_valid     (u_wb_valid),
       .wb_ready     (u_wb_ready),
-      .wb_addr      ({u_wb_addr, LSN_DO_WB_STATUS[6:0]}),
-      .wb_data      ({u_wb_data_hi, 8'd0, u_wb_data_lo}),
+      .wb_addr      ({u_wb_pl[152:120], LSN_DO_WB_STATUS[6:0]}),
+      .wb_data      ({u_wb_pl[119:8], 8'd0, u_wb_pl[7:0]}),
       .wb_done      (wb_done),
       .aw_valid     (aw_valid),
       .aw_ready     (aw_ready),
@@ -246,8 +260,6 @@ module lsn_part_wdma #(
 
   // aw_len [7:4] and the write-buffer row's high address bits are zero:
   // they do not cross
-  assign aw_len        = u_aw_len[3:0];
-  assign wbuf_err_addr = u_wbuf_err_addr[5:0];
   wire unused_zero = ^{u_aw_len[7:4], u_wbuf_err_addr[39:6]};
 
   // ------------------------------------------------------------------ link skid buffers
@@ -268,7 +280,7 @@ module lsn_part_wdma #(
   );
 
   lsn_skid_buf #(
-      .WIDTH(W_W)
+      .WIDTH(LSN_HB_W_W)
   ) u_w_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -278,20 +290,20 @@ module lsn_part_wdma #(
       .in_data  ({u_w_data, u_w_strb, u_w_last}),
       .out_valid(w_tx_valid),
       .out_ready(w_ready),
-      .out_data ({w_data, w_strb, w_last})
+      .out_data (w_pl)
   );
 
   assign w_valid = w_tx_valid;
 
   lsn_skid_buf #(
-      .WIDTH(B_W)
+      .WIDTH(LSN_HB_B_W)
   ) u_b_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (1'b0),
       .in_valid (b_valid),
       .in_ready (b_ready),
-      .in_data  ({b_id, b_resp}),
+      .in_data  (b_pl),
       .out_valid(b_rx_valid),
       .out_ready(u_b_ready),
       .out_data ({u_b_id, u_b_resp})
@@ -316,17 +328,17 @@ module lsn_part_wdma #(
   assign u_wd_valid = wd_rx_valid;
 
   lsn_skid_buf #(
-      .WIDTH(WB_W)
+      .WIDTH(LSN_HB_WB_W)
   ) u_wb_skid (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (clr_win),
       .in_valid (wb_valid),
       .in_ready (wb_ready),
-      .in_data  ({wb_addr, wb_data_hi, wb_data_lo}),
+      .in_data  (wb_pl),
       .out_valid(wb_rx_valid),
       .out_ready(u_wb_ready),
-      .out_data ({u_wb_addr, u_wb_data_hi, u_wb_data_lo})
+      .out_data (u_wb_pl)
   );
 
   assign u_wb_valid = wb_rx_valid;
@@ -348,10 +360,6 @@ module lsn_part_wdma #(
   // ------------------------------------------------------------------ output registers
   // The timeout address and the output CRC leave the write DMA from logic.
   // The CRC is read by seq at the layer's end, long after the last word.
-  reg        tmo_q;
-  reg [39:0] tmo_addr_q;
-  reg [31:0] crc_q;
-  reg        idle_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,10 +378,6 @@ module lsn_part_wdma #(
     if (u_tmo_ev) tmo_addr_q <= u_tmo_addr;
   end
 
-  assign wr_tmo_ev   = tmo_q;
-  assign wr_tmo_addr = tmo_addr_q;
-  assign wd_out_crc  = crc_q;
-  assign wdma_idle   = idle_q;
 
   // ------------------------------------------------------------------ MBIST
   lsn_host_mbist #(
@@ -399,16 +403,6 @@ module lsn_part_wdma #(
       })
   );
 
-  assign seq_mbist_en    = mb_en[1];
-  assign seq_mbist_id    = mb_id[8+:8];
-  assign seq_mbist_addr  = mb_addr[16+:16];
-  assign seq_mbist_we    = mb_we[1];
-  assign seq_mbist_wdata = mb_wdata[144+:144];
-  assign rd_mbist_en     = mb_en[2];
-  assign rd_mbist_id     = mb_id[16+:8];
-  assign rd_mbist_addr   = mb_addr[32+:16];
-  assign rd_mbist_we     = mb_we[2];
-  assign rd_mbist_wdata  = mb_wdata[288+:144];
   assign inp_mbist_en    = mb_en[CI+:N_INP];
   assign inp_mbist_id    = mb_id[CI*8+:N_INP*8];
   assign inp_mbist_addr  = mb_addr[CI*16+:N_INP*16];
