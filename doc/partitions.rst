@@ -334,9 +334,10 @@ lsn_part_seq    seq 27,715, three skid buffers (descriptor request     28,700
                 33 bits, descriptor beats 66, write-back 120) about
                 900, control copies, event registers and the
                 injection filter about 100
-lsn_part_rdma   rdma 51,804, group-stream sender about 600, skid       54,000
-                buffers of the kernel stream, R and the
-                descriptor links (about 420 bits) about 1,700
+lsn_part_rdma   rdma 58,837 (measured alone, below), group-stream      61,100
+                sender about 600, skid buffers of the kernel
+                stream, R and the descriptor links (about 420
+                bits) about 1,700
 lsn_part_wdma   wdma 20,138, skid buffers of the word stream, W,       25,500
                 B and write-back (about 630 bits) about 1,400, MBIST
                 bus copies (seven of 169 bits) about 2,400 and the
@@ -346,7 +347,16 @@ lsn_part_wdma   wdma 20,138, skid buffers of the word stream, W,       25,500
 So ``lsn_part_bus``, ``lsn_part_seq`` and ``lsn_part_wdma`` are within the
 40,000-cell limit with the margin the estimate needs (at most 32,000), and
 ``lsn_part_rdma`` is not: the read DMA needs a cut of its own (section Read
-DMA: request side and response side). The bus partition holds the two
+DMA: request side and response side). The read DMA's figure is a synthesis
+of the unit alone, not an e1fe03a sum: ``make synth-unit UNIT=lsn_rdma``
+(driver-monitor) on commit 2f2af17, the read DMA of this tree, gave 58,837
+cells (8,957 flops; WC setup before placement +95.4 ps): burst generators
+13,175 (ten of about 1,320), slot policy 1,682, slot table with the
+timeout scan 6,980, ROB with its read scheduler and the descriptor and
+kernel output FIFOs 12,156, head-buffer RAM with the staging regions and
+the group output FIFOs 13,481, and 11,363 in ``lsn_rdma`` itself (stream
+set-up, client clears, the kernel output register, the client-port
+multiplexers, the AR buffer, the status). The bus partition holds the two
 clocks; the others run on the core clock only.
 
 Rules of the host-side links (all on the core clock):
@@ -482,21 +492,56 @@ Read DMA: request side and response side
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The read DMA alone is above the limit. Its cut follows its pipeline (read
-DMA page): a request side (the ten burst generators, the slot policy with
-counts, leases and the registered grant, the allocation and the AR skid
-buffer) and a response side (the slot table and R write stage, the ROB and
-its read scheduler, the head-buffer RAM with the staging regions, the
-output FIFOs and the group-stream sender). What would cross: the
-allocation (ID, client, length, burst address, registered; the response
-side takes it one cycle later than today, before any R of that ID can
-arrive), the free events and lease returns (registered events already, one
-cycle later at the counts: the eligibility only sees a slot or a lease
-free one cycle later, never one that is taken), the free-ID mask (the
-request side keeps its own mask: it clears a bit at allocation and sets it
-from the registered free event, so it is never newer than the slot table),
-the clears (flush, ``in_grp_done``, ``kd_stop``, starts) to both sides in
-the same cycle. Not built in this tree: ``lsn_part_rdma`` holds the whole
-read DMA.
+DMA page): a request side (stream set-up, the ten burst generators, the
+client clears and the kernel generation, the slot policy with counts,
+leases and the registered grant, the allocation and the AR buffer) and a
+response side (the slot table and R write stage, the ROB and its read
+scheduler, the head-buffer RAM with the staging regions, the output FIFOs,
+the kernel output register, the client ports and the group-stream sender).
+Both would be modules of rtl/rdma with every output between them from a
+flop, so that ``lsn_rdma`` (the unit the read DMA bench tests) is the two
+connected by wires and the partitions are the same two modules.
+
+What crosses and what it costs:
+
+* Allocation (ID, client, length, burst address, region end), request ->
+  response: registered, so the slot table, the order FIFOs and the
+  timestamps take it one cycle later than today. The AR itself leaves the
+  request side as today; an R beat of the ID comes back many cycles after
+  the slot table has it.
+* Free-slot mask, response -> request: the slot table's mask is one cycle
+  behind the request side's last allocation. The request side keeps the ID
+  it allocated in the previous cycle out of the mask it searches and of its
+  "a slot is free" term, so the registered eligibility never sees a slot
+  free that has just been taken (a grant at most every third cycle; the
+  allocation two cycles after a grant would otherwise pick a taken ID).
+* Free events and lease returns, response -> request: already registered
+  events; the counts and leases see them as today.
+* Client clears (flush, ``in_grp_done``, ``kd_stop``, starts): the clear
+  register of the request side goes to both sides. The response side then
+  sees an allocation and the clear of its client in the same cycle where
+  today the allocation comes one cycle before the clear (an allocation from
+  the grant of the cycle before a flush is dropped with the others): the
+  slot table has to mark that allocation dropped, and the ROB must not push
+  its ID, when both arrive together. This is the one new hazard of the cut.
+* Idle: each side's idle level registered, ANDed in ``rd_idle`` one cycle
+  later than today.
+
+Sizes from the unit figures above: the request side about 13,175 + 1,682
++ half of ``lsn_rdma``'s own 11,363 = 20,500 cells; the response side
+6,980 + 12,156 + 13,481 + the other half, 38,300, plus the group-stream
+sender and the skid buffers, about 41,000: above the limit again. The
+response side therefore needs a second cut at the staging push (the ROB
+read path writes a group's beat into its staging region with no
+back-pressure, the lease guarantees the row): the head-buffer RAM, the
+group output FIFOs, the group ports and the group-stream sender in a third
+partition (about 17,000 cells), the push, the lease returns and the group
+clears crossing through flops, the lease return one cycle later (the lease
+of 256 beats covers the round trip with 56 beats to spare), and the ROB
+with the slot table, the descriptor and kernel ports (about 22,000).
+
+Not built in this tree: ``lsn_part_rdma`` holds the whole read DMA (about
+61,000 cells) and stays above the limit.
 
 Slice: controller and MAC groups
 --------------------------------
