@@ -385,8 +385,10 @@ Throughput
 ----------
 
 Memory latency 150 bus cycles plus the crossing (about 4 bus cycles each way)
-and the AR path (4 core cycles) gives a round trip of about 163 bus cycles.
-At one beat per bus cycle that needs 163 beats in flight; the ROB allows 16
+and the AR path (4 core cycles) gives a round trip of about 163 bus cycles;
+in the block the host-side partition boundary adds one core cycle on AR and
+two on R (partitions page, Host side), about 166 bus cycles.
+At one beat per bus cycle that needs 166 beats in flight; the ROB allows 16
 slots x 16 beats = 256. A slot is held for the round trip plus its 16 beats
 plus the read-out (about 6 core cycles), about 184 bus cycles, so 16 full
 slots sustain 256/184 = 1.4 beats per bus cycle: with the ROB emptied at

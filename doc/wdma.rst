@@ -171,7 +171,9 @@ W is sent from the buffer at one beat per core cycle (1.25 beats per bus
 cycle), above the bus rate, so W is limited by the bus and by PRE. AW runs
 ahead of W through the AW and W-order queues; 16 IDs of 16 beats cover
 256 beats, more than the B round trip of about 162 bus cycles at 150-cycle
-latency, so IDs do not limit W. On the write target (1x1, 3 in, 16 out, K=8)
+latency (in the block the host-side partition boundary adds one core cycle
+on AW and two each on W and B, partitions page, Host side), so IDs do not
+limit W. On the write target (1x1, 3 in, 16 out, K=8)
 PRE delivers full bundles; the 64-beat buffer absorbs the bursty PRE output
 and W reaches the bus rate between the first and the last W (>= 90%).
 
