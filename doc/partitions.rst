@@ -417,6 +417,16 @@ Rules of the host-side links (all on the core clock):
   smallest of the four; the top-level MBIST port reaches it through
   ``lsn_part_host``'s wires.
 
+* Copies for partitions of one kind: ``lsn_part_host`` (and
+  ``lsn_part_seq``, ``lsn_part_wdma``) take ``N_INP`` and ``N_PRE``
+  (default 1): the input side's pulse copies (``inp_pass_start``,
+  ``inp_flush``) and PRE's (``pre_layer_start``, ``pre_pass_start``,
+  ``pre_flush``, ``pre_kp_start``) and their MBIST bus copies become that
+  many flops each, one per receiving partition, and as many registered
+  read-data inputs (``inp_mbist_rdata`` of ``N_INP`` x 144 bits) enter the
+  read-data OR, so the MBIST read latency stays ``LSN_MBIST_RD_LAT``. With
+  1 a copy may fan out to several partitions of its kind.
+
 What crosses, by link, and the latency it adds:
 
 ==================================  ==============  =========================
