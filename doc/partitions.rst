@@ -36,11 +36,25 @@ Wrappers (rtl/top)
 ================  ==========================================================
 module            contents
 ================  ==========================================================
-lsn_part_host     lsn_host_side (crossings, regs, qch, seq, rdma, wdma,
-                  safety), the group-stream sender, the kernel-stream and
-                  word-stream boundary skid buffers, the control copies for
-                  every other partition, the MBIST bus register and the
-                  MBIST read-data combiner
+lsn_part_host     no layout and no logic of its own: lsn_part_bus,
+                  lsn_part_seq, lsn_part_rdma and lsn_part_wdma, connected
+                  by wires (section Host side)
+lsn_part_bus      the APB and AXI crossings (both clocks), the register
+                  block, the Q-channel, the synchronizers, safety with its
+                  error-event vector and injection routing, the collection of
+                  the datapath events, one skid buffer at the core end of
+                  each AXI channel
+lsn_part_seq      the sequencer, the layer-error code, the control copies
+                  for every datapath partition, the descriptor-slot
+                  injection filter, the skid buffers of its descriptor and
+                  write-back links
+lsn_part_rdma     the read DMA, the group-stream sender, the kernel-stream
+                  sending skid buffer, the ROB injection filter, the skid
+                  buffers of its AR, R and descriptor links
+lsn_part_wdma     the write DMA, the word-stream receiving skid buffer, the
+                  write-buffer injection filter, the skid buffers of its AW,
+                  W, B and write-back links, the MBIST bus copies of every
+                  partition and the MBIST read-data combiner
 lsn_part_input    no layout and no logic of its own: one lsn_part_unpack,
                   one lsn_part_pmem, ``LSN_NFSM`` = 8 lsn_part_rowfsm and
                   one lsn_part_alloc, connected by wires (section Input
@@ -107,7 +121,7 @@ the skid buffers' clear window), ``LSN_CP_INP``, ``LSN_CP_PRE`` and
 ``LSN_CP_SLC`` (the copy flops of the input side, of PRE and of the slices).
 A copy a group does not use (layer_start of the read DMA, the boundary cells
 and the input side; pass_start of the boundary cells) has no load and is
-removed by synthesis. ``lsn_part_host`` registers one copy of the three
+removed by synthesis. ``lsn_part_seq`` registers one copy of the three
 pulses per receiving partition (input, PRE side, each slice) from its group's
 copy, so every datapath unit sees them ``LSN_BND_CTL_LAT`` = 1 cycle after
 the host-side units (rdma, wdma), as before the copies. The configuration buses leave seq's registers unregistered again:
@@ -315,7 +329,7 @@ Events, injection, performance and MBIST
   with no extra stage, so a write that sets ONCE and a request together is
   seen by every slice in one cycle. With ONCE clear every slice's filter
   passes the request through (continuous injection in every slice).
-* MBIST: ``lsn_part_host`` registers the gated MBIST bus (``mbist_en`` with
+* MBIST: ``lsn_part_wdma`` registers the gated MBIST bus (``mbist_en`` with
   ``MBIST_CTRL.PORT_ENABLE``, ``mbist_id``, ``mbist_addr``, ``mbist_we``,
   ``mbist_wdata``) once per partition. Each partition registers its
   OR-combined ``mbist_rdata``; the host side ORs them with its own (delayed
@@ -325,6 +339,254 @@ Events, injection, performance and MBIST
   banks' raw read data unregistered; the slice controller ORs the eight and
   registers them in the cycle of the former slice partition's read-data
   flop, so the latency is unchanged.
+
+Host side
+---------
+
+The host side was one partition of about 132,000 cells on driver-monitor
+(synthesis page, commit e1fe03a: ``axi_cdc`` 18,063, ``rdma`` 51,804,
+``regs`` 2,161, ``safety`` 8,175, ``seq`` 27,715, ``wdma`` 20,138, and the
+boundary cells and copies), three times the limit. It is cut into four
+partitions; ``lsn_part_host`` keeps its ports toward ``lsn_npu`` and the
+other partitions and only connects the four, like ``lsn_part_slice``.
+
+Estimates (driver-monitor, cells after synthesis). They are estimates, not
+synthesis figures: each is the sum of the e1fe03a figures of the units it
+holds, plus the flops it adds at two cells per flop bit (the flop and its
+input multiplexer or enable). The units have changed since e1fe03a (the
+sequencer's descriptor buffer of 2,376 bits moved from flops into a RAM,
+the sequencer gained the region rules and the kernel passes, the read DMA
+its head-buffer RAM and leases); those changes are not in the figures.
+
+==============  =====================================================  ========
+partition       sum                                                    estimate
+==============  =====================================================  ========
+lsn_part_bus    axi_cdc 18,063, regs 2,161, safety 8,175, APB          31,000
+                crossing, Q-channel and synchronizers about 500, the
+                event collection about 1,200, five AXI skid buffers
+                (246 bits, two entries) about 1,000
+lsn_part_seq    seq 27,715, three skid buffers (descriptor request     28,700
+                33 bits, descriptor beats 66, write-back 120) about
+                900, control copies, event registers and the
+                injection filter about 100
+lsn_part_rdma   rdma 58,837 (measured alone, below), group-stream      61,100
+                sender about 600, skid buffers of the kernel
+                stream, R and the descriptor links (about 420
+                bits) about 1,700
+lsn_part_wdma   wdma 20,138, skid buffers of the word stream, W,       25,500
+                B and write-back (about 630 bits) about 1,400, MBIST
+                bus copies (seven of 169 bits) about 2,400 and the
+                read-data combiner about 1,300
+==============  =====================================================  ========
+
+So ``lsn_part_bus``, ``lsn_part_seq`` and ``lsn_part_wdma`` are within the
+40,000-cell limit with the margin the estimate needs (at most 32,000), and
+``lsn_part_rdma`` is not: the read DMA needs a cut of its own (section Read
+DMA: request side and response side). The read DMA's figure is a synthesis
+of the unit alone, not an e1fe03a sum: ``make synth-unit UNIT=lsn_rdma``
+(driver-monitor) on commit 2f2af17, the read DMA of this tree, gave 58,837
+cells (8,957 flops; WC setup before placement +95.4 ps): burst generators
+13,175 (ten of about 1,320), slot policy 1,682, slot table with the
+timeout scan 6,980, ROB with its read scheduler and the descriptor and
+kernel output FIFOs 12,156, head-buffer RAM with the staging regions and
+the group output FIFOs 13,481, and 11,363 in ``lsn_rdma`` itself (stream
+set-up, client clears, the kernel output register, the client-port
+multiplexers, the AR buffer, the status). The bus partition holds the two
+clocks; the others run on the core clock only.
+
+Rules of the host-side links (all on the core clock):
+
+* A signal that leaves its unit from a flop (the sequencer's pulse copies,
+  configuration buses and command registers; the register block's
+  registers; safety's levels and pulses; the DMAs' status flops) goes to
+  the port with no further flop, so its timing is unchanged. A signal that
+  leaves its unit from logic is registered once at the partition output,
+  and its latency grows by one cycle (listed below). Constant bits (the
+  zero low bits of 128-byte aligned addresses, ``ar_len[7:4]``,
+  ``aw_len[7:4]``, the zero bits of the write-back data) do not cross; the
+  receiving partition ties them.
+* Every valid/ready link has an ``lsn_skid_buf`` at each end: the sender's
+  drives valid and payload from flops, the receiver's drives ready from a
+  flop. Each end adds one cycle; the rate stays one transfer a cycle. AR
+  and AW already leave their DMA from flops (the read DMA's AR buffer, an
+  ``lsn_skid_buf``, and the write DMA's AW registers), so they have a
+  receiving skid buffer only.
+* Ports: the signals of one link travel as one vector (``rg_cmd``,
+  ``sq_stat``, ``sq_last``, ``sq_err``, ``rd_err``, ``wr_err``, ``rd_ctl``,
+  ``wr_ctl``, ``wd_stat``, ``inj_host``, the AXI payloads ``ar_pl`` to
+  ``b_pl``, the descriptor beat ``dsc_pl``, the write-back ``wb_pl``, the
+  MBIST bus copies ``*_mbist_cp``); the order of the fields and the widths
+  are the host-side section of ``rtl/include/lsn_bnd_defs.vh``, and each
+  partition checks the widths at elaboration. A field keeps its own flop:
+  a vector is only the concatenation of the senders' flop outputs.
+* The AXI channels between the bus partition and the DMAs (AR, R to
+  ``lsn_part_rdma``; AW, W, B to ``lsn_part_wdma``) are never cleared: a
+  transfer offered on an AXI channel completes (valid stability), and the
+  DMAs' flush handling is unchanged (rdma drops the R beats of dropped slots
+  as they arrive, wdma completes its issued bursts with WSTRB zero). An R
+  beat in the skid buffers is one more beat in flight.
+* The descriptor request and beats (seq <-> rdma) and the write-back
+  (seq -> wdma) take the clear window of their own partition at each end.
+  seq, rdma and wdma see flush in the same cycle T (each takes its own copy
+  of seq's flush flop, ``LSN_CP_RDMA``, ``LSN_CP_WDMA``, the sequencer's
+  own), so every window is T..T+2 and a sender cleared in T is seen
+  withdrawn only inside the receiver's window. The fetch engine of seq and
+  the descriptor client of rdma are cleared by the same flush, as before.
+* The group-stream sender and the kernel-stream sending skid buffer move
+  with the read DMA into ``lsn_part_rdma``; the word-stream receiving skid
+  buffer with the write DMA into ``lsn_part_wdma``. Their flush is the
+  partition's copy of seq's ``LSN_CP_BND`` flush flop, in cycle T as
+  before, and ``kd_clr`` is that flop, so the kernel-stream rule (section
+  Clear windows) is kept.
+* Injection: the requests of the ROB (``lsn_part_rdma``), the write
+  buffer (``lsn_part_wdma``) and the descriptor slots (``lsn_part_seq``)
+  pass an ``lsn_bnd_inj`` in the unit's partition (``ONCE_TAKE`` = 1, one
+  copy of each), like the datapath's; the done leaves from the filter's
+  flop.
+* MBIST: the copy of the gated bus for each of seq, rdma and wdma is a
+  flop of its own (the former host-side copy 0 is now three), each of the
+  three partitions registers the OR of its RAMs' read data (the cycle of
+  the former host-side delay flop), and the combiner ORs every partition's
+  flop into the ``mbist_rdata`` register. The read latency stays
+  ``LSN_MBIST_RD_LAT``. The combiner sits in ``lsn_part_wdma``, the
+  smallest of the four; the top-level MBIST port reaches it through
+  ``lsn_part_host``'s wires.
+
+* Copies for partitions of one kind: ``lsn_part_host`` (and
+  ``lsn_part_seq``, ``lsn_part_wdma``) take ``N_INP`` and ``N_PRE``
+  (default 1): the input side's pulse copies (``inp_pass_start``,
+  ``inp_flush``) and PRE's (``pre_layer_start``, ``pre_pass_start``,
+  ``pre_flush``, ``pre_kp_start``) and their MBIST bus copies become that
+  many flops each, one per receiving partition, and as many registered
+  read-data inputs (``inp_mbist_rdata`` of ``N_INP`` x 144 bits) enter the
+  read-data OR, so the MBIST read latency stays ``LSN_MBIST_RD_LAT``. With
+  1 a copy may fan out to several partitions of its kind.
+
+What crosses, by link, and the latency it adds:
+
+==================================  ==============  =========================
+signals                             from -> to      boundary
+==================================  ==============  =========================
+AR; R                               rdma -> bus;    AR: the read DMA's AR
+                                    bus -> rdma     buffer and a receiving
+                                                    skid buffer, +1 cycle;
+                                                    R: skid buffer at each
+                                                    end, +2 cycles
+AW, W; B                            wdma -> bus;    AW: the write DMA's AW
+                                    bus -> wdma     flops and a receiving
+                                                    skid buffer, +1 cycle;
+                                                    W, B: skid buffer at
+                                                    each end, +2 cycles
+``dsc_req`` (address [39:7]);       seq -> rdma;    skid buffer at each end,
+descriptor beats {err, last, data}  rdma -> seq     +2 cycles
+write-back {addr [39:4], data}      seq -> wdma     skid buffer at each end;
+                                                    ``wb_done`` from its flop
+``job_push``, ``job_head``,         bus -> seq      flops; ``job_head``
+``sw_abort``, ``qch_hold``,                         [39:7]
+``drain_limit``
+``job_full``, ``seq_busy``          seq -> bus      registered, +1 cycle
+``job_count``, chain and drain      seq -> bus      flops
+levels, interrupt events,
+last-layer registers
+``axi_timeout``, ``cg_disable``,    bus -> all      flops
+``watchdog_limit``
+``units_idle``                      seq -> bus      registered in seq, +1
+``fault_abort``; ``layer_active``   bus -> seq;     flops
+                                    seq -> bus
+error events and addresses          seq, rdma,      flops; the ROB events and
+                                    wdma -> bus     both timeouts registered,
+                                                    +1 cycle
+``rd_beat``, ``wr_beat``            DMAs -> bus     flops
+injection requests, ONCE levels;    bus -> units;   the filter in the unit's
+their done                          units -> bus    partition (above)
+``rd_idle`` with the sender's and   rdma -> seq     registered, +1 cycle
+the kernel skid buffer's state
+``wd_idle`` with the word skid      wdma -> seq     registered, +1 cycle
+buffer's state; ``wd_pass_done``,                   (``wd_pass_done`` and the
+byte count, output CRC                              byte count are flops; the
+                                                    CRC registered)
+seq's copies, ``layer_cfg``,        seq -> DMAs     flops
+``pass_cfg``, kernel-pass command
+MBIST bus copy; read data           wdma -> seq,    flops (above)
+                                    rdma; back
+==================================  ==============  =========================
+
+Consequences, each checked against the rule it touches:
+
+* Read round trip: 3 core cycles longer (AR and R skid buffers) against
+  the 256 beats of the ROB and the 256-beat lease, which cover about 200
+  cycles with a margin of 56 beats (read DMA page, Throughput).
+* A fault from a ROB event or an AXI timeout reaches ``fault_ce`` /
+  ``fault_ue`` 4 cycles after the event (3 before); the other host-side
+  sources keep 3, the datapath's 5 (safety page). The limit is 16.
+* ``job_full`` one cycle later: the register block pushes a job only on a
+  doorbell write while ``job_full`` is low, and two doorbell writes are more
+  than two core cycles apart (each APB write takes the request and response
+  synchronizers of the APB crossing), so a push never meets a stale
+  ``job_full``.
+* ``seq_busy`` and ``units_idle`` one cycle later at the Q-channel: after a
+  doorbell push ``seq_busy`` rises at most 2 cycles later, while the APB
+  activity level that the Q-channel also reads stays high through the APB
+  crossing's response synchronizer for longer; the datapath and the DMAs
+  leave idle only after seq has started a layer. The status bits BUSY and
+  IDLE follow one cycle later.
+* The pass-done levels and the idle levels of the DMAs stay within
+  ``LSN_BND_DONE_LAT`` and the drain's 32 cycles.
+
+Read DMA: request side and response side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The read DMA alone is above the limit. Its cut follows its pipeline (read
+DMA page): a request side (stream set-up, the ten burst generators, the
+client clears and the kernel generation, the slot policy with counts,
+leases and the registered grant, the allocation and the AR buffer) and a
+response side (the slot table and R write stage, the ROB and its read
+scheduler, the head-buffer RAM with the staging regions, the output FIFOs,
+the kernel output register, the client ports and the group-stream sender).
+Both would be modules of rtl/rdma with every output between them from a
+flop, so that ``lsn_rdma`` (the unit the read DMA bench tests) is the two
+connected by wires and the partitions are the same two modules.
+
+What crosses and what it costs:
+
+* Allocation (ID, client, length, burst address, region end), request ->
+  response: registered, so the slot table, the order FIFOs and the
+  timestamps take it one cycle later than today. The AR itself leaves the
+  request side as today; an R beat of the ID comes back many cycles after
+  the slot table has it.
+* Free-slot mask, response -> request: the slot table's mask is one cycle
+  behind the request side's last allocation. The request side keeps the ID
+  it allocated in the previous cycle out of the mask it searches and of its
+  "a slot is free" term, so the registered eligibility never sees a slot
+  free that has just been taken (a grant at most every third cycle; the
+  allocation two cycles after a grant would otherwise pick a taken ID).
+* Free events and lease returns, response -> request: already registered
+  events; the counts and leases see them as today.
+* Client clears (flush, ``in_grp_done``, ``kd_stop``, starts): the clear
+  register of the request side goes to both sides. The response side then
+  sees an allocation and the clear of its client in the same cycle where
+  today the allocation comes one cycle before the clear (an allocation from
+  the grant of the cycle before a flush is dropped with the others): the
+  slot table has to mark that allocation dropped, and the ROB must not push
+  its ID, when both arrive together. This is the one new hazard of the cut.
+* Idle: each side's idle level registered, ANDed in ``rd_idle`` one cycle
+  later than today.
+
+Sizes from the unit figures above: the request side about 13,175 + 1,682
++ half of ``lsn_rdma``'s own 11,363 = 20,500 cells; the response side
+6,980 + 12,156 + 13,481 + the other half, 38,300, plus the group-stream
+sender and the skid buffers, about 41,000: above the limit again. The
+response side therefore needs a second cut at the staging push (the ROB
+read path writes a group's beat into its staging region with no
+back-pressure, the lease guarantees the row): the head-buffer RAM, the
+group output FIFOs, the group ports and the group-stream sender in a third
+partition (about 17,000 cells), the push, the lease returns and the group
+clears crossing through flops, the lease return one cycle later (the lease
+of 256 beats covers the round trip with 56 beats to spare), and the ROB
+with the slot table, the descriptor and kernel ports (about 22,000).
+
+Not built in this tree: ``lsn_part_rdma`` holds the whole read DMA (about
+61,000 cells) and stays above the limit.
 
 Slice: controller and MAC groups
 --------------------------------

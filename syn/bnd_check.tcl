@@ -8,7 +8,8 @@
 # an input fed through, an undriven bit and any logic cell fail alike.
 set cfg $::env(LSN_CFG)
 set dir $::env(LSN_BND_DIR)
-set tops {lsn_part_host lsn_part_input lsn_part_unpack lsn_part_pmem lsn_part_rowfsm lsn_part_alloc
+set tops {lsn_part_host lsn_part_bus lsn_part_seq lsn_part_rdma lsn_part_wdma
+  lsn_part_input lsn_part_unpack lsn_part_pmem lsn_part_rowfsm lsn_part_alloc
   lsn_part_slice lsn_part_sctl lsn_part_macgrp}
 # PRE side (partitions page, PRE side)
 lappend tops lsn_part_preside lsn_part_kload lsn_part_pcol lsn_part_pred lsn_part_penc
@@ -25,6 +26,14 @@ set exempt {
   lsn_part_host qaccept_n "Q-channel port of lsn_npu (integration page)"
   lsn_part_host qdeny     "Q-channel port of lsn_npu (integration page)"
   lsn_part_host qactive   "Q-channel port of lsn_npu (integration page)"
+  lsn_part_bus m_axi_*    "AXI4 manager port of lsn_npu (integration page)"
+  lsn_part_bus s_apb_*    "APB4 target port of lsn_npu (integration page)"
+  lsn_part_bus irq        "interrupt port of lsn_npu (integration page)"
+  lsn_part_bus fault_ce   "fault port of lsn_npu (integration page)"
+  lsn_part_bus fault_ue   "fault port of lsn_npu (integration page)"
+  lsn_part_bus qaccept_n  "Q-channel port of lsn_npu (integration page)"
+  lsn_part_bus qdeny      "Q-channel port of lsn_npu (integration page)"
+  lsn_part_bus qactive    "Q-channel port of lsn_npu (integration page)"
   lsn_part_macgrp mbist_rdata* "kernel-bank macro read data, registered in lsn_part_sctl (MBIST latency)"
 }
 # PRE side: raw RAM read data, registered in lsn_part_pred (MBIST latency)

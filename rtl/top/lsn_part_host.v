@@ -1,22 +1,13 @@
 // ----------------------------------------------------------------------------
-// lsn_part_host: the host-side partition (partitions page).
-//
-// lsn_host_side (crossings, registers, Q-channel, sequencer, DMAs, safety),
-// the group-stream sender (lsn_bnd_grp_tx), the sending skid buffer of the
-// kernel stream and the receiving skid buffer of the word stream, one copy of
-// layer_start / pass_start / flush per receiving partition (and of kp_start
-// for the PRE partition), the kernel loader's format event register, the MBIST bus
-// copies and read-data combiner (lsn_host_mbist), the collection of the
-// datapath partitions' events and performance bits (lsn_host_collect) and
-// their idle levels.
-// Latency: control pulses reach the other partitions LSN_BND_CTL_LAT (one)
-// cycle after the host-side units; datapath events are combined (OR, lowest
-// slice's address) and registered once before safety; MBIST reads return in
-// LSN_MBIST_RD_LAT cycles.
-// Handshakes: AXI4 and APB4 at the ports; credits on the group link;
-// valid/ready through skid buffers on the kernel and word streams.
-// Clear: the skid buffers take the host-side clear window, from seq's flush;
-// kd_clr carries that flush copy to the kernel stream's receiver.
+// lsn_part_host: the host side (partitions page, Host side), with no logic
+// and no layout of its own: lsn_part_bus (crossings, register block,
+// Q-channel, safety, event collection), lsn_part_seq (sequencer, control
+// copies for the datapath), lsn_part_rdma (read DMA, group-stream sender) and
+// lsn_part_wdma (write DMA, MBIST bus copies and read-data combiner),
+// connected by wires; its ports are those of the former single host partition.
+// Latency and handshakes: each partition's header and the partitions page
+// (control pulses LSN_BND_CTL_LAT after the host-side units, MBIST reads in
+// LSN_MBIST_RD_LAT; AXI4 and APB4 at the ports, credits on the group link).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_host #(
@@ -31,7 +22,10 @@ module lsn_part_host #(
     parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
     parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
     parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
-    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
+    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9,
+    // copies of the control pulses and of the MBIST bus per datapath partition kind
+    parameter integer N_INP     = 1,
+    parameter integer N_PRE     = 1
 ) (
     // clocks and synchronized resets
     input  wire                 clk_bus,
@@ -110,13 +104,13 @@ module lsn_part_host #(
     output wire [      PCW-1:0] pass_cfg,
     output wire                 cg_disable,
     // control copies, one per receiving partition
-    output wire                 inp_pass_start,
-    output wire                 inp_flush,
-    output wire                 pre_layer_start,
-    output wire                 pre_pass_start,
-    output wire                 pre_flush,
+    output wire [    N_INP-1:0] inp_pass_start,
+    output wire [    N_INP-1:0] inp_flush,
+    output wire [    N_PRE-1:0] pre_layer_start,
+    output wire [    N_PRE-1:0] pre_pass_start,
+    output wire [    N_PRE-1:0] pre_flush,
     // kernel-pass command to the kernel loader (PRE partition)
-    output wire                 pre_kp_start,
+    output wire [    N_PRE-1:0] pre_kp_start,
     output wire [          7:0] kp_np_m1,
     output wire                 kp_half,
     output wire                 kp_last,
@@ -196,12 +190,12 @@ module lsn_part_host #(
     output wire                 inj_once,
     output wire                 par_once,
     // MBIST bus copies: input side and slices, read data back from their flops
-    output wire                 inp_mbist_en,
-    output wire [          7:0] inp_mbist_id,
-    output wire [         15:0] inp_mbist_addr,
-    output wire                 inp_mbist_we,
-    output wire [        143:0] inp_mbist_wdata,
-    input  wire [        143:0] inp_mbist_rdata,
+    output wire [    N_INP-1:0] inp_mbist_en,
+    output wire [  N_INP*8-1:0] inp_mbist_id,
+    output wire [ N_INP*16-1:0] inp_mbist_addr,
+    output wire [    N_INP-1:0] inp_mbist_we,
+    output wire [N_INP*144-1:0] inp_mbist_wdata,
+    input  wire [N_INP*144-1:0] inp_mbist_rdata,
     output wire [        C-1:0] slc_mbist_en,
     output wire [      C*8-1:0] slc_mbist_id,
     output wire [     C*16-1:0] slc_mbist_addr,
@@ -215,99 +209,78 @@ module lsn_part_host #(
     input  wire [ PRE_EA_W-1:0] pre_ue_addr,
     output wire [          1:0] inj_ecc_pre,
     input  wire                 inj_done_pre,
-    output wire                 pre_mbist_en,
-    output wire [          7:0] pre_mbist_id,
-    output wire [         15:0] pre_mbist_addr,
-    output wire                 pre_mbist_we,
-    output wire [        143:0] pre_mbist_wdata,
-    input  wire [        143:0] pre_mbist_rdata
+    output wire [    N_PRE-1:0] pre_mbist_en,
+    output wire [  N_PRE*8-1:0] pre_mbist_id,
+    output wire [ N_PRE*16-1:0] pre_mbist_addr,
+    output wire [    N_PRE-1:0] pre_mbist_we,
+    output wire [N_PRE*144-1:0] pre_mbist_wdata,
+    input  wire [N_PRE*144-1:0] pre_mbist_rdata
 );
   `include "lsn_defs.vh"
+  `include "lsn_bnd_defs.vh"
 
-  localparam integer NCOPY = C + 3;  // MBIST copies: host side, input side, slices, PRE
-  localparam integer KD_W = DW + 2;  // {kd_gen, kd_last, kd_data}
-  localparam integer WD_W = 128 + 4 + 1;  // {wd_last, wd_count, wd_words}
+  // Parameters are checked in each partition; link fields: lsn_bnd_defs.vh, Host side.
+  // bus <-> read DMA (AR, R) and write DMA (AW, W, B)
+  wire ar_valid;
+  wire ar_ready;
+  wire [IDW+43:0] ar_pl;
+  wire r_valid;
+  wire r_ready;
+  wire [IDW+DW+2:0] r_pl;
+  wire aw_valid;
+  wire aw_ready;
+  wire [IDW+43:0] aw_pl;
+  wire w_valid;
+  wire w_ready;
+  wire [DW+DW/8:0] w_pl;
+  wire b_valid;
+  wire b_ready;
+  wire [IDW+1:0] b_pl;
+  // bus <-> sequencer: register block and safety
+  wire [67:0] rg_cmd;
+  wire [12:0] sq_stat;
+  wire [168:0] sq_last;
+  wire [81:0] sq_err;
+  wire fault_abort;
+  // bus -> every host partition; events and injection back
+  wire [31:0] axi_timeout;
+  wire mbist_port_enable;
+  wire [4:0] inj_host;
+  wire [2:0] inj_host_done;
+  wire [124:0] rd_err;
+  wire [131:0] wr_err;
+  // sequencer <-> read DMA
+  wire [66:0] rd_ctl;
+  wire dsc_req_valid;
+  wire dsc_req_ready;
+  wire [39:7] dsc_req_addr;
+  wire dsc_valid;
+  wire dsc_ready;
+  wire [DW+1:0] dsc_pl;
+  wire rdma_idle;
+  // sequencer <-> write DMA
+  wire [2:0] wr_ctl;
+  wire wb_valid;
+  wire wb_ready;
+  wire [152:0] wb_pl;
+  wire [66:0] wd_stat;
+  // write DMA (MBIST bus copies) <-> sequencer, read DMA
+  wire [169:0] seq_mbist_cp;
+  wire [143:0] seq_mbist_rdata;
+  wire [169:0] rd_mbist_cp;
+  wire [143:0] rd_mbist_rdata;
 
-  // The event-address widths and C1_W are checked in lsn_host_collect.
-  generate
-    if (LCW != LC_W || PCW != PC_W || DW != LSN_AXI_DW || IDW != LSN_AXI_IDW || C != LSN_C)
-    begin : g_bad_param
-      $error("lsn_part_host: parameters differ from lsn_defs.vh");
-    end
-    if (LSN_MAX_GROUPS != 8 || LSN_BND_CTL_LAT != 1) begin : g_bad_bnd
-      $error("lsn_part_host: built for 8 groups and one control-copy stage");
-    end
-  endgenerate
-
-  // ------------------------------------------------------------------ host side
-  localparam integer NCP = LSN_CP_NUM;  // seq's copies of its pulses (LSN_CP_*)
-  wire [      NCP-1:0] seq_layer_start;
-  wire [      NCP-1:0] seq_pass_start;
-  wire [      NCP-1:0] seq_flush;
-  wire [      NCP-1:0] seq_kp_start;
-  wire                 hs_kd_gen;
-  reg                  kf_q;
-  reg  [         39:0] kf_addr_q;
-  wire [          2:0] hs_in_sel;
-  wire [          7:0] hs_in_avail;
-  wire                 hs_in_valid;
-  wire                 hs_in_ready;
-  wire [       DW-1:0] hs_in_data;
-  wire                 hs_in_end;
-  wire [          7:0] hs_in_grp_done;
-  wire [          2:0] hs_rsv_grp;
-  wire                 hs_kd_valid;
-  wire                 hs_kd_ready;
-  wire [       DW-1:0] hs_kd_data;
-  wire                 hs_kd_last;
-  wire                 hs_wd_valid;
-  wire                 hs_wd_ready;
-  wire [        127:0] hs_wd_words;
-  wire [          3:0] hs_wd_count;
-  wire                 hs_wd_last;
-  wire                 dp_idle;
-  wire                 dp_progress;
-  wire                 mbist_port_enable;
-  wire [    NCOPY-1:0] mb_en;
-  wire [  NCOPY*8-1:0] mb_id;
-  wire [ NCOPY*16-1:0] mb_addr;
-  wire [    NCOPY-1:0] mb_we;
-  wire [NCOPY*144-1:0] mb_wdata;
-  wire [        143:0] hs_mbist_rdata;
-  // datapath events and performance bits, one cycle after the partition ports
-  wire                 pm_ce_ev_s1;
-  wire                 pm_ue_ev_s1;
-  wire [         39:0] pm_err_addr_s1;
-  wire                 trk_ce_ev_s1;
-  wire                 trk_ue_ev_s1;
-  wire [         39:0] trk_err_addr_s1;
-  wire                 fmt_ev_s1;
-  wire [         39:0] fmt_addr_s1;
-  wire                 ovf_ev_s1;
-  wire [         39:0] ovf_addr_s1;
-  wire                 bias_par_ev_s1;
-  wire [         39:0] bias_par_addr_s1;
-  wire                 km_ce_ev_s1;
-  wire                 km_ue_ev_s1;
-  wire [         39:0] km_err_addr_s1;
-  wire                 ctrl_par_ev_s1;
-  wire [         39:0] ctrl_par_addr_s1;
-  wire [     C1_W-1:0] mac_slices_s1;
-  wire                 stall_barrier_s1;
-  // PRE SEC-DED events, one cycle after the partition ports
-  wire                 pre_ce_ev_s1;
-  wire                 pre_ue_ev_s1;
-  wire [         39:0] pre_ce_addr_s1;
-  wire [         39:0] pre_ue_addr_s1;
-
-  lsn_host_side #(
-      .LCW (LCW),
-      .PCW (PCW),
-      .DW  (DW),
-      .IDW (IDW),
-      .C1_W(C1_W),
-      .NCP (NCP)
-  ) u_host_side (
+  lsn_part_bus #(
+      .DW       (DW),
+      .IDW      (IDW),
+      .C        (C),
+      .C1_W     (C1_W),
+      .PM_EA_W  (PM_EA_W),
+      .TRK_EA_W (TRK_EA_W),
+      .KM_EA_W  (KM_EA_W),
+      .BIAS_EA_W(BIAS_EA_W),
+      .PRE_EA_W (PRE_EA_W)
+  ) u_part_bus (
       .clk_bus          (clk_bus),
       .rst_bus_n        (rst_bus_n),
       .clk              (clk),
@@ -364,303 +337,37 @@ module lsn_part_host #(
       .qaccept_n        (qaccept_n),
       .qdeny            (qdeny),
       .qactive          (qactive),
-      .mbist_en_raw     (mbist_en),
-      .mbist_port_enable(mbist_port_enable),
-      .cg_disable       (cg_disable),
       .fault_ce         (fault_ce),
       .fault_ue         (fault_ue),
-      .layer_cfg        (layer_cfg),
-      .pass_cfg         (pass_cfg),
-      .layer_start_cp   (seq_layer_start),
-      .pass_start_cp    (seq_pass_start),
-      .flush_cp         (seq_flush),
-      .kp_start_cp      (seq_kp_start),
-      .kp_np_m1         (kp_np_m1),
-      .kp_half          (kp_half),
-      .kp_last          (kp_last),
-      .kl_kend          (kl_kend),
-      .kl_pass_done     (kl_pass_done),
-      .idp_pass_done    (idp_pass_done),
-      .pre_pass_done    (pre_pass_done),
-      .trk_resident     (trk_resident),
-      .kl_kernel_crc    (kl_kernel_crc),
-      .dp_idle          (dp_idle),
-      .in_sel           (hs_in_sel),
-      .in_avail         (hs_in_avail),
-      .in_valid         (hs_in_valid),
-      .in_ready         (hs_in_ready),
-      .in_data          (hs_in_data),
-      .in_end           (hs_in_end),
-      .in_grp_done      (hs_in_grp_done),
-      .rsv_grp          (hs_rsv_grp),
-      .kd_valid         (hs_kd_valid),
-      .kd_ready         (hs_kd_ready),
-      .kd_data          (hs_kd_data),
-      .kd_last          (hs_kd_last),
-      .kd_gen           (hs_kd_gen),
-      .kd_stop          (kd_stop),
-      .wd_valid         (hs_wd_valid),
-      .wd_ready         (hs_wd_ready),
-      .wd_words         (hs_wd_words),
-      .wd_count         (hs_wd_count),
-      .wd_last          (hs_wd_last),
-      .pm_ce_ev         (pm_ce_ev_s1),
-      .pm_ue_ev         (pm_ue_ev_s1),
-      .pm_err_addr      (pm_err_addr_s1),
-      .km_ce_ev         (km_ce_ev_s1),
-      .km_ue_ev         (km_ue_ev_s1),
-      .km_err_addr      (km_err_addr_s1),
-      .trk_ce_ev        (trk_ce_ev_s1),
-      .trk_ue_ev        (trk_ue_ev_s1),
-      .trk_err_addr     (trk_err_addr_s1),
-      .ctrl_par_ev      (ctrl_par_ev_s1),
-      .ctrl_par_addr    (ctrl_par_addr_s1),
-      .bias_par_ev      (bias_par_ev_s1),
-      .bias_par_addr    (bias_par_addr_s1),
-      .fmt_ev           (fmt_ev_s1),
-      .fmt_addr         (fmt_addr_s1),
-      .ovf_ev           (ovf_ev_s1),
-      .ovf_addr         (ovf_addr_s1),
-      .kf_ev            (kf_q),
-      .kf_addr          (kf_addr_q),
-      .inj_ecc_pm       (inj_ecc_pm),
-      .inj_done_pm      (inj_done_pm),
-      .inj_ecc_km       (inj_ecc_km),
-      .inj_done_km      (|slc_inj_done),
-      .inj_ecc_trk      (inj_ecc_trk),
-      .inj_done_trk     (inj_done_trk),
-      .inj_par_ctrl     (inj_par_ctrl),
-      .inj_par_done_ctrl(|slc_inj_par_done),
-      .inj_par_bias     (inj_par_bias),
-      .inj_par_done_bias(inj_par_done_bias),
-      // PRE RAMs
-      .pre_ce_ev        (pre_ce_ev_s1),
-      .pre_ce_addr      (pre_ce_addr_s1),
-      .pre_ue_ev        (pre_ue_ev_s1),
-      .pre_ue_addr      (pre_ue_addr_s1),
-      .inj_ecc_pre      (inj_ecc_pre),
-      .inj_done_pre     (inj_done_pre),
-      .inj_once         (inj_once),
-      .par_once         (par_once),
-      .mac_slices       (mac_slices_s1),
-      .stall_input      (stall_input),
-      .stall_output     (stall_output),
-      .stall_kernel     (stall_kernel),
-      .stall_barrier    (stall_barrier_s1),
-      .zero_skip        (zero_skip),
-      .dp_progress      (dp_progress),
-      .scan_en          (scan_en),
-      .mbist_en         (mb_en[0]),
-      .mbist_id         (mb_id[7:0]),
-      .mbist_addr       (mb_addr[15:0]),
-      .mbist_we         (mb_we[0]),
-      .mbist_wdata      (mb_wdata[143:0]),
-      .mbist_rdata      (hs_mbist_rdata)
-  );
-
-  // ------------------------------------------------------------------ control copies
-  // One flop per receiving partition: every datapath unit sees layer_start,
-  // pass_start and flush LSN_BND_CTL_LAT cycle after rdma, wdma and safety.
-  // Each group of copy flops takes its own copy of seq's flop (LSN_CP_INP,
-  // _PRE, _SLC), so no seq flop drives more than one load group.
-  reg         inp_pass_start_q;
-  reg         inp_flush_q;
-  reg         pre_layer_start_q;
-  reg         pre_pass_start_q;
-  reg         pre_flush_q;
-  reg         pre_kp_start_q;
-  reg [C-1:0] slc_layer_start_q;
-  reg [C-1:0] slc_pass_start_q;
-  reg [C-1:0] slc_flush_q;
-
-  // keep: the copies have one input and would be merged into one flop by
-  // synthesis; each is meant to drive only its own partition.
-  (* keep *)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inp_pass_start_q  <= 1'b0;
-      inp_flush_q       <= 1'b0;
-      pre_layer_start_q <= 1'b0;
-      pre_pass_start_q  <= 1'b0;
-      pre_flush_q       <= 1'b0;
-      pre_kp_start_q    <= 1'b0;
-      slc_layer_start_q <= {C{1'b0}};
-      slc_pass_start_q  <= {C{1'b0}};
-      slc_flush_q       <= {C{1'b0}};
-    end else begin
-      inp_pass_start_q  <= seq_pass_start[LSN_CP_INP];
-      inp_flush_q       <= seq_flush[LSN_CP_INP];
-      pre_layer_start_q <= seq_layer_start[LSN_CP_PRE];
-      pre_pass_start_q  <= seq_pass_start[LSN_CP_PRE];
-      pre_flush_q       <= seq_flush[LSN_CP_PRE];
-      pre_kp_start_q    <= seq_kp_start[LSN_CP_PRE];
-      slc_layer_start_q <= {C{seq_layer_start[LSN_CP_SLC]}};
-      slc_pass_start_q  <= {C{seq_pass_start[LSN_CP_SLC]}};
-      slc_flush_q       <= {C{seq_flush[LSN_CP_SLC]}};
-    end
-  end
-
-  assign inp_pass_start  = inp_pass_start_q;
-  assign inp_flush       = inp_flush_q;
-  assign pre_layer_start = pre_layer_start_q;
-  assign pre_pass_start  = pre_pass_start_q;
-  assign pre_flush       = pre_flush_q;
-  assign pre_kp_start    = pre_kp_start_q;
-
-  // the kernel loader's format event, registered once on its way to safety
-  // like the other datapath events (lsn_host_collect)
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) kf_q <= 1'b0;
-    else kf_q <= kf_ev;
-  end
-
-  always @(posedge clk) begin
-    if (kf_ev) kf_addr_q <= kf_addr;
-  end
-  assign slc_layer_start = slc_layer_start_q;
-  assign slc_pass_start  = slc_pass_start_q;
-  assign slc_flush       = slc_flush_q;
-
-  // copies without a load here: those of the read and write DMA (used inside
-  // the host side) and layer_start / pass_start copies of groups that take
-  // only flush (synthesis removes their flops)
-  wire unused_cp = ^{seq_layer_start[LSN_CP_RDMA], seq_layer_start[LSN_CP_WDMA],
-                     seq_layer_start[LSN_CP_BND], seq_layer_start[LSN_CP_INP],
-                     seq_pass_start[LSN_CP_RDMA], seq_pass_start[LSN_CP_WDMA],
-                     seq_pass_start[LSN_CP_BND], seq_flush[LSN_CP_RDMA], seq_flush[LSN_CP_WDMA],
-                     seq_kp_start[LSN_CP_RDMA], seq_kp_start[LSN_CP_WDMA],
-                     seq_kp_start[LSN_CP_BND], seq_kp_start[LSN_CP_INP],
-                     seq_kp_start[LSN_CP_SLC]};
-
-  // ------------------------------------------------------------------ group-stream sender
-  wire grp_tx_idle;
-
-  lsn_bnd_grp_tx #(
-      .DW   (DW),
-      .NGRP (LSN_MAX_GROUPS),
-      .DEPTH(LSN_BND_GRP_DEPTH)
-  ) u_grp_tx (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clr        (seq_flush[LSN_CP_BND]),
-      .in_sel     (hs_in_sel),
-      .in_avail   (hs_in_avail),
-      .in_valid   (hs_in_valid),
-      .in_ready   (hs_in_ready),
-      .in_data    (hs_in_data),
-      .in_end     (hs_in_end),
-      .in_grp_done(hs_in_grp_done),
-      .rsv_grp    (hs_rsv_grp),
-      .gx_valid   (gx_valid),
-      .gx_grp     (gx_grp),
-      .gx_data    (gx_data),
-      .gx_end     (gx_end),
-      .gx_credit  (gx_credit),
-      .gx_done    (gx_done),
-      .gx_rsv_grp (gx_rsv_grp),
-      .tx_idle    (grp_tx_idle)
-  );
-
-  // ------------------------------------------------------------------ stream skid buffers
-  wire clr_win;
-
-  lsn_bnd_clr #(
-      .W  (1),
-      .LEN(LSN_BND_CLR_LEN)
-  ) u_clr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr_pulse(seq_flush[LSN_CP_BND]),
-      .clr_win  (clr_win)
-  );
-
-  // The sending skid buffer of the kernel stream empties from the flush
-  // cycle on, so its valid can fall one cycle later without a handshake. The
-  // receiving skid buffer in the PRE partition opens its window in the same
-  // cycle from kd_clr (this flop, not the registered pre_flush copy), so
-  // that no offered beat is withdrawn outside the receiver's window.
-  assign kd_clr = seq_flush[LSN_CP_BND];
-
-  lsn_skid_buf #(
-      .WIDTH(KD_W)
-  ) u_kd_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr_win),
-      .in_valid (hs_kd_valid),
-      .in_ready (hs_kd_ready),
-      .in_data  ({hs_kd_gen, hs_kd_last, hs_kd_data}),
-      .out_valid(kd_valid),
-      .out_ready(kd_ready),
-      .out_data ({kd_gen, kd_last, kd_data})
-  );
-
-  lsn_skid_buf #(
-      .WIDTH(WD_W)
-  ) u_wd_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (clr_win),
-      .in_valid (wd_valid),
-      .in_ready (wd_ready),
-      .in_data  ({wd_last, wd_count, wd_words}),
-      .out_valid(hs_wd_valid),
-      .out_ready(hs_wd_ready),
-      .out_data ({hs_wd_last, hs_wd_count, hs_wd_words})
-  );
-
-  // ------------------------------------------------------------------ MBIST
-  lsn_host_mbist #(
-      .NCOPY(NCOPY)
-  ) u_mbist (
-      .clk              (clk),
-      .rst_n            (rst_n),
+      .ar_valid         (ar_valid),
+      .ar_ready         (ar_ready),
+      .ar_pl            (ar_pl),
+      .r_valid          (r_valid),
+      .r_ready          (r_ready),
+      .r_pl             (r_pl),
+      .aw_valid         (aw_valid),
+      .aw_ready         (aw_ready),
+      .aw_pl            (aw_pl),
+      .w_valid          (w_valid),
+      .w_ready          (w_ready),
+      .w_pl             (w_pl),
+      .b_valid          (b_valid),
+      .b_ready          (b_ready),
+      .b_pl             (b_pl),
+      .rg_cmd           (rg_cmd),
+      .sq_stat          (sq_stat),
+      .sq_last          (sq_last),
       .mbist_en         (mbist_en),
       .mbist_port_enable(mbist_port_enable),
-      .mbist_id         (mbist_id),
-      .mbist_addr       (mbist_addr),
-      .mbist_we         (mbist_we),
-      .mbist_wdata      (mbist_wdata),
-      .mbist_rdata      (mbist_rdata),
-      .cp_en            (mb_en),
-      .cp_id            (mb_id),
-      .cp_addr          (mb_addr),
-      .cp_we            (mb_we),
-      .cp_wdata         (mb_wdata),
-      .host_rdata       (hs_mbist_rdata),
-      .part_rdata       ({pre_mbist_rdata, slc_mbist_rdata, inp_mbist_rdata})
-  );
-
-  // copy 0: the host side's own RAMs; 1: input side; 2..C+1: slices; C+2: PRE
-  assign inp_mbist_en    = mb_en[1];
-  assign inp_mbist_id    = mb_id[8+:8];
-  assign inp_mbist_addr  = mb_addr[16+:16];
-  assign inp_mbist_we    = mb_we[1];
-  assign inp_mbist_wdata = mb_wdata[144+:144];
-  assign slc_mbist_en    = mb_en[2+:C];
-  assign slc_mbist_id    = mb_id[16+:C*8];
-  assign slc_mbist_addr  = mb_addr[32+:C*16];
-  assign slc_mbist_we    = mb_we[2+:C];
-  assign slc_mbist_wdata = mb_wdata[288+:C*144];
-  assign pre_mbist_en    = mb_en[C+2];
-  assign pre_mbist_id    = mb_id[(C+2)*8+:8];
-  assign pre_mbist_addr  = mb_addr[(C+2)*16+:16];
-  assign pre_mbist_we    = mb_we[C+2];
-  assign pre_mbist_wdata = mb_wdata[(C+2)*144+:144];
-
-
-  // ------------------------------------------------------------------ datapath collection
-  lsn_host_collect #(
-      .C        (C),
-      .C1_W     (C1_W),
-      .PM_EA_W  (PM_EA_W),
-      .TRK_EA_W (TRK_EA_W),
-      .KM_EA_W  (KM_EA_W),
-      .BIAS_EA_W(BIAS_EA_W),
-      .PRE_EA_W (PRE_EA_W)
-  ) u_collect (
-      .clk              (clk),
-      .rst_n            (rst_n),
+      .cg_disable       (cg_disable),
+      .axi_timeout      (axi_timeout),
+      .layer_tag        (layer_cfg[LC_TAG+:LC_TAG_W]),
+      .fault_abort      (fault_abort),
+      .sq_err           (sq_err),
+      .rd_err           (rd_err),
+      .wr_err           (wr_err),
+      .inj_host         (inj_host),
+      .inj_host_done    (inj_host_done),
       .pm_ce_ev         (pm_ce_ev),
       .pm_ue_ev         (pm_ue_ev),
       .pm_err_addr      (pm_err_addr),
@@ -671,47 +378,222 @@ module lsn_part_host #(
       .fmt_addr         (fmt_addr),
       .ovf_ev           (ovf_ev),
       .ovf_addr         (ovf_addr),
+      .inj_ecc_pm       (inj_ecc_pm),
+      .inj_done_pm      (inj_done_pm),
+      .inj_ecc_trk      (inj_ecc_trk),
+      .inj_done_trk     (inj_done_trk),
+      .stall_input      (stall_input),
+      .zero_skip        (zero_skip),
+      .inp_progress     (inp_progress),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
       .bias_par_ev      (bias_par_ev),
       .bias_par_addr    (bias_par_addr),
-      .slc_km_ce_ev     (slc_km_ce_ev),
-      .slc_km_ue_ev     (slc_km_ue_ev),
-      .slc_km_err_addr  (slc_km_err_addr),
-      .slc_par_ev       (slc_par_ev),
-      .slc_mac_active   (slc_mac_active),
-      .slc_stall_barrier(slc_stall_barrier),
-      .pm_ce_ev_s1      (pm_ce_ev_s1),
-      .pm_ue_ev_s1      (pm_ue_ev_s1),
-      .pm_err_addr_s1   (pm_err_addr_s1),
-      .trk_ce_ev_s1     (trk_ce_ev_s1),
-      .trk_ue_ev_s1     (trk_ue_ev_s1),
-      .trk_err_addr_s1  (trk_err_addr_s1),
-      .fmt_ev_s1        (fmt_ev_s1),
-      .fmt_addr_s1      (fmt_addr_s1),
-      .ovf_ev_s1        (ovf_ev_s1),
-      .ovf_addr_s1      (ovf_addr_s1),
-      .bias_par_ev_s1   (bias_par_ev_s1),
-      .bias_par_addr_s1 (bias_par_addr_s1),
-      .km_ce_ev_s1      (km_ce_ev_s1),
-      .km_ue_ev_s1      (km_ue_ev_s1),
-      .km_err_addr_s1   (km_err_addr_s1),
-      .ctrl_par_ev_s1   (ctrl_par_ev_s1),
-      .ctrl_par_addr_s1 (ctrl_par_addr_s1),
-      .mac_slices_s1    (mac_slices_s1),
-      .stall_barrier_s1 (stall_barrier_s1),
-      // PRE RAMs
+      .inj_par_bias     (inj_par_bias),
+      .inj_par_done_bias(inj_par_done_bias),
       .pre_ce_ev        (pre_ce_ev),
       .pre_ce_addr      (pre_ce_addr),
       .pre_ue_ev        (pre_ue_ev),
       .pre_ue_addr      (pre_ue_addr),
-      .pre_ce_ev_s1     (pre_ce_ev_s1),
-      .pre_ce_addr_s1   (pre_ce_addr_s1),
-      .pre_ue_ev_s1     (pre_ue_ev_s1),
-      .pre_ue_addr_s1   (pre_ue_addr_s1)
+      .inj_ecc_pre      (inj_ecc_pre),
+      .inj_done_pre     (inj_done_pre),
+      .stall_output     (stall_output),
+      .stall_kernel     (stall_kernel),
+      .pre_progress     (pre_progress),
+      .slc_km_ce_ev     (slc_km_ce_ev),
+      .slc_km_ue_ev     (slc_km_ue_ev),
+      .slc_km_err_addr  (slc_km_err_addr),
+      .slc_par_ev       (slc_par_ev),
+      .inj_ecc_km       (inj_ecc_km),
+      .slc_inj_done     (slc_inj_done),
+      .inj_par_ctrl     (inj_par_ctrl),
+      .slc_inj_par_done (slc_inj_par_done),
+      .slc_mac_active   (slc_mac_active),
+      .slc_stall_barrier(slc_stall_barrier),
+      .inj_once         (inj_once),
+      .par_once         (par_once)
   );
 
-  // Idle: every partition idle (each from its flop), and nothing on the
-  // host side's link cells. Progress: any partition moved data.
-  assign dp_idle = inp_idle && pre_idle && (&slc_idle) && grp_tx_idle && !kd_valid && !hs_wd_valid;
-  assign dp_progress = inp_progress || pre_progress || (|slc_mac_active);
+  lsn_part_seq #(
+      .LCW(LCW),
+      .PCW(PCW),
+      .DW(DW),
+      .C(C),
+      .N_INP(N_INP),
+      .N_PRE(N_PRE)
+  ) u_part_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rg_cmd           (rg_cmd),
+      .sq_stat          (sq_stat),
+      .sq_last          (sq_last),
+      .sq_err           (sq_err),
+      .fault_abort      (fault_abort),
+      .inj_par_desc     (inj_host[LSN_HB_INJ_DESC]),
+      .par_once         (par_once),
+      .inj_par_done_desc(inj_host_done[0]),
+      .layer_cfg        (layer_cfg),
+      .pass_cfg         (pass_cfg),
+      .rd_ctl           (rd_ctl),
+      .bnd_flush        (kd_clr),
+      .dsc_req_valid    (dsc_req_valid),
+      .dsc_req_ready    (dsc_req_ready),
+      .dsc_req_addr     (dsc_req_addr),
+      .dsc_valid        (dsc_valid),
+      .dsc_ready        (dsc_ready),
+      .dsc_pl           (dsc_pl),
+      .rdma_idle        (rdma_idle),
+      .wr_ctl           (wr_ctl),
+      .wb_valid         (wb_valid),
+      .wb_ready         (wb_ready),
+      .wb_pl            (wb_pl),
+      .wd_stat          (wd_stat),
+      .bound_ev         (wr_err[LSN_HB_WRERR_BOUND]),
+      .inp_pass_start   (inp_pass_start),
+      .inp_flush        (inp_flush),
+      .idp_pass_done    (idp_pass_done),
+      .trk_resident     (trk_resident),
+      .inp_idle         (inp_idle),
+      .fmt_ev           (fmt_ev),
+      .ovf_ev           (ovf_ev),
+      .pre_layer_start  (pre_layer_start),
+      .pre_pass_start   (pre_pass_start),
+      .pre_flush        (pre_flush),
+      .pre_kp_start     (pre_kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
+      .kl_pass_done     (kl_pass_done),
+      .pre_pass_done    (pre_pass_done),
+      .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .pre_idle         (pre_idle),
+      .slc_layer_start  (slc_layer_start),
+      .slc_pass_start   (slc_pass_start),
+      .slc_flush        (slc_flush),
+      .slc_idle         (slc_idle),
+      .scan_en          (scan_en),
+      .mbist_cp         (seq_mbist_cp),
+      .mbist_rdata      (seq_mbist_rdata)
+  );
+
+  lsn_part_rdma #(
+      .LCW(LCW),
+      .PCW(PCW),
+      .DW (DW),
+      .IDW(IDW)
+  ) u_part_rdma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_ctl       (rd_ctl),
+      .bnd_flush    (kd_clr),
+      .layer_cfg    (layer_cfg),
+      .pass_cfg     (pass_cfg),
+      .axi_timeout  (axi_timeout),
+      .ar_valid     (ar_valid),
+      .ar_ready     (ar_ready),
+      .ar_pl        (ar_pl),
+      .r_valid      (r_valid),
+      .r_ready      (r_ready),
+      .r_pl         (r_pl),
+      .dsc_req_valid(dsc_req_valid),
+      .dsc_req_ready(dsc_req_ready),
+      .dsc_req_addr (dsc_req_addr),
+      .dsc_valid    (dsc_valid),
+      .dsc_ready    (dsc_ready),
+      .dsc_pl       (dsc_pl),
+      .kd_valid     (kd_valid),
+      .kd_ready     (kd_ready),
+      .kd_data      (kd_data),
+      .kd_last      (kd_last),
+      .kd_gen       (kd_gen),
+      .kd_stop      (kd_stop),
+      .gx_valid     (gx_valid),
+      .gx_grp       (gx_grp),
+      .gx_data      (gx_data),
+      .gx_end       (gx_end),
+      .gx_credit    (gx_credit),
+      .gx_done      (gx_done),
+      .gx_rsv_grp   (gx_rsv_grp),
+      .rd_err       (rd_err),
+      .inj_ecc_rob  (inj_host[LSN_HB_INJ_ROB+:2]),
+      .inj_once     (inj_once),
+      .inj_done_rob (inj_host_done[1]),
+      .rdma_idle    (rdma_idle),
+      .scan_en      (scan_en),
+      .mbist_cp     (rd_mbist_cp),
+      .mbist_rdata  (rd_mbist_rdata)
+  );
+
+  lsn_part_wdma #(
+      .LCW(LCW),
+      .PCW(PCW),
+      .DW(DW),
+      .IDW(IDW),
+      .C(C),
+      .N_INP(N_INP),
+      .N_PRE(N_PRE)
+  ) u_part_wdma (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .wr_ctl           (wr_ctl),
+      .bnd_flush        (kd_clr),
+      .layer_cfg        (layer_cfg),
+      .pass_cfg         (pass_cfg),
+      .axi_timeout      (axi_timeout),
+      .aw_valid         (aw_valid),
+      .aw_ready         (aw_ready),
+      .aw_pl            (aw_pl),
+      .w_valid          (w_valid),
+      .w_ready          (w_ready),
+      .w_pl             (w_pl),
+      .b_valid          (b_valid),
+      .b_ready          (b_ready),
+      .b_pl             (b_pl),
+      .wd_valid         (wd_valid),
+      .wd_ready         (wd_ready),
+      .wd_words         (wd_words),
+      .wd_count         (wd_count),
+      .wd_last          (wd_last),
+      .wb_valid         (wb_valid),
+      .wb_ready         (wb_ready),
+      .wb_pl            (wb_pl),
+      .wd_stat          (wd_stat),
+      .wr_err           (wr_err),
+      .inj_ecc_wbuf     (inj_host[LSN_HB_INJ_WBUF+:2]),
+      .inj_once         (inj_once),
+      .inj_done_wbuf    (inj_host_done[2]),
+      .scan_en          (scan_en),
+      .mbist_en         (mbist_en),
+      .mbist_port_enable(mbist_port_enable),
+      .mbist_id         (mbist_id),
+      .mbist_addr       (mbist_addr),
+      .mbist_we         (mbist_we),
+      .mbist_wdata      (mbist_wdata),
+      .mbist_rdata      (mbist_rdata),
+      .seq_mbist_cp     (seq_mbist_cp),
+      .seq_mbist_rdata  (seq_mbist_rdata),
+      .rd_mbist_cp      (rd_mbist_cp),
+      .rd_mbist_rdata   (rd_mbist_rdata),
+      .inp_mbist_en     (inp_mbist_en),
+      .inp_mbist_id     (inp_mbist_id),
+      .inp_mbist_addr   (inp_mbist_addr),
+      .inp_mbist_we     (inp_mbist_we),
+      .inp_mbist_wdata  (inp_mbist_wdata),
+      .inp_mbist_rdata  (inp_mbist_rdata),
+      .slc_mbist_en     (slc_mbist_en),
+      .slc_mbist_id     (slc_mbist_id),
+      .slc_mbist_addr   (slc_mbist_addr),
+      .slc_mbist_we     (slc_mbist_we),
+      .slc_mbist_wdata  (slc_mbist_wdata),
+      .slc_mbist_rdata  (slc_mbist_rdata),
+      .pre_mbist_en     (pre_mbist_en),
+      .pre_mbist_id     (pre_mbist_id),
+      .pre_mbist_addr   (pre_mbist_addr),
+      .pre_mbist_we     (pre_mbist_we),
+      .pre_mbist_wdata  (pre_mbist_wdata),
+      .pre_mbist_rdata  (pre_mbist_rdata)
+  );
 
 endmodule
