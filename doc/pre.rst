@@ -862,7 +862,23 @@ page changed: the column-buffer event window of ``pre_ecc_cb_ce``,
 comes one cycle later after the column is freed: the decode is in s3) and
 the MBIST identifier ``LSN_MB_ID_PRE + 10``, which ``pre_mbist`` and
 ``pre_i8_mbist`` expect to read zero and which is now the pool state
-(both configurations each). Top level, driver-monitor: top_3x3_directed,
-top_mbist, top_err_pre_ce, top_err_pre_ue, top_err_bias_par and
-top_inj_once_par passed. Not run: synthesis and layout of the new
-partitions (their sizes on the partitions page are estimates).
+(both configurations each). Top level (``python3 dv/run_tests.py``, the
+bench with the checkers), driver-monitor, 66 tests passed, none failed:
+top_3x3_directed, top_mbist, top_err_pre_ce, top_err_pre_ue,
+top_err_bias_par, top_inj_once_par, then top_random_s1/s2, every top_i8_*
+test (pool7x7, random, cover, errors), every top_err_* test,
+top_kpath_*/top_kpass_*/top_kfmt_*, top_inj_*, top_abort_*, top_qch*,
+top_resident, top_chain2, top_reset_traffic, top_pool7x7, top_cluster,
+top_drain_*, top_watchdog, top_wcomp_*, top_kzero, top_slow_input and
+top_cover (on commit cef1629 with this page). Front-camera, on commit 7124e5e:
+top_3x3_directed, top_random_s1, top_abort_restart, top_mbist,
+top_err_pre_ce, top_err_pre_ue, top_err_bias_par, top_inj_once_par and the
+performance tests passed with the figures of the tree before the cut:
+top_perf (MAC-active 99.92%, 99.99% with two groups; density ratio 31.34%;
+read utilization 93.89%; write-beat utilization 99.91%), top_perf_i8
+(99.93%, 54.24%, 99.87%), top_perf_kernel (30.46% of the bytes, 42.75% of
+the cycles, MAC-active 99.94%), top_perf_groups (93.89%, 92.00%, 90.44%,
+91.56%). ``make lint JOBS=3`` and ``make elab`` (both configurations, the
+boundary check PASS on every wrapper) passed on commit cef1629. Not run:
+synthesis and layout of the new partitions (their sizes on the partitions
+page are estimates), the other front-camera top-level tests.
