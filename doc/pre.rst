@@ -878,7 +878,7 @@ top_perf (MAC-active 99.92%, 99.99% with two groups; density ratio 31.34%;
 read utilization 93.89%; write-beat utilization 99.91%), top_perf_i8
 (99.93%, 54.24%, 99.87%), top_perf_kernel (30.46% of the bytes, 42.75% of
 the cycles, MAC-active 99.94%), top_perf_groups (93.89%, 92.00%, 90.44%,
-91.56%). ``make lint JOBS=3`` and ``make elab`` (both configurations, the
+91.56%), top_perf_dens32 (26.39%); top_i8_3x3 and top_i8_pool7x7 passed. ``make lint JOBS=3`` and ``make elab`` (both configurations, the
 boundary check PASS on every wrapper) passed on commit cef1629. Not run:
 synthesis and layout of the new partitions (their sizes on the partitions
 page are estimates), the other front-camera top-level tests.
