@@ -800,8 +800,12 @@ and metrics (``logs/.../*.json``) as the steps ended:
   violation to repair, 13 hold buffers; 21,921 standard cells; setup worst
   +144.2 ps, hold worst +0.167 ps (global-route parasitics). The third
   layout (INT16 group of four) had +26.5 ps here.
-* Detailed route (``5_2_route``): started at 00:36 (pin access);
-  running when this page was last written.
+* Detailed route (``5_2_route``): started at 00:36 with pin access; the
+  first routing iteration began at about 00:59 and was at 80% at 01:22
+  (3,296 violations left in that iteration, router 7.3 GB resident, the
+  machine's memory 14 GB available). Running when this page was last
+  written: this layout has no routed, DRC or sign-off figure and no
+  ``syn/pnr_report.py`` line yet, and the netlist smoke test has not run.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
