@@ -8,27 +8,14 @@ as known; every other failure fails the run.
 Failing tests
 -------------
 
-* ``test: top_cnt_write@fc`` -- the output-bound counter case reads
-  STALL_BARRIER 478 cycles, below the case's lower bound of 552 (half of
-  the write time less the slices' own broadcast cycles, gen_case.py). The
-  bound held before this session's PRE, loader and IDP changes; which of
-  them shortened the controllers' waits at the column barrier was not
-  analysed. Output, CRC and every other counter of the case agree.
-* ``test: top_kpath_nopf@fc`` -- a compressed-weight layer of two passes
-  that does not fit half a bank (8x8, 256 input maps in two groups, 3x3,
-  256 output maps, NP 128, K 1, 50% weights): pass 1 loads other kernel
-  bytes than the blob's second part (KERNEL_CRC 0x4a38f71e against the
-  models' 0xdb81855c) and its output differs from byte 0; pass 0 is right.
-  The same test passes on driver-monitor. Found by the last full run; the
-  cause (where the loader or the kernel client starts pass 1 of a
-  compressed blob) is not analysed.
-* ``test: top_kpath_rand_s1@fc`` -- as top_kpath_rand_s2@dm below: the
-  random chains of seed 1 on front-camera miss the cover bin
-  wcomp_pass_1_0 that the test requires of every seed.
-* ``test: top_kpath_rand_s2@dm`` -- the random compressed-weight chains of
-  seed 2 on driver-monitor do not reach the cover bins wcomp_pass_0_0 and
-  wcomp_pass_1_0 that the test requires of every seed (a test that checks
-  coverage per seed, not a design fault).
+No test is listed as failing. The four listed before pass on the tree of
+this list: top_kpath_nopf@fc (the bench's memory builder laid the dense
+layer's 1,180,672-byte kernel blob over its own map regions, so pass 1 read
+pass 0's output as kernels; the RTL read what memory held), top_cnt_write@fc
+(its STALL_BARRIER bound left out the output words held downstream of the
+column barrier; the bound is derived again in gen_case.py), and
+top_kpath_rand_s1@fc and top_kpath_rand_s2@dm (their chains now reach the
+one-pass cover bins by construction; the per-seed check is unchanged).
 
 Missed targets
 --------------
@@ -82,40 +69,46 @@ Timing and size (before placement)
   synth-dm on commit e1fe03a) core +11.8 ps, bus +1,376.4 ps, 644,944
   cells, 246 macros; front-camera (make synth on commit b2e873d) core
   +1.2 ps, bus +1,373.5 ps, 1,573,654 cells, 361 macros (synthesis page).
-  A make synth-dm of commit 29e690f was started and stopped unfinished
-  after two hours in synthesis on the loaded machine. Since those runs the
-  sequencer drives its pulses as six kept flop copies, the read DMA
-  registers its grant, slot-free and lease events, the IDP row FSM has two
-  fetch lanes and PRE, the descriptor slots and the read staging buffer use
-  RAMs, and the INT8, compressed-weight and prefetch logic is in every
-  datapath unit: none of these is timed, so the +300 ps aim before placement
-  is unmeasured on every partition. The MAC block alone (make synth-unit
-  UNIT=lsn_mac, driver-monitor) has +249.9 ps at WC before placement with
-  INT8 mode and operand isolation (commit d0f1873; +461.4 ps and 5,326
-  cells before them, 9,769 cells after): below the +300 ps aim; the
-  isolation's zero detect and operand multiplexer sit on the weight path
-  right after the bank's ECC decode. The loader's expander, the changed
-  unpacker stage, the IDP decode stage and its new look-ahead, and PRE's
-  INT8 paths are not synthesized.
+  Units timed alone this session (make synth-unit, driver-monitor, WC,
+  before placement; synthesis page): the MAC group +666.0 ps (21,031
+  cells, commit 3cf02f0, once the operand isolation selects on the kernel
+  bank's codeword-zero flag and the bank's wrapper decodes in its SRAM
+  stage; +237.8 ps before), the MAC block +380.7 ps (b1e01d4), the kernel
+  bank +553.5 ps, the bias file +722.6 ps, the read DMA +95.4 ps (58,837
+  cells) and the kernel loader -387.4 ps (33,341 cells; expander count,
+  adder and the loader's offset add in one cycle), all three of commit
+  2f2af17. The loader's failing path was pipelined afterwards (commit
+  bbde2e6: a format check registered before it acts, the error address in
+  stages of one add) and has not been synthesized since; the read DMA's
+  slot decisions were moved to flops (commit 741c52d), not synthesized.
+  Every other partition of the present cut, the IDP row FSM with its two
+  fetch lanes and look-ahead, the unpacker, PRE's INT8 paths and the
+  sequencer are untimed: the +300 ps aim before placement is met by the MAC
+  group, the MAC block, the kernel bank and the bias file, missed by the
+  read DMA and the loader (at 2f2af17), and unmeasured elsewhere.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. Every RAM wrapper still decodes its MBIST select from
   the partition's MBIST bus register (one net to every wrapper of the
   partition): not replicated yet (a register per wrapper would make the
   MBIST read latency 5 and needs the clock-gate enables of the gated
   partitions).
-* Partition sizes on driver-monitor: the MAC group of four INT16 MAC
-  blocks synthesized to 22,567 cells (16 macros; make pnr on commit
-  b8e2557). With INT8 mode a MAC block nearly doubles (9,769 cells alone),
-  so the MAC group now holds two blocks, eight groups per slice; its size,
-  about 21,000 cells, is an estimate from the block's figure, not
-  synthesized. The slice-controller partition was not synthesized alone.
-  PRE's column buffers per slice went from 8 to 16 RAMs for INT8 (48 more
-  register-file macros in the driver-monitor PRE partition), and the
-  kernel banks are two half macros each with their own SEC-DED: neither
-  area is measured. The input side (about 174,000 cells on the earlier
-  run), PRE with the kernel loader (about 87,000 estimated after its RAMs)
-  and the host side (about 132,000) are still far above 40,000 cells and
-  are not cut finer yet.
+* Partition sizes on driver-monitor: the two-block MAC group is 21,031
+  cells alone (make synth-unit) and 19,591 in the layout's flat synthesis
+  (commit 3cf02f0). The other partitions of this tree's cut are estimates
+  from the e1fe03a synthesis and the units timed alone (partitions page):
+  input side lsn_part_unpack about 29,000, lsn_part_pmem about 35,000,
+  lsn_part_rowfsm about 20,000 (eight), lsn_part_alloc about 21,000; PRE
+  side lsn_part_pcol about 25,000 (one per slice), lsn_part_pred about
+  34,000, lsn_part_penc about 21,000, lsn_part_kload about 42,000; host side
+  lsn_part_bus about 31,000, lsn_part_seq about 28,700, lsn_part_wdma about
+  25,500, lsn_part_rdma about 61,100. Two are above the 40,000-cell limit
+  and not cut further yet: lsn_part_rdma (the read DMA measured alone is
+  58,837 cells; its cut into a request side, the ROB with the slot table,
+  and the staging buffer with the group ports is on the partitions page,
+  not built) and lsn_part_kload (the expander alone is 27,159 cells; the
+  first estimate of about 16,000 had assumed 6,000 for it). lsn_part_pmem
+  and lsn_part_pred are estimated above the 32,000 aim and below the limit.
+  The slice controller was not synthesized alone.
 
 Features not yet built
 ----------------------
@@ -148,24 +141,52 @@ Weaknesses found by tests, probes and review
   both weights zero); the MAC unit tests do not reach an int32 wrap of an
   INT8 sum; PRE's set-1 column-buffer words are tested with single-bit
   errors only; PRE's INT8 rate (8.000 words per cycle, pre_i8_rate) is
-  measured without the controllers' credit delay; PRE's pool state
-  (2C x 16 x 16 bits, 4,096 on front-camera) is in flops although it is
-  read and written one group per cycle, over the 1,024-bit storage rule.
+  measured without the controllers' credit delay.
 * Compressed weights: the loader writes two chunks per cycle only where a
   segment's chunks pair within one tap, so a pass with one chunk per tap
   (Np' <= 8 in INT16, <= 16 in INT8) loads at about 80% of the dense
   load's cycles (kmem_kload_rate); near the end of a part the loader reads
-  ahead less (up to about 35 cycles per part at full density). A part whose
-  last segment map claims values past the end of the part makes the loader
-  wait for beats that never come: the watchdog ends the layer as a fault,
-  not as a kernel format error (the kernel memory page does not define it;
-  no test). Validation does not compare KERNEL_BYTES with a dense blob's
+  ahead less (up to about 35 cycles per part at full density). An overrun of a compressed part is
+  defined on the kernel memory page and tested (kmem_kload_ovr,
+  top_kfmt_ovr): of the last part, check PAST at KERNEL_BASE + KERNEL_BYTES
+  rounded down to 16; of an earlier part, the next part's bytes are read as
+  its values and the layer ends at the first check the shifted parse fails,
+  or, if the shifted bytes pass every check, with wrong kernels and no error
+  (the format has no end marker per part). Validation does not compare KERNEL_BYTES with a dense blob's
   size; a short blob is caught at run time by the loader's format check.
   Pass 0 of a layer starts up to 3 cycles later than before (the fence step
   waits for the kernel region).
-* lsn_part_host.v, lsn_host_engines.v, lsn_seq.v and lsn_idp_fstage.v are
+* lsn_seq.v (612 lines), lsn_idp_fstage.v (617) and lsn_npu.v (620) are
   past the coding standard's guide of about 600 lines. rtl/ctrl/lsn_slice.v
   (the controller-array bench only) stays INT16.
+* Partition cut (the engineers' reports): the PRE side's column
+  partitions and kernel-loader partition send their RAMs' raw MBIST read
+  data unregistered (exempt from the registered-boundary rule like the MAC
+  group's, registered in lsn_part_pred), timed with the default output
+  budget. Across the row-FSM boundary each row FSM can have one
+  pixel-memory read granted every two cycles (before: every cycle);
+  multi-group unit layers take about 7% more cycles in a scratch emulation
+  (idp_g2 1,174 against 1,092), and no unit bench runs the partitioned
+  composition of the IDP (FSM_LAT = 1, queue on credits): only the
+  top-level tests do. The group-stream receiver's FIFOs stay flops (1,560
+  bits behind the heads on driver-monitor): the unpacker's zero-latency
+  group selection reads all eight heads. The input-side partitions have no
+  clock gate of their own (the input side had none before). ROB events and
+  AXI timeouts reach fault_ce / fault_ue in 4 cycles (3 before the host cut;
+  limit 16); job_full, seq_busy and units_idle reach the register block a
+  cycle later (partitions page, Host side). The PRE-side unit bench
+  tb_pre_side runs with the kernel path idle and no bias writes; the
+  same-cycle error order of a chunk-FIFO word is not tested; ONCE through
+  ECC_INJECT.ONCE across the PRE side is tested at partition level only.
+* top_cnt_write's STALL_BARRIER rule allows half of the barrier-limited time
+  for the lead slice's input waits, which the pages do not bound: it catches
+  a counter that counts far too little, not a small loss; its STALL_OUTPUT
+  rule leaves the downstream buffers out too and was not derived again. The
+  kernel-path random test runs seeds 1 and 2 in the suite (seeds 3 to 6 on
+  driver-monitor and 3 to 4 on front-camera were run once, not registered).
+* A kernel beat taken in the cycle a format error is found still counts in
+  KERNEL_CRC; the models do not compare the CRC of a layer that ended in
+  error, so no test sees it.
 * Lane links: every slice of a lane receives each lane entry, also a slice
   that holds no map of the pass (its controller discards them, one per
   cycle), so the idle slices' links still carry every entry.

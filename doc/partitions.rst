@@ -1076,9 +1076,10 @@ lsn_part_pcol   about        16 encoders 9,600; 4 decoders 4,400; 16 RAM
                              s2 map-order select and output flops 1,800;
                              MBIST read-data OR 2,100; pointers, guard,
                              filter 300; 48 macros (``fakeregfile_32x46``)
-lsn_part_kload  about        loader 3,339 (e1fe03a); expander about 6,000;
-                16,000       bias file about 4,000 (16 RAM wrappers of 33
-                             bits, write select, parity, read register); two
+lsn_part_kload  about        measured alone on commit 2f2af17 (synthesis
+                42,000       page, Kernel path area): the loader with its
+                             expander 33,341 (the expander 27,159), the
+                             driver-monitor bias file 7,038; two
                              kernel-write copies 900; skid buffer and status
                              flops 600; 16 macros (``fakeregfile_128x64``)
 lsn_part_pred   about        of the e1fe03a PRE, without the column buffers,
@@ -1100,6 +1101,12 @@ estimated from its registers and select trees. The pool state in a RAM
 driver-monitor (SEC-DED of 256 bits and the forwarding registers against
 the 1,024 flops it replaces), about 34,000 in all, above the 32,000 aimed
 at and below the 40,000-cell limit.
+
+The kernel-loader partition was first estimated at about 16,000 cells from
+the loader of e1fe03a and an assumed 6,000 for the expander; the expander
+measured alone is 27,159 cells (synthesis page, Kernel path area), so
+lsn_part_kload is about 42,000 cells, above the 40,000-cell limit: the
+expander needs a partition of its own (or a smaller design), not built.
 
 Front-camera (not a layout target): lsn_part_pcol is the same module per
 slice; lsn_part_pred grows with C (the lane select and the tree: 8 lanes).

@@ -1067,9 +1067,9 @@ measure it.
 Exclusions are in ``dv/coverage_waivers.txt``, one a line with its reason:
 a test that runs no bench (sw_check); RTL files without any point (the
 shared include files, the platform's macro and cell models, the
-``LSN_ASAP7`` macro tiling, and five structural files, lsn_npu,
-lsn_host_side, lsn_host_bus, lsn_axi_cdc and lsn_unpack, made of instances
-and continuous assignments only); and
+``LSN_ASAP7`` macro tiling, and the structural files, made of instances
+and continuous assignments only, each named with its reason in the waiver
+file); and
 line ranges, each with the text of its first line (the constant functions of
 the SEC-DED encoder and decoder and of the CRC-32, called only in localparam
 declarations, hence evaluated at elaboration: 22 line and 12 branch points).
