@@ -17,7 +17,16 @@
 // - MBIST: raw codeword read back on mbist_rdata (zero-extended) the cycle
 //   after a selected read, zero otherwise; a raw read raises no rvalid; MBIST
 //   writes are never corrupted by inj_ecc;
-// - scan_en: no access, contents held, no rvalid; reset clears rvalid.
+// - scan_en: no access, contents held, no rvalid; reset clears rvalid;
+// - rcode_nz with every read: high exactly when the model's stored codeword
+//   has a set bit; it holds the last read while rvalid is low.
+// Two phases after the scan phase: zero data written with inj_ecc 00, 01 and
+// 1x among random data (the page: zero data encodes to the all-zero codeword;
+// a zero word with one flipped bit reads with rcode_nz high, corrected to zero
+// with ce; with two, rcode_nz high and ue), then MBIST raw writes of the
+// all-zero codeword and of one-bit codewords read back through the functional
+// port (rcode_nz low with zero data; high, data zero and ce). Each entry keeps
+// the kind of its last write; reads of each kind are counted and required.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 `include "secded_ref.svh"
@@ -29,12 +38,21 @@ module tb_common_ram_1p_ecc_env #(
 ) (
     input  logic clk,
     input  logic rst_n,
-    input  int   mode,     // 0 init, 1 functional, 2 functional+MBIST, 3 +scan, 4 final read
+    input  int   mode,       // 0 init, 1 functional, 2 functional+MBIST, 3 +scan, 4 final read,
+                             // 6 zero words with injection, 7 MBIST zero / one-bit codewords
     output int   errs,
-    output int   n_stat[6] // reads, ce, ue, mbist reads, injections, mbist writes
+    output int   n_stat[12]  // reads, ce, ue, mbist reads, injections, mbist writes, then reads
+                             // of kinds K_ZERO .. K_MB_ONE, and rcode_nz low reads
 );
   localparam int AW = $clog2(DEPTH);
   localparam int N = DATA_W + secded_ref_chk_w(DATA_W);
+  // kind of an entry's last write, for the zero-word checks
+  localparam int K_OTHER = 0;  // any other write
+  localparam int K_ZERO = 1;  // functional write of zero data, no injection
+  localparam int K_ZERO_CE = 2;  // functional write of zero data, inj_ecc 01
+  localparam int K_ZERO_UE = 3;  // functional write of zero data, inj_ecc 1x
+  localparam int K_MB_ZERO = 4;  // MBIST write of the all-zero codeword
+  localparam int K_MB_ONE = 5;  // MBIST write of a codeword with one set bit
 
   logic en = 1'b0, we = 1'b0;  // idle before the first stimulus
   logic [AW-1:0] addr;
@@ -43,7 +61,7 @@ module tb_common_ram_1p_ecc_env #(
   wire [DATA_W-1:0] rdata;
   wire ce, ue;
   wire [AW-1:0] raddr;
-  wire rcode_nz;  // not checked by this bench
+  wire rcode_nz;
   logic [1:0] inj_ecc;
   wire inj_done;
   logic scan_en = 1'b0;
@@ -83,11 +101,13 @@ module tb_common_ram_1p_ecc_env #(
   );
 
   logic [N-1:0] mem[DEPTH];
+  int kind[DEPTH];
   int init_addr = 0;
   int final_addr = 0;
   int cyc = 0;
   initial errs = 0;
-  initial for (int i = 0; i < 6; i++) n_stat[i] = 0;
+  initial for (int i = 0; i < 12; i++) n_stat[i] = 0;
+  initial for (int i = 0; i < DEPTH; i++) kind[i] = K_OTHER;
 
   task automatic err(input string what);
     errs++;
@@ -141,6 +161,29 @@ module tb_common_ram_1p_ecc_env #(
         addr = AW'(final_addr);
         final_addr = (final_addr + 1) % DEPTH;
       end
+      6: begin
+        // zero data among random data, with and without injection
+        en = ($urandom_range(99) < 75);
+        we = ($urandom_range(99) < 40);
+        if ($urandom_range(99) < 60) wdata = '0;
+        f = $urandom_range(3);
+        if (f == 1) inj_ecc = 2'b01;
+        else if (f == 2) inj_ecc = 2'($urandom_range(2, 3));
+      end
+      7: begin
+        // MBIST raw writes of the all-zero codeword and of one-bit codewords,
+        // MBIST raw reads, and functional reads (never a functional write)
+        en = 1'b1;
+        we = 1'b0;
+        if ($urandom_range(99) < 50) begin
+          mbist_en = 1'b1;
+          mbist_id = 8'(MB_ID);
+          mbist_we = ($urandom_range(99) < 75);
+          mbist_addr = 16'($urandom_range(DEPTH - 1));
+          mbist_wdata = '0;
+          if ($urandom_range(1) == 1) mbist_wdata[$urandom_range(N-1)] = 1'b1;
+        end
+      end
       default: ;
     endcase
   end
@@ -149,7 +192,9 @@ module tb_common_ram_1p_ecc_env #(
   logic s1_v = 1'b0, s2_v = 1'b0;
   logic [N-1:0] s1_cw, s2_cw;
   logic [AW-1:0] s1_a, s2_a;
+  int s1_k, s2_k;
   logic last_v = 1'b0;
+  logic last_nz;
   logic [DATA_W-1:0] last_d;
   logic [AW-1:0] last_a;
   logic [143:0] mb_exp = '0;
@@ -185,9 +230,54 @@ module tb_common_ram_1p_ecc_env #(
               eue,
               s2_a
               ));
-        last_v = 1'b1;
-        last_d = dd[DATA_W-1:0];
-        last_a = s2_a;
+        // rcode_nz: the stored codeword has a set bit (all-zero only for zero data)
+        if (rcode_nz !== (|s2_cw))
+          err($sformatf("read @%0d cw %h: rcode_nz %b, expected %b", s2_a, s2_cw, rcode_nz, |s2_cw
+              ));
+        if (!(|s2_cw)) n_stat[11]++;
+        // the page's statements for the zero-word kinds
+        case (s2_k)
+          K_ZERO, K_MB_ZERO: begin
+            if (rcode_nz !== 1'b0 || rdata !== '0 || ce !== 1'b0 || ue !== 1'b0)
+              err($sformatf(
+                  "zero codeword @%0d (kind %0d): rcode_nz %b rdata %h ce %b ue %b",
+                  s2_a,
+                  s2_k,
+                  rcode_nz,
+                  rdata,
+                  ce,
+                  ue
+                  ));
+          end
+          K_ZERO_CE, K_MB_ONE: begin
+            if (rcode_nz !== 1'b1 || rdata !== '0 || ce !== 1'b1 || ue !== 1'b0)
+              err($sformatf(
+                  "zero word, one set bit @%0d (kind %0d): rcode_nz %b rdata %h ce %b ue %b",
+                  s2_a,
+                  s2_k,
+                  rcode_nz,
+                  rdata,
+                  ce,
+                  ue
+                  ));
+          end
+          K_ZERO_UE: begin
+            if (rcode_nz !== 1'b1 || ce !== 1'b0 || ue !== 1'b1)
+              err($sformatf(
+                  "zero word, two flipped bits @%0d: rcode_nz %b ce %b ue %b",
+                  s2_a,
+                  rcode_nz,
+                  ce,
+                  ue
+                  ));
+          end
+          default: ;
+        endcase
+        if (s2_k != K_OTHER) n_stat[5+s2_k]++;
+        last_v  = 1'b1;
+        last_d  = dd[DATA_W-1:0];
+        last_a  = s2_a;
+        last_nz = |s2_cw;
         n_stat[0]++;
         if (ece) n_stat[1]++;
         if (eue) n_stat[2]++;
@@ -197,6 +287,8 @@ module tb_common_ram_1p_ecc_env #(
         if (last_v && (rdata !== last_d || raddr !== last_a))
           err($sformatf(
               "rdata/raddr %h/%0d do not hold the last read %h/%0d", rdata, raddr, last_d, last_a));
+        if (last_v && rcode_nz !== last_nz)
+          err($sformatf("rcode_nz %b does not hold the last read's %b", rcode_nz, last_nz));
       end
       if (mb_chk && mbist_rdata !== mb_exp)
         err($sformatf("mbist_rdata %h, expected %h", mbist_rdata, mb_exp));
@@ -208,6 +300,7 @@ module tb_common_ram_1p_ecc_env #(
       s2_v   = s1_v;
       s2_cw  = s1_cw;
       s2_a   = s1_a;
+      s2_k   = s1_k;
       s1_v   = 1'b0;
       mb_exp = '0;
       mb_chk = 1'b1;
@@ -216,6 +309,9 @@ module tb_common_ram_1p_ecc_env #(
       end else if (sel) begin
         if (mbist_we) begin
           mem[mbist_addr[AW-1:0]] = mbist_wdata[N-1:0];
+          if (mbist_wdata[N-1:0] == '0) kind[mbist_addr[AW-1:0]] = K_MB_ZERO;
+          else if ($onehot(mbist_wdata[N-1:0])) kind[mbist_addr[AW-1:0]] = K_MB_ONE;
+          else kind[mbist_addr[AW-1:0]] = K_OTHER;
           n_stat[5]++;
         end else begin
           mb_exp = 144'(mem[mbist_addr[AW-1:0]]);
@@ -227,10 +323,15 @@ module tb_common_ram_1p_ecc_env #(
         if (inj_ecc[1]) cw[1:0] = ~cw[1:0];
         if (inj_ecc != 2'b00) n_stat[4]++;
         mem[addr] = cw;
+        if (wdata != '0) kind[addr] = K_OTHER;
+        else if (inj_ecc == 2'b00) kind[addr] = K_ZERO;
+        else if (inj_ecc == 2'b01) kind[addr] = K_ZERO_CE;
+        else kind[addr] = K_ZERO_UE;
       end else if (en) begin
         s1_v  = 1'b1;
         s1_cw = mem[addr];
         s1_a  = addr;
+        s1_k  = kind[addr];
       end
     end
   end
@@ -245,7 +346,7 @@ module tb_common_ram_1p_ecc;
   always #1 clk = ~clk;
   int mode = 5;
   int errs[NE];
-  int st[NE][6];
+  int st[NE][12];
 
   tb_common_ram_1p_ecc_env #(
       .DEPTH (64),
@@ -311,6 +412,10 @@ module tb_common_ram_1p_ecc;
     repeat (6000) @(posedge clk);
     mode = 3;
     repeat (4000) @(posedge clk);
+    mode = 6;
+    repeat (3000) @(posedge clk);
+    mode = 7;
+    repeat (3000) @(posedge clk);
     mode = 4;
     repeat (66) @(posedge clk);
     mode = 5;
@@ -320,7 +425,12 @@ module tb_common_ram_1p_ecc;
       total += errs[i];
       $display("instance %0d: %0d reads, %0d ce, %0d ue, %0d MBIST reads, %0d injections, %0d %s",
                i, st[i][0], st[i][1], st[i][2], st[i][3], st[i][4], st[i][5], "MBIST writes");
+      $display(
+          "instance %0d: reads of zero words %0d, with one flip %0d, with two %0d, %s %0d/%0d", i,
+          st[i][6], st[i][7], st[i][8], "MBIST zero / one-bit codewords", st[i][9], st[i][10]);
+      $display("instance %0d: %0d reads with rcode_nz low", i, st[i][11]);
       if (st[i][1] < 20 || st[i][2] < 20 || st[i][3] < 50) total++;
+      for (int k = 6; k <= 11; k++) if (st[i][k] < 5) total++;
     end
     if (total == 0) $display("TEST PASSED %s", NAME);
     else $display("TEST FAILED %s: %0d errors", NAME, total);

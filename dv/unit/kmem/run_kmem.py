@@ -13,6 +13,12 @@ Cases:
                0..3 flipped bits; MBIST raw-accesses the half of its address
                and, while it selects the bank, no functional access takes place
                in either half), a foreign MBIST id, scan.
+  both kbank cases end with a zero-word phase in both halves (zero_phase): zero
+               data written with inj_ecc 00, 01 and 1x among non-zero data, MBIST
+               raw writes of the all-zero codeword and of one-bit codewords, all
+               read back through the functional port. Every read's rd_nz is
+               compared with the model's stored codeword (high when it has a set
+               bit), and each kind of word must have been read in each half.
   kbank_halves lsn_kbank with prefetch traffic: reads of one half (rd_half) in the
                same cycles as writes of the other (wr_half, address within the
                half), the halves swapped pass after pass, whole-bank accesses in
@@ -97,6 +103,8 @@ class KbankModel:
         self.vecs = []
         self.pipe = [None, None]  # functional reads of the last two cycles
         self.mb_prev = None  # raw word read by MBIST in the last cycle
+        self.kind = {}  # bank address -> kind of its last write (zero-word phase)
+        self.reads = {}  # (half, kind) -> functional reads of that kind
 
     def bank_addr(self, half, addr):
         h = half | (addr >> (self.aw - 1))
@@ -115,10 +123,23 @@ class KbankModel:
         assert not (rd and wr and hr == hw), "a read and a write of one half are illegal"
         exp = dict(rv=0, rdat=0, ce=0, ue=0, ea=0, care_rd=0)
         r2 = self.pipe[1]
+        exp["nz"] = 0
         if r2 is not None:
-            a, code = r2
+            a, code, kind = r2
             dd, ce, ue = secded_dec(code)
-            exp.update(rv=1, rdat=dd, ce=ce, ue=ue, ea=a, care_rd=1)
+            # rd_nz: the codeword read has a set bit (all-zero only for zero data)
+            exp.update(rv=1, rdat=dd, ce=ce, ue=ue, ea=a, care_rd=1, nz=int(code != 0))
+            key = (a // self.hd, kind)
+            self.reads[key] = self.reads.get(key, 0) + 1
+            # the pages' statements on zero words, held against the model: the
+            # all-zero codeword reads as zero with rd_nz low and no event; one set
+            # bit: rd_nz high, corrected to zero, ce; two flipped bits: rd_nz high, ue
+            if kind in ("zero", "mb_zero"):
+                assert (exp["nz"], dd, ce, ue) == (0, 0, 0, 0), (a, code)
+            elif kind in ("zero_ce", "mb_one"):
+                assert (exp["nz"], dd, ce, ue) == (1, 0, 1, 0), (a, code)
+            elif kind == "zero_ue":
+                assert (exp["nz"], ce, ue) == (1, 0, 1), (a, code)
         w_ok = wr and not scan and not sel
         exp["injd"] = int(bool(w_ok and inj))
         exp["mbr"] = self.mb_prev if self.mb_prev is not None else 0
@@ -130,6 +151,8 @@ class KbankModel:
             if sel:
                 if mbwe:
                     self.mem[mba] = mbwd
+                    self.kind[mba] = ("mb_zero" if mbwd == 0 else
+                                      "mb_one" if bin(mbwd).count("1") == 1 else "other")
                 else:
                     self.mb_prev = self.mem[mba]
             if w_ok:
@@ -139,12 +162,70 @@ class KbankModel:
                 elif inj & 1:
                     code ^= 1
                 self.mem[baw] = code
+                self.kind[baw] = ("other" if wd else
+                                  "zero" if inj == 0 else "zero_ce" if inj == 1 else "zero_ue")
             if rd and not scan and not sel:
-                new_rd = (bar, self.mem[bar])
+                new_rd = (bar, self.mem[bar], self.kind.get(bar, "other"))
             self.pipe = [new_rd, self.pipe[0]]
         self.vecs.append(dict(rst_n=rst_n, rd=rd, ra=ra, rh=rh, wr=wr, wa=wa, wh=wh, wd=wd,
                               inj=inj, scan=scan, mb_en=mb_en, mbid=mbid, mba=mba, mbwe=mbwe,
                               mbwd=mbwd, **exp))
+
+
+ZERO_KINDS = ("zero", "zero_ce", "zero_ue", "mb_zero", "mb_one", "other")
+
+
+def zero_phase(km, rng, half_port):
+    """Zero words in both halves: functional writes of zero data with inj_ecc
+    00, 01, 10 and 11 among non-zero data, then MBIST raw writes of the
+    all-zero codeword and of one-bit codewords (the bank address selects the
+    half); every word read back through the functional port, in a random
+    order. half_port: half 1 is also addressed with rd_half / wr_half and an
+    address within the half."""
+    hd = km.hd
+
+    def port(h, w):
+        # (half bit, address) of word w of half h
+        if half_port and h == 1 and rng.random() < 0.5:
+            return 1, w
+        return 0, h * hd + w
+
+    words = [sorted({0, hd - 1} | {int(x) for x in rng.integers(0, hd, 40)}) for _ in (0, 1)]
+    fwords = [(h, w) for h in (0, 1) for w in words[h]]
+    # word j of a half: zero data with inj_ecc j % 5 (0..3), or (j % 5 == 4)
+    # non-zero data with a random inj_ecc; written in a random order
+    fwrites = []
+    for h in (0, 1):
+        for j, w in enumerate(words[h]):
+            if j % 5 < 4:
+                fwrites.append((h, w, 0, j % 5))
+            else:
+                fwrites.append((h, w, int(rng.integers(1, 65536)), int(rng.integers(0, 4))))
+    for i in rng.permutation(len(fwrites)):
+        h, w, wd, inj = fwrites[int(i)]
+        wh, wa = port(h, w)
+        km.cycle(wr=1, wh=wh, wa=wa, wd=wd, inj=inj)
+    for i in rng.permutation(len(fwords)):
+        h, w = fwords[int(i)]
+        rh, ra = port(h, w)
+        km.cycle(rd=1, rh=rh, ra=ra)
+    # MBIST: all-zero and one-bit codewords at bank addresses of both halves
+    mwords = [(h, int(w)) for h in (0, 1) for w in rng.choice(hd, 30, replace=False)]
+    for j, (h, w) in enumerate(mwords):
+        code = 0 if j % 2 == 0 else 1 << int(rng.integers(0, CW))
+        km.cycle(mb_en=1, mbid=km.mb_id, mba=h * hd + w, mbwe=1, mbwd=code)
+    km.cycle()
+    for i in rng.permutation(len(mwords)):
+        h, w = mwords[int(i)]
+        rh, ra = port(h, w)
+        km.cycle(rd=1, rh=rh, ra=ra)
+    for _ in range(4):
+        km.cycle()
+
+
+def zero_phase_missing(km):
+    """Kinds of word not read in a half during the test (must be empty)."""
+    return [f"{k} in half {h}" for h in (0, 1) for k in ZERO_KINDS if not km.reads.get((h, k))]
 
 
 def gen_kbank(rng, depth, mb_id):
@@ -219,7 +300,8 @@ def gen_kbank(rng, depth, mb_id):
         cycle(rd=1, ra=a)
     for _ in range(4):
         cycle()
-    return vecs, aw
+    zero_phase(km, rng, False)
+    return vecs, aw, km
 
 
 def gen_kbank_halves(rng, depth, mb_id):
@@ -304,7 +386,8 @@ def gen_kbank_halves(rng, depth, mb_id):
         km.cycle(rd=1, rh=a // hd, ra=a % hd)
     for _ in range(4):
         km.cycle()
-    return km.vecs, km.aw
+    zero_phase(km, rng, True)
+    return km.vecs, km.aw, km
 
 
 def write_kbank(path, vecs):
@@ -312,7 +395,8 @@ def write_kbank(path, vecs):
         for v in vecs:
             fh.write(" ".join(f"{v[k]:x}" for k in (
                 "rst_n", "rd", "ra", "rh", "wr", "wa", "wh", "wd", "inj", "scan", "mb_en", "mbid",
-                "mba", "mbwe", "mbwd", "care_rd", "rv", "rdat", "ce", "ue", "ea", "injd", "mbr"))
+                "mba", "mbwe", "mbwd", "care_rd", "rv", "rdat", "ce", "ue", "ea", "injd", "mbr",
+                "nz"))
                 + "\n")
 
 
@@ -632,7 +716,14 @@ def main():
     if args.case in ("kbank", "kbank_halves"):
         mb_id = 0x80 + 37
         gen = gen_kbank if args.case == "kbank" else gen_kbank_halves
-        vecs, _ = gen(rng, cfg["KB_WORDS"], mb_id)
+        vecs, _, km = gen(rng, cfg["KB_WORDS"], mb_id)
+        missing = zero_phase_missing(km)
+        print("functional reads per half and kind: " +
+              ", ".join(f"{k} {km.reads.get((0, k), 0)}/{km.reads.get((1, k), 0)}"
+                        for k in ZERO_KINDS))
+        if missing:
+            print(f"TEST FAILED {name}: no read of " + ", ".join(missing))
+            return 1
         vpath = os.path.join(args.build, "kbank_vectors.txt")
         write_kbank(vpath, vecs)
         sim = vbuild.build(args.config, args.build, "tb_kbank",

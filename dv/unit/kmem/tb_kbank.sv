@@ -4,7 +4,9 @@
 // Reads one vector per cycle from +vectors (written by dv/unit/kmem/run_kmem.py
 // from its model): rst_n, rd_en/rd_addr/rd_half, wr_en/wr_addr/wr_half/wr_data, inj_ecc,
 // scan_en, the MBIST bus, and the outputs expected in that cycle: rd_valid
-// and, when valid, rd_data, ce_ev, ue_ev, err_addr; inj_done; mbist_rdata.
+// and, when valid, rd_data, ce_ev, ue_ev, err_addr, rd_nz; inj_done; mbist_rdata.
+// rd_nz is expected high exactly when the model's stored codeword of the read
+// has a set bit; it is compared only with rd_valid (the page defines it there).
 // Inputs change after the falling edge and the outputs of the same cycle are
 // compared 1 ns later (inj_done is combinational, the others from flops).
 // ----------------------------------------------------------------------------
@@ -28,7 +30,7 @@ module tb_kbank;
   logic [  15:0] wr_data = '0;
   logic          ce_ev;
   logic          ue_ev;
-  logic          rd_nz;  // not checked by this bench (lsn_kbank_chk asserts its rule)
+  logic          rd_nz;
   logic [AW-1:0] err_addr;
   logic [   1:0] inj_ecc = '0;
   logic          inj_done;
@@ -76,12 +78,13 @@ module tb_kbank;
   int fd, ncycles, cyc;
   int errors = 0;
   int n_rd = 0, n_ce = 0, n_ue = 0, n_mb = 0, n_inj = 0;
+  int n_nz0_h[2] = '{0, 0};  // reads with rd_nz expected low, per half
   // +halves: per half (err_addr MSB, MBIST address MSB) and read-with-write counts
   int n_ce_h[2] = '{0, 0}, n_ue_h[2] = '{0, 0}, n_mb_h[2] = '{0, 0}, n_both = 0;
   logic prev_mb_half = 1'b0;
   logic [31:0]
       v_rst, v_rd, v_ra, v_rh, v_wr, v_wa, v_wh, v_wd, v_inj, v_scan, v_mben, v_mbid, v_mba;
-  logic [31:0] v_mbwe, v_mbwd, e_care, e_rv, e_rd, e_ce, e_ue, e_ea, e_injd;
+  logic [31:0] v_mbwe, v_mbwd, e_care, e_rv, e_rd, e_ce, e_ue, e_ea, e_injd, e_nz;
   logic [143:0] e_mbr;
 
   task automatic mismatch(input string what, input logic [143:0] exp, input logic [143:0] got);
@@ -99,7 +102,7 @@ module tb_kbank;
       @(negedge clk);
       if ($fscanf(
               fd,
-              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
               v_rst,
               v_rd,
               v_ra,
@@ -122,8 +125,9 @@ module tb_kbank;
               e_ue,
               e_ea,
               e_injd,
-              e_mbr
-          ) != 23) begin
+              e_mbr,
+              e_nz
+          ) != 24) begin
         $display("TEST FAILED %s: vector file ends at cycle %0d", name, cyc);
         $finish;
       end
@@ -153,6 +157,8 @@ module tb_kbank;
           n_ue_h[e_ea[AW-1]] += int'(e_ue[0]);
           if (rd_data !== e_rd[15:0]) mismatch("rd_data", e_rd, rd_data);
           if (err_addr !== e_ea[AW-1:0]) mismatch("err_addr", e_ea, err_addr);
+          if (rd_nz !== e_nz[0]) mismatch("rd_nz", e_nz, rd_nz);
+          n_nz0_h[e_ea[AW-1]] += int'(!e_nz[0]);
         end
         if (ce_ev !== (e_care[0] & e_ce[0])) mismatch("ce_ev", e_ce & e_care, ce_ev);
         if (ue_ev !== (e_care[0] & e_ue[0])) mismatch("ue_ev", e_ue & e_care, ue_ev);
@@ -168,6 +174,11 @@ module tb_kbank;
     $fclose(fd);
     $display("%0d reads (%0d ce, %0d ue), %0d MBIST words, %0d injections", n_rd, n_ce, n_ue, n_mb,
              n_inj);
+    $display("reads with rd_nz low: %0d in half 0, %0d in half 1", n_nz0_h[0], n_nz0_h[1]);
+    if (n_nz0_h[0] == 0 || n_nz0_h[1] == 0) begin
+      errors++;
+      $display("a half without a read of the all-zero codeword");
+    end
     if ($test$plusargs("halves")) begin
       $display("per half: ce %0d/%0d, ue %0d/%0d, MBIST reads %0d/%0d; %0d cycles with a read %s",
                n_ce_h[0], n_ce_h[1], n_ue_h[0], n_ue_h[1], n_mb_h[0], n_mb_h[1], n_both,
