@@ -464,4 +464,20 @@ meet in one half in one cycle, that ``rd_half`` / ``wr_half`` come only with
 an address within the half, that ``rd_valid`` follows each functional
 read by two cycles, that ``rd_nz`` is low only with a zero ``rd_data`` and
 no ECC event, and that it is low with every zero ``rd_data`` that has no
-ECC event. The unit tests do not compare ``rd_nz`` with expected values.
+ECC event. ``kmem_kbank`` and ``kmem_kbank_halves`` compare every read's
+``rd_nz`` with the model's stored codeword (high when it has a set bit), and
+end with a phase of zero words in both halves: zero data written with
+``inj_ecc`` 00, 01 and 1x among non-zero data, and MBIST raw writes of the
+all-zero codeword and of one-bit codewords, all read back through the
+functional port (zero data: ``rd_nz`` low, no event; one set bit: ``rd_nz``
+high, data corrected to zero, ``ce_ev``; two flipped bits: ``rd_nz`` high,
+``ue_ev``). The driver fails when one of these kinds was not read in a half.
+Run on c591b1e (``python3 dv/run_tests.py -k
+'^(common_ram_1p_ecc|kmem_kbank)'``): ``common_ram_1p_ecc`` (front-camera,
+its only configuration), ``kmem_kbank`` and ``kmem_kbank_halves`` (both
+configurations) passed, 5 of 5. Three one-line faults of the flag, each
+applied to a copy of that tree and run against the same tests, were found:
+``rcode_nz`` as the OR of the data bits only (all 5 fail), ``rd_nz`` taken
+from half 0 whatever half was read (the 4 kbank tests fail) and ``rcode_nz``
+as the OR of the corrected word (all 5 fail). The rest of the
+suite was not run with these benches.

@@ -57,6 +57,11 @@ sync FIFO, skid buffer, round-robin arbiter       common_sync_fifo, common_skid_
                                                   common_rr_arb
 RAM wrappers, scan hold, MBIST raw access         common_ram_*                         runs
 SEC-DED: every single and double error            common_secded, common_ram_*_ecc      runs
+ECC RAM codeword-zero flag: rcode_nz / rd_nz      common_ram_1p_ecc (fc),              runs
+with every read against the stored codeword;      kmem_kbank, kmem_kbank_halves
+zero words with single and double injection;      (fc, dm)
+MBIST all-zero and one-bit codewords read
+functionally; both bank halves
 CRC-32 against zlib.crc32, partial beats          common_crc32_w32/w64/w128            runs
 APB and AXI crossings, one beat per bus cycle     common_apb_cdc, common_axi_cdc       runs
 descriptor validation, every rule                 tb_seq_bad_desc (tb_seq_*: one       runs
