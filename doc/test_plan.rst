@@ -1171,20 +1171,27 @@ How the table was drawn
   passes ``verilator --lint-only`` in both configurations; the lint checks
   of the candidates the draw would take run in parallel, repeated until it
   takes no unchecked one, which gives the table of checking one at a time.
-  The present table was drawn once, on 2026-12-19 at 14:01 (``draw.py -j
-  8``, 7 min 11 s), from commit 6332394, the branch with main merged (main
-  then held no RTL change beyond it): 3,758 candidates in 67 files, every
-  drawn mutant compiled. It replaces the table drawn from commit af938c0,
-  which no longer matched the RTL (the line of its D05 was gone after the
-  IDP row FSM's restructuring). By review of the table, C01 (a step of the
-  CRC-32 cell's constant function, which builds the parallel CRC matrices at
-  elaboration) is datapath by function, so the split by function is 14
-  control and 16 datapath; D07 and D08 are counts (a cursor's row length,
-  the PRE aligner's held plus incoming words) that feed control decisions.
-  A drawn line that a later change removes makes its mutant ERROR in
-  ``make mutants`` (the line is looked up by its text), which names it: the
-  line of C09 was removed by the read DMA's lease policy after the draw
-  (known-issues page).
+  The present table's header names the commit of each row's draw: 26 rows
+  were drawn at commit d482e52 (5,073 candidates, every drawn mutant
+  compiled). A drawn line that a later change removes makes its mutant ERROR
+  in ``make mutants`` (the line is looked up by its text), which names it.
+  ``draw.py --redraw <ids>`` then draws the named rows again on the present
+  tree and keeps every other row: each named row, in id order, takes the
+  first compiling candidate of its own unit folder and class, from a file
+  that no other row names and with a line whose text no row holds, in an
+  order shuffled with a generator seeded from the table's seed and the row
+  id (``random.Random("7411:<id>")``), so the same rows on the same tree give
+  the same table. The partition cuts removed or changed the lines of C04
+  (kernel loader), D07 (PRE MBIST read-data OR), D08 (PRE column buffer,
+  file removed) and D09 (PRE column decoder, file removed); they were
+  redrawn at commit 31daf3e (``draw.py --redraw C04,D07,D08,D09 -j 3``,
+  6 min 22 s; 5,240 candidates in 83 files, 253 kmem control and 79, 74 and
+  63 PRE datapath candidates left for the three PRE rows, none skipped as
+  not compiling). C04 is now the kernel loader's ``kd_use`` with a dropped
+  ``!`` on ``layer_start``, D07 the PRE aligner's held-plus-incoming count,
+  D08 the PRE encoder's word count of a group, D09 the OR of two MBIST read-data
+  buses in ``lsn_pre``. By review, D07 and D08 are counts that feed control
+  decisions, drawn as datapath by the script's rule.
 
 Table
   ``dv/mutants/mutants.tsv``, written by ``draw.py`` and not edited by hand:
