@@ -1303,6 +1303,16 @@ Result
   leave the machine to the rerun with the waivers: no result on the merged
   tree exists.
 
+  The four redrawn rows, run alone (``dv/mutants/run.py --only
+  C04,D07,D08,D09 --lazy-baseline -j 3``, nice 5, on the shared machine):
+  on commit 8ded5a3, 393 s, manifest order: C04 killed by
+  kmem_loader1@fc (after 2 passing runs), D07 and D08 by pre_k1@fc, D09 by
+  pre_mbist@fc (after 61 passing runs); on commit d3adb79 (the host-side cut
+  merged, no unit RTL or unit bench changed), 85 s, each row's killer of the
+  first run started first: the same four kills. Each killing test passed
+  on the unmutated copy. On d3adb79 each of the 30 original lines is found
+  exactly once. The other 26 rows were not run on either commit.
+
 Run time of CI
 --------------
 
