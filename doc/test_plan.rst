@@ -1314,9 +1314,11 @@ Result
   kmem_loader1@fc (after 2 passing runs), D07 and D08 by pre_k1@fc, D09 by
   pre_mbist@fc (after 61 passing runs); on commit d3adb79 (the host-side cut
   merged, no unit RTL or unit bench changed), 85 s, each row's killer of the
-  first run started first: the same four kills. Each killing test passed
-  on the unmutated copy. On d3adb79 each of the 30 original lines is found
-  exactly once. The other 26 rows were not run on either commit.
+  first run started first: the same four kills; on commit b53bd03 (the
+  kernel bank and ECC RAM bench changes merged, no RTL changed), 84 s, the
+  same way: the same four kills. Each killing test passed on the unmutated
+  copy. On d3adb79 and on b53bd03 each of the 30 original lines is found
+  exactly once. The other 26 rows were not run on these commits.
 
 Run time of CI
 --------------
