@@ -20,46 +20,63 @@ one-pass cover bins by construction; the per-seed check is unchanged).
 Missed targets
 --------------
 
-* The simulation targets of the first release are met at the last run of
-  ``make perf``'s sets (top_perf, top_perf_groups): MAC-active 99.91% (128
-  input maps) and 99.98% (256 in two groups), the density ratio 31.33%
-  (16x16) and 26.38% (32x32, top_perf_dens32), write-beat utilization
-  99.91%, read utilization at 150-cycle latency 92.54%, 91.84%, 90.38% and
-  92.40% with 1, 2, 4 and 8 input groups (93.89%, 92.00%, 90.44% and
-  91.56% in the full run of commit 5658795). The read figures are taken over
-  the kernel and input loads as architecture section 11 defines the
-  measurement (first AR of the kernel or input region to the last R); over
-  the whole layer from the descriptor fetch's AR the same runs give 91.72%,
-  91.02%, 89.59% and 91.56%. The 4-group figure clears the target by
-  0.38 points; the cause of its loss against the read DMA's unit bench
-  (92.7% to 96.4% for the same group counts) was not analysed. Write-beat
-  utilization was first measured at 53.15% (two PRE column buffers per
-  slice), then 80.98% with four, then above 99% once the IDP row FSM's
-  fetch window followed a look-ahead row-length bound.
-* Layout, MAC-group partition (driver-monitor, the INT16 group of four MAC
-  blocks of commit b8e2557, source hash 1ce8ce024b7a; synthesis page,
-  Layout). The first two attempts missed by their port budgets: setup
-  -58.7 ps at WC after the clock tree with budgets from the clock port;
-  hold -102.7 ps at BC after the clock tree (setup -5.2 ps, hold -69.1 ps
-  after global routing) with a fixed 450 ps virtual-clock latency. The third,
-  with the port delays referred to a flop of the partition (per-corner
-  clock tree), met both after the clock tree (setup +93.2 ps, hold
-  +0.007 ps) and after global routing (setup +26.5 ps, hold +0.009 ps, no
-  overflow); its detailed route was killed once by the machine's memory
-  limit (router 6.8 GB beside the simulations) and restarted, and had not
-  finished when this list was written: no routed, DRC or sign-off figure, so
-  the partition is not met. The MAC group of the present tree (two INT8
-  blocks) has another source hash and has not been laid out; nor has any
-  other partition. The netlist smoke test (make pnr-smoke) has not run.
-* Mutation testing: the table was drawn again (seed 7411, 30 faults, 15 in
-  control logic) from the tree that holds the INT8, compressed-weight and
-  prefetch logic (dv/mutants/mutants.tsv names its commit); the waivers of
-  the previous table named faults no longer in it and were removed. make
-  mutants in the full run of commit 5658795: 28 killed, C03 and D09
-  survived and are waived with their reasons (dv/mutants/survivors.tsv:
-  both unobservable by any legal input; no eqy proof was run for either).
-  That run's make mutants also failed on tb_rdma_kstream failing on the
-  unmutated tree; the bench is fixed in the landing commit.
+* The simulation targets are met by ``make perf`` on commit d3669c2 (the
+  tree with every partition cut of this list): MAC-active 99.93% (128
+  input maps) and 99.96% (256 in two groups), the density ratio 31.39%
+  (16x16) and 26.39% (32x32), write-beat utilization 95.56%, read
+  utilization at 150-cycle latency 92.39%, 91.39%, 92.80% and 91.65% with
+  1, 2, 4 and 8 input groups (over the whole layer from the descriptor
+  fetch's AR 91.55%, 90.56%, 91.94%, 90.81%); INT8 99.89% of the products,
+  54.25% of the INT16 cycles, 99.87% write beats; compressed kernel load
+  30.46% of the bytes and 42.85% of the cycles, MAC-active with prefetch
+  99.93%. The read figures are taken over the kernel and input loads as
+  architecture section 11 defines the measurement (first AR of the kernel or
+  input region to the last R). Write-beat utilization fell from 99.91% to
+  95.56% with the input side's cut (measured 95.61% on the cut alone): about
+  4 cycles per stripe change at the row-FSM boundary, inferred and not
+  traced; launch and done copies from the next-state decode gained less
+  than a cycle per stripe in a scratch emulation and are not built.
+* Layout, MAC-group partition (driver-monitor; synthesis page, Layout).
+  The first three layouts were of the INT16 group of four blocks: the
+  first two missed by their port budgets (setup -58.7 ps at WC after the
+  clock tree with budgets from the clock port; hold -102.7 ps at BC with a
+  fixed 450 ps virtual-clock latency), the third (port delays referred to a
+  flop of the partition) met setup and hold after the clock tree and after
+  global routing and its detailed route did not finish (killed once by the
+  memory limit). The fourth is of the present group of two INT8 blocks
+  (commit 3cf02f0, source hash 047c3b109dd6, the hash of the tree of this
+  list): before placement +500.7 ps at WC, after the clock tree setup
+  +200.9 ps and hold +0.034 ps, after global routing setup +144.2 ps and
+  hold +0.167 ps with no overflow; after detailed routing (make pnr's
+  report line, 2 h 58 min, peak 7.9 GB): 19,591 cells, 8 macros,
+  utilization 41.5%, every net routed, 0 router DRC violations, setup
+  +226.3 ps at WC and +456.3 ps at BC, hold +59.9 ps at WC and -6.9 ps at
+  BC: NOT MET by 6.9 ps of hold at BC. All 60 failing hold endpoints are
+  output ports hand_data (the MAC blocks' hand-off flops against the
+  output hold budget of the partitions page); the flow repairs hold after
+  the clock tree and after global routing (+0.034 ps and +0.167 ps there)
+  and not after detailed routing, whose parasitics took the margin. A hold
+  margin in the flow's repair (HOLD_SLACK_MARGIN in syn/pnr.mk) is the
+  next attempt; it changes the source hash, so it needs a fifth layout
+  (about three hours on this machine). This is the partition's best
+  figure after four attempts.
+* Mutation testing: the table (seed 7411, 30 faults, 15 in control logic)
+  was drawn from commit d482e52; the partition cuts removed or changed the
+  lines of C04, D07, D08 and D09, which were drawn again on the cut tree
+  (draw.py --redraw, commit 31daf3e; the table's header names both
+  commits). Run alone on commit b53bd03 (run.py --only, against the
+  unmutated tree), all four were killed (kmem_loader1@fc, pre_k1@fc,
+  pre_k1@fc, pre_mbist@fc). D09's waiver went with its line; C03 is the one
+  waived survivor (unobservable by any legal input; no eqy proof was run).
+  make mutants in the full run of commit d3669c2 (the table before the
+  redraw, the same RTL): 24 of the 26 rows that the cuts left in place were
+  killed, C03 survived (waived), and the four rows the cuts had removed
+  ended as ERROR (their lines gone; drawn again since, above). C13
+  (rtl/trk/lsn_trk.v) was still running when this list was written: the
+  tracker's unit tests that it breaks hang until the runner's 1,800 s
+  limit (a time-out is no kill; the tracker bench has no watchdog of its
+  own), so its verdict rests on the tracker tests that run after them. In the
+  full run of commit 5658795 C13 was among the 28 killed.
 
 Timing and size (before placement)
 ----------------------------------
@@ -115,10 +132,18 @@ Features not yet built
 
 * ``make pnr`` exists and takes one partition at a time; of the
   driver-monitor partitions only the MAC group has been laid out (see
-  Missed targets). The slice controller, the input side, PRE with the
-  loader and the host side have no layout, and the last three first need a
-  finer cut (partitions page). The netlist smoke test (``make pnr-smoke``)
-  has not run: no partition has a routed netlist that met its figures.
+  Missed targets). The slice controller and the partition kinds of the
+  input side (four), the PRE side (four) and the host side (four) have no
+  layout; the read DMA's and the kernel loader's partitions first need a
+  further cut (partitions page). The netlist smoke
+  test ran on the MAC group's routed netlist of the fourth layout
+  (dv/tests/run_top.py --netlist, the command of make pnr-smoke, on the
+  tree of this list): the directed 3x3 layer passed through lsn_npu on
+  driver-monitor with every MAC group replaced by it, checked by the
+  scoreboard and the Python path. make pnr-smoke itself, run in the
+  layout's clone of commit 3cf02f0, failed to build its bench there: the
+  flat netlist has no parameters and lsn_part_slice passes some; the bench
+  now drops them in netlist mode and checks the ports instead.
 * The next release's depthwise and strided convolution, fused residual add
   and on-chip layer chaining: not built. INT8 mode, compressed weights and
   next-pass kernel prefetch are built (README).
@@ -270,13 +295,23 @@ Weaknesses found by tests, probes and review
   unknown). Multi-group rows gain little from the look-ahead (cursors
   restart mid-row after a group switch), and about 15 idle cycles between
   stripes remain.
-* ``bash .ci/run`` on a fresh clone of commit 5658795 (empty HOME, no
-  standard input, JOBS=6, one layout and other simulations beside it): lint
-  114 s, test 3,235 s (655 tests: 632 passed, 23 failed, fixed or listed
-  since), elab 358 s, coverage 21 s (33 figures met once PRE's output
-  wrapper was waived as structural), formal 3 s, mutants about 10 minutes:
-  about 75 minutes in all, over the half-hour aim (the suite grew from 462
-  to 655 tests with the next release's features) and under CI's 120-minute
-  limit. The landing commit was not run whole. The two-core time was not
-  measured; with this suite it is likely above CI's 120-minute limit on a
-  two-core machine, which a later session's machine may be.
+* ``bash .ci/run`` on a fresh clone of commit d3669c2 (empty HOME, no
+  standard input, JOBS=5 at nice 3, with a layout and a make perf beside
+  it): lint 324 s, test 3,058 s (686 passed, 0 failed; the tests' own times
+  sum to 11,762 s, against 19,155 s for 655 tests at commit 5658795 before
+  the runner's bench families and the -O1 C++ builds), elab 536 s (every
+  boundary check PASS), coverage 22 s (99.74% of lines, 99.69% of branches,
+  154 of 154 cover points; it reported three structural wrappers of the cut
+  without points and without a waiver, waived in the landing commit and
+  judged again on the same data with 0 errors), formal 2 s (all PASS),
+  mutants: 24 killed, C03 survived (waived), C04, D07, D08, D09 ERROR
+  (redrawn since and killed, see Missed targets), C13 still running at
+  the writing (see Missed targets). Over the half-hour aim. The two-core run was
+  started twice and measured only in part: on commit fc55597 lint took
+  1,226 s and the front-camera top bench's -Os build ran past the driver's
+  time limit (fixed since); on commit a2365d6 lint took 307 s and the
+  front-camera top bench built in 602 s, then the run was stopped with the
+  engineer's session. From the tests' own times the test step alone would
+  take about 11,762 / 2 s = 98 minutes on two cores (an estimate, not a
+  measurement), so the whole run is likely near or above CI's 120-minute
+  limit on a two-core machine.

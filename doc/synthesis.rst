@@ -654,6 +654,11 @@ them are UDP tables, which Verilator does not run),
 and without the unit checkers, which bind inside the RTL the netlist
 replaces. The scoreboard and ``tests/cases/check_case.py`` check the output.
 The simulation has no delays (Verilator ignores the cells' specify blocks).
+The flow's netlist is flat and has no parameters, so the parameter
+overrides of the partition's parent are dropped (Verilator's PINNOTFOUND is
+waived in this build only; the netlist was synthesized with the
+configuration's defaults, which the parent's overrides equal), and the
+bench fails unless the netlist's ports are the RTL module's, name for name.
 Nothing is copied from the platform into the repository.
 
 Runs: lsn_part_macgrp, driver-monitor
@@ -823,11 +828,41 @@ and metrics (``logs/.../*.json``) as the steps ended:
   +144.2 ps, hold worst +0.167 ps (global-route parasitics). The third
   layout (INT16 group of four) had +26.5 ps here.
 * Detailed route (``5_2_route``): started at 00:36 with pin access; the
-  first routing iteration began at about 00:59 and was at 80% at 01:22
-  (3,296 violations left in that iteration, router 7.3 GB resident, the
-  machine's memory 14 GB available). Running when this page was last
-  written: this layout has no routed, DRC or sign-off figure and no
-  ``syn/pnr_report.py`` line yet, and the netlist smoke test has not run.
+  first routing iteration began at about 00:59 and ended at about 01:35
+  with 5,675 violations, the next ones left 896, 9 and then 0 (``Number of
+  violations = 0``); 6,526 s in all, router peak 7.9 GB.
+* Fill, the flow's final report and extraction, then ``syn/pnr_sta.tcl``
+  and ``syn/pnr_report.py`` (the make target's last two commands); the
+  target ended at 02:29 with exit status 2 on the report's verdict::
+
+    pnr lsn_part_macgrp dm src 047c3b109dd6: cells 19591, macros 8, util 41.5%,
+    setup WC wns 226.3 ps tns 0.0 ps, hold BC ws -6.9 ps, setup BC wns 456.3 ps,
+    hold WC ws 59.9 ps, drc 0, unrouted 0, time 2:58:16, peak 7.9 GB:
+    NOT MET (hold slack < 0)
+
+  ``pnr_signoff.rpt``: 60 hold violators at BC, none at WC, no setup
+  violator at either corner. Every one of the 60 is an output port
+  ``hand_data`` (worst ``hand_data[6]`` -6.9 ps, then ``[4]`` -6.7 ps,
+  ``[7]`` -6.5 ps; a query of the routed database outside the make target,
+  ``find_timing_paths -path_delay min -corner BC``): the MAC blocks'
+  hand-off flops against the output hold budget (partitions page, Layout
+  budgets). The flow repairs hold after the clock tree (+0.034 ps) and after
+  global routing (+0.167 ps), each time to a margin of zero, and not after
+  detailed routing, whose parasitics then moved these outputs by up to
+  7 ps. The next attempt sets a hold margin for those repairs
+  (``HOLD_SLACK_MARGIN`` in ``syn/pnr.mk``), which changes the source hash
+  and so needs a layout of its own.
+* Netlist smoke test: ``make pnr-smoke PART=lsn_part_macgrp`` in the
+  layout's clone (commit 3cf02f0) failed to build its bench: the flat
+  netlist has no parameters and lsn_part_slice passes six
+  (``PINNOTFOUND``). With the bench's netlist mode dropping them (and
+  checking the ports), the command of the target
+  (``dv/tests/run_top.py --config dm --test directed --case dir3x3
+  --netlist lsn_part_macgrp=<6_final.v>``) on the landing tree with this
+  layout's netlist (same source hash): TEST PASSED, the scoreboard and
+  ``check_case.py`` agreeing (4,634 bytes, output CRC 0x6caba7dd), busy
+  18,843 core cycles, every MAC group of the 16 the netlist. The
+  simulation has no delays.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether

@@ -117,6 +117,20 @@ def netlist_flist(cfg, sim_dir, part, netlist):
         if not os.path.exists(f):
             print(f"TEST FAILED: netlist smoke test: {f} not found")
             sys.exit(1)
+    # The flow's netlist is flat and has no parameters: the parent's parameter overrides are
+    # dropped (Verilator's PINNOTFOUND, waived in netlist mode only), so the ports must be
+    # the RTL module's, name for name, or the test fails here.
+    port_re = r"^\s*(?:input|output|inout)\b[^;,]*?(\w+)\s*[,;]?\s*(?://.*)?$"
+    with open(os.path.join(ROOT, rtl)) as fh:
+        rtl_ports = set(re.findall(port_re, fh.read(), re.M))
+    with open(netlist) as fh:
+        head = fh.read().split(";", 1)[0]
+    net_ports = set(re.findall(r"\w+", head.split("(", 1)[1])) if "(" in head else set()
+    if not rtl_ports or rtl_ports != net_ports:
+        print(f"TEST FAILED: netlist smoke test: the ports of {netlist} differ from {rtl}: "
+              f"only in the RTL {sorted(rtl_ports - net_ports)[:8]}, "
+              f"only in the netlist {sorted(net_ports - rtl_ports)[:8]}")
+        sys.exit(1)
     lines += [os.path.abspath(netlist)] + cells + ["-f", os.path.join(ROOT, MODELS_F)]
     out = os.path.join(sim_dir, "netlist.f")
     os.makedirs(sim_dir, exist_ok=True)
@@ -143,9 +157,10 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
     # (LSN_BUILD_JOBS), else the cores; the job count does not change the binary and is
     # left out of its stamp, the group count does and is fixed
     jobs = os.environ.get("LSN_TOP_JOBS") or str(vbuild.build_jobs(max(4, vbuild.cpus())))
+    pnf = ["-Wno-PINNOTFOUND"] if netlist else []
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O1", "-j", jobs,
            "--output-groups", str(OUTPUT_GROUPS), "--Mdir", os.path.join(sim_dir, "obj")] + [
-           f"-I{d}" for d in INC] + ["-f", flist] + sva + DV + cov + [
+           f"-I{d}" for d in INC] + pnf + ["-f", flist] + sva + DV + cov + [
            "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST, "--top-module", "tb_top", "-o", "sim"]
     h = hashlib.sha256(" ".join(vbuild.stamp_words(cmd)).encode())
     srcs = file_list(f"rtl/lsn_{cfg}.f") + sva + DV + (file_list(MODELS_F) if netlist else [])

@@ -9,17 +9,19 @@ diagnostics. Target: 128 MAC blocks at 500 MHz in ASAP7 (front-camera).
 
 ```
   clk_bus 400 MHz       |                 clk_core 500 MHz
- lsn_part_host          |
+ lsn_part_host: lsn_part_bus | lsn_part_seq, lsn_part_rdma, lsn_part_wdma
    APB4 -> apb_cdc =====|=> regs <-> seq <-> safety -----> fault_ce/fault_ue, irq
    AXI4 <-> axi_cdc ====|=> rdma ---------------+          wdma
       (5 FIFOs)         |    |                  |            ^
  - - - - - - - - - - - -|- - | - - - - - - - - -|- - - - - - | - - - - - - - - - - - -
                              | group link       | kernels    | words
- lsn_part_input              v                  v            |        lsn_part_pre
-   trk <-> idp <- pixmem <- unpack        kernel loader    PRE (reduce, rescale,
-            |                                   |               ReLU, pool, encode)
-          alloc                                 |            ^
- - - - - - -|- - - - - - - - - - - - - - - - - -|- - - - - - | - - - - - - - - - - - -
+ lsn_part_input              v                  v            |    lsn_part_preside
+   lsn_part_unpack: unpack   lsn_part_kload:   lsn_part_pcol x C (column buffers),
+   lsn_part_pmem: pixmem,      kernel loader,  lsn_part_pred (reduce, rescale,
+     trk, IDP control, merge   bias file         ReLU, pool), lsn_part_penc (encode)
+   lsn_part_rowfsm x 8         |                 ^
+   lsn_part_alloc              |                 |
+ - - - - - -|- - - - - - - - - -|- - - - - - - - | - - - - - - - - - - - - - - - - - -
             | lane links (credits)              | kernel     | column hand-off
             v                                   v writes     | (credits)  slice x C:
    controller (lsn_part_sctl) -> 8 x MAC group (lsn_part_macgrp:
@@ -54,17 +56,22 @@ stream, the Q-channel handshakes and the performance counters checked against
 what each layer implies.
 
 The top level is built from layout partitions (the partitions page), every
-signal between two of them leaving a flip-flop: the host side, the input side,
-PRE with the kernel loader, and per slice a slice-controller partition (one
-module for every slice: the slice index is an input tied at the instance) and
-eight MAC-group partitions of two MAC blocks with their kernel banks. Flop arrays
-that are read one entry at a time are in RAMs behind the wrappers, with
-SEC-DED or parity, scan and MBIST: PRE's column buffers, chunk FIFO and bias
-file, the sequencer's descriptor slots and the read DMA's staging buffer. The
-read DMA shares its reorder slots by a lease per input group, so multi-group
-layers read at the single-group rate; the IDP row FSMs prefetch the next
-group's lines. Descriptor validation checks where each region ends, and the
-write DMA reports a B that comes before its burst's last W.
+signal between two of them leaving a flip-flop, identical partitions one
+module with their index as a tied input. The host side is four partitions
+(bus side with the crossings, registers, Q-channel and safety; sequencer;
+read DMA; write DMA), the input side four kinds (unpacker; pixel memory with
+the tracker, the IDP control and merge; eight row FSMs; allocator), per
+slice a slice-controller partition and eight MAC-group partitions of two MAC
+blocks with their kernel banks, and the PRE side four kinds (kernel loader
+with the bias file; a column-buffer partition per slice; reduction, rescale
+and pool; encoder). Flop arrays that are read one entry at a time are in
+RAMs behind the wrappers, with SEC-DED or parity, scan and MBIST: PRE's
+column buffers, chunk FIFO, bias file and pool state, the sequencer's
+descriptor slots and the read DMA's staging buffer. The read DMA shares its
+reorder slots by a lease per input group, so multi-group layers read at the
+single-group rate; the IDP row FSMs prefetch the next group's lines.
+Descriptor validation checks where each region ends, and the write DMA
+reports a B that comes before its burst's last W.
 
 Next release, built and run at the top level in both configurations (the
 known-issues page lists what fails):
@@ -84,21 +91,25 @@ known-issues page lists what fails):
   read up to KERNEL_BYTES, expanded by the loader (two chunks per cycle where
   a segment's chunks pair), each pass starting where the previous one ended,
   the format checks reported as a layer error (LSN_ES_KFORMAT); a zero bank
-  word keeps the multiplier's operands still. A two-pass compressed layer on
-  front-camera that does not fit half a bank loads the wrong second part
-  (known issues).
+  word (its code word all zero, flagged by the kernel bank ahead of the
+  decode) keeps the multiplier's operands still. A compressed part that
+  overruns the blob ends the layer as a kernel format error.
 * Next-pass kernel prefetch: kernel banks in two half macros and two bias
   banks; when a pass's weights fit half a bank the loader writes pass p+1's
   kernels into the idle halves while pass p computes.
 
 `make pnr` lays out one partition in the stock OpenROAD flow with port
 budgets referred to a flop of the partition (so they follow each corner's
-clock tree); only the MAC group has been laid out (see Measured results and
-the known-issues page). The input side, PRE and the host side are still above
-the 40,000-cell partition limit, the present tree has not been synthesized
-whole, and release 1.0 is not declared. Depthwise and strided convolution, the
-fused residual add and on-chip layer chaining are not built. Everything
-missing or missed is listed plainly in the known-issues page.
+clock tree). The MAC group of this tree is routed with no DRC violation and meets
+setup at both corners but misses hold at BC by 6.9 ps on 60 outputs, and
+its routed netlist passes the 3x3 layer in place of the RTL (see Measured
+results and the known-issues page); no other partition has a layout. Two
+partitions of the cut are still estimated above the 40,000-cell limit (the
+read DMA's and the kernel loader's), the partition sizes other than the MAC
+group's are estimates, the present tree has not been synthesized whole, and
+release 1.0 is not declared. Depthwise and strided convolution, the fused
+residual add and on-chip layer chaining are not built. Everything missing or
+missed is listed plainly in the known-issues page.
 
 Every error class (ECC of each RAM kind, parity, stream format, pixel-memory
 overflow, watchdog) is raised through the top level by its own test, which
@@ -112,20 +123,22 @@ simulation unless stated otherwise.
 
 | figure (front-camera unless stated) | result | target | make target |
 |---|---|---|---|
-| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density | 99.91% | >= 95% | `make perf` (top_perf) |
-| same with 256 input maps in two groups | 99.98% | >= 95% | `make perf` (top_perf) |
-| same layer at 25% against 100% density, 16x16 map | 31.33% | <= 35% | `make perf` (top_perf) |
-| same, 32x32 map | 26.38% | <= 35% | `make perf` (top_perf_dens32) |
-| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 input group | 93.89% | >= 90% | `make perf` (top_perf_groups, commit 5658795) |
-| same with 2 / 4 / 8 input groups | 92.00% / 90.44% / 91.56% | >= 90% | `make perf` (top_perf_groups, commit 5658795) |
-| same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 93.03% / 91.18% / 89.64% / 90.73% | (no target) | `make perf` (top_perf_groups, commit 5658795) |
-| write-beat utilization, 1x1, 3 in, 16 out, K=8 | 99.91% | >= 90% | `make perf` (top_perf) |
-| INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.93% | >= 95% | `make perf` (top_perf_i8, commit 5658795) |
-| INT8: that layer's cycles against the same layer in INT16 mode (two passes, with next-pass prefetch) | 54.24% (161,072 / 296,952) | <= 55% | `make perf` (top_perf_i8, commit 5658795) |
-| INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit 5658795) |
-| compressed kernel load at 25% weight density, 3x3, 128 in, 128 out: bytes / cycles against the dense load | 30.46% / 42.75% | <= 40% / <= 45% | `make perf` (top_perf_kernel, commit 5658795) |
-| MAC-active with next-pass prefetch, 3x3, 128 in, 256 out (two passes), 16x16, 50%, first to last product | 99.94% | >= 90% | `make perf` (top_perf_kernel, commit 5658795) |
-| MAC block alone (driver-monitor) with INT8 mode: cells / core slack before placement | 9,769 / +249.9 ps (below the +300 ps aim) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit d0f1873) |
+| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density | 99.93% | >= 95% | `make perf` (top_perf, commit d3669c2) |
+| same with 256 input maps in two groups | 99.96% | >= 95% | `make perf` (top_perf, commit d3669c2) |
+| same layer at 25% against 100% density, 16x16 map | 31.39% | <= 35% | `make perf` (top_perf, commit d3669c2) |
+| same, 32x32 map | 26.39% | <= 35% | `make perf` (top_perf_dens32, commit d3669c2) |
+| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 / 2 / 4 / 8 input groups | 92.39% / 91.39% / 92.80% / 91.65% | >= 90% | `make perf` (top_perf_groups, commit d3669c2) |
+| same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.55% / 90.56% / 91.94% / 90.81% | (no target) | `make perf` (top_perf_groups, commit d3669c2) |
+| write-beat utilization, 1x1, 3 in, 16 out, K=8 | 95.56% (99.91% before the input side's cut) | >= 90% | `make perf` (top_perf, commit d3669c2) |
+| INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.89% | >= 95% | `make perf` (top_perf_i8, commit d3669c2) |
+| INT8: that layer's cycles against the same layer in INT16 mode (two passes, with next-pass prefetch) | 54.25% (161,174 / 297,110) | <= 55% | `make perf` (top_perf_i8, commit d3669c2) |
+| INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit d3669c2) |
+| compressed kernel load at 25% weight density, 3x3, 128 in, 128 out: bytes / cycles against the dense load | 30.46% / 42.85% | <= 40% / <= 45% | `make perf` (top_perf_kernel, commit d3669c2) |
+| MAC-active with next-pass prefetch, 3x3, 128 in, 256 out (two passes), 16x16, 50%, first to last product | 99.93% | >= 90% | `make perf` (top_perf_kernel, commit d3669c2) |
+| MAC block alone (driver-monitor): cells / core slack before placement | 9,169 / +380.7 ps (9,769 / +249.9 ps before the isolation flag) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit b1e01d4; d0f1873 before) |
+| MAC-group partition alone (driver-monitor): cells / macros / core slack before placement | 21,031 / 8 / +666.0 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_macgrp` (commit 3cf02f0) |
+| kernel-path area, driver-monitor, cells before (commit fc0f9ed: no INT8, compressed weights or prefetch) / after (2f2af17): loader with expander, kernel bank, bias file, read DMA | 3,316 / 33,341 (expander 27,159); 726 / 1,064; 6,770 / 7,038; 59,043 / 58,837 | (reported) | `make synth-unit` (synthesis page, Kernel path area) |
+| kernel loader alone (driver-monitor), core slack before placement | -387.4 ps (missed; pipelined since at commit bbde2e6, not timed again) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_kmem_loader` (commit 2f2af17) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
 | MAC-group partition (driver-monitor, four INT16 blocks), cells after synthesis | 22,799 (16 macros); 22,567 at commit b8e2557 | <= 40,000 | `make pnr` (commit 87a9933) |
@@ -133,20 +146,22 @@ simulation unless stated otherwise.
 | MAC-group partition, second layout (budgets from a 450 ps virtual clock): setup at WC / hold at BC after the clock tree | +10.4 ps / -102.7 ps (missed) | >= 0 | `make pnr` (commit 1e40163) |
 | same layout after global routing: setup / hold | -5.2 ps / -69.1 ps (missed) | >= 0 | `make pnr` (commit 1e40163) |
 | MAC-group partition, third layout (port delays referred to a partition flop): setup at WC / hold at BC after the clock tree, after global routing | +93.2 / +0.007 ps, +26.5 / +0.009 ps; detailed route not finished | >= 0 after detailed routing | `make pnr` (commit b8e2557, source hash 1ce8ce024b7a) |
+| MAC-group partition, fourth layout (two INT8 blocks): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +226.3 / +456.3 ps, +59.9 / -6.9 ps (missed: 60 hand_data outputs at BC), 0, 0; 19,591 cells, 8 macros, 41.5% | >= 0, 0, 0 | `make pnr` (commit 3cf02f0, source hash 047c3b109dd6, the present tree's) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on the landing tree) |
 | driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
-| RTL line points / branch points hit, both configurations (commit 5658795) | 99.55% / 99.56% | >= 90% each | `make test coverage` |
-| cover points, covergroup bins and cover properties (commit 5658795) | 154 of 154 | all | `make test coverage` |
-| mutants (table drawn again, seed 7411, run on commit 5658795): killed / waived | 28 / 2 (C03, D09, with reasons) | survivors fixed or proved, at most 2 waived | `make mutants` |
+| RTL line points / branch points hit, both configurations (commit d3669c2) | 99.74% / 99.69% | >= 90% each | `make test coverage` |
+| cover points, covergroup bins and cover properties (commit d3669c2) | 154 of 154 | all | `make test coverage` |
+| mutants (seed 7411; four rows redrawn after the partition cuts): killed / waived / not decided | 29 of 30 killed or waived on commits d3669c2 and b53bd03 (C03 waived); C13 not decided when this was written | survivors fixed or proved, at most 2 waived | `make mutants` (d3669c2; the four redrawn rows by dv/mutants/run.py --only on b53bd03) |
 
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
 density figure depends on the map size (see the known-issues list). The
-synthesis rows are of earlier trees: the present tree has not been synthesized
-whole. Only the MAC-group partition has been laid out (synthesis page,
-Layout).
+whole-chip synthesis rows are of earlier trees: the present tree has not been
+synthesized whole. Only the MAC-group partition has been laid out (synthesis
+page, Layout).
 
 ## Commands
 
