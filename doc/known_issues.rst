@@ -86,7 +86,7 @@ Timing and size (before placement)
   synth-dm on commit e1fe03a) core +11.8 ps, bus +1,376.4 ps, 644,944
   cells, 246 macros; front-camera (make synth on commit b2e873d) core
   +1.2 ps, bus +1,373.5 ps, 1,573,654 cells, 361 macros (synthesis page).
-  Units timed alone this session (make synth-unit, driver-monitor, WC,
+  Units timed alone (make synth-unit, driver-monitor, WC,
   before placement; synthesis page): the MAC group +666.0 ps (21,031
   cells, commit 3cf02f0, once the operand isolation selects on the kernel
   bank's codeword-zero flag and the bank's wrapper decodes in its SRAM
@@ -161,7 +161,7 @@ Weaknesses found by tests, probes and review
   alone with four copies: 289 reset flops where 292 are expected);
   lsn_part_host's control copies use the same form and were not checked;
   copies written in separate generate blocks are kept.
-* INT8 and the kernel path (review and the engineers' reports): operand
+* INT8 and the kernel path (review and the test runs): operand
   isolation holds the multiplier only for a whole zero bank word (in INT8
   both weights zero); the MAC unit tests do not reach an int32 wrap of an
   INT8 sum; PRE's set-1 column-buffer words are tested with single-bit
@@ -184,7 +184,7 @@ Weaknesses found by tests, probes and review
 * lsn_seq.v (612 lines), lsn_idp_fstage.v (617) and lsn_npu.v (620) are
   past the coding standard's guide of about 600 lines. rtl/ctrl/lsn_slice.v
   (the controller-array bench only) stays INT16.
-* Partition cut (the engineers' reports): the PRE side's column
+* Partition cut: the PRE side's column
   partitions and kernel-loader partition send their RAMs' raw MBIST read
   data unregistered (exempt from the registered-boundary rule like the MAC
   group's, registered in lsn_part_pred), timed with the default output
@@ -310,8 +310,7 @@ Weaknesses found by tests, probes and review
   started twice and measured only in part: on commit fc55597 lint took
   1,226 s and the front-camera top bench's -Os build ran past the driver's
   time limit (fixed since); on commit a2365d6 lint took 307 s and the
-  front-camera top bench built in 602 s, then the run was stopped with the
-  engineer's session. From the tests' own times the test step alone would
+  front-camera top bench built in 602 s, then the run was stopped unfinished. From the tests' own times the test step alone would
   take about 11,762 / 2 s = 98 minutes on two cores (an estimate, not a
   measurement), so the whole run is likely near or above CI's 120-minute
   limit on a two-core machine.

@@ -441,7 +441,7 @@ two-block MAC group (the partition wrapper with its two kernel banks and
 MAC blocks, timed with the same ``syn/lsn_unit.sdc``; its layout constraints
 ``syn/lsn_part.sdc`` are not used by this target), on clean clones,
 one run after the other, on 2026-12-19 between 23:03 and 23:26 UTC with
-other engineers' simulations on the machine. Commit 2f2af17 is the tree
+other simulations on the machine. Commit 2f2af17 is the tree
 before the change, b1e01d4 isolates on the bank's codeword-zero flag (MAC
 array page, Operand isolation and ECC), 3cf02f0 also decodes the kernel
 bank's codeword in the SRAM stage (common cells page, lsn_ram_1p_ecc):
@@ -506,7 +506,7 @@ prefetch), from synthesis. ``make synth-unit UNIT=<module>``
 (driver-monitor, ``SYNTH_CORES=2``, ``nice -n 5``, timed with
 ``syn/lsn_unit.sdc``) for four units, each on a clean clone of its commit,
 one run after the other, on 2026-12-19 from 22:43 UTC with other
-engineers' simulations on the machine (load average 7 to 34 on 8 cores):
+other simulations on the machine (load average 7 to 34 on 8 cores):
 commit fc0f9ed, the tree before the next release's INT8, compressed-weight
 and prefetch logic, and commit 2f2af17, the tree with all three. The
 difference between the two trees therefore includes INT8 wherever a unit
@@ -742,7 +742,7 @@ Third layout: ``make pnr PART=lsn_part_macgrp PNR_CFG=dm PNR_CORES=3``
 (``nice -n 5``) on a clone of commit b8e2557 (source hash
 ``1ce8ce024b7a``: the port delays referred to a reference flop of the
 partition, partitions page, Layout budgets), started at 16:51 UTC on
-2026-12-19, one layout on the machine with other engineers' simulations and
+2026-12-19, one layout on the machine with other simulations and
 lint beside it (load average 19 at the start, 25 to 32 during synthesis and
 floorplan). The SDC chose ``g_blk[0].u_mac.hand_row0_q[0]`` (the hand-off
 flop of ``hand_data[0]``, on the group's gated clock) as the reference flop.
@@ -788,7 +788,7 @@ flow's logs and metrics as the steps ended:
   no violation, on a machine at load average 25 to 31 (the router's three
   threads got about half a core). At 18:56, 47 min 57 s into the step, the
   kernel's out-of-memory killer stopped the router (6.8 GB resident; the
-  machine's 23 GB were taken by the router and other engineers' simulation
+  machine's 23 GB were taken by the router and other simulation
   builds), so the target failed in detailed routing. The same target was
   started again on the same clone at 19:04 (``make`` redoes detailed
   routing onwards from ``5_1_grt.odb``; the figures above stand).
@@ -798,7 +798,7 @@ PNR_CFG=dm PNR_CORES=3`` (``nice -n 5`` at the start, later reniced to 0)
 on a clone of commit 3cf02f0 (source hash ``047c3b109dd6``: the MAC group of
 two INT8 MAC blocks with operand isolation on the banks' codeword-zero flag
 and the banks' ECC decode in the SRAM stage), started at 23:29 UTC on
-2026-12-19, the only flow on the machine, beside other engineers'
+2026-12-19, the only flow on the machine, beside other
 simulations (load average 22 to 34 on 8 cores). Figures of the flow's logs
 and metrics (``logs/.../*.json``) as the steps ended:
 
