@@ -72,11 +72,17 @@ Missed targets
   redraw, the same RTL): 24 of the 26 rows that the cuts left in place were
   killed, C03 survived (waived), and the four rows the cuts had removed
   ended as ERROR (their lines gone; drawn again since, above). C13
-  (rtl/trk/lsn_trk.v) was still running when this list was written: the
-  tracker's unit tests that it breaks hang until the runner's 1,800 s
-  limit (a time-out is no kill; the tracker bench has no watchdog of its
-  own), so its verdict rests on the tracker tests that run after them. In the
-  full run of commit 5658795 C13 was among the 28 killed.
+  (rtl/trk/lsn_trk.v, lookups never issued) is reported KILLED only by a
+  time-out: trk_ecc@dm ran into the runner's 1,800 s limit (1,815 s), and
+  dv/mutants/run.py counts a test that runs out of time as a failing test
+  ("a hang is a failure of the test, hence a kill"). That breaks the
+  project's rule that a time-out is no kill, and is not fixed: counted
+  honestly C13 survives. The tracker's unit bench has no check of its own
+  on the page's lookup latency (a keep_row change gives the new tail_line
+  five cycles later, tail_stable low meanwhile), so nothing but the time
+  limit ends these runs; the fix is that check in the tracker bench, then
+  the runner counting a time-out as no kill. The full run of commit
+  5658795 counted C13 the same way.
 
 Timing and size (before placement)
 ----------------------------------
@@ -304,9 +310,9 @@ Weaknesses found by tests, probes and review
   154 of 154 cover points; it reported three structural wrappers of the cut
   without points and without a waiver, waived in the landing commit and
   judged again on the same data with 0 errors), formal 2 s (all PASS),
-  mutants: 24 killed, C03 survived (waived), C04, D07, D08, D09 ERROR
-  (redrawn since and killed, see Missed targets), C13 still running at
-  the writing (see Missed targets). Over the half-hour aim. The two-core run was
+  mutants 1,877 s: 24 killed, C13 "killed" by a time-out only (see
+  Missed targets), C03 survived (waived), C04, D07, D08, D09 ERROR
+  (redrawn since and killed, see Missed targets); 5,821 s in all. Over the half-hour aim. The two-core run was
   started twice and measured only in part: on commit fc55597 lint took
   1,226 s and the front-camera top bench's -Os build ran past the driver's
   time limit (fixed since); on commit a2365d6 lint took 307 s and the

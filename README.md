@@ -154,7 +154,7 @@ simulation unless stated otherwise.
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
 | RTL line points / branch points hit, both configurations (commit d3669c2) | 99.74% / 99.69% | >= 90% each | `make test coverage` |
 | cover points, covergroup bins and cover properties (commit d3669c2) | 154 of 154 | all | `make test coverage` |
-| mutants (seed 7411; four rows redrawn after the partition cuts): killed / waived / not decided | 29 of 30 killed or waived on commits d3669c2 and b53bd03 (C03 waived); C13 not decided when this was written | survivors fixed or proved, at most 2 waived | `make mutants` (d3669c2; the four redrawn rows by dv/mutants/run.py --only on b53bd03) |
+| mutants (seed 7411; four rows redrawn after the partition cuts): killed / waived / killed only by a time-out | 28 / 1 (C03) / 1 (C13: a time-out is no kill, so it stands as a survivor; known issues) | survivors fixed or proved, at most 2 waived | `make mutants` (d3669c2; the four redrawn rows by dv/mutants/run.py --only on b53bd03) |
 
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
