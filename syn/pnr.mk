@@ -29,3 +29,11 @@ export CORE_MARGIN      ?= 2
 # ---------------------------------------------------------------- timing repair
 # Repair every violating endpoint, not the worst 5% only.
 export TNS_END_PERCENT ?= 100
+# Hold is repaired after the clock tree and after global routing, not after
+# detailed routing, whose parasitics lower hold slack by a few picoseconds
+# (the MAC group's hand-off outputs lost about 7 ps at BC between the two).
+# Repair therefore aims 20 ps above zero (library time unit, ps); the
+# floorplan step uses min(margin, 0) and is unaffected. The margin costs
+# hold buffers only on paths within 20 ps of a violation, against a setup
+# slack of about +200 ps after the clock tree.
+export HOLD_SLACK_MARGIN ?= 20
