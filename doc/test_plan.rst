@@ -619,23 +619,23 @@ past half a bank, kl_kend and CRC pass by pass
 overrun of a compressed part: the last part       kmem_kload_ovr (fc, dm)              runs
 (PAST at KERNEL_BYTES rounded down), an earlier
 part (the shifted parse's first failing check)
-read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             fails
+read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             runs
 kd_stop, kd_gen, dropped regions, flush
-compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     fails
+compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     runs
 compressed weights, all-zero kernel               top_wcomp_i8, top_kzero (fc, dm)
-multi-pass layers with and without prefetch       top_kpass_pf, top_kpass_nopf,        fails
+multi-pass layers with and without prefetch       top_kpass_pf, top_kpass_nopf,        runs
                                                   top_kpath_pf, top_kpath_nopf
 the layers of top_kpath_nopf as a directed        top_kpass_nopf_grp (dm)              runs
 chain: dense, then compressed reading two input
 groups; kernel more than half a bank
-random compressed chains (INT8 and INT16, every   top_kpath_rand_s1, _s2 (fc, dm)      fails
+random compressed chains (INT8 and INT16, every   top_kpath_rand_s1, _s2 (fc, dm)      runs
 density, prefetch eligible or not)
-abort during a prefetch, immediate restart        top_kpath_abort_pf (fc, dm)          fails
-format errors through lsn_npu with capture        top_kfmt_padb, _padv, _padw, _past,  fails
+abort during a prefetch, immediate restart        top_kpath_abort_pf (fc, dm)          runs
+format errors through lsn_npu with capture        top_kfmt_padb, _padv, _padw, _past,  runs
                                                   _short (fc, dm)
 overrun of the last compressed part through       top_kfmt_ovr (fc, dm)                runs
 lsn_npu: PAST, capture, no watchdog, next layer
-compressed load: <= 40% of the dense bytes and    top_perf_kernel (fc, make perf)      fails
+compressed load: <= 40% of the dense bytes and    top_perf_kernel (fc, make perf)      runs
 <= 45% of the dense load's cycles; MAC-active
 >= 90% on a two-pass layer with prefetch
 ================================================  ===================================  =======
