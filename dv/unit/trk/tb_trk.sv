@@ -1,5 +1,6 @@
 // tb_trk: the lsn_trk unit bench, one build for every tracker test.
-// trk_bench.svh holds the DUT, the writer and idp models and the checks; each
+// trk_bench.svh holds the DUT, the writer and idp models and the checks,
+// trk_latency.svh the tail-lookup latency checks and the bench watchdog; each
 // test is a body file tb_trk_<case>.svh (its own header says what it checks)
 // with a task test_<case>. The test is chosen at run time by +test=<case>
 // (rw, tail, resident, ecc); its task sets the name of the messages and of the
@@ -8,6 +9,7 @@
 module tb_trk;
   `include "lsn_defs.vh"
   `include "trk_bench.svh"
+  `include "trk_latency.svh"
   `include "tb_trk_rw.svh"
   `include "tb_trk_tail.svh"
   `include "tb_trk_resident.svh"

@@ -42,5 +42,7 @@ task automatic test_tail();
   run_map_tail(50, 3, 0, 40, 0, 3);
   run_map_tail(50, 2, 3, 40, 0, 3);
   if (n_tail_chk < 1000) fail($sformatf("only %0d stable tail checks", n_tail_chk));
+  if (n_lat_tail < 50)
+    fail($sformatf("only %0d tail answers checked in their due cycle", n_lat_tail));
   finish_test();
 endtask

@@ -19,6 +19,9 @@
 //    the RAM through the tracker's write register) while inj_ecc is set; that
 //    write's entry is the corrupted one;
 //  * ce_ev / ue_ev only where the test expects them (exp_ev queue).
+// A response or inj_done that does not come in its cycle ends the test at once
+// (late(): the bench's waits on the DUT are bounded by the page's latencies);
+// trk_latency.svh does the same for rd_ready and the tail.
 // A tail lookup that returns an uncorrectable entry loads a wrong tail (the
 // tracker page: the fault path flushes the layer); the tail checks pause from
 // its ue_ev until keep_row has moved and tail_stable is high again, or until
@@ -131,6 +134,7 @@ logic [9:0] keep_d1 = '0;
 int kind_e[int];  // entry -> 0 clean, 1 single, 2 double (injected)
 int n_lookup_ev = 0;
 int n_rd = 0, n_tail_chk = 0, n_unstable = 0, n_moves = 0;
+int n_lat_tail = 0, n_lat_lookup = 0;  // trk_latency.svh
 int exp_ev[$];  // expected error events in order: ue*65536 + entry
 longint exp_due[$];  // cycle of the event, or -1 for any cycle (tail lookups)
 longint flush_cyc = -100;
@@ -153,6 +157,17 @@ rd_exp_t rq[$];
 task automatic fail(input string msg);
   errors++;
   if (errors <= 30) $display("ERROR cycle %0d: %s", cyc, msg);
+endtask
+
+// An answer of the DUT that did not come within the tracker page's latency: the
+// bench would wait on it with no bound, so the test ends here, in this cycle, with
+// the error (bench watchdog; the runner's time limit never decides a test).
+task automatic late(input string msg);
+  errors++;
+  $display("ERROR cycle %0d: %s", cyc, msg);
+  $display("TEST FAILED %s: answer late at cycle %0d (bench watchdog), %0d errors", name, cyc,
+           errors);
+  $fatal(1, "tb_trk: late answer");
 endtask
 
 function automatic int entry_of(input int row, input int grp);
@@ -262,7 +277,14 @@ always @(posedge clk) begin
     // injection kind of the write recorded in the previous cycle: the RAM
     // takes it in this cycle, with the inj_ecc of this cycle
     if (wr_pend) kind_e[wr_pend_entry] = (inj_ecc == 2'b00) ? 0 : (inj_ecc[1] ? 2 : 1);
-    if (rd_resp_valid !== due && !(rd_resp_valid && cyc <= flush_cyc + 2)) begin
+    if (due && !rd_resp_valid) begin
+      late($sformatf(
+           "read of entry %0h accepted in cycle %0d: no response in cycle %0d",
+           rq[0].entry,
+           rq[0].acc,
+           cyc
+           ));
+    end else if (rd_resp_valid !== due && !(rd_resp_valid && cyc <= flush_cyc + 2)) begin
       fail($sformatf("rd_resp_valid %0b, response due %0b", rd_resp_valid, due));
     end
     if (flush) begin
@@ -332,7 +354,12 @@ always @(posedge clk) begin
       end
     end
     // ---- injection
-    if (inj_done !== (wr_d1 && inj_ecc != 2'b00))
+    if (!inj_done && wr_d1 && inj_ecc != 2'b00)
+      late(
+          $sformatf(
+          "no inj_done in cycle %0d, the cycle after a tracker write with inj_ecc %0b", cyc, inj_ecc
+          ));
+    else if (inj_done !== (wr_d1 && inj_ecc != 2'b00))
       fail($sformatf(
            "inj_done %0b, tracker write in the previous cycle %0b, inj_ecc %0b",
            inj_done,
@@ -473,6 +500,8 @@ task automatic finish_test();
   $display(
       "%s: %0d reads answered, %0d keep_row moves, %0d stable tail checks, %0d unstable cycles",
       name, n_rd, n_moves, n_tail_chk, n_unstable);
+  $display("%s: %0d tail answers checked in their due cycle, %0d lookup cycles (rd_ready low)",
+           name, n_lat_tail, n_lat_lookup);
   if (errors == 0) $display("TEST PASSED %s", name);
   else $display("TEST FAILED %s: %0d errors", name, errors);
   $finish;
