@@ -211,9 +211,11 @@ coverage:
 
 # Mutation testing: the one-line RTL faults of dv/mutants/mutants.tsv (drawn once by
 # dv/mutants/draw.py), each applied to a copy of the tree in $(MUT_BUILD)/<id>/tree and run
-# against its unit's tests until the first failure, MUT_JOBS tests at a time over all mutants;
-# the unmutated verdicts, times and coverage data come from TEST_BUILD when they are of this
-# tree (test plan, Mutation testing).
+# against its unit's tests until the first failure, MUT_JOBS tests at a time over all mutants,
+# each mutant's killer of an earlier run (dv/mutants/killers.txt) first; the unmutated
+# verdicts, times and coverage data come from TEST_BUILD when they are of this tree. A test
+# that runs out of time is no kill: a mutant left undecided by it is TIMEOUT and fails the
+# target (test plan, Mutation testing).
 MUT_BUILD ?= $(BUILD)/mutants
 MUT_JOBS  ?= $(JOBS)
 

@@ -107,6 +107,8 @@ pixel memory arbitration, ECC, MBIST              pixmem_* (one bench, tb_pixmem
                                                   the case chosen by +test=<case>)
 tracker row starts, tail, resident input          trk_* (one bench, tb_trk, the case   runs
                                                   chosen by +test=<case>)
+tracker lookup and tail latency (keep_row change  trk_* (trk_latency.svh, every cycle    runs
+n: tail in n+5), tail_stable, no unbounded wait   of every tracker test)
 all-zero segments, rows and maps                  idp_zero_*, unpack_zero, pre_zero    runs
 decoder catching the unpacker on a stripe         idp_slow_writer                      runs
 IDP fetch look-ahead bound within the row length  idp_* and every top_* bench          runs
@@ -1237,13 +1239,23 @@ How it runs
   one mutant share its bench builds (the runner's file lock and stamp), and
   a worker starts a second test of a mutant only when no other mutant is
   waiting for its first. The first failing test ends the mutant: its running
-  tests are stopped and the others not started. A test's time limit is the
-  larger of 1,800 seconds (a bench build on a loaded machine must fit) and
-  four times its unmutated time; a hang fails the test (the kill is marked
-  "time-out"). A mutant is KILLED (a test that passed unmutated failed; its name is
-  recorded), SURVIVED (every test passed), or ERROR (line not found, no test
-  selected, or a bench that does not build: a build error never counts as a
-  kill). A survivor listed in ``dv/mutants/survivors.tsv`` as equivalent
+  tests are stopped and the others not started. A test's time limit: for a
+  Python driver, which builds its benches inside its run, the larger of
+  1,800 seconds (a bench build on a loaded machine must fit) and four times
+  its unmutated time; for a Verilator test, whose build has the runner's own
+  build limit, the larger of 300 seconds and ten times its unmutated time,
+  for the simulation alone (each Verilator simulation of ``make test`` of
+  commit d3669c2 took at most 3 s of wall time). A test that runs out of time is neither a
+  kill nor a pass: the mutant's other tests go on, and a mutant that none of
+  them kills is TIMEOUT, which fails the target (a check that cannot decide
+  fails; the summary line names the TIMEOUT mutants). A bench ends a hang of
+  its DUT itself, by a check of the latency its unit page gives (the tracker
+  bench: the tracker page, How it is tested), so that no verdict waits for
+  the time limit. A mutant is
+  KILLED (a test that passed unmutated failed by a check, not by a time-out;
+  its name is recorded), SURVIVED (every test passed), TIMEOUT (above), or
+  ERROR (line not found, no test selected, or a bench that does not build: a
+  build error never counts as a kill). A survivor listed in ``dv/mutants/survivors.tsv`` as equivalent
   counts as EQUIVALENT only when ``dv/mutants/equiv.py`` proves it with eqy
   in that run, in both configurations (the mutated module against an
   unmutated copy, read with read_slang from the configuration's file list;
@@ -1257,6 +1269,14 @@ How it runs
   the same binaries but for the mutated line, and ccache (as ``bash .ci/run``
   sets it) serves every file of a mutant's bench that the mutation leaves
   unchanged from ``make test``'s builds.
+
+Checking the table
+  ``dv/mutants/run.py --check`` runs no test: for every row it reports the
+  line of this tree that holds its original line (an error unless found
+  exactly once), that the replacement differs, and how many tests the row
+  selects, and it fails when a row does not apply. It is the check of the
+  table after a change moves RTL lines; a row that does not apply is drawn
+  again with ``draw.py --redraw``.
 
 Result
   Run on 2026-12-19 from 14:11 (``dv/mutants/run.py --lazy-baseline -j 8``,

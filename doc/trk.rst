@@ -137,7 +137,20 @@ the model value once ``tail_stable`` is high and never ahead of the true
 tail (paused after a tail lookup that returns an uncorrectable entry, which
 loads a wrong tail, until ``keep_row`` has moved and ``tail_stable`` is high
 again); residency with and without ``wr_wrap_ev``; injection (``inj_done``
-the cycle after the corrupted write) and ce/ue. The
+the cycle after the corrupted write) and ce/ue. In every cycle of every
+test (``trk_latency.svh``) the bench checks the Tail timing above against
+its own model of started rows and follow mode: ``rd_ready`` low exactly in
+the cycle after a ``keep_row`` change to a started row; after a change in
+cycle n to a row written by then, the new ``tail_line`` with
+``tail_stable`` high in n+5 (in follow mode, by the later of n+5 and two
+cycles after the write of (``keep_row``, 0)); ``tail_stable`` low in the
+cycle after a change, from n+1 to n+4 for a lookup and in the cycle after a
+write taken in follow mode, and high once ``keep_row`` has stayed four
+cycles with no such write. An answer that does not come in its cycle
+(``rd_ready`` low with no lookup due, ``tail_stable`` low when the tail is
+due, a missing read response or ``inj_done``) ends the test at once with
+the cycle numbers, so every wait of the bench on the tracker is bounded by
+the page's latencies and no test ends by the runner's time limit. The
 bound checker ``dv/sva/lsn_trk_chk.sv`` asserts the idp handshake,
 responses exactly 3 cycles after each accepted read, no read of the entry
 written in the same cycle, and that a tail lookup blocks the idp read.

@@ -23,9 +23,9 @@ ordered so that the likeliest killers come first: the tests whose unmutated run
 executed the mutated line (a line or branch point of it hit in their coverage
 data), then those that executed any point of the file, then the rest, each group
 by its unmutated run time; the test that killed the mutant in an earlier run
-(--killers, default dv/mutants/killers.txt, a copy of an earlier run's
-<build>/killers.txt) goes before them all. The first failing test ends the mutant:
-its other tests are stopped or not started.
+(--killers, default dv/mutants/killers.txt, which --update-killers writes: a
+generated file, committed with this script) goes before them all. The first test
+that fails by a check ends the mutant: its other tests are stopped or not started.
 
 Scheduling: -j workers (default: the cores this process may use) share one queue of
 (mutant, test) runs, each a dv/run_tests.py -k '^<test>$' -j 1 --coverage in the
@@ -37,22 +37,37 @@ from make test's builds. A mutant's tests share its bench builds
 (the runner's and dv/lib/vbuild.py's file lock and stamp). A worker starts a
 mutant's next test beside one already running only when no other mutant is
 waiting to start, so at first every worker builds and runs a different mutant.
-Time limits per test: the larger of --min-timeout (1,800 s: a bench build on a loaded
-machine must fit) and four times its unmutated time; a hang is a failure of the test,
-hence a kill, marked "(time-out)".
+Time limits per test: a Python driver, which builds its benches inside its run, the
+larger of --min-timeout (1,800 s: a bench build on a loaded machine must fit) and four
+times its unmutated time; a Verilator test, whose build has the runner's own build
+limit, the larger of --min-run-timeout (300 s; a unit simulation takes seconds) and
+ten times its unmutated time, for the simulation only. A test that runs out of time is
+neither a kill nor a pass: the mutant's other tests go on, and a mutant that no test
+kills and that has a timed-out test is TIMEOUT, which fails the run (a check that
+cannot decide fails). A bench is to end a hang of its DUT itself, by a check of a
+latency its unit page gives (the tracker bench does), so that the runner's time limit
+decides no test.
 
-Results: KILLED (a test that passed on the unmutated tree failed; its name is
-given), SURVIVED (every test passed), ERROR (the line was not found exactly once,
-no test was selected, or a bench did not build: a build error is never a kill).
+Results: KILLED (a test that passed on the unmutated tree failed by a failing check,
+not by a time-out; its name is given), SURVIVED (every test passed), TIMEOUT (no
+test killed it, and at least one ran out of time: undecided), ERROR (the line was
+not found exactly once, no test was selected, or a bench did not build: a build
+error is never a kill).
 A survivor listed in dv/mutants/survivors.tsv is reported EQUIVALENT when eqy
 proves it equal to the original in both configurations in this run
 (dv/mutants/equiv.py; otherwise it stays SURVIVED) or WAIVED (at most two, each
-with a reason). The table <build>/results.tsv and a summary are written; the exit
-code is non-zero when a mutant is in ERROR or SURVIVED and the known-issues list
-has no line ``mutant: <id>`` for it, more than two are waived, or a test fails on the
-unmutated tree.
+with a reason). The table <build>/results.tsv, the killers table <build>/killers.txt and a summary
+are written; the exit code is non-zero when a mutant is TIMEOUT, when one is in
+ERROR or SURVIVED and the known-issues list has no line ``mutant: <id>`` for it,
+when more than two are waived, or when a test fails on the unmutated tree.
+
+--check runs no test: it reports, for each row, where its original line is in this
+tree (an error unless found exactly once) and how many tests it selects, and fails
+when a row does not apply; it is the check of the table after RTL lines moved.
 
     run.py [--build DIR] [-j N] [--only C01,D02] [--table FILE] [--baseline FILE]
+           [--lazy-baseline] [--killers FILE] [--update-killers]
+    run.py --check [--only C01,D02] [--table FILE]
 """
 import argparse
 import datetime
@@ -158,12 +173,28 @@ def build_failed(tree, why):
     return False
 
 
+PY_DRIVER = set()   # test ids of Python drivers (they build their benches inside their run)
+
+
 def manifest_ids(tree, names):
     """Test ids (name@cfg) of the named tests, from the tree's manifests."""
     sys.path.insert(0, os.path.join(tree, "dv"))
     import run_tests  # noqa: E402
     want = set(names)
-    return [t["id"] for t in run_tests.parse_manifests("") if t["name"] in want]
+    tests = [t for t in run_tests.parse_manifests("") if t["name"] in want]
+    PY_DRIVER.update(t["id"] for t in tests if t["top"] == "python")
+    return [t["id"] for t in tests]
+
+
+def time_limit(tid, base_seconds, args):
+    """Seconds a test may run on a mutant. A Python driver builds its benches inside its
+    run: the larger of --min-timeout and four times its unmutated time. A Verilator test
+    is built under the runner's own build limit, so its limit is of the simulation only:
+    the larger of --min-run-timeout and ten times its unmutated time (which includes the
+    build when it opened its bench)."""
+    if tid in PY_DRIVER:
+        return int(max(args.min_timeout, 4 * base_seconds))
+    return int(max(args.min_run_timeout, 10 * base_seconds))
 
 
 # ---------------------------------------------------------------- the unmutated tree
@@ -187,7 +218,6 @@ def hit_lines(entry, files):
     """{file: (lines of a hit point, lines of any point)} of one test's coverage data, for
     the given RTL files. A point's lines are its S field (ranges), else its line."""
     out = {f: (set(), set()) for f in files}
-    keys = {f"\x01f\x02{f}\x01": f for f in files}
     rx = re.compile(r"\x01(\w+)\x02([^\x01']*)")
     for dat in entry.get("data", []):
         try:
@@ -196,8 +226,13 @@ def hit_lines(entry, files):
             continue
         with fh:
             for line in fh:
-                k = next((k for k in keys if k in line), None)
-                if k is None:
+                # the point's file field, looked up directly (most points are of other files)
+                i = line.find("\x01f\x02")
+                if i < 0:
+                    continue
+                j = line.find("\x01", i + 3)
+                f = line[i + 3:j] if j > 0 else ""
+                if f not in out:
                     continue
                 fields = dict(rx.findall(line))
                 span = set()
@@ -205,7 +240,7 @@ def hit_lines(entry, files):
                     a, _, b = part.partition("-")
                     if a.isdigit():
                         span |= set(range(int(a), int(b or a) + 1))
-                hit, anyp = out[keys[k]]
+                hit, anyp = out[f]
                 anyp |= span
                 if not line.rstrip().endswith(" 0"):
                     hit |= span
@@ -230,32 +265,42 @@ class Mutant:
         self.t1 = None
         self.order_note = ""
         self.verifying = 0     # failures being checked on the unmutated copy
+        self.timeouts = []     # tests that ran out of time: neither a kill nor a pass
 
 
 def read_killers(path):
-    """{mutant id: test id} of an earlier run's killers table (see write_killers)."""
+    """{mutant id: (test id, commit)} of a killers table (see write_killers); a line
+    without the commit (older tables) gets an empty one."""
     out = {}
     if not path or not os.path.exists(path):
         return out
     with open(path) as fh:
         for ln in fh:
             w = ln.split("#", 1)[0].split()
-            if len(w) == 2:
-                out[w[0]] = w[1]
+            if len(w) in (2, 3) and re.fullmatch(r"[CD]\d\d", w[0]) and "@" in w[1]:
+                out[w[0]] = (w[1], w[2] if len(w) == 3 else "")
             elif w:
                 sys.exit(f"{path}: unparsed line: {ln.strip()}")
     return out
 
 
-def write_killers(path, mutants, commit):
-    """The test that killed each killed mutant, for the order of a later run."""
+def write_killers(path, mutants, commit, keep=None):
+    """The test that killed each killed mutant, with the commit of the run, for the start
+    order of a later run. keep: rows of an existing table for the mutants this run did not
+    run (--update-killers); a mutant this run ran but did not kill is left out."""
+    ran = {m.id for m in mutants}
+    rows = {k: v for k, v in (keep or {}).items() if k not in ran}
+    for m in mutants:
+        if m.result == "KILLED":
+            rows[m.id] = (m.detail.split()[0], commit)
     with open(path + ".tmp", "w") as fh:
-        fh.write("# Generated by dv/mutants/run.py (<build>/killers.txt): the test that killed "
-                 f"each mutant in a run of commit {commit};\n# read by dv/mutants/run.py "
-                 "--killers to start that test first (start order only).\n")
-        for m in sorted(mutants, key=lambda x: x.id):
-            if m.result == "KILLED":
-                fh.write(f"{m.id} {m.detail.split()[0]}\n")
+        fh.write("# Generated by dv/mutants/run.py, not edited by hand: the test that killed "
+                 "each mutant of the mutation-testing\n# table and the commit of that run. "
+                 "dv/mutants/run.py --killers reads it to start that test first\n# (start "
+                 "order only: every test of a mutant still runs until one kills it). "
+                 "Columns: id, test, commit.\n")
+        for k in sorted(rows):
+            fh.write(f"{k} {rows[k][0]} {rows[k][1]}".rstrip() + "\n")
     os.replace(path + ".tmp", path)
 
 
@@ -280,7 +325,7 @@ def prepare(m, args, base, ids_of, files_hits, killers):
         return
     f = m.row["file"]
 
-    first = killers.get(m.id)
+    first = killers.get(m.id, ("", ""))[0]
     first = first if first in ids else None
     note = f"{first} (its killer before) first, " if first else ""
     if not base:
@@ -342,8 +387,13 @@ class Scheduler:
 
     def finish_if_done(self, m):
         if m.result is None and not m.pending and not m.inflight and not m.verifying:
-            m.result = "SURVIVED"
-            m.detail = f"{m.passed} tests passed"
+            if m.timeouts:
+                m.result = "TIMEOUT"
+                m.detail = (f"{', '.join(m.timeouts)} ran out of time (no kill, no pass), "
+                            f"{m.passed} tests passed")
+            else:
+                m.result = "SURVIVED"
+                m.detail = f"{m.passed} tests passed"
             m.t1 = time.time()
         if m.result is not None and not m.inflight and m not in self.done:
             self.done.append(m)
@@ -374,8 +424,7 @@ class Scheduler:
                     self.cv.wait(5)
                 m, tid = task
                 m.t0 = m.t0 or time.time()
-                b = self.base.get(tid, {}).get("seconds", 0.0)
-                limit = int(max(self.args.min_timeout, 4 * b))
+                limit = time_limit(tid, self.base.get(tid, {}).get("seconds", 0.0), self.args)
                 log = os.path.join(m.wdir, "logs", tid.replace("@", "_") + ".log")
                 cmd = [sys.executable, "dv/run_tests.py", "-k", f"^{re.escape(tid)}$",
                        "-j", "1", "--coverage", "--build", os.path.join(m.wdir, "build"),
@@ -417,7 +466,8 @@ class Scheduler:
 
 
     def judge(self, m, tid, verdict):
-        """A failure of tid on mutant m: a kill when tid passes unmutated; called with the
+        """A failure of tid on mutant m: a kill when tid passes unmutated and failed by a
+        check; a time-out is recorded and the mutant's other tests go on. Called with the
         lock held."""
         if m.result is not None:
             return
@@ -427,8 +477,12 @@ class Scheduler:
                 if tid in x.pending:
                     x.pending.remove(tid)
             return
-        tmo = " (time-out)" if "time-out" in verdict.group(3) else ""
-        self.stop(m, "KILLED", tid + tmo)
+        if "time-out" in verdict.group(3):
+            m.timeouts.append(tid)
+            print(f"{m.id}: {tid} ran out of time: neither a kill nor a pass", flush=True)
+            return
+        after = f" ({', '.join(m.timeouts)} ran out of time before)" if m.timeouts else ""
+        self.stop(m, "KILLED", tid + after)
 
 
 def report(m):
@@ -463,6 +517,31 @@ def known_mutants():
     return known
 
 
+def check_rows(rows):
+    """--check: each row's original line found exactly once in this tree, a replacement
+    that differs from it, and at least one test selected; no test is run."""
+    bad = 0
+    for r in rows:
+        no, why = find_line(ROOT, r)
+        n = 0
+        try:
+            n = len(manifest_ids(ROOT, test_names(ROOT, r["tests"])))
+        except RuntimeError as e:
+            why = why or str(e)
+        if not why and r["replacement"] == r["original"]:
+            why = "replacement equals the original line"
+        if not why and n == 0:
+            why = "no test selected"
+        if why:
+            bad += 1
+            print(f"{r['id']:4} {r['file']:36} does not apply: {why}")
+        else:
+            print(f"{r['id']:4} {r['file']:36} line {no:<5} found once, {n} tests")
+    print(f"check: {len(rows) - bad} of {len(rows)} rows apply to this tree")
+    print(f"mutants check: {'FAILED' if bad else 'PASS'}")
+    return 1 if bad else 0
+
+
 def git(*a):
     p = subprocess.run(["git"] + list(a), cwd=ROOT, stdout=subprocess.PIPE,
                        stderr=subprocess.DEVNULL, text=True)
@@ -480,25 +559,37 @@ def main():
     ap.add_argument("-j", "--jobs", type=int, default=vbuild.cpus(),
                     help="tests run at a time, over all mutants")
     ap.add_argument("--min-timeout", type=int, default=1800,
-                    help="least time limit of a test, seconds")
+                    help="least time limit of a Python driver (bench builds included), s")
+    ap.add_argument("--min-run-timeout", type=int, default=300,
+                    help="least time limit of a Verilator test's simulation (its build has "
+                    "the runner's build limit), s")
     ap.add_argument("--only", default="", help="comma-separated mutant ids")
     ap.add_argument("--killers", default=os.path.join(HERE, "killers.txt"),
-                    help="an earlier run's killers table (<build>/killers.txt): each mutant's "
+                    help="a killers table (dv/mutants/killers.txt, written by --update-killers "
+                    "or as <build>/killers.txt by every run): each mutant's "
                     "killer starts first; a missing file leaves the coverage order")
     ap.add_argument("--lazy-baseline", action="store_true",
                     help="no manifest: run a test unmutated only when it fails on a mutant")
+    ap.add_argument("--update-killers", action="store_true",
+                    help="also write this run's killers into the --killers table, keeping the "
+                    "rows of mutants this run did not run (a run with uncommitted changes "
+                    "cannot)")
+    ap.add_argument("--check", action="store_true",
+                    help="run nothing: check that every row applies to this tree")
     args = ap.parse_args()
     args.build = os.path.abspath(args.build)
 
-    for tool in ("rsync", "verilator"):
-        if shutil.which(tool) is None:
-            sys.exit(f"required tool not found: {tool}")
     rows = read_tsv(args.table)
     if args.only:
         want = set(args.only.split(","))
         rows = [r for r in rows if r["id"] in want]
         if len(rows) != len(want):
             sys.exit(f"unknown mutant id in --only {args.only}")
+    if args.check:
+        return check_rows(rows)
+    for tool in ("rsync", "verilator"):
+        if shutil.which(tool) is None:
+            sys.exit(f"required tool not found: {tool}")
     listed = {r["id"]: r for r in read_tsv(args.survivors)} if os.path.exists(
         args.survivors) else {}
     for r in listed.values():
@@ -591,6 +682,12 @@ def main():
                                 str(m.lineno or "-"), m.result, str(m.passed), f"{secs:.0f}",
                                 m.order_note, m.detail]) + "\n")
     write_killers(os.path.join(args.build, "killers.txt"), mutants, commit)
+    if args.update_killers:
+        if dirty:
+            print("--update-killers: not written, the run has uncommitted changes")
+            return 1
+        write_killers(args.killers, mutants, commit, keep=killers)
+        print(f"killers table updated: {os.path.relpath(args.killers, ROOT)}")
     counts, total = {}, {}
     for m in mutants:
         counts.setdefault(m.row["class"], {}).setdefault(m.result, 0)
@@ -620,13 +717,19 @@ def main():
                 any(m.id == k for m in mutants):
             print(f"listed as a known issue but not open: mutant: {k}")
     bad = sum(1 for m in open_ if m.id not in known)
+    tmo = [m.id for m in mutants if m.result == "TIMEOUT"]
+    if tmo:
+        print(f"TIMEOUT: {', '.join(tmo)}: a test ran out of time and no test killed the "
+              "mutant; a time-out is neither a kill nor a survival, so the run fails")
+        bad += len(tmo)
     if total.get("WAIVED", 0) > MAX_WAIVED:
         print(f"more than {MAX_WAIVED} mutants waived")
         bad += 1
     if base_bad:
         print("failing on the unmutated tree: " + ", ".join(base_bad))
         bad += 1
-    print(f"mutants: {'FAILED' if bad else 'PASS'}")
+    print(f"mutants: {'FAILED' if bad else 'PASS'}"
+          f"{f' ({len(tmo)} TIMEOUT: undecided, counted as no kill)' if tmo else ''}")
     return 1 if bad else 0
 
 
