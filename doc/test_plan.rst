@@ -1334,13 +1334,18 @@ builds and into keeping every job slot busy:
   family's opener builds the bench; its other tests start when the opener
   has passed, so no job slot waits on a build lock (when the opener fails,
   the family's next test opens it again). An opener's time limit adds the
-  bench build's limit (``--build-timeout``) to the driver's. The openers start
-  first, the top-level bench of front-camera first (its build is the
-  longest single step of the run), then the other tests, longest first by
-  the times of an earlier run (``--times``; each run writes
-  ``<build>/test_times.txt``), else the top-level tests first. An opener
-  takes up to two job slots (the top-level bench four) and compiles that
-  many files at a time, so builds count against the job limit.
+  bench build's limit (``--build-timeout``) to the driver's. Tests start by
+  the longest path of work they begin, longest first: for an opener its
+  bench build, its own run and the longest run of its family's other tests,
+  for any other test its own run. The figures come from the times table of
+  an earlier run (``--times``, by default ``dv/test_times.txt``, a run's
+  ``<build>/test_times.txt`` committed; each run writes one, with every
+  test's seconds and the part spent building a bench); a test it does not
+  name takes its family's median, a family it does not name fixed estimates
+  (a top-level bench build the longest step of the run). An opener takes up
+  to two job slots (the top-level bench four) and compiles that many files
+  at a time, so builds count against the job limit. The start order changes
+  no test command, bench or seed.
 - The model's C++ goes into a fixed number of files (``--output-groups``: 2
   for a unit bench, 8 for the top-level bench), so the generated files do
   not depend on the job count; the job count is left out of the bench

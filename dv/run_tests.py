@@ -29,10 +29,15 @@ coverage files) for dv/coverage_report.py, which merges and judges them.
 
 Scheduling (run_all, plan): -j job slots. The tests that build one bench form a
 family; its opener builds the bench while the family's other tests wait (they start
-once it has finished, so no slot waits on a build lock). Openers start first, the
-top-level benches first, then the other tests, longest first by the times of an
-earlier run (--times; each run writes <build>/test_times.txt). An opener takes up to
-two free slots (the top-level bench four) and compiles that many files at a time.
+once it has finished, so no slot waits on a build lock). The start order is by the
+longest path of expected work that a test begins: for an opener its bench build, its
+own run and the longest run of its family, for any other test its own run, from the
+table of an earlier run (--times, by default the committed dv/test_times.txt; each run
+writes <build>/test_times.txt: every test's seconds and the part of them spent
+building a bench). A test the table does not name is estimated from its family, a
+family it does not name by fixed figures (a top-level bench build counts as the
+longest step). An opener takes up to two free slots (the top-level bench four) and
+compiles that many files at a time.
 """
 import argparse
 import fcntl
@@ -58,6 +63,13 @@ DEFAULT_TIMES = os.path.join(ROOT, "dv", "test_times.txt")
 # whose build is the longest of the run, compiles more files at a time
 UNIT_BUILD_SLOTS = 2
 TOP_BUILD_SLOTS = 4
+# expected seconds of a test the times table does not name, when its family has no
+# timed test either: the bench build of a family (the top-level bench's is the run's
+# longest single step, about 500 s on four cores) and the run of one test
+NEW_BUILD_SECS = {True: 1200.0, False: 120.0}
+NEW_RUN_SECS = {True: 60.0, False: 10.0}
+# a bench build's duration as the drivers print it (dv/lib/vbuild.py, dv/tests/run_top.py)
+BUILT_RX = re.compile(r"^bench built in ([0-9.]+) s", re.M)
 
 
 def parse_manifests(pattern):
@@ -159,6 +171,7 @@ def run(cmd, cwd, log, timeout, env=None):
 
 _build_locks = {}
 _build_results = {}
+_built_secs = {}       # test id -> seconds of the bench build it ran (write_times)
 _locks_guard = threading.Lock()
 
 
@@ -206,7 +219,9 @@ def build_sim(t, build_root, build_jobs, timeout, coverage=False):
             if os.path.exists(sp):
                 os.remove(sp)
             open(log, "w").close()
+            tb = time.time()
             rc = run(cmd, ROOT, log, timeout)
+            _built_secs[t["id"]] = time.time() - tb
             ok = rc == 0 and os.path.exists(sim)
             vbuild.prune(mdir, keep=("sim",) if ok else ())
             if ok:
@@ -256,6 +271,10 @@ def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build
         if build_env:
             env[vbuild.JOBS_ENV] = str(build_env)
         rc = run(cmd, ROOT, log, driver_timeout or timeout, env=env)
+        with open(log, errors="replace") as fh:
+            built = [float(x) for x in BUILT_RX.findall(fh.read())]
+        if built:
+            _built_secs[t["id"]] = sum(built)
         ok = rc == 0
         why = "time-out" if rc == "timeout" else f"exit {rc}"
         return t, ok, "" if ok else f"{why} (log {os.path.relpath(log, ROOT)})", time.time() - t0
@@ -294,65 +313,84 @@ def bench_family(t):
 
 
 def read_times(path):
-    """{test id: seconds} of an earlier run: a coverage manifest (JSON) or a table of
-    'id seconds' lines ('#' comments)."""
+    """({test id: seconds}, {test id: seconds of a bench build among them}) of an earlier
+    run: a coverage manifest (JSON) or a table of 'id seconds [build seconds]' lines ('#'
+    comments), as write_times writes it."""
     if not path or not os.path.exists(path):
-        return {}
+        return {}, {}
     with open(path) as fh:
         text = fh.read()
     if text.lstrip().startswith("{"):
-        return {r["id"]: float(r["seconds"]) for r in json.loads(text).get("tests", [])}
-    out = {}
+        rows = json.loads(text).get("tests", [])
+        return ({r["id"]: float(r["seconds"]) for r in rows},
+                {r["id"]: float(r["build_seconds"]) for r in rows if r.get("build_seconds")})
+    times, builds = {}, {}
     for ln in text.splitlines():
         w = ln.split("#", 1)[0].split()
-        if len(w) >= 2:
-            try:
-                out[w[0]] = float(w[1])
-            except ValueError:
-                sys.exit(f"{path}: unparsed line: {ln}")
-    return out
+        if not w:
+            continue
+        try:
+            if len(w) not in (2, 3):
+                raise ValueError
+            times[w[0]] = float(w[1])
+            if len(w) == 3 and float(w[2]) > 0:
+                builds[w[0]] = float(w[2])
+        except ValueError:
+            sys.exit(f"{path}: unparsed line: {ln}")
+    return times, builds
 
 
-def plan(tests, times, rank=None):
-    """Priority order and the opener of every bench family. The opener of a family (the
-    test that builds its bench) is its test of least expected time, or its first in
-    manifest order; the family's other tests wait until it has finished, so that no
-    worker sits on a build lock. Openers come first, those of the families with the most
-    expected work before the others (without times: the top-level families, front-camera
-    first, then by number of tests), then the other tests, longest expected time first
-    (without times: top-level front-camera, top-level driver-monitor, then manifest
-    order). rank (--order) puts the tests it names first, in its order."""
+def plan(tests, times, builds=None, rank=None):
+    """Start order and the opener of every bench family. A test's expected run is its
+    seconds in the table less the bench build among them; a test the table does not
+    name gets the median run of its family's timed tests. A family's build is the longest
+    build the table records for its tests (a table without build seconds leaves it in the
+    time of the test that opened the family in that run); a family without a timed test
+    gets NEW_BUILD_SECS and NEW_RUN_SECS. The opener (the test that builds the bench) is
+    the family's timed test of least expected run, or its first in manifest order; the
+    family's other tests wait until it has finished, so that no worker sits on a build
+    lock. Tests start by the longest path of work they begin, longest first: an
+    opener's is its family's build, its own run and the longest run of the family's other
+    tests (they follow it), any other test's its own run; ties in manifest order. rank
+    (--order) puts the tests it names first, in its order."""
+    builds = builds or {}
     fams = {}
     for i, t in enumerate(tests):
         t["_pos"] = i
         fams.setdefault(bench_family(t), []).append(t)
 
-    def est(t):
-        if t["id"] in times:
-            return times[t["id"]]
-        return None
+    def timed_run(t):
+        if t["id"] not in times:
+            return None
+        return max(0.0, times[t["id"]] - builds.get(t["id"], 0.0))
 
-    openers = {}
+    runs, build_of, openers = {}, {}, {}
     for fam, members in fams.items():
-        known = [t for t in members if est(t) is not None]
-        first = min(known, key=lambda t: (est(t), t["_pos"])) if known else members[0]
+        top = is_top(members[0])
+        known = sorted(r for r in (timed_run(t) for t in members) if r is not None)
+        if known:
+            median = known[len(known) // 2]
+            build_of[fam] = max(builds.get(t["id"], 0.0) for t in members)
+        else:
+            median = NEW_RUN_SECS[top]
+            build_of[fam] = NEW_BUILD_SECS[top]
+        for t in members:
+            r = timed_run(t)
+            runs[t["id"]] = median if r is None else r
+        timed = [t for t in members if timed_run(t) is not None]
+        first = min(timed, key=lambda t: (runs[t["id"]], t["_pos"])) if timed else members[0]
         openers[fam] = first["id"]
 
-    def fam_work(fam):
-        members = fams[fam]
-        if all(est(t) is not None for t in members):
-            return (0, -sum(est(t) for t in members))
-        return (1, 0 if is_top(members[0]) else 1, members[0]["cfg"] != "fc", -len(members))
+    def path_secs(t):
+        fam = bench_family(t)
+        if openers[fam] != t["id"]:
+            return runs[t["id"]]
+        rest = [runs[x["id"]] for x in fams[fam] if x is not t]
+        return build_of[fam] + runs[t["id"]] + max(rest, default=0.0)
 
     def key(t):
-        fam = bench_family(t)
         r = rank.get(t["id"], len(rank)) if rank else 0
-        if openers[fam] == t["id"]:
-            return (r, 0, fam_work(fam), t["_pos"])
-        e = est(t)
-        if e is not None:
-            return (r, 1, 0, -e, t["_pos"])
-        return (r, 1, 1, 0 if is_top(t) else 1, t["cfg"] != "fc", t["_pos"])
+        return (r, -path_secs(t), t["_pos"])
 
     return sorted(tests, key=key), openers
 
@@ -434,10 +472,10 @@ def write_times(build_root, results, jobs):
     with open(path + ".tmp", "w") as fh:
         fh.write("# Generated by dv/run_tests.py (<build>/test_times.txt): seconds of each test "
                  f"in a run of commit {commit or 'unknown'}\n# with {jobs} jobs on "
-                 f"{vbuild.cpus()} cores; read by dv/run_tests.py --times for the start order "
-                 "only.\n")
+                 f"{vbuild.cpus()} cores, and the seconds of a bench build among them; read by "
+                 "dv/run_tests.py --times\n# for the start order only.\n")
         for t, _, _, secs in sorted(results, key=lambda r: r[0]["id"]):
-            fh.write(f"{t['id']} {secs:.1f}\n")
+            fh.write(f"{t['id']} {secs:.1f} {_built_secs.get(t['id'], 0.0):.1f}\n")
     os.replace(path + ".tmp", path)
 
 
@@ -448,7 +486,9 @@ def write_manifest(build_root, results, secs, tree, complete):
     for t, ok, tag, tsecs in sorted(results, key=lambda r: r[0]["id"]):
         bdir = os.path.join(build_root, t["id"].replace("@", "_"))
         rows.append(dict(id=t["id"], name=t["name"], cfg=t["cfg"], top=t["top"], src=t["src"],
-                         verdict=tag, seconds=round(tsecs, 1), data=coverage_files(bdir)))
+                         verdict=tag, seconds=round(tsecs, 1),
+                         build_seconds=round(_built_secs.get(t["id"], 0.0), 1),
+                         data=coverage_files(bdir)))
     path = os.path.join(build_root, "coverage_manifest.json")
     with open(path + ".tmp", "w") as fh:
         json.dump(dict(wall_seconds=round(secs, 1), args=vbuild.COVERAGE_ARGS, tree=tree,
@@ -477,8 +517,9 @@ def main():
                     help="file of test ids, one a line: these start first, in that order")
     ap.add_argument("--times", default=DEFAULT_TIMES,
                     help="expected seconds per test for the start order: a coverage manifest "
-                    "of an earlier run or a table of 'id seconds' lines (default: "
-                    "dv/test_times.txt; a missing file orders by the built-in rule)")
+                    "of an earlier run or a table of 'id seconds [build seconds]' lines "
+                    "(default: dv/test_times.txt, a run's <build>/test_times.txt committed; "
+                    "a missing file leaves every family to the fixed estimates)")
     ap.add_argument("--list", action="store_true")
     ap.add_argument("--coverage", action="store_true",
                     help="build with Verilator line and user coverage, keep each test's data")
@@ -503,8 +544,8 @@ def main():
             rank = {ln.strip(): i for i, ln in enumerate(fh) if ln.strip()}
     os.makedirs(args.build, exist_ok=True)
     manifest = os.path.join(args.build, "coverage_manifest.json")
-    times = read_times(args.times)
-    order, openers = plan(tests, times, rank)
+    times, builds = read_times(args.times)
+    order, openers = plan(tests, times, builds, rank)
     if args.coverage and os.path.exists(manifest):
         os.remove(manifest)  # a run that stops early leaves no manifest of an older run
     results = []

@@ -9,7 +9,8 @@ lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
 <test build folder>/../_bin/<top>_<cfg>_<key>, so every test of a run that
 compiles the same bench shares it. A file lock serializes parallel tests on
-one folder; a stamp (hash of the command, the Verilator version and the
+one folder; a build prints "bench built in <seconds> s" (the runner's times table
+counts it apart from the test's run); a stamp (hash of the command, the Verilator version and the
 contents of every source: the named files, the .f lists and the files they
 name, and the HDL files of the -I folders and of the working folder, where
 Verilator looks for `include files) makes a changed source rebuild the binary.
@@ -23,9 +24,10 @@ whose test is one run of one bench.
 
 tree_fingerprint() is a hash of the sources a test can read (rtl/, dv/, tests/, sw/
 and the known-issues list; not the mutation-testing files, the coverage report and its
-exclusions, which only read the results): dv/run_tests.py writes it into its coverage manifest, and
-dv/coverage_report.py and dv/mutants/run.py use that manifest only when it matches the
-tree they judge. cpus() is the number of cores this process may run on (nproc).
+exclusions, which only read the results, nor the times table, which only orders the
+tests): dv/run_tests.py writes it into its coverage manifest, and dv/coverage_report.py
+and dv/mutants/run.py use that manifest only when it matches the tree they judge.
+cpus() is the number of cores this process may run on (nproc).
 
 Coverage: when the environment variable LSN_COVERAGE names a folder (set by
 dv/run_tests.py --coverage to the test's own folder), build() adds
@@ -44,6 +46,7 @@ import re
 import shutil
 import subprocess
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CFG_DEFINE = {"fc": "LSN_CFG_FRONT_CAMERA", "dm": "LSN_CFG_DRIVER_MONITOR"}
@@ -70,8 +73,10 @@ _cov_lock = threading.Lock()
 
 FINGERPRINT_DIRS = ("rtl", "dv", "tests", "sw")
 FINGERPRINT_FILES = ("doc/known_issues.rst",)
-# read after the tests only (the mutation table, the coverage report and its exclusions)
-FINGERPRINT_SKIP = ("dv/mutants", "dv/coverage_report.py", "dv/coverage_waivers.txt")
+# read after the tests only (the mutation table, the coverage report and its exclusions),
+# or read for the start order only (the runner's times table)
+FINGERPRINT_SKIP = ("dv/mutants", "dv/coverage_report.py", "dv/coverage_waivers.txt",
+                    "dv/test_times.txt")
 
 
 def cpus():
@@ -273,6 +278,7 @@ def build(cfg, build_dir, top, files, vargs=(), timeout=BUILD_TIMEOUT):
         if os.path.exists(sp):
             os.remove(sp)
         print("$ " + " ".join(cmd), flush=True)
+        t0 = time.time()
         with open(blog, "w") as log:
             log.write("$ " + " ".join(cmd) + "\n")
             log.flush()
@@ -292,6 +298,8 @@ def build(cfg, build_dir, top, files, vargs=(), timeout=BUILD_TIMEOUT):
         prune(os.path.dirname(sim))
         with open(sp, "w") as fh:
             fh.write(stamp)
+        # read by dv/run_tests.py for its times table (BUILT_RX)
+        print(f"bench built in {time.time() - t0:.1f} s: {sim}", flush=True)
     return sim
 
 

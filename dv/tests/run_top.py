@@ -32,6 +32,7 @@ import os
 import re
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -185,6 +186,7 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
         if os.path.exists(sp):
             os.remove(sp)
         print("$ " + " ".join(cmd), flush=True)
+        t0 = time.time()
         with open(os.path.join(sim_dir, "build.log"), "w") as log:
             rc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
         vbuild.prune(os.path.join(sim_dir, "obj"), keep=("sim",) if rc == 0 else ())
@@ -195,6 +197,8 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
             sys.exit(1)
         with open(sp, "w") as fh:
             fh.write(stamp)
+        # read by dv/run_tests.py for its times table
+        print(f"bench built in {time.time() - t0:.1f} s: {sim}", flush=True)
     return sim
 
 
