@@ -40,36 +40,56 @@ all: lint test elab
 
 ci: lint test elab coverage formal mutants
 
-lint: lint-verilator lint-slang lint-format
-
-# lint and elab run their (configuration, top) checks side by side, LINT_JOBS at a time
-# (elab, which holds whole-chip netlists in Yosys, ELAB_JOBS at a time: JOBS, at most 4);
-# each check prints one line (and the boundary check its per-partition lines), and the tail
-# of its output when it fails. Any failure fails the target.
+# lint runs all its checks in one pool, LINT_JOBS at a time, longest first: Verilator -Wall
+# on each (configuration, top) pair, the tops of each configuration in the order of
+# lint/tops.txt (lsn_npu, the longest check, first) with the configurations interleaved;
+# then slang, one process per configuration with every top of lint/tops.txt (slang
+# elaborates each --top with its default parameters, as one process per top did, and
+# parses the file list once); then Verible's format check of every RTL file. Each check
+# prints one line, and the tail of its output when it fails; any failure fails the
+# target. lint-verilator, lint-slang and lint-format run one kind of check.
+# elab runs its (configuration, top) checks ELAB_JOBS at a time (Yosys holds whole-chip
+# netlists: JOBS, at most 4).
 LINT_JOBS  ?= $(JOBS)
 ELAB_JOBS  ?= $(shell n=$(JOBS); echo $$(( n < 4 ? n : 4 )))
 PAIRS      := $(foreach c,$(CONFIGS),$(foreach t,$(TOPS),$(c):$(t)))
+LINT_VL    := $(foreach t,$(TOPS),$(foreach c,$(CONFIGS),vl:$(c):$(t)))
+LINT_SL    := $(foreach c,$(CONFIGS),sl:$(c):all)
+LINT_FMT   := fmt:all:all
 # one check of a pair, $(1): its label, $(2): the command; $$cfg and $$top are set
 define run_pair
 bash -c 'cfg=$${0%%:*}; top=$${0#*:}; out=$$( $(2) 2>&1 ); rc=$$?; \
   if [ $$rc -eq 0 ]; then echo "$(1) $$top ($$cfg): ok"; echo "$$out" | grep "^bnd_check" || true; \
   else echo "$(1) $$top ($$cfg): FAILED (exit $$rc)"; echo "$$out" | tail -n 60; exit 1; fi'
 endef
+# one lint check <kind>:<cfg>:<top> (see lint)
+define lint_check
+bash -c 'IFS=: read -r kind cfg top <<< "$$0"; case $$kind in \
+  vl) what="verilator -Wall $$top ($$cfg)"; out=$$(verilator --lint-only -Wall \
+    --Mdir $(BUILD)/lint/$$cfg-$$top lint/verilator_waivers.vlt -f rtl/lsn_$$cfg.f \
+    --top-module $$top 2>&1);; \
+  sl) what="slang, $(words $(TOPS)) tops of lint/tops.txt ($$cfg)"; out=$$(slang --single-unit \
+    -q -f rtl/lsn_$$cfg.f $(foreach t,$(TOPS),--top $(t)) 2>&1);; \
+  fmt) what="verible-verilog-format --verify on $(words $(RTL_SRCS)) RTL files"; out=$$(bad=0; \
+    for f in $(RTL_SRCS); do $(VERIBLE) --verify $$f >/dev/null 2>&1 || \
+    { echo "  not formatted: $$f"; bad=1; }; done; exit $$bad);; \
+  *) what="lint check $$0"; out="unknown check kind"; false;; \
+  esac; rc=$$?; \
+  if [ $$rc -eq 0 ]; then echo "$$what: ok"; \
+  else echo "$$what: FAILED (exit $$rc)"; echo "$$out" | tail -n 60; exit 1; fi'
+endef
+
+lint:
+	@printf '%s\n' $(LINT_VL) $(LINT_SL) $(LINT_FMT) | xargs -P $(LINT_JOBS) -n 1 $(lint_check)
 
 lint-verilator:
-	@printf '%s\n' $(PAIRS) | xargs -P $(LINT_JOBS) -n 1 $(call run_pair,verilator -Wall,\
-	  verilator --lint-only -Wall --Mdir $(BUILD)/lint/$$cfg-$$top lint/verilator_waivers.vlt \
-	  -f rtl/lsn_$$cfg.f --top-module $$top)
+	@printf '%s\n' $(LINT_VL) | xargs -P $(LINT_JOBS) -n 1 $(lint_check)
 
 lint-slang:
-	@printf '%s\n' $(PAIRS) | xargs -P $(LINT_JOBS) -n 1 $(call run_pair,slang,\
-	  slang --single-unit -q -f rtl/lsn_$$cfg.f --top $$top)
+	@printf '%s\n' $(LINT_SL) | xargs -P $(LINT_JOBS) -n 1 $(lint_check)
 
 lint-format:
-	@echo "verible-verilog-format --verify on $(words $(RTL_SRCS)) RTL files"
-	@bad=0; for f in $(RTL_SRCS); do \
-	  $(VERIBLE) --verify $$f >/dev/null 2>&1 || { echo "  not formatted: $$f"; bad=1; }; \
-	done; exit $$bad
+	@printf '%s\n' $(LINT_FMT) | xargs -n 1 $(lint_check)
 
 # make test builds every bench with coverage instrumentation and keeps each test's data and
 # the manifest (verdicts, times, the sources' fingerprint) in TEST_BUILD; make coverage and

@@ -1328,6 +1328,17 @@ a run past 120 minutes does not land. No step, test, check or coverage
 point is left out to make it faster; the time goes into fewer and cheaper
 builds and into keeping every job slot busy:
 
+- ``make lint`` runs all its checks in one pool of ``LINT_JOBS``, the
+  longest first: Verilator ``-Wall`` per configuration and top (``lsn_npu``
+  of both configurations first, the configurations interleaved), then
+  slang, then Verible's format check, so that no kind of check waits for
+  the last check of another. slang runs once per configuration with every
+  top of ``lint/tops.txt`` as a ``--top`` (each elaborated with its default
+  parameters, as one process per top did), so the file list is parsed once
+  per configuration instead of once per top. Verilator takes one top per
+  process; its time goes into the parameter stage (the SEC-DED codes'
+  constant functions, about 21 of 24 s for ``lsn_part_pred`` of
+  driver-monitor).
 - One build serves the tests and the coverage (section Coverage).
 - ``dv/run_tests.py`` groups the tests that build the same bench (a
   Verilator test's build key, a Python driver and its configuration). The
