@@ -1368,7 +1368,14 @@ builds and into keeping every job slot busy:
   of ``bash .ci/run`` with two jobs on two cores of the loaded machine (nice
   5), the front-camera top-level bench built in 602 s (Verilator 101 s, the
   C++ 493 s; commit a2365d6); at ``-Os`` (commit fc55597) the same build had
-  not finished when its first test timed out after 3,600 s.
+  not finished when its first test timed out after 3,600 s. The benches of
+  the runner's own Verilator tests (``dv/run_tests.py``, not the Python
+  drivers) compile their fast path with ``-O0``: their families run about
+  a second in all against a build of a minute or more (the full run of
+  commit d3669c2: 1,431 s of builds, 67 s of runs over 44 such benches).
+  ``tb_rdma`` (front-camera, coverage on, no ccache): 156 against 90 CPU
+  seconds of build, its 14 runs 3.1 against 15.2 CPU seconds, every run's
+  coverage data byte for byte the same.
 - ccache (``bash .ci/run``) serves the runtime objects that every bench
   compiles alike and, in ``make mutants``, every file of a mutant's bench
   that the mutation leaves unchanged: the mutants build their benches as

@@ -198,7 +198,8 @@ def build_sim(t, build_root, build_jobs, timeout, coverage=False):
         mdir = os.path.join(bdir, "obj")
         sim = os.path.join(mdir, "sim")
         cmd = vbuild.verilator_cmd(t["cfg"], t["top"], t["files"], t["vargs"], mdir,
-                                   jobs=build_jobs, coverage=coverage)
+                                   jobs=build_jobs, coverage=coverage,
+                                   opt_fast=vbuild.OPT_FAST_RUNNER)
         with open(os.path.join(bdir, "lock"), "w") as lk:
             fcntl.flock(lk, fcntl.LOCK_EX)
             try:

@@ -3,7 +3,8 @@
 build() compiles a bench with the Verilator command of dv/run_tests.py
 (build_sim): --binary --timing --assert, -Wno-fatal with user errors fatal,
 -O1, the model's C++ in OUTPUT_GROUPS files compiled LSN_BUILD_JOBS (default
-BUILD_JOBS) at a time, its fast path with OPT_FAST, the configuration define,
+BUILD_JOBS) at a time, its fast path with OPT_FAST (the runner's own Verilator tests:
+OPT_FAST_RUNNER), the configuration define,
 rtl/include/lsn_config.vh and rtl/common/common.f, then the given files (.f
 lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
@@ -58,8 +59,13 @@ JOBS_ENV = "LSN_BUILD_JOBS"
 # (ccache then serves a bench built again with other jobs, a mutant's unchanged files)
 OUTPUT_GROUPS = 2
 # C++ optimization of the model's fast-path code (Verilator's OPT_FAST, by default -Os): a
-# unit bench's runs take well under a second each, its -Os compile most of its build time
+# unit bench's runs take well under a second each, its -Os compile most of its build time.
+# The benches of dv/run_tests.py's own Verilator tests (OPT_FAST_RUNNER) run for about a
+# second per family against a build of a minute or more: -O0 (tb_rdma, front-camera:
+# compile 156 -> 90 CPU s, its 14 runs 3.1 -> 15.2 CPU s, each run's coverage data byte
+# for byte the same). The drivers' benches, some of which run for minutes, keep -O1.
 OPT_FAST = "-O1"
+OPT_FAST_RUNNER = "-O0"
 # a bench build's time limit: generous, as a build on a machine loaded by other jobs has
 # taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
 BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
@@ -121,10 +127,10 @@ def build_jobs(default=BUILD_JOBS):
     return int(v) if v.isdigit() and int(v) > 0 else default
 
 
-def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
+def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None, opt_fast=OPT_FAST):
     """The runner's Verilator command for one bench, output binary <mdir>/sim. jobs None
     follows LSN_BUILD_JOBS (default BUILD_JOBS); coverage None follows LSN_COVERAGE; True
-    or False adds COVERAGE_ARGS or not."""
+    or False adds COVERAGE_ARGS or not; opt_fast: the fast path's C++ optimization."""
     if jobs is None:
         jobs = build_jobs()
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -137,7 +143,7 @@ def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
     if coverage is None:
         coverage = coverage_dir() is not None
     cov = COVERAGE_ARGS if coverage else []
-    return cmd + list(vargs) + cov + ["-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
+    return cmd + list(vargs) + cov + ["-MAKEFLAGS", "OPT_FAST=" + opt_fast,
                                       "--top-module", top, "-o", "sim"]
 
 
