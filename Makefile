@@ -101,9 +101,20 @@ test:
 	python3 dv/run_tests.py -j $(JOBS) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 # elab also checks the registered partition boundaries of each configuration
-# (synthesis page, Registered partition boundaries): the pair <cfg>:bnd.
+# (synthesis page, Registered partition boundaries): the pair <cfg>:bnd. The checks start
+# longest first: those of ELAB_LONG (the longest in the full run of commit d3669c2, in
+# seconds at front-camera / driver-monitor: lsn_npu 375 / 134, bnd 343 / 160,
+# lsn_part_preside 250 / 74, lsn_part_input 38 / 27, lsn_part_pcol 29 / 29, lsn_part_pmem
+# 26 / 13; read_slang is most of each), the configurations interleaved, then the others in
+# the order of lint/tops.txt. One read_slang of a configuration with every top as a --top
+# takes as long as the reads of the tops one by one (it elaborates each top's hierarchy
+# apart), so each check keeps a process of its own.
+ELAB_LONG  := lsn_npu bnd lsn_part_preside lsn_part_input lsn_part_pcol lsn_part_pmem
+ELAB_ITEMS := $(foreach t,$(filter $(TOPS) bnd,$(ELAB_LONG)),$(foreach c,$(CONFIGS),$(c):$(t))) \
+  $(filter-out $(foreach t,$(ELAB_LONG),$(foreach c,$(CONFIGS),$(c):$(t))),$(PAIRS))
+
 elab:
-	@mkdir -p $(BUILD)/elab; printf '%s\n' $(PAIRS) $(foreach c,$(CONFIGS),$(c):bnd) | \
+	@mkdir -p $(BUILD)/elab; printf '%s\n' $(ELAB_ITEMS) | \
 	  xargs -P $(ELAB_JOBS) -n 1 $(call run_pair,yosys elab,\
 	  if [ $$top = bnd ]; then mkdir -p $(BUILD)/elab/bnd-$$cfg && \
 	  LSN_CFG=$$cfg LSN_BND_DIR=$(BUILD)/elab/bnd-$$cfg \

@@ -1339,6 +1339,16 @@ builds and into keeping every job slot busy:
   process; its time goes into the parameter stage (the SEC-DED codes'
   constant functions, about 21 of 24 s for ``lsn_part_pred`` of
   driver-monitor).
+- ``make elab`` starts its checks longest first (the Makefile's
+  ``ELAB_LONG``: ``lsn_npu``, the boundary check, ``lsn_part_preside``,
+  ``lsn_part_input``, ``lsn_part_pcol``, ``lsn_part_pmem``, the
+  configurations interleaved); the boundary check, which came last, was
+  the second longest. ``read_slang`` is most of each check (in the full
+  run of commit d3669c2, 320 of 375 s of the front-camera ``lsn_npu``
+  check). One read of a configuration with every top as a ``--top`` takes
+  as long as the reads one by one (about 255 CPU seconds for the 25 tops
+  of driver-monitor, against 256 s for the tops one by one), so each check
+  keeps a process of its own.
 - One build serves the tests and the coverage (section Coverage).
 - ``dv/run_tests.py`` groups the tests that build the same bench (a
   Verilator test's build key, a Python driver and its configuration). The
