@@ -1349,6 +1349,12 @@ builds and into keeping every job slot busy:
   as long as the reads one by one (about 255 CPU seconds for the 25 tops
   of driver-monitor, against 256 s for the tops one by one), so each check
   keeps a process of its own.
+- In ``bash .ci/run``, ``make lint`` and then ``make elab`` run beside
+  ``make test`` at nice 10: they read no test result and the tests none of
+  theirs, they take the cores that the tests leave idle (the
+  single-threaded Verilator phase of a bench build holds its job slots),
+  and the tests keep their cores. Their output follows the test step's;
+  the summary gives each step's own time.
 - One build serves the tests and the coverage (section Coverage).
 - ``dv/run_tests.py`` groups the tests that build the same bench (a
   Verilator test's build key, a Python driver and its configuration). The
