@@ -1348,19 +1348,51 @@ a run past 120 minutes does not land. No step, test, check or coverage
 point is left out to make it faster; the time goes into fewer and cheaper
 builds and into keeping every job slot busy:
 
+- ``make lint`` runs all its checks in one pool of ``LINT_JOBS``, the
+  longest first: Verilator ``-Wall`` per configuration and top (``lsn_npu``
+  of both configurations first, the configurations interleaved), then
+  slang, then Verible's format check, so that no kind of check waits for
+  the last check of another. slang runs once per configuration with every
+  top of ``lint/tops.txt`` as a ``--top`` (each elaborated with its default
+  parameters, as one process per top did), so the file list is parsed once
+  per configuration instead of once per top. Verilator takes one top per
+  process; its time goes into the parameter stage (the SEC-DED codes'
+  constant functions, about 21 of 24 s for ``lsn_part_pred`` of
+  driver-monitor).
+- ``make elab`` starts its checks longest first (the Makefile's
+  ``ELAB_LONG``: ``lsn_npu``, the boundary check, ``lsn_part_preside``,
+  ``lsn_part_input``, ``lsn_part_pcol``, ``lsn_part_pmem``, the
+  configurations interleaved); the boundary check, which came last, was
+  the second longest. ``read_slang`` is most of each check (in the full
+  run of commit d3669c2, 320 of 375 s of the front-camera ``lsn_npu``
+  check). One read of a configuration with every top as a ``--top`` takes
+  as long as the reads one by one (about 255 CPU seconds for the 25 tops
+  of driver-monitor, against 256 s for the tops one by one), so each check
+  keeps a process of its own.
+- In ``bash .ci/run``, ``make lint`` and then ``make elab`` run beside
+  ``make test`` at nice 10: they read no test result and the tests none of
+  theirs, they take the cores that the tests leave idle (the
+  single-threaded Verilator phase of a bench build holds its job slots),
+  and the tests keep their cores. Their output follows the test step's;
+  the summary gives each step's own time.
 - One build serves the tests and the coverage (section Coverage).
 - ``dv/run_tests.py`` groups the tests that build the same bench (a
   Verilator test's build key, a Python driver and its configuration). The
   family's opener builds the bench; its other tests start when the opener
   has passed, so no job slot waits on a build lock (when the opener fails,
   the family's next test opens it again). An opener's time limit adds the
-  bench build's limit (``--build-timeout``) to the driver's. The openers start
-  first, the top-level bench of front-camera first (its build is the
-  longest single step of the run), then the other tests, longest first by
-  the times of an earlier run (``--times``; each run writes
-  ``<build>/test_times.txt``), else the top-level tests first. An opener
-  takes up to two job slots (the top-level bench four) and compiles that
-  many files at a time, so builds count against the job limit.
+  bench build's limit (``--build-timeout``) to the driver's. Tests start by
+  the longest path of work they begin, longest first: for an opener its
+  bench build, its own run and the longest run of its family's other tests,
+  for any other test its own run. The figures come from the times table of
+  an earlier run (``--times``, by default ``dv/test_times.txt``, a run's
+  ``<build>/test_times.txt`` committed; each run writes one, with every
+  test's seconds and the part spent building a bench); a test it does not
+  name takes its family's median, a family it does not name fixed estimates
+  (a top-level bench build the longest step of the run). An opener takes up
+  to two job slots (the top-level bench four) and compiles that many files
+  at a time, so builds count against the job limit. The start order changes
+  no test command, bench or seed.
 - The model's C++ goes into a fixed number of files (``--output-groups``: 2
   for a unit bench, 8 for the top-level bench), so the generated files do
   not depend on the job count; the job count is left out of the bench
@@ -1372,7 +1404,14 @@ builds and into keeping every job slot busy:
   of ``bash .ci/run`` with two jobs on two cores of the loaded machine (nice
   5), the front-camera top-level bench built in 602 s (Verilator 101 s, the
   C++ 493 s; commit a2365d6); at ``-Os`` (commit fc55597) the same build had
-  not finished when its first test timed out after 3,600 s.
+  not finished when its first test timed out after 3,600 s. The benches of
+  the runner's own Verilator tests (``dv/run_tests.py``, not the Python
+  drivers) compile their fast path with ``-O0``: their families run about
+  a second in all against a build of a minute or more (the full run of
+  commit d3669c2: 1,431 s of builds, 67 s of runs over 44 such benches).
+  ``tb_rdma`` (front-camera, coverage on, no ccache): 156 against 90 CPU
+  seconds of build, its 14 runs 3.1 against 15.2 CPU seconds, every run's
+  coverage data byte for byte the same.
 - ccache (``bash .ci/run``) serves the runtime objects that every bench
   compiles alike and, in ``make mutants``, every file of a mutant's bench
   that the mutation leaves unchanged: the mutants build their benches as

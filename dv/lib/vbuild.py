@@ -3,13 +3,15 @@
 build() compiles a bench with the Verilator command of dv/run_tests.py
 (build_sim): --binary --timing --assert, -Wno-fatal with user errors fatal,
 -O1, the model's C++ in OUTPUT_GROUPS files compiled LSN_BUILD_JOBS (default
-BUILD_JOBS) at a time, its fast path with OPT_FAST, the configuration define,
+BUILD_JOBS) at a time, its fast path with OPT_FAST (the runner's own Verilator tests:
+OPT_FAST_RUNNER), the configuration define,
 rtl/include/lsn_config.vh and rtl/common/common.f, then the given files (.f
 lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
 <test build folder>/../_bin/<top>_<cfg>_<key>, so every test of a run that
 compiles the same bench shares it. A file lock serializes parallel tests on
-one folder; a stamp (hash of the command, the Verilator version and the
+one folder; a build prints "bench built in <seconds> s" (the runner's times table
+counts it apart from the test's run); a stamp (hash of the command, the Verilator version and the
 contents of every source: the named files, the .f lists and the files they
 name, and the HDL files of the -I folders and of the working folder, where
 Verilator looks for `include files) makes a changed source rebuild the binary.
@@ -23,9 +25,10 @@ whose test is one run of one bench.
 
 tree_fingerprint() is a hash of the sources a test can read (rtl/, dv/, tests/, sw/
 and the known-issues list; not the mutation-testing files, the coverage report and its
-exclusions, which only read the results): dv/run_tests.py writes it into its coverage manifest, and
-dv/coverage_report.py and dv/mutants/run.py use that manifest only when it matches the
-tree they judge. cpus() is the number of cores this process may run on (nproc).
+exclusions, which only read the results, nor the times table, which only orders the
+tests): dv/run_tests.py writes it into its coverage manifest, and dv/coverage_report.py
+and dv/mutants/run.py use that manifest only when it matches the tree they judge.
+cpus() is the number of cores this process may run on (nproc).
 
 Coverage: when the environment variable LSN_COVERAGE names a folder (set by
 dv/run_tests.py --coverage to the test's own folder), build() adds
@@ -44,6 +47,7 @@ import re
 import shutil
 import subprocess
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 CFG_DEFINE = {"fc": "LSN_CFG_FRONT_CAMERA", "dm": "LSN_CFG_DRIVER_MONITOR"}
@@ -55,8 +59,13 @@ JOBS_ENV = "LSN_BUILD_JOBS"
 # (ccache then serves a bench built again with other jobs, a mutant's unchanged files)
 OUTPUT_GROUPS = 2
 # C++ optimization of the model's fast-path code (Verilator's OPT_FAST, by default -Os): a
-# unit bench's runs take well under a second each, its -Os compile most of its build time
+# unit bench's runs take well under a second each, its -Os compile most of its build time.
+# The benches of dv/run_tests.py's own Verilator tests (OPT_FAST_RUNNER) run for about a
+# second per family against a build of a minute or more: -O0 (tb_rdma, front-camera:
+# compile 156 -> 90 CPU s, its 14 runs 3.1 -> 15.2 CPU s, each run's coverage data byte
+# for byte the same). The drivers' benches, some of which run for minutes, keep -O1.
 OPT_FAST = "-O1"
+OPT_FAST_RUNNER = "-O0"
 # a bench build's time limit: generous, as a build on a machine loaded by other jobs has
 # taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
 BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
@@ -70,8 +79,10 @@ _cov_lock = threading.Lock()
 
 FINGERPRINT_DIRS = ("rtl", "dv", "tests", "sw")
 FINGERPRINT_FILES = ("doc/known_issues.rst",)
-# read after the tests only (the mutation table, the coverage report and its exclusions)
-FINGERPRINT_SKIP = ("dv/mutants", "dv/coverage_report.py", "dv/coverage_waivers.txt")
+# read after the tests only (the mutation table, the coverage report and its exclusions),
+# or read for the start order only (the runner's times table)
+FINGERPRINT_SKIP = ("dv/mutants", "dv/coverage_report.py", "dv/coverage_waivers.txt",
+                    "dv/test_times.txt")
 
 
 def cpus():
@@ -116,10 +127,10 @@ def build_jobs(default=BUILD_JOBS):
     return int(v) if v.isdigit() and int(v) > 0 else default
 
 
-def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
+def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None, opt_fast=OPT_FAST):
     """The runner's Verilator command for one bench, output binary <mdir>/sim. jobs None
     follows LSN_BUILD_JOBS (default BUILD_JOBS); coverage None follows LSN_COVERAGE; True
-    or False adds COVERAGE_ARGS or not."""
+    or False adds COVERAGE_ARGS or not; opt_fast: the fast path's C++ optimization."""
     if jobs is None:
         jobs = build_jobs()
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
@@ -132,7 +143,7 @@ def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None):
     if coverage is None:
         coverage = coverage_dir() is not None
     cov = COVERAGE_ARGS if coverage else []
-    return cmd + list(vargs) + cov + ["-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
+    return cmd + list(vargs) + cov + ["-MAKEFLAGS", "OPT_FAST=" + opt_fast,
                                       "--top-module", top, "-o", "sim"]
 
 
@@ -273,6 +284,7 @@ def build(cfg, build_dir, top, files, vargs=(), timeout=BUILD_TIMEOUT):
         if os.path.exists(sp):
             os.remove(sp)
         print("$ " + " ".join(cmd), flush=True)
+        t0 = time.time()
         with open(blog, "w") as log:
             log.write("$ " + " ".join(cmd) + "\n")
             log.flush()
@@ -292,6 +304,8 @@ def build(cfg, build_dir, top, files, vargs=(), timeout=BUILD_TIMEOUT):
         prune(os.path.dirname(sim))
         with open(sp, "w") as fh:
             fh.write(stamp)
+        # read by dv/run_tests.py for its times table (BUILT_RX)
+        print(f"bench built in {time.time() - t0:.1f} s: {sim}", flush=True)
     return sim
 
 
