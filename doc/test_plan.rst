@@ -1340,6 +1340,31 @@ Result
   copy. On d3adb79 and on b53bd03 each of the 30 original lines is found
   exactly once. The other 26 rows were not run on these commits.
 
+  The whole table with the tracker bench's latency checks and the time-out
+  rule (``dv/mutants/run.py --lazy-baseline -j 2``, nice 5 on six cores of
+  the shared machine at a load average of 30 to 35, ccache in the run's own
+  folder, start order from the killers of the run of commit d3669c2; commit
+  919687a, from 04:50, 3,819 s of wall time): 29 killed (14 control, 15
+  datapath), C03 waived, no TIMEOUT, no ERROR; 22 tests ran on the
+  unmutated copy (each a test that killed a mutant), all passing; the run
+  passed. C13 (tracker, lookups never issued) is killed by trk_ecc@dm's own
+  check in 120 s, build included ("rd_ready low in cycle 461 with no tail
+  lookup due", the 461st simulated cycle), where the run of commit d3669c2
+  counted a time-out of 1,815 s as its kill. Each mutant's first test was
+  its killer of that earlier run except for C04, D07, D08 and D09 (no kill
+  there), which ran in manifest order: D09 passed 59 PRE tests before
+  pre_mbist@dm killed it (959 s), D07 and D08 took 697 s and 504 s to
+  pre_k1@fc. The killers of this run are ``dv/mutants/killers.txt``
+  (written by ``run.py``), so that a later run starts every mutant with its
+  killer. The same faults were not run with a manifest of ``make test``, so
+  this run has no figure of ``make mutants`` in CI. The last one, 1,877 s
+  at five jobs (commit d3669c2), was C13's time-out (1,815 s, the run's end)
+  with the other rows done beside it, 7 to 89 s each; their time goes into
+  each mutant's bench builds (a unit simulation takes seconds; the first
+  test on a mutant builds its bench, 20 to 45 s there), and the longest
+  (C09 73 s, C11 80 s, D01 89 s) passed tests of a second bench before
+  their kill, which their killer first now avoids.
+
 Run time of CI
 --------------
 
