@@ -335,10 +335,14 @@ INT16 dense layers load exactly as before: same writes, same cycles.
 Compressed path (WCOMP): the expander. One chunk (8 dense words) per cycle
 to the same L1 output stage and the same placement counters:
 
-* Word buffer: 32 words in flops (a circular buffer, beat-aligned writes at
-  ``wp``), with pointers counted from the part's first word: ``wp`` (words
-  written) and ``hp`` (next word the header stage parses). A beat is written
-  when ``wp - hp <= 32 - BW`` (BW = 8 or 4 words per beat).
+* Word buffer: 32 words in flops (a circular buffer of 32/BW beat slots),
+  with pointers counted from the part's first word: ``wp`` (words written,
+  always a multiple of BW) and ``hp`` (next word the header stage parses).
+  A beat is written when ``wp - hp <= 32 - BW`` (BW = 8 or 4 words per
+  beat), whole, into slot ``wp[4:log2(BW)]``: beat word k goes to buffer
+  word BW*slot + k, so each buffer word has one write source (its slot's
+  enable), not one per beat word. Beside each word its INT8 segment length
+  (below) is written the same way.
 * No over-read: the remaining words of the part from ``hp`` are at least
   ``MR`` = 8 x (bias chunks not yet parsed) + (segment maps not yet
   parsed), and the part ends on an 8-word boundary, so every word below
@@ -365,8 +369,22 @@ to the same L1 output stage and the same placement counters:
   at any buffered word is formed when the word is written (a popcount per
   written word, kept beside it), so H chains two lengths in a cycle (two
   5-bit selects and adds). The step issues when all its words are
-  buffered; its words (at most 18) are copied into the X register and
-  ``hp`` advances past them, so they are free at once.
+  buffered; its words are copied into X's registers and ``hp`` advances
+  past them, so they are free at once.
+* H's copy: one rotation of the buffer by ``hp`` (2:1 select levels of
+  shift 16, 8, 4, 2 and 1, each keeping only the words the later levels
+  need) gives the 18 words R0..R17 from ``hp`` on. R0 is the map at ``hp``
+  that the parse loop reads (the same five select levels as a 32:1 word
+  select). ``x_w`` = R0..R16 (a map and up to 16 values, or a bias chunk,
+  or padding words). For an INT8 pair, ``x_mb`` = R[la] (the second
+  segment's map) and ``x_wb`` = R[la+1] .. R[la+8] (its values), a shift of
+  R1..R17 by ``la - 1`` in four 2:1 levels, ``la`` = 1..9 the first
+  segment's stored length. H also registers the gather maps in the form X
+  uses them: ``x_ma`` = the map (a whole INT16 segment, an INT8 segment),
+  ``{8'h00, map[7:0]}`` (INT16 h = 0) or ``{8'h00, map[15:8]}`` (h = 1,
+  from the kept map); ``x_mb`` = the second segment's map (INT8 pair),
+  ``x_ma`` (INT16), zero (a single INT8 segment). ``x_w``, ``x_wb`` and the
+  maps load only with a step (datapath registers with an enable).
 * Stage X (extract, from the copy): INT16 pair: dense word i (0..15) = map
   bit i ? word ``1 + popcount(map[i-1:0])`` : 0, chunk t in words 0..7 and
   t+1 in 8..15, written as one kernel write of both block halves of the
@@ -380,6 +398,24 @@ to the same L1 output stage and the same placement counters:
   words 0..7; padding: the zero check. The chunk goes to L1 (registered) as a
   dense chunk would; PADB, PADV and PADW are found here and end the part at
   once (the chunk of a failing step is not written).
+* X's structure: one gather of 16 positions forms every segment step's
+  chunk(s). Input position v (0..15) is 16 bits: INT16, word ``x_w[1+v]``
+  (a whole segment, h = 0) or ``x_w[v]`` (h = 1, whose step has no map
+  word); INT8, low byte = byte ``v & 1`` of ``x_w[1 + (v >> 1)]`` (value v
+  of the first segment) and high byte = byte ``v & 1`` of ``x_wb[v >> 1]``
+  (value v of the second). Output position i: low byte = ``x_ma[i]`` ? low
+  byte of input ``pa(i)`` : 0, high byte = ``x_mb[i]`` ? high byte of input
+  ``pb(i)`` : 0, where ``pa(i)`` and ``pb(i)`` count the set bits of
+  ``x_ma`` and ``x_mb`` below bit i (the balanced prefix count). As
+  ``pa(i), pb(i) <= i``, output i selects among inputs 0..i only. The chunk
+  data: INT16, dense word i = output i (chunk t in words 0..7, t+1 in
+  8..15 for a whole segment; words 8..15 of a half step are zero, its map
+  having no bit there); INT8, byte i of chunk t = the low byte of output i
+  and byte i of chunk t+1 = its high byte (zero without a pair); bias, words
+  0..7 = ``x_w[0..7]``, words 8..15 zero. This is the chunk the definitions
+  above give. The PADV pad bytes are the high bytes of ``x_w[1 + (n >>
+  1)]`` and ``x_wb[m >> 1]`` (n, m the segments' counts, when odd); PADW
+  checks ``x_w[0..6]`` below the step's length, lowest first.
 * End of the part: the padding step leaves X without error (a padding of
   zero words when the last segment ends on an 8-word boundary) -> DONE,
   ``kd_stop``. X holds the padding step one cycle after H parsed the last
@@ -408,17 +444,64 @@ one beat every second cycle is taken over the last 32 segments of a part (at
 most about 35 cycles more than the beat count for a part). With next-pass
 prefetch these cycles overlap the previous pass.
 
-Timing (2.0 ns): stage H is a 32:1 word select, a 16-bit popcount
-(balanced, four adder levels), a 6-bit add and a compare (the parse loop,
-one step per cycle: the next map depends on this step's length only), and
-in parallel the 18-word copy (32:1 selects from ``hp``); INT8 pairs use
-the stored lengths (two 32:1 selects of 5 bits and two 5-bit adds); stage X
-is per output word a prefix count of the map (the same balanced tree), a
-5-bit add and an 18:1 select (the second INT8 segment's map first through
-an 18:1 select); no search loop. The multiplies (NIN x KH*KW at layer
+Timing (2.0 ns): stage H's parse loop (one step per cycle: the next map
+depends on this step's length only) is R0 (five 2:1 levels from ``hp``), a
+16-bit popcount (balanced, four adder levels), a 6-bit add and a compare;
+INT8 pairs use the stored lengths (two 32:1 selects of 5 bits and two 5-bit
+adds). Off the loop and in parallel: the rotation into ``x_w`` (five
+levels), and for an INT8 pair the four-level shift by ``la - 1`` into
+``x_wb`` after the length select (nine 2:1 levels in all). Stage X is the
+prefix count of ``x_ma`` / ``x_mb`` from their flops (four adder levels),
+at most four 2:1 levels of the gather, the zero AND and the INT16 / INT8 /
+bias output select; no search loop. The multiplies (NIN x KH*KW at layer
 start, then x chunks per tap) are in their own stages. The counters for
 ``MR`` (21 bits), the offset (28 bits) and the pointers are single adds or
 decrements.
+
+Area of the expander (driver-monitor, BW = 4). Measured alone in the
+loader (``make synth-unit UNIT=lsn_kmem_loader``, commit 2f2af17, synthesis
+page, Kernel path area): 27,159 cells, 1,412 flops. A count of that
+structure from the RTL, in two-input cells (an n:1 select is n-1 cells per
+bit, a flop one cell, as measured), names what dominates; the same count of
+the present structure is its estimate. Both columns are hand counts, not
+synthesis results; the present expander has not been synthesized.
+
+=============================================  ==========  ==========
+structure                                      2f2af17     present
+=============================================  ==========  ==========
+word and length buffer writes (a beat at any   2,900       700
+word offset; now by beat slot)
+H's copy (18 words of 32:1 selects; now one    8,900       1,900
+rotation)
+H's map and length selects (the map now R0)    800         300
+second INT8 segment's shift into ``x_wb``      --          800
+X, whole INT16 segment (16 x 18:1 words)       4,400       --
+X, INT16 half (8 x 16:1 words, index adds)     2,000       --
+X, first INT8 segment (16 x 16:1 words, byte   4,100       --
+select)
+X, second INT8 segment (its map and 16 x 18:1  5,000       --
+words)
+X, one gather (input arrangement 400, 120      --          2,600
+selects per bit over 16 bits, zero AND 300)
+X, merge of the modes into the chunk           800         500
+prefix counts (X two, H one, four for the      1,700       1,700
+written words' lengths)
+pad checks                                     400         300
+flops and their enables (not the buffer's)     2,000       2,200
+counters, ``MR``, TC multiply, control         1,500       1,600
+sum                                            34,500      12,600
+=============================================  ==========  ==========
+
+The select trees are about three quarters of the 2f2af17 count (H's copy
+alone a quarter, X's four separate gathers, each with selects over all 18
+copied words, more than a third); popcounts, arithmetic and flops are a
+small share. The count is 27% above the measurement (synthesis shares
+select levels and trims constant ranges); at the same ratio the present
+structure is about 9,900 cells. The estimate used for the partition is the
+count itself, about 12,600 cells (partitions page, PRE side). The rate,
+the ports and every cycle of the expander are those of the structure it
+replaces: the same steps in the same cycles, the same chunks, events and
+offsets.
 
 Tests of these loads (``dv/unit/kmem``, from this page): dense INT8 passes
 (Np' 1..2M/K, all K, kernel sizes, Nin), WCOMP passes in both modes

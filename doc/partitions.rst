@@ -1076,12 +1076,16 @@ lsn_part_pcol   about        16 encoders 9,600; 4 decoders 4,400; 16 RAM
                              s2 map-order select and output flops 1,800;
                              MBIST read-data OR 2,100; pointers, guard,
                              filter 300; 48 macros (``fakeregfile_32x46``)
-lsn_part_kload  about        measured alone on commit 2f2af17 (synthesis
-                42,000       page, Kernel path area): the loader with its
-                             expander 33,341 (the expander 27,159), the
-                             driver-monitor bias file 7,038; two
-                             kernel-write copies 900; skid buffer and status
-                             flops 600; 16 macros (``fakeregfile_128x64``)
+lsn_part_kload  about        the loader's own logic 4,422 and its
+                27,600       ``lsn_crc32`` 1,760 (measured alone on commit
+                             2f2af17, synthesis page, Kernel path area); the
+                             registered format-error path since then about
+                             300; the expander about 12,600 (a count of its
+                             structure, kernel memory page, Area of the
+                             expander); the driver-monitor bias file 7,038
+                             (measured); two kernel-write copies 900; skid
+                             buffer and status flops 600; 16 macros
+                             (``fakeregfile_128x64``)
 lsn_part_pred   about        of the e1fe03a PRE, without the column buffers,
                 31,000       chunk FIFO, bias file and output path: rescale
                              15,393, tree, pool, scheduler and events about
@@ -1102,11 +1106,45 @@ driver-monitor (SEC-DED of 256 bits and the forwarding registers against
 the 1,024 flops it replaces), about 34,000 in all, above the 32,000 aimed
 at and below the 40,000-cell limit.
 
-The kernel-loader partition was first estimated at about 16,000 cells from
-the loader of e1fe03a and an assumed 6,000 for the expander; the expander
-measured alone is 27,159 cells (synthesis page, Kernel path area), so
-lsn_part_kload is about 42,000 cells, above the 40,000-cell limit: the
-expander needs a partition of its own (or a smaller design), not built.
+Kernel-loader partition size. It was first estimated at about 16,000
+cells from the loader of e1fe03a and an assumed 6,000 for the expander;
+the expander of commit 2f2af17 measured alone 27,159 cells (synthesis page,
+Kernel path area), which put lsn_part_kload at about 42,000, above the
+40,000-cell limit. Three ways were weighed, aiming at 32,000 cells:
+
+* The expander in a partition of its own. The loader decides in the cycle
+  of the beat whether a beat lies inside the part (the expander's room,
+  its starved step and its look-ahead ``MRX``): that is what keeps the CRC
+  and ``kl_kend`` exact and no byte of the next pass read. Across a
+  registered boundary that decision arrives at least two cycles late, so
+  it becomes a credit loop (credits for beats surely inside the part, a
+  larger word buffer for the round trip), the starved case waits the round
+  trip for every beat, and the 256-bit chunk, the beat and the events gain
+  boundary flops on both sides; the format-error timing of the kernel
+  memory page changes. Not chosen.
+* The bias file in another partition. lsn_part_kload would be about
+  35,000, above 32,000 with no margin for the estimate; lsn_part_pred
+  (about 34,000) would pass the limit, lsn_part_penc (about 21,000) would
+  take a 142-bit write link, the request and data links and an MBIST
+  exemption of its own. Not chosen.
+* A smaller expander at the same cycles (chosen). The count of the
+  expander's structure (kernel memory page, Area of the expander) shows
+  that three quarters of it are select trees, every one sized for the
+  worst step: 18 copied words each selected 32:1 from the buffer, and
+  four separate gathers in X each selecting over all 18 copied words. One
+  rotation of the buffer, the second INT8 segment aligned in H and one
+  gather in which output i selects among inputs 0..i do the same work,
+  and beat-slot writes give each buffer word one source: about 12,600
+  cells by the same count (about 9,900 at the ratio of the 2f2af17
+  measurement to its count), and lsn_part_kload about 27,600.
+
+The expander keeps its ports, its steps and every cycle: no latency is
+added anywhere, the load rates (kernel memory page, Rates; ``make perf``'s
+compressed kernel load) are unchanged, and the ports of lsn_part_kload and
+every crossing of the PRE side's table stay as they are. The kernel memory
+page's timing of ``kf_ev``, ``kd_stop`` and the done levels holds
+unchanged. The figure is an estimate until ``make synth-unit
+UNIT=lsn_kmem_loader`` (or ``make pnr PART=lsn_part_kload``) measures it.
 
 Front-camera (not a layout target): lsn_part_pcol is the same module per
 slice; lsn_part_pred grows with C (the lane select and the tree: 8 lanes).
