@@ -4,10 +4,10 @@
 // Function: NB dense bias chunks, segments (a 16-bit map and its non-zero
 //   entries: INT16 words, or INT8 bytes two per word, zero pad byte) over TC
 //   dense chunks, zero padding to 8 words. Beats go into a 32-word circular
-//   buffer; stage H parses one step per cycle once its words are buffered
-//   (bias chunk; a whole INT16 segment, two chunks of one tap, when they
-//   pair; else INT16 half 0 / half 1; INT8 segment; padding) and copies them
-//   (at most 17) into the X register, freeing them; X forms the chunk(s).
+//   buffer by beat slot; stage H parses one step per cycle once its words are
+//   buffered (bias chunk; an INT16 segment whole when its two chunks pair,
+//   else half 0 / half 1; one or two INT8 segments; padding), copies them
+//   through one rotation into X, freeing them; X's one gather forms chunks.
 // Flow: bt_room: space, and the beat lies inside the part (H starved on its
 //   step, or fewer words ahead of H than the part surely still holds), so no
 //   word of the next part is taken. No back-pressure on the chunk output.
@@ -103,12 +103,16 @@ module lsn_kmem_wexp #(
   endfunction
 
   // ------------------------------------------------------------ buffer
+  localparam integer NSLOT = NWB / BW;  // beat slots of the buffer
+  localparam integer SW = (BW == 8) ? 2 : 3;  // slot index width
   reg     [    15:0] buf_q                                             [0:NWB-1];
-  reg     [     5:0] wp_q;  // words written (mod 64)
+  reg     [     5:0] wp_q;  // words written (mod 64), a multiple of BW
   reg     [     5:0] hp_q;  // next word H parses (mod 64)
   reg     [    23:0] hpa_q;  // hp as an offset in the part
   wire    [     5:0] avail = wp_q - hp_q;  // words buffered ahead of H
+  wire    [  SW-1:0] wslot = wp_q[4:5-SW];  // slot the next beat fills
 
+  integer            si;
   integer            wi;
 
   // INT8: each word's segment length if it is a map (1 + ceil(count/2)),
@@ -127,25 +131,62 @@ module lsn_kmem_wexp #(
     end
   endgenerate
 
+  // a beat is written whole into its slot: every buffer word has one source
   always @(posedge clk) begin
     if (bt_valid) begin
-      for (wi = 0; wi < BW; wi = wi + 1) begin
-        buf_q[wp_q[4:0]+wi[4:0]]  <= bt_data[16*wi+:16];
-        len8_q[wp_q[4:0]+wi[4:0]] <= wlen[5*wi+:5];
+      for (si = 0; si < NSLOT; si = si + 1) begin
+        if (wslot == si[SW-1:0]) begin
+          for (wi = 0; wi < BW; wi = wi + 1) begin
+            buf_q[si*BW+wi]  <= bt_data[16*wi+:16];
+            len8_q[si*BW+wi] <= wlen[5*wi+:5];
+          end
+        end
       end
     end
   end
 
-  // H -> X register: the step and a copy of its words
-  localparam integer XW = 18;  // words of the longest step: two INT8 segments
+  // ------------------------------------------------------------ rotation
+  // rot word j = buffer word hp + j (mod 32), j = 0..17. Shift 16 first, then
+  // 8, 4, 2, 1; each level forms only the words the later levels read.
+  localparam integer NR = 18;
+  wire [16*NWB-1:0] r16;
+  wire [ 16*25-1:0] r8;
+  wire [ 16*21-1:0] r4;
+  wire [ 16*19-1:0] r2;
+  wire [ 16*NR-1:0] rot;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < NWB; gr = gr + 1) begin : g_r16
+      assign r16[16*gr+:16] = hp_q[4] ? buf_q[(gr+16)%NWB] : buf_q[gr];
+    end
+    for (gr = 0; gr < 25; gr = gr + 1) begin : g_r8
+      assign r8[16*gr+:16] = hp_q[3] ? r16[16*((gr+8)%NWB)+:16] : r16[16*gr+:16];
+    end
+    for (gr = 0; gr < 21; gr = gr + 1) begin : g_r4
+      assign r4[16*gr+:16] = hp_q[2] ? r8[16*(gr+4)+:16] : r8[16*gr+:16];
+    end
+    for (gr = 0; gr < 19; gr = gr + 1) begin : g_r2
+      assign r2[16*gr+:16] = hp_q[1] ? r4[16*(gr+2)+:16] : r4[16*gr+:16];
+    end
+    for (gr = 0; gr < NR; gr = gr + 1) begin : g_r1
+      assign rot[16*gr+:16] = hp_q[0] ? r2[16*(gr+1)+:16] : r2[16*gr+:16];
+    end
+  endgenerate
+
+  // H -> X registers: the step, its words, and for an INT8 pair the second
+  // segment's values aligned to word 0
+  localparam integer XW = 17;  // words of the longest step: a whole INT16 segment
   reg        x_v_q;
   reg [15:0] x_w_q                                                                [0:XW-1];
+  reg [15:0] x_wb_q                                                               [   0:7];
   reg [ 1:0] x_kind_q;
   reg        x_h_q;
-  reg        x_half_q;
+  reg        x_padb_q;  // INT16 last half segment with map bits 15:8 set
   reg        x_full_q;  // two chunks: a whole INT16 segment, or two INT8 segments
   reg [ 4:0] x_la_q;  // INT8 pair: the words of the first segment
-  reg [15:0] x_map_q;
+  reg [15:0] x_ma_q;  // gather map of the low bytes (chunk t; INT16 words)
+  reg [15:0] x_mb_q;  // gather map of the high bytes (chunk t+1 in INT8)
   reg [ 5:0] x_len_q;
   reg [23:0] x_hpa_q;
 
@@ -169,9 +210,10 @@ module lsn_kmem_wexp #(
     if (tcs_q) tc_q <= nk * {15'd0, cpt};
   end
 
-  // half 0 and INT8 steps read the map at hp; half 1 uses the map kept
+  // half 0 and INT8 steps read the map at hp (rotation word 0); half 1 uses
+  // the map kept from half 0
   reg [15:0] hmap_q;
-  wire [15:0] hmap = buf_q[hp_q[4:0]];
+  wire [15:0] hmap = rot[15:0];
   // H needs the whole count and the counts of each half
   // verilator lint_off UNUSEDSIGNAL
   wire [84:0] hpre = prefix16(h_q ? hmap_q : hmap);
@@ -314,6 +356,32 @@ module lsn_kmem_wexp #(
   assign bt_starved = starved;
 
   // ------------------------------------------------------------ H -> X
+  // INT8 pair: the second segment starts at rotation word la (1..9); its map
+  // and values are rot[la .. la+8], a shift of rot[1..17] by la - 1 (0..8):
+  // shift 8 alone, else shifts 4, 2, 1
+  wire [3:0] bsh = la8[3:0] - 4'd1;
+  wire [16*12-1:0] b4;
+  wire [16*10-1:0] b2;
+  wire [16*9-1:0] b1;
+  wire [16*9-1:0] bseg;
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < 12; gb = gb + 1) begin : g_b4
+      assign b4[16*gb+:16] = bsh[2] ? rot[16*(gb+5)+:16] : rot[16*(gb+1)+:16];
+    end
+    for (gb = 0; gb < 10; gb = gb + 1) begin : g_b2
+      assign b2[16*gb+:16] = bsh[1] ? b4[16*(gb+2)+:16] : b4[16*gb+:16];
+    end
+    for (gb = 0; gb < 9; gb = gb + 1) begin : g_b1
+      assign b1[16*gb+:16]   = bsh[0] ? b2[16*(gb+1)+:16] : b2[16*gb+:16];
+      assign bseg[16*gb+:16] = bsh[3] ? rot[16*(gb+9)+:16] : b1[16*gb+:16];
+    end
+  endgenerate
+
+  // the gather maps in the form X uses them
+  wire [15:0] ma_d = (int8 || pair_ok) ? hmap : h_q ? {8'd0, hmap_q[15:8]} : {8'd0, hmap[7:0]};
+  wire [15:0] mb_d = !int8 ? ma_d : pair8 ? bseg[15:0] : 16'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -327,7 +395,8 @@ module lsn_kmem_wexp #(
 
   always @(posedge clk) begin
     if (h_go) begin
-      for (xi = 0; xi < XW; xi = xi + 1) x_w_q[xi] <= buf_q[hp_q[4:0]+xi[4:0]];
+      for (xi = 0; xi < XW; xi = xi + 1) x_w_q[xi] <= rot[16*xi+:16];
+      for (xi = 0; xi < 8; xi = xi + 1) x_wb_q[xi] <= bseg[16*(xi+1)+:16];
     end
   end
 
@@ -335,10 +404,11 @@ module lsn_kmem_wexp #(
     if (h_go) begin
       x_kind_q <= (ph_q == P_BIAS) ? K_BIAS : (ph_q == P_SEG) ? K_SEG : K_PAD;
       x_h_q    <= h_q;
-      x_half_q <= half_seg;
+      x_padb_q <= (ph_q == P_SEG) && half_seg && (hmap[15:8] != 8'd0);
       x_full_q <= (ph_q == P_SEG) && pair_go;
       x_la_q   <= la8;
-      x_map_q  <= h_q ? hmap_q : hmap;
+      x_ma_q   <= ma_d;
+      x_mb_q   <= mb_d;
       x_len_q  <= need;
       x_hpa_q  <= hpa_q;
     end
@@ -346,17 +416,47 @@ module lsn_kmem_wexp #(
 
 
   // ------------------------------------------------------------ stage X
-  // INT16: the map half of this step and the values of half 0 before it
-  wire    [  7:0] x_mh = x_h_q ? x_map_q[15:8] : x_map_q[7:0];
-  wire    [ 84:0] x_pre = prefix16(x_map_q);
+  // One gather of 16 positions for every segment step. Input v: INT16 the
+  // value word v (x_w[1+v], or x_w[v] for half 1, whose step has no map);
+  // INT8 value byte v of the first segment (low byte) and of the second
+  // (high byte). Output i takes input pa(i) / pb(i), the set bits of the
+  // map below bit i, so it selects among inputs 0..i only.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [ 84:0] xa_pre = prefix16(x_ma_q);
+  wire [ 84:0] xb_pre = prefix16(x_mb_q);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [  7:0] g_in_lo                                                 [0:15];
+  wire [  7:0] g_in_hi                                                 [0:15];
+  wire [255:0] g_out;  // output i: low byte at 16i, high byte at 16i+8
+
+  genvar gv;
+  genvar gc;
+  generate
+    for (gv = 0; gv < 16; gv = gv + 1) begin : g_gin
+      wire [15:0] w16 = x_h_q ? x_w_q[gv] : x_w_q[gv+1];
+      wire [ 7:0] a8 = x_w_q[1+gv/2][8*(gv%2)+:8];
+      wire [ 7:0] b8 = x_wb_q[gv/2][8*(gv%2)+:8];
+      assign g_in_lo[gv] = int8 ? a8 : w16[7:0];
+      assign g_in_hi[gv] = int8 ? b8 : w16[15:8];
+    end
+    for (gv = 0; gv < 16; gv = gv + 1) begin : g_gout
+      // select width of output gv: inputs 0..gv; leaves above gv repeat input gv
+      localparam integer SELW = (gv < 2) ? 1 : (gv < 4) ? 2 : (gv < 8) ? 3 : 4;
+      localparam integer NL = 1 << SELW;
+      wire [SELW-1:0] pa = xa_pre[5*gv+:SELW];
+      wire [SELW-1:0] pb = xb_pre[5*gv+:SELW];
+      wire [     7:0] lo_l                    [0:NL-1];
+      wire [     7:0] hi_l                    [0:NL-1];
+      for (gc = 0; gc < NL; gc = gc + 1) begin : g_leaf
+        assign lo_l[gc] = g_in_lo[(gc<=gv)?gc : gv];
+        assign hi_l[gc] = g_in_hi[(gc<=gv)?gc : gv];
+      end
+      assign g_out[16*gv+:8]   = x_ma_q[gv] ? lo_l[pa] : 8'd0;
+      assign g_out[16*gv+8+:8] = x_mb_q[gv] ? hi_l[pb] : 8'd0;
+    end
+  endgenerate
+
   reg     [255:0] xd;
-  reg     [  4:0] pre;
-  reg     [  3:0] idx;
-  reg     [  4:0] idxb;
-  reg     [ 15:0] wsel;
-  // INT8 pair: the second segment's map and its prefix counts
-  wire    [ 15:0] xb_map = x_w_q[x_la_q];
-  wire    [ 84:0] xb_pre = prefix16(xb_map);
   reg             padw_bad;
   reg     [  2:0] padw_idx;
   integer         i;
@@ -371,35 +471,13 @@ module lsn_kmem_wexp #(
       end
       K_SEG: begin
         if (int8) begin
+          // chunk t from the low bytes, chunk t+1 (a pair) from the high bytes
           for (i = 0; i < 16; i = i + 1) begin
-            pre = x_pre[5*i+:5];
-            idx = 4'd1 + pre[4:1];
-            wsel = x_w_q[{1'b0, idx}];
-            xd[8*i+:8] = x_map_q[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
-          end
-          // a pair: the second segment's map at word la, its values after it
-          if (x_full_q) begin
-            for (i = 0; i < 16; i = i + 1) begin
-              pre = xb_pre[5*i+:5];
-              idxb = x_la_q + 5'd1 + {1'b0, pre[4:1]};
-              wsel = x_w_q[idxb];
-              xd[128+8*i+:8] = xb_map[i] ? (pre[0] ? wsel[15:8] : wsel[7:0]) : 8'd0;
-            end
-          end
-        end else if (x_full_q) begin
-          // the whole segment: the map in word 0, values from word 1
-          for (i = 0; i < 16; i = i + 1) begin
-            pre = x_pre[5*i+:5] + 5'd1;
-            xd[16*i+:16] = x_map_q[i] ? x_w_q[pre] : 16'd0;
+            xd[8*i+:8]     = g_out[16*i+:8];
+            xd[128+8*i+:8] = g_out[16*i+8+:8];
           end
         end else begin
-          // half 0: the map in word 0, values from word 1; half 1: values
-          // from word 0, counted from bit 8
-          for (i = 0; i < 8; i = i + 1) begin
-            pre = x_h_q ? x_pre[5*(8+i)+:5] - x_pre[40+:5] : x_pre[5*i+:5] + 5'd1;
-            idx = pre[3:0];
-            xd[16*i+:16] = x_mh[i] ? x_w_q[{1'b0, idx}] : 16'd0;
-          end
+          xd = g_out;
         end
       end
       default: begin
@@ -415,16 +493,16 @@ module lsn_kmem_wexp #(
   end
 
   // INT8: with an odd count the high byte of the last value word is zero
-  wire [  4:0] xpop = x_pre[80+:5];
-  wire [  3:0] xlast = 4'd1 + xpop[4:1];
-  wire [  7:0] xlast_hi = x_w_q[{1'b0, xlast}][15:8];
+  wire [  4:0] xpop = xa_pre[80+:5];
+  wire [  4:0] xlast = 5'd1 + {2'd0, xpop[3:1]};
+  wire [  7:0] xlast_hi = x_w_q[xlast][15:8];
   wire         padv_a = (x_kind_q == K_SEG) && int8 && xpop[0] && (xlast_hi != 8'd0);
   wire [  4:0] xbpop = xb_pre[80+:5];
+  wire [  7:0] xblast_hi = x_wb_q[xbpop[3:1]][15:8];
   wire [  4:0] xblast = x_la_q + 5'd1 + {1'b0, xbpop[4:1]};
-  wire [  7:0] xblast_hi = x_w_q[xblast][15:8];
   wire         padv_b = (x_kind_q == K_SEG) && int8 && x_full_q && xbpop[0] && (xblast_hi != 8'd0);
   wire         padv_bad = padv_a || padv_b;
-  wire         padb_bad = (x_kind_q == K_SEG) && x_half_q && (x_map_q[15:8] != 8'd0);
+  wire         padb_bad = (x_kind_q == K_SEG) && x_padb_q;
 
   wire         x_bad = padb_bad || padv_bad || padw_bad;
   reg          ck_v_q;
