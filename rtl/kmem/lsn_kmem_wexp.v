@@ -379,7 +379,9 @@ module lsn_kmem_wexp #(
     end
   endgenerate
 
-  // the gather maps in the form X uses them
+  // the gather maps in the form X uses them. They follow int8 of H's cycle
+  // while X reads int8 live: int8 changes only with a new layer (after clr,
+  // with X empty), never while a step is in X.
   wire [15:0] ma_d = (int8 || pair_ok) ? hmap : h_q ? {8'd0, hmap_q[15:8]} : {8'd0, hmap[7:0]};
   wire [15:0] mb_d = !int8 ? ma_d : pair8 ? bseg[15:0] : 16'd0;
 
