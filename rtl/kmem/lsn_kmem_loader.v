@@ -167,10 +167,10 @@ module lsn_kmem_loader #(
   wire               ex_room;
   wire               ex_starved;
   // a beat is taken for the dense path without the expander's room (its
-  // parse), for the compressed path only with it
+  // parse), for the compressed path only with it; once a check failed, only stale beats drop
   wire               use_base = loading && gen_ok && bnd_ok && !lastb_q && !err_q;
   wire               use_ok = use_base && (!wcomp_q || ex_room);
-  wire               drop_ok = !gen_ok || (!loading && st_q != ST_ERR);
+  wire               drop_ok = !gen_ok || (!loading && st_q != ST_ERR && !err_q);
   wire               kd_use = kd_valid && use_ok && !flush && !layer_start;
   wire               dn_use = kd_valid && use_base && !wcomp_q && !flush && !layer_start;
 
