@@ -503,6 +503,17 @@ the ports and every cycle of the expander are those of the structure it
 replaces: the same steps in the same cycles, the same chunks, events and
 offsets.
 
+Run on this expander (``python3 dv/run_tests.py -k '^kmem_'``, both
+configurations): the kmem_* tests of commit a147743, 26 of 26 passed; with
+the loader cases of commit 742c929 merged (kmem_kload_abort, _stall,
+_errstall, _shortstall, _stop, _struct), 38 of 38 on commit 3b38730.
+kmem_kload_shortstall had failed on the loader before commit 3b38730: at
+the end of a SHORT part the loader spent the cycle after the check in DONE
+and took (and dropped) a beat of the current region there; since then a
+failing check stops every current-region beat from the next cycle on, as
+stated above (stale beats are still dropped, as in ERR). The expander has
+not been synthesized.
+
 Tests of these loads (``dv/unit/kmem``, from this page): dense INT8 passes
 (Np' 1..2M/K, all K, kernel sizes, Nin), WCOMP passes in both modes
 (densities 0% to 100%, all-zero segments, TC odd), each format error with
