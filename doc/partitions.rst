@@ -1145,6 +1145,10 @@ every crossing of the PRE side's table stay as they are. The kernel memory
 page's timing of ``kf_ev``, ``kd_stop`` and the done levels holds
 unchanged. The figure is an estimate until ``make synth-unit
 UNIT=lsn_kmem_loader`` (or ``make pnr PART=lsn_part_kload``) measures it.
+``make elab`` (``ELAB_JOBS=2``) on commit 3b38730: every elaboration check
+and every wrapper's boundary check passed in both configurations
+(lsn_part_kload: 1,203 output bits checked, 144 exempt, on driver-monitor;
+2,953 and 144 on front-camera).
 
 Front-camera (not a layout target): lsn_part_pcol is the same module per
 slice; lsn_part_pred grows with C (the lane select and the tree: 8 lanes).
