@@ -29,6 +29,16 @@ Cases:
          that the later parts are read from shifted offsets (the first check that the
          shifted bytes fail, found by walk_blob()); INT16 and INT8; each layer flushed
          after the error and the next one loaded normally
+  abort  a flush or a layer_start in every cycle of a part's load, each kind of load, then
+         the same layer in full (gen_abort)
+  stall  a stall of the stream before every beat of a part (gen_stall)
+  errstall, shortstall
+         each format error with the stream idle, offered or taken in the failing cycle
+         (gen_errstall; shortstall: SHORT of a compressed part, errstall the others)
+  stop   kd_stop with the rest of the region arriving before the next kernel pass
+         (gen_stop)
+  struct compressed parts built to reach every step kind at every buffer offset, every
+         gather input of every output and every INT8 pair length (gen_struct)
   rate   compressed passes at 0%, 25%, 50% and 100% density with kd_valid always high:
          load cycles at most max(write steps, beats + END_SLACK) + RATE_SLACK (two chunks
          of a pair or one chunk per cycle out; one beat per cycle in but for the page's
@@ -275,10 +285,17 @@ class Stim:
         self.lines.append(f"{pre} {ps:x} {kp:x} {p:x} {npp_p - 1:x} {int(p == 0):x} {last_p:x} "
                           f"{phalf:x} {npp_k - 1:x} {half:x} {last_k:x}")
 
-    def stream(self, lay, k, gap_pct=0.0, stale=0, extra_after=None, inner_cmds=None):
+    def stream(self, lay, k, gap_pct=0.0, stale=0, extra_after=None, inner_cmds=None,
+               gaps=None, stop_tail=None):
         """The beats of kernel pass k's region; stale beats (of the previous
         generation, to be taken and dropped) first. inner_cmds: {beat index: (ps, kp,
-        p, k, half, phalf)} commands issued before that beat."""
+        p, k, half, phalf)} commands issued before that beat. gaps: {beat index: idle
+        cycles before it}, in place of the random gaps. stop_tail: (a, d, b, nxt) for a
+        compressed part that ends before its region: the stream keeps offering beats
+        after kd_stop (item n), a beats of the region after the part's end (the read DMA
+        had delivered them before the stop reached it), then waits for kl_pass_done and
+        d cycles (item w), issues pass nxt with its kernel pass (inner command) and
+        offers b beats of the stopped region with the old generation."""
         koff, kb = lay.region(k)
         lo = koff // self.bpb * self.bpb
         hi = ceil_div(koff + kb, self.bpb) * self.bpb
@@ -288,13 +305,29 @@ class Stim:
             data = int(rng.integers(0, 1 << 62))
             self.lines.append(f"b {int(rng.integers(0, 3)):x} 1 0 {data:x}")
         nb = (hi - lo) // self.bpb
+        if stop_tail is not None:
+            a, d, b, nxt = stop_tail
+            self.lines.append("n")
+            npart = len(lay.parts[k]) // self.bpb
+            assert lo == lay.offs[k] and npart + a + b <= nb, "the tail is inside the region"
+            nb = npart + a
         for i in range(nb):
             if inner_cmds and i in inner_cmds:
                 ps, kp, p, kk, half, phalf = inner_cmds[i]
                 self.cmd(ps, kp, lay, p, kk, half, phalf, inner=True)
             beat = int.from_bytes(lay.mem(lo + i * self.bpb, lo + (i + 1) * self.bpb), "little")
-            gap = int(rng.integers(1, 5)) if rng.random() < gap_pct else 0
-            self.lines.append(f"b {gap:x} 0 {int(i == nb - 1):x} {beat:x}")
+            if gaps is not None:
+                gap = gaps.get(i, 0)
+            else:
+                gap = int(rng.integers(1, 5)) if rng.random() < gap_pct else 0
+            self.lines.append(f"b {gap:x} 0 {int(lo + (i + 1) * self.bpb >= hi):x} {beat:x}")
+        if stop_tail is not None:
+            self.lines.append(f"w {d}")
+            self.cmd(1, 1, lay, nxt, nxt, 0, 0, inner=True)
+            for i in range(nb, nb + b):
+                beat = int.from_bytes(lay.mem(lo + i * self.bpb, lo + (i + 1) * self.bpb),
+                                      "little")
+                self.lines.append(f"b 0 1 {int(lo + (i + 1) * self.bpb >= hi):x} {beat:x}")
         self.lines.append("s")
 
     def kpass(self, lay, k, half):
@@ -488,9 +521,181 @@ def gen_kload(case, cfg, rng):
                 st.stream(lay, 0, 0.0)
                 st.lines.append("WD")
                 st.plan[-1]["rate"] = True
+    elif case == "abort":
+        gen_abort(st, cfg, rng)
+    elif case == "stall":
+        gen_stall(st, cfg, rng)
+    elif case == "errstall":
+        st.errstall_kinds = [k for k in ERRSTALL_KINDS if k != "SHORT_W"]
+        gen_errstall(st, cfg, rng)
+    elif case == "shortstall":
+        st.errstall_kinds = ["SHORT_W"]
+        gen_errstall(st, cfg, rng)
+    elif case == "stop":
+        gen_stop(st, cfg, rng)
+    elif case == "struct":
+        gen_struct(st, cfg, rng)
     else:
         raise ValueError(case)
     return st
+
+
+def load_bound(st, lay, k):
+    """Cycles from kp_start within which the model's load of kernel pass k ends with no
+    gap in the stream (the rate case's bound, kernel memory page, Rates)."""
+    nbeats = len(lay.parts[k]) // st.bpb
+    return max(write_steps(lay, k), nbeats + END_SLACK) + RATE_SLACK
+
+
+def abort_shapes(cfg):
+    """Small one-pass layers of each kind of load: compressed INT16 whose segments pair
+    (chunks per tap even) and whose chunks do not pair (one chunk per tap, TC odd:
+    the last segment a half), compressed INT8 in pairs, dense INT16 (half chunks on
+    the 64-bit bus) and dense INT8."""
+    return [
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=16, nout=16, int8=False, wcomp=True,
+             density=0.5),
+        dict(nin=3, kh=1, kw=3, clog2=0, np_=6, nout=6, int8=False, wcomp=True,
+             density=0.75),
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=32, nout=32, int8=True, wcomp=True,
+             density=0.5),
+        dict(nin=2, kh=2, kw=2, clog2=0, np_=16, nout=16, int8=False, wcomp=False,
+             density=0.5),
+        dict(nin=2, kh=2, kw=2, clog2=0, np_=24, nout=24, int8=True, wcomp=False,
+             density=0.5),
+    ]
+
+
+def gen_abort(st, cfg, rng):
+    """A flush (kind 0) or a layer_start (kind 1, the sequencer's abort and a new layer)
+    in every cycle from the cycle after kp_start to past the end of the model's load,
+    with no gap in the stream and again with random gaps; after each abort the same
+    layer loads again in full and must be exact (the loader keeps nothing of the
+    aborted part: its words buffered in the expander, a half chunk, a step in H or X)."""
+    for sh in abort_shapes(cfg):
+        lay = KLayer(rng, cfg, **sh, junk_pad=True)
+        assert lay.npass == 1
+        for gap_pct in (0.0, 0.3):
+            gaps = {i: int(rng.integers(1, 4)) for i in range(len(lay.parts[0]) // st.bpb)
+                    if rng.random() < gap_pct}
+            top = load_bound(st, lay, 0) + sum(gaps.values()) + 4
+            for j in range(top):
+                for kind in (0, 1):
+                    st.layer(lay)
+                    st.plan[-1]["abort"] = dict(kind=kind, delay=j)
+                    st.cmd(1, 1, lay, 0, 0, 0, 0)
+                    st.kpass(lay, 0, 0)
+                    st.lines.append(f"AB {j} {kind}")
+                    st.stream(lay, 0, gaps=gaps)
+                    st.lines.append("WA")
+                # the same layer after the abort: loads in full
+                st.layer(lay)
+                st.cmd(1, 1, lay, 0, 0, 0, 0)
+                st.kpass(lay, 0, 0)
+                st.stream(lay, 0, gaps=gaps)
+                st.lines.append("WD")
+
+
+def gen_stall(st, cfg, rng):
+    """A stall of the kernel stream (kd_valid low for g cycles) before every beat of
+    a part, g = 1, 2 and 5, for each kind of load; compressed at 0% weight density (the
+    expander's writes, not the beats, set the rate: the loader back-pressures the
+    stream), 25% and 100% (the beats set it). Every run checked as a normal load, and
+    its cycles against the rate bound plus the stall."""
+    shapes = abort_shapes(cfg) + [
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=16, nout=16, int8=False, wcomp=True,
+             density=0.0),
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=16, nout=16, int8=False, wcomp=True,
+             density=1.0),
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=32, nout=32, int8=True, wcomp=True,
+             density=0.0),
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=32, nout=32, int8=True, wcomp=True,
+             density=1.0),
+    ]
+    for sh in shapes:
+        lay = KLayer(rng, cfg, **sh, junk_pad=bool(rng.random() < 0.5))
+        nbeats = len(lay.parts[0]) // st.bpb
+        for g in (1, 2, 5):
+            for i in range(nbeats):
+                st.layer(lay)
+                st.cmd(1, 1, lay, 0, 0, 0, 0)
+                st.kpass(lay, 0, 0)
+                st.stream(lay, 0, gaps={i: g})
+                st.lines.append("WD")
+                st.plan[-1]["rate"] = True
+                st.plan[-1]["rate_extra"] = g
+
+
+ERRSTALL_KINDS = ["PADB", "PADV", "PADW", "PAST_W", "PAST_ODD", "SHORT_W", "PAST_D16",
+                  "SHORT_D8"]
+
+
+def gen_errstall(st, cfg, rng):
+    """Each format error with a stall of the stream (kd_valid low for g = 1, 2, 4, 8, 16
+    or 32 cycles) before each beat of a window of the failing pass's region (12 beats before
+    the failing byte's beat to 7 after it, the region's end at most), so that the cycle
+    in which the check fails (n = the kf_ev cycle - 4, kernel memory page, Format
+    errors) falls on an idle stream, a beat offered and not taken, and a beat taken.
+    The padding errors are put in a pass that is not the last one, so that beats follow
+    the failing step. The kf_ev address does not depend on the stall; nothing is
+    written from n+2 and no beat of the region is taken from n+1 (until the flush);
+    the next layer loads normally. The bench traces kd_valid and kd_ready (V records)
+    so that the checker can tell what the stream did in cycle n."""
+    for kind in st.errstall_kinds:
+        for _ in range(100):
+            lay, info = error_layer(rng, cfg, kind)
+            if kind in ("PADB", "PADV", "PADW") and info["pass"] == lay.npass - 1:
+                continue
+            break
+        else:
+            raise RuntimeError("no layer for " + kind)
+        p = info["pass"]
+        koff, kb = lay.region(p)
+        nb = ceil_div(koff + kb, st.bpb) - koff // st.bpb
+        # the stall before each beat of a window around the failing byte (the step that
+        # fails holds at most 18 words; the region may run on to KERNEL_BYTES)
+        eb = (info["off"] - koff // st.bpb * st.bpb) // st.bpb
+        for g in (1, 2, 4, 8, 16, 32):
+            for i in range(max(0, eb - 12), min(nb, eb + 8)):
+                st.layer(lay, err=dict(info, errstall=kind))
+                st.lines.append("TR 1")
+                for q in range(p + 1):
+                    st.cmd(1, 1, lay, q, q, 0, 0)
+                    st.kpass(lay, q, 0)
+                    st.stream(lay, q, gaps={i: g} if q == p else {})
+                    st.lines.append("WD")
+                st.lines.append("TR 0")
+                st.lines.append("FL")
+                st.plan[-1]["flushed"] = True
+        sh = random_shape(rng, cfg, False, small=True)
+        good = KLayer(rng, cfg, **sh, int8=bool(rng.random() < 0.5), wcomp=True, density=0.5)
+        plain_layer(st, good, 0.2, passes=1)
+
+
+def gen_stop(st, cfg, rng):
+    """kd_stop with the rest of the region still coming: after each compressed part but
+    the last, a = 0..3 beats of the region that the read DMA had delivered (taken and
+    dropped once the part has ended), the next pass with its kernel pass d = 1, 2, 3
+    or 6 cycles after kl_pass_done, then b = 0 or 2 beats of the stopped region with
+    the old generation (dropped) before the new region's beats. INT16 pairs, INT16
+    halves and INT8."""
+    shapes = [
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=16, nout=48, int8=False, density=0.5),
+        dict(nin=3, kh=1, kw=3, clog2=0, np_=6, nout=18, int8=False, density=0.5),
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=32, nout=96, int8=True, density=0.25),
+    ]
+    for sh in shapes:
+        for a in range(4):
+            for d in (1, 2, 3, 6):
+                for b in (0, 2):
+                    lay = KLayer(rng, cfg, **sh, wcomp=True, junk_pad=True)
+                    st.layer(lay)
+                    st.cmd(1, 1, lay, 0, 0, 0, 0)
+                    for k in range(lay.npass):
+                        st.kpass(lay, k, 0)
+                        last = k == lay.npass - 1
+                        st.stream(lay, k, stop_tail=None if last else (a, d, b, k + 1))
+                    st.lines.append("WD")
 
 
 def walk_blob(lay):
@@ -713,15 +918,114 @@ def check_kload(log_path, st, cfg, case):
         errs.append(f"{len(layers)} layers in the log, {len(st.plan)} planned")
         return errs, []
     stats = []
+    cut = {}  # abort runs per load kind: (runs, runs that cut the part in its middle)
     for li, (plan, lrecs) in enumerate(zip(st.plan, layers)):
         lay = plan["lay"]
         tag = f"layer {li}"
-        e, s = check_layer(tag, lay, plan, lrecs, bpb, case)
-        errs += e
-        stats += s
-        if len(errs) > 20:
+        if plan.get("abort"):
+            e, nb, ne = check_abort_layer(tag, lay, plan, lrecs)
+            key = (lay.int8, lay.wcomp, lay.np)
+            r, m = cut.get(key, (0, 0))
+            cut[key] = (r + 1, m + int(0 < nb < ne))
+            errs += e
+        else:
+            e, s = check_layer(tag, lay, plan, lrecs, bpb, case)
+            errs += e
+            stats += s
+        if len(errs) > 200:
             break
+    for (i8, wcmp, np_), (r, m) in sorted(cut.items()):
+        stats.append(f"aborts of {'INT8' if i8 else 'INT16'} {'WCOMP' if wcmp else 'dense'} "
+                     f"Np'={np_}: {r} runs, {m} with part of the writes done")
+        if m == 0:
+            errs.append(f"no abort of the {'INT8' if i8 else 'INT16'} "
+                        f"{'WCOMP' if wcmp else 'dense'} load came in its middle")
+    if case == "struct":
+        for mode, miss in sorted(st.struct_missing.items()):
+            stats.append(f"INT{mode} structure bins missed: {len(miss)}")
+            if miss:
+                errs.append(f"INT{mode}: structure bins not reached by the generated parts: "
+                            f"{miss[:8]}")
+    if case in ("errstall", "shortstall"):
+        # what the stream does in the failing cycle n across the runs of each check:
+        # the padding checks and SHORT of a compressed part (beats of the region follow
+        # the failing step) met both with an idle stream and with a beat offered; PAST
+        # with the region ended (no beat at or past the bound is offered) with an idle
+        # stream; PAST with KERNEL_BYTES not a multiple of 16 with the beat holding the
+        # last byte offered and not taken; SHORT of a dense part ends on its last chunk,
+        # so in the cycle of its last beat's handshake
+        want = {"PADB": ("idle", "offered"), "PADV": ("idle", "offered"),
+                "PADW": ("idle", "offered"), "SHORT_W": ("idle", "offered"),
+                "PAST_W": ("idle",), "PAST_D16": ("idle",), "PAST_ODD": ("held",),
+                "SHORT_D8": ("taken",)}
+        seen = {}
+        for line in stats:
+            if line.startswith("ERRSTALL "):
+                _, kind, state = line.split()
+                seen.setdefault(kind, set()).add(state)
+        stats = [ln for ln in stats if not ln.startswith("ERRSTALL ")]
+        for kind in st.errstall_kinds:
+            got = seen.get(kind, set())
+            stats.append(f"{kind}: the stream in the failing cycle: {', '.join(sorted(got))}")
+            for w in want[kind]:
+                ok = bool(got & {"held", "taken"}) if w == "offered" else w in got
+                if not ok:
+                    errs.append(f"{kind}: no run with the stream {w} in the failing cycle")
     return errs, stats
+
+
+def check_abort_layer(tag, lay, plan, lrecs):
+    """A layer aborted by a flush or a layer_start (plan["abort"]): the writes up to the
+    abort's cycle A are a prefix of the part's writes in order, nothing is written
+    after A (a write in A is of a chunk completed before the abort), no done level,
+    kd_stop or kf_ev comes after A, and kl_idle is high in the three cycles after it
+    (the kernel memory page: the loader returns to IDLE in the next cycle with both
+    done levels clear). Returns (errors, number of writes before the abort, number
+    expected)."""
+    errs = []
+    ab = [int(r[1]) for r in lrecs if r[0] == "AB"]
+    if len(ab) != 1:
+        return [f"{tag}: {len(ab)} aborts logged, expected 1"], 0, 0
+    A = ab[0]
+    got = []
+    for r in lrecs:
+        if r[0] == "W":
+            got.append(("W", int(r[1]), int(r[2]), int(r[3], 16), int(r[4], 16), int(r[5], 16),
+                        int(r[6])))
+        elif r[0] == "B":
+            got.append(("B", int(r[1]), int(r[2]), int(r[3], 16), int(r[4], 16), int(r[5])))
+    got = chunk_level(got)
+    exp = expected_writes(lay, 0, 0)
+    ab_kind = "flush" if plan["abort"]["kind"] == 0 else "layer_start"
+    atag = f"{tag} ({'INT8' if lay.int8 else 'INT16'}{' WCOMP' if lay.wcomp else ''}, " \
+           f"{ab_kind} {plan['abort']['delay']} cycles after kp_start)"
+    late = [g for g in got if g[1] > A]
+    if late:
+        errs.append(f"{atag}: write in cycle {late[0][1]} after the abort in cycle {A}")
+    before = [g for g in got if g[1] <= A]
+    for j, g in enumerate(before):
+        if j >= len(exp) or not match(g, exp[j]):
+            errs.append(f"{atag}: write {j} {fmt_got(g)} is not the part's write {j}"
+                        f" ({fmt_exp(exp[j]) if j < len(exp) else 'none'})")
+            break
+    for r in lrecs:
+        if r[0] == "DL" and int(r[1]) > A and r[2] == "1":
+            errs.append(f"{atag}: kl_pass_done rose in cycle {r[1]} after the abort")
+        if r[0] == "KS" and int(r[1]) > A:
+            errs.append(f"{atag}: kd_stop in cycle {r[1]} after the abort")
+        if r[0] == "KF":
+            errs.append(f"{atag}: kf_ev in cycle {r[1]} on a valid blob")
+    ai = [(int(r[1]), int(r[2])) for r in lrecs if r[0] == "AI"]
+    if [c for c, _ in ai] != [A + 1, A + 2, A + 3]:
+        errs.append(f"{atag}: kl_idle records {ai} after the abort in cycle {A}")
+    elif any(v != 1 for _, v in ai):
+        errs.append(f"{atag}: kl_idle low after the abort in cycle {A}: {ai}")
+    # the done level is clear after the abort (both done levels dropped)
+    dls = [(int(r[1]), int(r[2])) for r in lrecs if r[0] == "DL" and int(r[1]) <= A + 1]
+    lvl = dls[-1][1] if dls else 0
+    if lvl != 0:
+        errs.append(f"{atag}: kl_pass_done still high in cycle {A + 1}")
+    return errs, len(before), len(exp)
 
 
 def check_layer(tag, lay, plan, lrecs, bpb, case):
@@ -833,7 +1137,7 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
             nbc, nwc = lay.chunks(k)
             steps = write_steps(lay, k)
             cyc = load_end[-1][1] - t0
-            bound = max(steps, nbeats + END_SLACK) + RATE_SLACK
+            bound = max(steps, nbeats + END_SLACK) + RATE_SLACK + plan.get("rate_extra", 0)
             stats.append(f"{ktag}: {nbc + nwc} chunks in {steps} write steps, {nbeats} beats, "
                          f"load {cyc} cycles (bound {bound})")
             if cyc > bound:
@@ -863,6 +1167,27 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
             after_w = [g for g in got if g[1] > int(kf[0][1]) + 1]
             if after_w:
                 errs.append(f"{tag}: write in cycle {after_w[0][1]} after kf_ev")
+            if err.get("errstall"):
+                # the check failed in cycle n = kf_ev - 4: from n+1 no beat of the region
+                # is taken and nothing is written (no write output from n+2)
+                n = int(kf[0][1]) - 4
+                late_w = [g for g in got if g[1] >= n + 2]
+                if late_w:
+                    errs.append(f"{tag}: {err['kind']}: write in cycle {late_w[0][1]}, the "
+                                f"check failed in cycle {n}")
+                # (the beat held until the flush is dropped in the flush's cycle)
+                fl = [int(r[1]) for r in lrecs if r[0] == "FL"]
+                late_t = [c for c, cur in taken if cur == 1 and n + 1 <= c < min(fl + [1 << 62])]
+                if late_t:
+                    errs.append(f"{tag}: {err['kind']}: a beat taken in cycle {late_t[0]}, the "
+                                f"check failed in cycle {n}")
+                v = {int(r[1]): (int(r[2]), int(r[3])) for r in lrecs if r[0] == "V"}
+                if n not in v:
+                    errs.append(f"{tag}: no trace of cycle {n}")
+                else:
+                    vv, rr = v[n]
+                    state = "idle" if not vv else ("taken" if rr else "held")
+                    stats.append(f"ERRSTALL {err['errstall']} {state}")
     # done levels (no error): the level of the running pass, from the commands and
     # the observed ends of the loads
     if err is None:
@@ -943,3 +1268,206 @@ def fmt_exp(e):
     if e[0] == "B":
         return f"B base {e[1]} be {e[2]:x} data {e[3]:032x} bank {e[4]}"
     return f"W slice {e[1]} be {e[2]:04x} addr {e[3]} data {e[4]:064x} half {e[5]}"
+
+
+# ------------------------------------------------------------------ structure case
+def part_steps(lay, k):
+    """The steps of compressed part k as the kernel memory page defines them (Stage H),
+    from the part's bytes: a list of (kind, hp, info) with hp the word offset of the
+    step from the part's first word; kind "bias", "pair16" (a whole INT16 segment),
+    "h0" / "h1" (INT16 segment halves; "h0" alone for the last segment with TC odd),
+    "seg8" (an INT8 segment; info (first, la, lb): first of two segments of chunks t
+    (even), t+1 of one tap, which the expander takes as one step when both are
+    buffered, with la, lb the two segments' lengths), "pad" (info: padding words)."""
+    part = lay.parts[k]
+    words = [part[2 * i] | part[2 * i + 1] << 8 for i in range(len(part) // 2)]
+    npp = lay.npp(k)
+    nbc, tc = lay.chunks(k)
+    cpt = ceil_div(npp, 16) if lay.int8 else ceil_div(npp, 8)
+    steps = [("bias", 8 * t, None) for t in range(nbc)]
+    hp = 8 * nbc
+    hw = 0
+    left = tc
+
+    def pop(m):
+        return bin(m).count("1")
+
+    def len8(m):
+        return 1 + ceil_div(pop(m), 2)
+
+    while left:
+        m = words[hp]
+        if lay.int8:
+            cand = hw % 2 == 0 and hw != cpt - 1 and left > 1
+            lb = len8(words[hp + len8(m)]) if cand else None
+            steps.append(("seg8", hp, (cand, len8(m), lb)))
+            hp += len8(m)
+            hw = 0 if hw == cpt - 1 else hw + 1
+            left -= 1
+        elif hw % 2 == 0 and hw != cpt - 1 and left > 1:
+            steps.append(("pair16", hp, m))
+            hp += 1 + pop(m)
+            hw = 0 if hw + 1 == cpt - 1 else hw + 2
+            left -= 2
+        else:
+            steps.append(("h0", hp, m & 0xFF))
+            hp += 1 + pop(m & 0xFF)
+            hw = 0 if hw == cpt - 1 else hw + 1
+            left -= 1
+            if left:
+                steps.append(("h1", hp, m >> 8))
+                hp += pop(m >> 8)
+                hw = 0 if hw == cpt - 1 else hw + 1
+                left -= 1
+    steps.append(("pad", hp, (8 - hp % 8) % 8))
+    return steps
+
+
+def gather_bins(m, width=16):
+    """(i, pa(i)) of every set bit i of map m: pa(i) the set bits below i (the gather's
+    input of output i, kernel memory page, X's structure)."""
+    return {(i, bin(m & ((1 << i) - 1)).count("1")) for i in range(width) if m >> i & 1}
+
+
+def struct_bins(lay, k):
+    """Bins hit by part k: (mode, "rot", step kind, hp mod 32), (mode, "gather", map
+    role, i, pa), ("8", "la", la, lb) for INT8 pair candidates, ("pad", words)."""
+    words = lay.parts[k]
+    mode = "8" if lay.int8 else "16"
+    bins = set()
+    for kind, hp, info in part_steps(lay, k):
+        bins.add((mode, "rot", kind, hp % 32))
+        if kind == "pair16":
+            bins |= {(mode, "gather", "a", i, pa) for i, pa in gather_bins(info)}
+        elif kind in ("h0", "h1"):
+            bins |= {(mode, "gather", kind, i, pa) for i, pa in gather_bins(info, 8)}
+        elif kind == "seg8":
+            cand, la, lb = info
+            m = words[2 * hp] | words[2 * hp + 1] << 8
+            bins |= {(mode, "gather", "a", i, pa) for i, pa in gather_bins(m)}
+            if cand:
+                bins.add((mode, "la", la, lb))
+                hq = hp + la
+                mb = words[2 * hq] | words[2 * hq + 1] << 8
+                bins |= {(mode, "gather", "b", i, pa) for i, pa in gather_bins(mb)}
+        elif kind == "pad":
+            bins.add((mode, "pad", info))
+    return bins
+
+
+def struct_want(mode):
+    """Every bin of struct_bins() for INT16 ("16": pairs and halves) or INT8 ("8")."""
+    want = set()
+    if mode == "16":
+        kinds = ("pair16", "h0", "h1")
+        want |= {(mode, "gather", "a", i, pa) for i in range(16) for pa in range(i + 1)}
+        want |= {(mode, "gather", h, i, pa) for h in ("h0", "h1") for i in range(8)
+                 for pa in range(i + 1)}
+    else:
+        kinds = ("seg8",)
+        want |= {(mode, "gather", r, i, pa) for r in ("a", "b") for i in range(16)
+                 for pa in range(i + 1)}
+        want |= {(mode, "la", la, lb) for la in range(1, 10) for lb in range(1, 10)}
+    want |= {(mode, "rot", kd, r) for kd in kinds for r in range(32)}
+    want |= {(mode, "rot", "bias", r) for r in (0, 8, 16, 24)}
+    want |= {(mode, "pad", n) for n in range(8)}
+    return want
+
+
+def map_for(rng, i, pa, width=16):
+    """A map with bit i set, exactly pa set bits below it and random bits above."""
+    below = rng.choice(i, pa, replace=False) if pa else []
+    m = (1 << i) | sum(1 << int(b) for b in below)
+    for b in range(i + 1, width):
+        if rng.random() < 0.5:
+            m |= 1 << b
+    return m
+
+
+def count_map(rng, c):
+    """A random map with c set bits."""
+    return sum(1 << int(b) for b in rng.choice(16, c, replace=False)) if c else 0
+
+
+def maps_layer(rng, cfg, maps, int8, np_, kh, kw, npass):
+    """A compressed layer (K = 1) whose passes' segments carry the given maps in order
+    (random values for their set bits), random maps after them to fill the passes."""
+    rw = wc.row_weights(np_, int8)
+    per_pass = ceil_div(len(maps), npass)
+    nin = max(1, ceil_div(per_pass * 16, kh * kw * rw))
+    lay = KLayer(rng, cfg, nin=nin, kh=kh, kw=kw, clog2=0, np_=np_, nout=np_ * npass,
+                 int8=int8, wcomp=True, density=0.5)
+    nseg = nin * kh * kw * rw // 16
+    lo, hi = (-128, 128) if int8 else (-32768, 32768)
+    for p in range(npass):
+        mp = list(maps[p * per_pass:(p + 1) * per_pass])
+        mp += [count_map(rng, int(rng.integers(0, 17))) for _ in range(nseg - len(mp))]
+        seq = np.zeros(nseg * 16, dtype=np.int64)
+        for s, m in enumerate(mp):
+            for b in range(16):
+                if m >> b & 1:
+                    v = int(rng.integers(lo, hi))
+                    seq[16 * s + b] = v if v else 1
+        w = np.transpose(seq.reshape(nin, kh, kw, rw)[..., :np_], (3, 0, 1, 2))
+        lay.w[p] = w
+        lay.parts[p] = bytearray(wc.pass_part(lay.bias[p], w, int8, True))
+        lay.dense_parts[p] = wc.pass_part(lay.bias[p], w, int8, False)
+    lay.relayout()
+    lay.kbytes = len(lay.blob)
+    return lay
+
+
+def gen_struct(st, cfg, rng):
+    """Compressed parts built to reach every structure of the expander that the kernel
+    memory page names (word buffer, H's copy, X's structure): every step kind at every
+    buffer offset hp mod 32 (INT16 pairs, INT16 halves h = 0 and h = 1, INT8
+    segments, bias steps, padding of 0..7 words), every gather output i with every
+    input pa(i) = 0..i for the INT16 whole segment, both halves and both INT8 segments
+    of a pair, and INT8 pair candidates with every first and second length 1..9
+    (odd counts with their pad byte). The bins are counted from the parts by the
+    page's parse rules (part_steps), not from the design; layers are added until every
+    bin is hit (at most 40). Each layer is loaded with no gap and again with random
+    gaps (the INT8 pairs depend on what is buffered) and checked as a normal load."""
+    st.struct_missing = {}
+    for mode in ("16", "8"):
+        int8 = mode == "8"
+        want = struct_want(mode)
+        have = set()
+        maps = []
+        if not int8:
+            maps += [map_for(rng, i, pa) for i in range(16) for pa in range(i + 1)]
+        else:
+            # pair candidates: segment 2j first, 2j+1 second (two segments per tap)
+            firsts = [map_for(rng, i, pa) for i in range(16) for pa in range(i + 1)]
+            seconds = [map_for(rng, i, pa) for i in range(16) for pa in range(i + 1)]
+            cnt = {1: [0], 9: [15, 16]}
+            for ln in range(2, 9):
+                cnt[ln] = [2 * ln - 3, 2 * ln - 2]
+            for la in range(1, 10):
+                for lb in range(1, 10):
+                    firsts.append(count_map(rng, int(rng.choice(cnt[la]))))
+                    seconds.append(count_map(rng, int(rng.choice(cnt[lb]))))
+            for a, b in zip(firsts, seconds):
+                maps += [a, b]
+        for n in range(40):
+            if int8:
+                lay = maps_layer(rng, cfg, maps, True, 32, 3, 3, 3)
+            elif n % 2 == 0:
+                lay = maps_layer(rng, cfg, maps, False, 16, 3, 3, 3)
+            else:
+                # halves: one chunk per tap (Np' <= 8); the low and the high byte of each
+                # map carry gather bins of h0 and h1; an odd TC ends in a half segment
+                hm = [map_for(rng, i, pa, 8) | map_for(rng, j, pb, 8) << 8
+                      for i in range(8) for pa in range(i + 1)
+                      for j, pb in [(int(rng.integers(0, 8)), 0)]]
+                hm += [map_for(rng, i, 0, 8) | map_for(rng, i, pa, 8) << 8
+                       for i in range(8) for pa in range(i + 1)]
+                lay = maps_layer(rng, cfg, hm, False, 8, 3, 1, 3)
+            for k in range(lay.npass):
+                have |= struct_bins(lay, k)
+            for gp in (0.0, 0.3):
+                plain_layer(st, lay, gap_pct=gp, stale_max=1)
+            maps = [count_map(rng, int(rng.integers(0, 17))) for _ in range(len(maps))]
+            if want <= have and n >= 1:
+                break
+        st.struct_missing[mode] = sorted(want - have)

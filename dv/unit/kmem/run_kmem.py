@@ -33,6 +33,11 @@ Cases:
                expansion rate, multi-pass kernels larger than half a bank without
                prefetch and overrunning compressed parts (model and cases in
                kload_ref.py).
+  kload_abort, kload_stall, kload_errstall, kload_shortstall, kload_stop, kload_struct
+               a flush or layer_start in every cycle of a load, a stall before every
+               beat, the format errors with the stream idle, offered or taken in the
+               failing cycle, kd_stop with the rest of the region arriving, parts
+               built to reach every structure of the expander (kload_ref.py).
 The bench writes what it saw to a log; this script compares it.
 """
 import argparse
@@ -666,7 +671,8 @@ def check_image(tag, lay, P, got, C):
     return errs
 
 
-KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate", "nopf", "ovr"]
+KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate", "nopf", "ovr", "abort", "stall",
+               "errstall", "shortstall", "stop", "struct"]
 
 
 def run_kload(args, cfg, rng, name):

@@ -20,6 +20,17 @@
 //    for kl_idle), FL (flush). Logs, besides the writes (with kw_half and
 //    bias_bank), every command, beat taken, kd_stop, kf_ev with kf_addr,
 //    change of kl_pass_done and kl_kend, and the CRC at each WD.
+//  * Aborts and stream timing: AB <delay> <kind> arms an abort (kind 0 flush,
+//    1 layer_start with the layer's own layer_cfg) in the cycle <delay> cycles
+//    after the AB record (0: the next cycle); once it has fired the stream
+//    offers no more beats (a flush clears the read DMA too and the beat offered
+//    is withdrawn; after a layer_start it stays offered until it is taken). WA waits until the
+//    armed abort has fired and then 3 cycles. Logs AB (the abort's cycle) and
+//    AI (kl_idle in each of the 3 cycles after it). TR 1/0 turns on/off a
+//    trace of kd_valid and kd_ready (V records) for the checker. Stream items:
+//    n (this stream keeps offering beats after kd_stop: the rest of the region
+//    the read DMA had delivered) and w <d> (offer nothing until kl_pass_done
+//    is high, then d cycles more).
 // Inputs change after the falling edge; outputs are sampled 1 ns later.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
@@ -128,6 +139,12 @@ module tb_kmem_loader;
   bit s_stop;  // kd_stop, kf_ev of the sampled cycle
   bit s_kf;
   logic prev_done = 1'b0;
+  bit ab_arm = 0;  // an abort is armed
+  int ab_cnt = 0;  // cycles until it fires
+  int ab_kind = 0;
+  bit ab_fired = 0;  // it fired; the stream stops offering beats
+  int ab_after = -1;  // cycles since the abort, for the AI records
+  bit trace = 0;
   logic [31:0] prev_kend = '0;
 
   task automatic bench_err(input string msg);
@@ -138,7 +155,29 @@ module tb_kmem_loader;
 
   // sample the cycle whose inputs were just set, then go to the next cycle
   task automatic step();
+    bit ab_now;
+    ab_now = 1'b0;
+    if (ab_arm) begin
+      if (ab_cnt == 0) begin
+        ab_now   = 1'b1;
+        ab_arm   = 1'b0;
+        ab_fired = 1'b1;
+        ab_after = 0;
+        if (ab_kind == 0) begin
+          flush = 1'b1;
+          gen   = 1'b0;
+        end else begin
+          layer_start = 1'b1;
+        end
+        $fdisplay(fl, "AB %0d %0d", cyc, ab_kind);
+      end else begin
+        ab_cnt--;
+      end
+    end
     #1;
+    if (ab_after > 0 && ab_after <= 3) $fdisplay(fl, "AI %0d %0d", cyc, kl_idle);
+    if (ab_after >= 0) ab_after++;
+    if (trace) $fdisplay(fl, "V %0d %0d %0d", cyc, kd_valid, kd_ready);
     hs = kd_valid && kd_ready;
     s_done = kl_pass_done;
     s_idle = kl_idle;
@@ -172,6 +211,17 @@ module tb_kmem_loader;
     end
     @(negedge clk);
     cyc++;
+    if (ab_now) begin
+      flush = 1'b0;
+      layer_start = 1'b0;
+      // a flush clears the sender too: nothing is offered from the next cycle; after
+      // a layer_start a beat already offered stays offered until it is taken
+      if (ab_kind == 0) begin
+        kd_valid = 1'b0;
+        kd_last  = 1'b0;
+        kd_gen   = gen;
+      end
+    end
   endtask
 
   // C <ps> <kp> <idx> <np_m1> <first> <last> <khalf> <kp_np_m1> <kp_half> <kp_last>:
@@ -222,9 +272,12 @@ module tb_kmem_loader;
     logic [DW-1:0] b_data;
     bit dropping;
     bit held;
+    bit nodrop;
     int t;
-    dropping = 1'b0;
+    int w_d;
+    dropping = ab_fired;
     held = 1'b0;
+    nodrop = 1'b0;
     forever begin
       void'($fscanf(fs, "%s", it));
       if (it == "s") break;
@@ -232,11 +285,27 @@ module tb_kmem_loader;
         command();
         continue;
       end
+      if (it == "n") begin
+        nodrop = 1'b1;
+        continue;
+      end
+      if (it == "w") begin
+        void'($fscanf(fs, "%d", w_d));
+        if (dropping) continue;
+        t = 0;
+        while (!kl_pass_done && t < 2000) begin
+          step();
+          t++;
+        end
+        if (!kl_pass_done) bench_err("kl_pass_done never rose (w)");
+        repeat (w_d) step();
+        continue;
+      end
       void'($fscanf(fs, "%h %h %h %h", b_gap, b_stale, b_last, b_data));
       if (dropping) continue;
       repeat (b_gap) begin
         step();
-        if (s_stop || s_kf) dropping = 1'b1;
+        if ((s_stop && !nodrop) || s_kf || ab_fired) dropping = 1'b1;
       end
       if (dropping) continue;
       kd_valid = 1'b1;
@@ -247,8 +316,14 @@ module tb_kmem_loader;
       do begin
         step();
         t++;
-        if (s_stop || s_kf) dropping = 1'b1;
+        if ((s_stop && !nodrop) || s_kf || (ab_fired && ab_kind == 0)) dropping = 1'b1;
       end while (!hs && !dropping && t < 300);
+      if (ab_fired) begin
+        kd_valid = 1'b0;
+        kd_last  = 1'b0;
+        dropping = 1'b1;
+        continue;
+      end
       if (!hs && !dropping) begin
         $fdisplay(fl, "NT %0d", cyc - 1);
         dropping = 1'b1;
@@ -353,6 +428,30 @@ module tb_kmem_loader;
         if (t >= 20000) bench_err("kl_idle never came (WD)");
         step();
         $fdisplay(fl, "CRC %0d %08h", cyc - 1, s_crc);
+        continue;
+      end
+      if (tok == "AB") begin
+        void'($fscanf(fs, "%d %d", ab_cnt, ab_kind));
+        ab_arm   = 1'b1;
+        ab_fired = 1'b0;
+        continue;
+      end
+      if (tok == "WA") begin
+        t = 0;
+        while (ab_arm && t < 20000) begin
+          step();
+          t++;
+        end
+        if (ab_arm) bench_err("the armed abort never fired (WA)");
+        repeat (3) step();
+        ab_fired = 1'b0;
+        ab_after = -1;
+        continue;
+      end
+      if (tok == "TR") begin
+        int unsigned tr;
+        void'($fscanf(fs, "%d", tr));
+        trace = (tr != 0);
         continue;
       end
       if (tok == "FL") begin
