@@ -535,6 +535,8 @@ def gen_kload(case, cfg, rng):
         gen_stop(st, cfg, rng)
     elif case == "struct":
         gen_struct(st, cfg, rng)
+    elif case == "bias":
+        gen_bias(st, cfg, rng)
     else:
         raise ValueError(case)
     return st
@@ -895,16 +897,24 @@ def parse_log(path):
     return recs
 
 
-def check_kload(log_path, st, cfg, case):
+def check_kload(log_path, st, cfg, case, part=False):
     """Compare the bench log with the plan: writes (content, order, half), beats
     taken, kd_stop, CRC and kl_kend at each kernel pass's end, done-level timing, format
-    errors with their address, and (rate) load cycles."""
+    errors with their address, and (rate) load cycles. part: the log of the partition
+    bench (lsn_part_kload), in the loader's frame one cycle later (tb_kmem_loader.sv);
+    no bias parity event may come, and the bias case's answers are checked."""
     errs = []
     bpb = cfg["AXI_DW"] // 8
     recs = parse_log(log_path)
     for r in recs:
         if r[0] == "ERR":
             errs.append("bench: " + " ".join(r[1:]))
+        if r[0] == "PE":
+            errs.append(f"bias parity event in cycle {r[1]} (every bias written with its parity)")
+    bias_stats = []
+    if case == "bias":
+        e, bias_stats = check_bias(recs, cfg)
+        errs += e
     # split the log by layer (LS records)
     layers = []
     for r in recs:
@@ -940,6 +950,7 @@ def check_kload(log_path, st, cfg, case):
         if m == 0:
             errs.append(f"no abort of the {'INT8' if i8 else 'INT16'} "
                         f"{'WCOMP' if wcmp else 'dense'} load came in its middle")
+    stats += bias_stats
     if case == "struct":
         for mode, miss in sorted(st.struct_missing.items()):
             stats.append(f"INT{mode} structure bins missed: {len(miss)}")
@@ -1471,3 +1482,127 @@ def gen_struct(st, cfg, rng):
             if want <= have and n >= 1:
                 break
         st.struct_missing[mode] = sorted(want - have)
+
+
+# ------------------------------------------------------------------ bias file case
+def gen_bias(st, cfg, rng):
+    """Bias requests answered by the bias file while the loader writes it (partition
+    bench; the PRE page, Bias file): reads of one bias bank while next-pass prefetch
+    writes the other (INT16 with Np' = M, INT8 with Np' = 2M: every group, dense and
+    compressed), and reads of the groups above 0 of a bank while a pass with Np' <= 16
+    writes group 0 of the same bank (the same RAMs, another word). Requests come in
+    about 7 cycles of 10 with random groups among those whose every entry was written
+    (PRE reads only the groups of its pass; an entry never written fails its parity)
+    and random counts; every answer is compared with
+    the biases written before the RAM read of the request (LEAD - 2 cycles after it)."""
+    C = cfg["C"]
+    M = 16 * C
+    for int8, wcomp in ((False, False), (True, True), (False, True), (True, False)):
+        npm = 2 * M if int8 else M
+        lay = KLayer(rng, cfg, nin=2, kh=3, kw=3, clog2=0, np_=npm, nout=3 * npm, int8=int8,
+                     wcomp=wcomp, density=0.5)
+        st.layer(lay)
+        st.cmd(1, 1, lay, 0, 0, 0, 0)
+        st.kpass(lay, 0, 0)
+        st.stream(lay, 0, 0.2)
+        st.lines.append("WD")
+        for k in range(1, lay.npass):
+            # kernel pass k into bank k & 1 while pass k-1 reads bank (k-1) & 1
+            # the groups the running pass's biases fill (every entry of them written)
+            st.lines.append(f"RQ 1 {(k - 1) & 1} 0 {ceil_div(lay.npp(k - 1), 16) - 1}")
+            st.cmd(0, 1, lay, k - 1, k, k & 1, (k - 1) & 1)
+            st.kpass(lay, k, k & 1)
+            st.stream(lay, k, 0.2)
+            st.lines.append("WD")
+            st.lines.append("RQ 0 0 0 0")
+            st.lines.append("WT 12")
+            st.cmd(1, 0, lay, k, k, k & 1, k & 1)
+            st.lines.append("WT 3")
+        # a pass of at most 16 maps writes group 0 of bank 0; the other groups are read
+        np_ = int(rng.integers(1, 17))
+        small = KLayer(rng, cfg, nin=3, kh=3, kw=3, clog2=0, np_=np_, nout=np_, int8=int8,
+                       wcomp=wcomp, density=0.5)
+        st.layer(small)
+        # bank 0 holds the last pass of its bank of the layer above in every group it filled
+        last0 = max(k for k in range(lay.npass) if k % 2 == 0)
+        gmax = ceil_div(lay.npp(last0), 16) - 1
+        assert gmax >= 1
+        st.lines.append(f"RQ 1 0 1 {gmax}")
+        st.cmd(1, 1, small, 0, 0, 0, 0)
+        st.kpass(small, 0, 0)
+        st.stream(small, 0, 0.2)
+        st.lines.append("WD")
+        st.lines.append("RQ 0 0 0 0")
+        st.lines.append("WT 12")
+
+
+def check_bias(recs, cfg):
+    """The bias case's answers against the writes observed on the bias file's port (B
+    records): entry e of bank k holds the last value written to it before the RAM read
+    of the request, LEAD - 2 cycles after it (PRE page, Bias file, LEAD = LV + 4); the
+    biases of the request are entries 16g .. 16g + cnt - 1 (entries never written are
+    not compared). A write of the word read in the cycle of the read is the hazard the
+    page rules out; the stimulus never makes one (an error if it does). At least some
+    answers must come while the loader writes the other bank and while it writes
+    another group of the same bank."""
+    C = cfg["C"]
+    lead = (C - 1).bit_length() + 4
+    errs = []
+    writes = []
+    for r in recs:
+        if r[0] == "B":
+            c, base, be, data, bank = int(r[1]), int(r[2]), int(r[3], 16), int(r[4], 16), \
+                int(r[5])
+            for j in range(4):
+                if be >> j & 1:
+                    v = (data >> (32 * j)) & 0xFFFFFFFF
+                    writes.append((c, bank, base + j, v))
+    qs = {int(r[1]): (int(r[2]), int(r[3]), int(r[4])) for r in recs if r[0] == "Q"}
+    ans = [(int(r[1]), int(r[2], 16)) for r in recs if r[0] == "R"]
+    if len(ans) != len(qs):
+        errs.append(f"{len(qs)} bias requests, {len(ans)} answers logged")
+    by_entry = {}
+    for c, bank, e, v in writes:
+        by_entry.setdefault((bank, e), []).append((c, v))
+    wcyc = sorted({c for c, _, _, _ in writes})
+    wbank = {}
+    for c, bank, e, _ in writes:
+        wbank.setdefault(c, set()).add((bank, e >> 4))
+    checked = conc_other = conc_same = 0
+    for qc, data in ans:
+        g, cnt, bank = qs[qc]
+        t = qc + lead - 2
+        if (bank, g) in wbank.get(t, set()):
+            errs.append(f"request of cycle {qc}: bank {bank} group {g} written in the cycle of "
+                        f"its read ({t}): the stimulus breaks the page's hazard rule")
+            continue
+        during = set()
+        for c in wcyc:
+            if qc <= c <= qc + lead:
+                during |= wbank[c]
+        if any(b != bank for b, _ in during):
+            conc_other += 1
+        if any(b == bank for b, _ in during):
+            conc_same += 1
+        for i in range(cnt):
+            e = 16 * g + i
+            hist = [v for c, v in by_entry.get((bank, e), []) if c < t]
+            if not hist:
+                continue
+            got = (data >> (32 * i)) & 0xFFFFFFFF
+            checked += 1
+            if got != hist[-1]:
+                errs.append(f"request of cycle {qc} (bank {bank}, group {g}, count {cnt}): "
+                            f"entry {e} = {got:#010x}, written {hist[-1]:#010x}")
+                if len(errs) > 20:
+                    return errs, []
+    stats = [f"bias file: {len(ans)} answers, {checked} entries compared; answers while the "
+             f"other bank was written {conc_other}, while another group of the same bank was "
+             f"written {conc_same}"]
+    if checked == 0:
+        errs.append("no bias entry compared")
+    if conc_other == 0:
+        errs.append("no answer came while the other bias bank was written")
+    if conc_same == 0:
+        errs.append("no answer came while another group of the same bias bank was written")
+    return errs, stats

@@ -2,7 +2,7 @@
 """Driver of the kernel-memory unit tests (lsn_kbank, lsn_kmem_loader).
 
 Called by dv/run_tests.py (test type 'python'):
-    run_kmem.py --config fc|dm --build <folder> --case <name> [--seed N]
+    run_kmem.py --config fc|dm --build <folder> --case <name> [--seed N] [--part]
 
 Cases:
   kbank        lsn_kbank vectors from the model below (the kernel memory page section
@@ -38,6 +38,10 @@ Cases:
                beat, the format errors with the stream idle, offered or taken in the
                failing cycle, kd_stop with the rest of the region arriving, parts
                built to reach every structure of the expander (kload_ref.py).
+  --part       a kload_* case through lsn_part_kload (tb_kmem_loader.sv with
+               LSN_TB_PART): the partition's skid buffer, slice copies, output flops
+               and clear windows; kload_bias (partition only): bias requests answered
+               by the bias file while the loader writes it.
 The bench writes what it saw to a log; this script compares it.
 """
 import argparse
@@ -672,20 +676,35 @@ def check_image(tag, lay, P, got, C):
 
 
 KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate", "nopf", "ovr", "abort", "stall",
-               "errstall", "shortstall", "stop", "struct"]
+               "errstall", "shortstall", "stop", "struct", "bias"]
+
+
+# the partition bench (--part): lsn_part_kload with its boundary cells and the bias file, the
+# bound checkers of the partition, the loader, the skid buffer and the bias file's RAMs
+PART_FILES = ["rtl/top/lsn_bnd_clr.v", "rtl/top/lsn_bnd_inj.v", "rtl/pre/lsn_pre_biasrf.v",
+              "rtl/top/lsn_part_kload.v", "dv/sva/lsn_skid_buf_chk.sv",
+              "dv/sva/lsn_ram_1r1w_chk.sv", "dv/sva/lsn_part_kload_chk.sv"]
 
 
 def run_kload(args, cfg, rng, name):
-    """INT8, compressed and prefetch loads of lsn_kmem_loader (kload_ref.py)."""
+    """INT8, compressed and prefetch loads of lsn_kmem_loader (kload_ref.py); with --part
+    the same records through lsn_part_kload."""
     case = args.case[len("kload_"):]
     st = kload_ref.gen_kload(case, cfg, rng)
     spath = os.path.join(args.build, f"{args.case}_stim.txt")
     lpath = os.path.join(args.build, f"{args.case}_log.txt")
     with open(spath, "w") as fh:
         fh.write(st.text())
+    if case == "bias" and not args.part:
+        print(f"TEST FAILED {name}: the bias case needs the partition bench (--part)")
+        return 1
+    files = UNIT_LISTS + ["dv/sva/lsn_kmem_loader_chk.sv"]
+    vargs = []
+    if args.part:
+        files += PART_FILES
+        vargs = ["+define+LSN_TB_PART"]
     sim = vbuild.build(args.config, args.build, "tb_kmem_loader",
-                       UNIT_LISTS + ["dv/sva/lsn_kmem_loader_chk.sv",
-                                     "dv/unit/kmem/tb_kmem_loader.sv"])
+                       files + ["dv/unit/kmem/tb_kmem_loader.sv"], vargs)
     if sim is None:
         print(f"TEST FAILED {name}: bench build failed")
         return 1
@@ -693,7 +712,7 @@ def run_kload(args, cfg, rng, name):
     sys.stdout.write(out[-6000:])
     ok = vbuild.verdict(rc, out)
     if ok:
-        errs, stats = kload_ref.check_kload(lpath, st, cfg, case)
+        errs, stats = kload_ref.check_kload(lpath, st, cfg, case, part=args.part)
         for line in stats:
             print(line)
         for e in errs[:30]:
@@ -712,11 +731,16 @@ def main():
                     choices=["kbank", "kbank_halves", "loader", "loader_flush"] +
                     ["kload_" + c for c in KLOAD_CASES])
     ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--part", action="store_true",
+                    help="kload_* cases through lsn_part_kload (the partition bench)")
     args = ap.parse_args()
     cfg = CFG[args.config]
     rng = np.random.default_rng([args.seed, len(args.case), ord(args.config[0])])
     os.makedirs(args.build, exist_ok=True)
-    name = f"kmem_{args.case}"
+    name = f"kmem_{'part_' if args.part else ''}{args.case}"
+    if args.part and not args.case.startswith("kload_"):
+        print(f"TEST FAILED {name}: --part runs the kload_* cases only")
+        return 1
     if args.case.startswith("kload_"):
         return run_kload(args, cfg, rng, name)
     if args.case in ("kbank", "kbank_halves"):

@@ -31,6 +31,23 @@
 //    n (this stream keeps offering beats after kd_stop: the rest of the region
 //    the read DMA had delivered) and w <d> (offer nothing until kl_pass_done
 //    is high, then d cycles more).
+// Partition bench (+define+LSN_TB_PART): the same records drive lsn_part_kload
+// (the kernel-loader partition, partitions page, PRE side), the kernel stream
+// through its receiving skid buffer, the writes observed on the per-slice
+// kernel-write copies (at most one slice a cycle), the status and events on
+// the partition's output flops. Every record the log gives is of the
+// loader's frame one cycle later: the commands and aborts (inputs, logged at
+// their cycle + 1), the loader's own beat handshakes and trace (logged one
+// cycle late), its bias writes (registered here), and the partition's
+// outputs (kernel writes, done level, kd_stop, kf_ev, kl_kend, idle: one flop
+// after the loader), so that the checker applies the loader's timing rules.
+// A flush is the host side's kd_clr in cycle T and the partition's flush in
+// T+1, the sender withdrawing its beat from T+1; in the partition bench an
+// abort is always that flush. RQ <en> <bank> <gmin> <gmax> turns a random
+// stream of bias requests on (groups gmin..gmax, random counts, that bank) or
+// off: Q
+// records (request) and R records (the 16 biases LEAD = LV + 4 cycles later,
+// the PRE page, Bias file); PE records any bias parity event.
 // Inputs change after the falling edge; outputs are sampled 1 ns later.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
@@ -43,43 +60,164 @@ module tb_kmem_loader;
   // verilator lint_on WIDTHEXPAND
 
   localparam integer DW = LSN_AXI_DW;
+`ifdef LSN_TB_PART
+  localparam int SH = 1;  // the partition's outputs are one flop after the loader's
+`else
+  localparam int SH = 0;
+`endif
+  localparam int GW = $clog2(LSN_C) + 1;
+  localparam int LEAD = $clog2(LSN_C) + 4;  // request to biases (PRE page, Bias file)
 
-  logic                 clk = 1'b0;
-  logic                 rst_n = 1'b0;
-  logic                 flush = 1'b0;
-  logic [     LC_W-1:0] layer_cfg = '0;
-  logic [     PC_W-1:0] pass_cfg = '0;
-  logic                 layer_start = 1'b0;
-  logic                 pass_start = 1'b0;
-  logic                 kp_start = 1'b0;
-  logic [          7:0] kp_np_m1 = '0;
-  logic                 kp_half = 1'b0;
-  logic                 kp_last = 1'b0;
-  logic                 kd_gen = 1'b0;
-  logic                 kd_stop;
-  logic                 kw_half;
-  logic                 bias_bank;
-  logic [         31:0] kl_kend;
-  logic                 kf_ev;
-  logic [         39:0] kf_addr;
-  logic                 kd_valid = 1'b0;
-  logic                 kd_ready;
-  logic [       DW-1:0] kd_data = '0;
-  logic                 kd_last = 1'b0;
-  logic                 kw_valid;
-  logic [  LSN_C_W-1:0] kw_slice;
-  logic [         15:0] kw_be;
-  logic [LSN_KB_AW-1:0] kw_addr;
-  logic [        255:0] kw_data;
-  logic                 bias_valid;
-  logic [          7:0] bias_base;
-  logic [          3:0] bias_be;
-  logic [        127:0] bias_data;
-  logic                 kl_pass_done;
-  logic [         31:0] kl_kernel_crc;
-  logic                 kl_idle;
-  logic                 stall_kernel;
+  logic                       clk = 1'b0;
+  logic                       rst_n = 1'b0;
+  logic                       flush = 1'b0;
+  logic [           LC_W-1:0] layer_cfg = '0;
+  logic [           PC_W-1:0] pass_cfg = '0;
+  logic                       layer_start = 1'b0;
+  logic                       pass_start = 1'b0;
+  logic                       kp_start = 1'b0;
+  logic [                7:0] kp_np_m1 = '0;
+  logic                       kp_half = 1'b0;
+  logic                       kp_last = 1'b0;
+  logic                       kd_gen = 1'b0;
+  logic                       kd_stop;
+  logic                       kw_half;
+  logic                       bias_bank;
+  logic [               31:0] kl_kend;
+  logic                       kf_ev;
+  logic [               39:0] kf_addr;
+  logic                       kd_valid = 1'b0;
+  logic                       kd_ready;
+  logic [             DW-1:0] kd_data = '0;
+  logic                       kd_last = 1'b0;
+  logic                       kw_valid;
+  logic [        LSN_C_W-1:0] kw_slice;
+  logic [               15:0] kw_be;
+  logic [      LSN_KB_AW-1:0] kw_addr;
+  logic [              255:0] kw_data;
+  logic                       bias_valid;
+  logic [                7:0] bias_base;
+  logic [                3:0] bias_be;
+  logic [              127:0] bias_data;
+  logic                       kl_pass_done;
+  logic [               31:0] kl_kernel_crc;
+  logic                       kl_idle;
+  logic                       stall_kernel;
 
+  logic                       kd_clr = 1'b0;
+  logic [          LSN_C-1:0] slc_kw_valid;
+  logic [  LSN_C*LSN_C_W-1:0] slc_kw_slice;
+  logic [       LSN_C*16-1:0] slc_kw_be;
+  logic [LSN_C*LSN_KB_AW-1:0] slc_kw_addr;
+  logic [          LSN_C-1:0] slc_kwr_half;
+  logic [      LSN_C*256-1:0] slc_kw_data;
+  logic [          LSN_C-1:0] slc_kl_pass_done;
+  logic                       br_valid = 1'b0;
+  logic [             GW-1:0] br_grp = '0;
+  logic [                4:0] br_cnt = '0;
+  logic                       br_bank = 1'b0;
+  logic [          16*32-1:0] bias_rd;
+  logic                       bias_par_ev;
+  logic [      LSN_C_W+5-1:0] bias_par_addr;
+  logic                       inj_par_done_bias;
+  logic [              143:0] mbist_rdata;
+  logic                       kl_progress;
+
+`ifdef LSN_TB_PART
+  lsn_part_kload #(
+      .LCW(LC_W),
+      .PCW(PC_W)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .layer_cfg        (layer_cfg),
+      .pass_cfg         (pass_cfg),
+      .layer_start      (layer_start),
+      .pass_start       (pass_start),
+      .flush            (flush),
+      .kp_start         (kp_start),
+      .kp_np_m1         (kp_np_m1),
+      .kp_half          (kp_half),
+      .kp_last          (kp_last),
+      .kd_valid         (kd_valid),
+      .kd_ready         (kd_ready),
+      .kd_data          (kd_data),
+      .kd_last          (kd_last),
+      .kd_gen           (kd_gen),
+      .kd_clr           (kd_clr),
+      .kd_stop          (kd_stop),
+      .slc_kw_valid     (slc_kw_valid),
+      .slc_kw_slice     (slc_kw_slice),
+      .slc_kw_be        (slc_kw_be),
+      .slc_kw_addr      (slc_kw_addr),
+      .slc_kwr_half     (slc_kwr_half),
+      .slc_kw_data      (slc_kw_data),
+      .slc_kl_pass_done (slc_kl_pass_done),
+      .kl_pass_done     (kl_pass_done),
+      .kl_kernel_crc    (kl_kernel_crc),
+      .kl_kend          (kl_kend),
+      .kf_ev            (kf_ev),
+      .kf_addr          (kf_addr),
+      .br_valid         (br_valid),
+      .br_grp           (br_grp),
+      .br_cnt           (br_cnt),
+      .br_bank          (br_bank),
+      .bias_rd          (bias_rd),
+      .bias_par_ev      (bias_par_ev),
+      .bias_par_addr    (bias_par_addr),
+      .inj_par_bias     (1'b0),
+      .inj_par_done_bias(inj_par_done_bias),
+      .par_once         (1'b0),
+      .scan_en          (1'b0),
+      .mbist_en         (1'b0),
+      .mbist_id         (8'd0),
+      .mbist_addr       (16'd0),
+      .mbist_we         (1'b0),
+      .mbist_wdata      (144'd0),
+      .mbist_rdata      (mbist_rdata),
+      .stall_kernel     (stall_kernel),
+      .kl_idle_out      (kl_idle),
+      .kl_progress      (kl_progress)
+  );
+
+  // the slice copy that carries a write (at most one; the bound checker checks it)
+  always_comb begin
+    kw_valid = 1'b0;
+    kw_slice = '0;
+    kw_be    = '0;
+    kw_addr  = '0;
+    kw_half  = 1'b0;
+    kw_data  = '0;
+    for (int i = 0; i < LSN_C; i++) begin
+      if (slc_kw_valid[i]) begin
+        kw_valid = 1'b1;
+        kw_slice = slc_kw_slice[i*LSN_C_W+:LSN_C_W];
+        kw_be    = slc_kw_be[i*16+:16];
+        kw_addr  = slc_kw_addr[i*LSN_KB_AW+:LSN_KB_AW];
+        kw_half  = slc_kwr_half[i];
+        kw_data  = slc_kw_data[i*256+:256];
+      end
+    end
+  end
+
+  // the loader's bias writes (the bias file's write port) and its own beat handshake,
+  // one cycle late: the log is of the loader's frame one cycle later
+  logic l_hs = 1'b0;
+  logic l_gen = 1'b0;
+  logic l_valid = 1'b0;
+  logic l_ready = 1'b0;
+  always @(posedge clk) begin
+    bias_valid <= dut.u_kl.bias_valid;
+    bias_base  <= dut.u_kl.bias_base;
+    bias_be    <= dut.u_kl.bias_be;
+    bias_bank  <= dut.u_kl.bias_bank;
+    bias_data  <= dut.u_kl.bias_data;
+    l_valid    <= dut.u_kl.kd_valid;
+    l_ready    <= dut.u_kl.kd_ready;
+    l_hs       <= dut.u_kl.kd_valid && dut.u_kl.kd_ready;
+    l_gen      <= dut.u_kl.kd_gen;
+  end
+`else
   lsn_kmem_loader #(
       .LCW(LC_W),
       .PCW(PC_W)
@@ -121,6 +259,15 @@ module tb_kmem_loader;
       .kf_addr      (kf_addr)
   );
 
+  // no bias file without the partition
+  assign bias_rd = '0;
+  assign bias_par_ev = 1'b0;
+  wire l_hs = kd_valid && kd_ready;
+  wire l_gen = kd_gen;
+  wire l_valid = kd_valid;
+  wire l_ready = kd_ready;
+`endif
+
   always #5 clk = ~clk;
 
   string name, spath, lpath, tok;
@@ -144,6 +291,14 @@ module tb_kmem_loader;
   int ab_kind = 0;
   bit ab_fired = 0;  // it fired; the stream stops offering beats
   int ab_after = -1;  // cycles since the abort, for the AI records
+  bit ab_clr = 0;  // partition bench: kd_clr was given, the flush follows
+  bit kf_seen = 0;  // a kf_ev in this layer
+  bit rq_en = 0;  // bias requests on
+  int rq_bank = 0;
+  int rq_gmin = 0;
+  int rq_gmax = 0;
+  int rq_due[$];  // cycles the answers are due
+  int rq_qcyc[$];  // and the logged cycles of their requests
   bit trace = 0;
   logic [31:0] prev_kend = '0;
 
@@ -159,25 +314,54 @@ module tb_kmem_loader;
     ab_now = 1'b0;
     if (ab_arm) begin
       if (ab_cnt == 0) begin
-        ab_now   = 1'b1;
         ab_arm   = 1'b0;
         ab_fired = 1'b1;
-        ab_after = 0;
-        if (ab_kind == 0) begin
-          flush = 1'b1;
-          gen   = 1'b0;
+        if (SH != 0) begin
+          // the host side's clear first; the partition's flush in the next cycle
+          kd_clr = 1'b1;
+          ab_clr = 1'b1;
         end else begin
-          layer_start = 1'b1;
+          ab_now   = 1'b1;
+          ab_after = 0;
+          if (ab_kind == 0) begin
+            flush = 1'b1;
+            gen   = 1'b0;
+          end else begin
+            layer_start = 1'b1;
+          end
+          $fdisplay(fl, "AB %0d %0d", cyc, ab_kind);
         end
-        $fdisplay(fl, "AB %0d %0d", cyc, ab_kind);
       end else begin
         ab_cnt--;
       end
+    end else if (ab_clr) begin
+      ab_clr   = 1'b0;
+      ab_now   = 1'b1;
+      ab_after = 0;
+      flush    = 1'b1;
+      gen      = 1'b0;
+      $fdisplay(fl, "AB %0d %0d", cyc + SH, 0);
+    end
+    br_valid = 1'b0;
+    if (rq_en && ($urandom % 10) < 7) begin
+      br_valid = 1'b1;
+      br_grp   = GW'(rq_gmin + $urandom % (rq_gmax + 1 - rq_gmin));
+      br_cnt   = 5'(1 + $urandom % 16);
+      br_bank  = rq_bank[0];
+      $fdisplay(fl, "Q %0d %0d %0d %0d", cyc + SH, br_grp, br_cnt, br_bank);
+      rq_due.push_back(cyc + LEAD);
+      rq_qcyc.push_back(cyc + SH);
     end
     #1;
-    if (ab_after > 0 && ab_after <= 3) $fdisplay(fl, "AI %0d %0d", cyc, kl_idle);
+    if (rq_due.size() > 0 && rq_due[0] == cyc) begin
+      $fdisplay(fl, "R %0d %0128h", rq_qcyc[0], bias_rd);
+      void'(rq_due.pop_front());
+      void'(rq_qcyc.pop_front());
+    end
+    if (bias_par_ev) $fdisplay(fl, "PE %0d", cyc);
+    if (ab_after > SH && ab_after <= 3 + SH) $fdisplay(fl, "AI %0d %0d", cyc, kl_idle);
     if (ab_after >= 0) ab_after++;
-    if (trace) $fdisplay(fl, "V %0d %0d %0d", cyc, kd_valid, kd_ready);
+    if (trace) $fdisplay(fl, "V %0d %0d %0d", cyc, l_valid, l_ready);
     hs = kd_valid && kd_ready;
     s_done = kl_pass_done;
     s_idle = kl_idle;
@@ -195,9 +379,12 @@ module tb_kmem_loader;
         $fdisplay(fl, "B %0d %0d %h %032h %0d", cyc, bias_base, bias_be, bias_data, bias_bank);
     end
     if (newfmt) begin
-      if (hs) $fdisplay(fl, "T %0d %0d", cyc, kd_gen == gen);
+      if (l_hs) $fdisplay(fl, "T %0d %0d", cyc, l_gen == gen);
       if (kd_stop) $fdisplay(fl, "KS %0d", cyc);
-      if (kf_ev) $fdisplay(fl, "KF %0d %010h", cyc, kf_addr);
+      if (kf_ev) begin
+        $fdisplay(fl, "KF %0d %010h", cyc, kf_addr);
+        kf_seen = 1'b1;
+      end
       if (kl_pass_done !== prev_done) $fdisplay(fl, "DL %0d %0d", cyc, kl_pass_done);
       if (kl_kend !== prev_kend) $fdisplay(fl, "KE %0d %h", cyc, kl_kend);
     end
@@ -211,12 +398,18 @@ module tb_kmem_loader;
     end
     @(negedge clk);
     cyc++;
+    if (kd_clr) begin
+      // the sender is cleared with kd_clr: nothing is offered from the next cycle
+      kd_clr   = 1'b0;
+      kd_valid = 1'b0;
+      kd_last  = 1'b0;
+    end
     if (ab_now) begin
       flush = 1'b0;
       layer_start = 1'b0;
       // a flush clears the sender too: nothing is offered from the next cycle; after
       // a layer_start a beat already offered stays offered until it is taken
-      if (ab_kind == 0) begin
+      if (ab_kind == 0 || SH != 0) begin
         kd_valid = 1'b0;
         kd_last  = 1'b0;
         kd_gen   = gen;
@@ -259,7 +452,7 @@ module tb_kmem_loader;
       gen = !gen;
     end
     kd_valid = 1'b0;
-    $fdisplay(fl, "C %0d %0d %0d", cyc, c_ps, c_kp);
+    $fdisplay(fl, "C %0d %0d %0d", cyc + SH, c_ps, c_kp);
     step();
     pass_start = 1'b0;
     kp_start   = 1'b0;
@@ -316,7 +509,7 @@ module tb_kmem_loader;
       do begin
         step();
         t++;
-        if ((s_stop && !nodrop) || s_kf || (ab_fired && ab_kind == 0)) dropping = 1'b1;
+        if ((s_stop && !nodrop) || s_kf || (ab_fired && (ab_kind == 0 || SH != 0))) dropping = 1'b1;
       end while (!hs && !dropping && t < 300);
       if (ab_fired) begin
         kd_valid = 1'b0;
@@ -400,7 +593,8 @@ module tb_kmem_loader;
         layer_cfg[LC_KBYTES+:LC_KBYTES_W] = f_kb;
         layer_cfg[LC_KBASE+:LC_KBASE_W] = f_kbase;
         layer_start = 1'b1;
-        $fdisplay(fl, "LS %0d", cyc);
+        kf_seen = 1'b0;
+        $fdisplay(fl, "LS %0d", cyc + SH);
         step();
         layer_start = 1'b0;
         step();
@@ -424,7 +618,10 @@ module tb_kmem_loader;
         do begin
           step();
           t++;
-        end while (!(s_idle && !kw_valid && !bias_valid) && t < 20000);
+          // the partition is not idle while a beat is offered to it, as after a
+          // format error until the flush
+        end while (!(s_idle && !kw_valid && !bias_valid) && !(SH != 0 && kf_seen && t >= 8) &&
+                   t < 20000);
         if (t >= 20000) bench_err("kl_idle never came (WD)");
         step();
         $fdisplay(fl, "CRC %0d %08h", cyc - 1, s_crc);
@@ -443,9 +640,14 @@ module tb_kmem_loader;
           t++;
         end
         if (ab_arm) bench_err("the armed abort never fired (WA)");
-        repeat (3) step();
+        // the flush one cycle after kd_clr in the partition bench, its idle one flop later
+        repeat (3 + 2 * SH) step();
         ab_fired = 1'b0;
         ab_after = -1;
+        continue;
+      end
+      if (tok == "RQ") begin
+        void'($fscanf(fs, "%d %d %d %d", rq_en, rq_bank, rq_gmin, rq_gmax));
         continue;
       end
       if (tok == "TR") begin
@@ -455,10 +657,14 @@ module tb_kmem_loader;
         continue;
       end
       if (tok == "FL") begin
+        if (SH != 0) begin
+          kd_clr = 1'b1;
+          step();
+        end
         flush = 1'b1;
         gen = 1'b0;
         kd_gen = 1'b0;
-        $fdisplay(fl, "FL %0d", cyc);
+        $fdisplay(fl, "FL %0d", cyc + SH);
         step();
         flush = 1'b0;
         kd_valid = 1'b0;
