@@ -619,6 +619,36 @@ past half a bank, kl_kend and CRC pass by pass
 overrun of a compressed part: the last part       kmem_kload_ovr (fc, dm)              runs
 (PAST at KERNEL_BYTES rounded down), an earlier
 part (the shifted parse's first failing check)
+a flush or a layer_start in every cycle of a      kmem_kload_abort (fc, dm)            runs
+load (INT16 pairs, INT16 halves, INT8, dense
+INT16 and INT8; no gap and random gaps): writes
+a prefix, none after, idle the next cycle, the
+same layer then exact
+a stall of the stream (1, 2, 5 cycles) before     kmem_kload_stall (fc, dm)            runs
+every beat of a part, compressed at
+0/25/50/100%, dense: writes, CRC, kl_kend, done
+level, cycles within the rate bound plus the
+stall
+each format error (PADB, PADV, PADW, PAST, PAST   kmem_kload_errstall,                 runs
+with KERNEL_BYTES not a multiple of 16, SHORT)    kmem_kload_shortstall (fc, dm)
+with the stream idle, offered or taken in the
+failing cycle n: address, no write from n+2, no
+beat taken from n+1
+kd_stop with 0..3 beats of the region still       kmem_kload_stop (fc, dm)             runs
+arriving, the next kernel pass 1..6 cycles after
+the done level, stale beats after it
+expander structure: every step kind at every      kmem_kload_struct (fc, dm)           runs
+buffer offset, every gather input of every
+output, INT8 pair lengths 1..9 x 1..9, padding
+of 0..7 words (bins counted from the parts)
+the kernel-loader partition lsn_part_kload: the   kmem_part_kload_* (fc, dm)           runs
+cases above and the compressed, prefetch, error
+and rate cases through its skid buffer, slice
+copies, output flops and clear windows; bound
+checker lsn_part_kload_chk
+bias file answering requests while the loader     kmem_part_kload_bias (fc, dm)        runs
+writes the other bank or another group of the
+same bank (INT16 and INT8, dense and compressed)
 read DMA kernel passes: kp_start regions,         tb_rdma_kstream (fc, dm)             runs
 kd_stop, kd_gen, dropped regions, flush
 compressed weights at 0/25/50/100% density, INT8  top_wcomp_d0, _d25, _d50, _d100,     runs
@@ -709,6 +739,125 @@ run; the RTL of main at 2f2af17):
   top_kfmt_ovr, top_cnt_write (STALL_BARRIER 478 against the derived bound
   of 324) and top_kpath_rand with seeds 1 to 4 passed, no kernel-path cover
   bin missed on any seed (seeds 3 and 4 through ``dv/tests/run_top.py``).
+
+Kernel loader under aborts and stalls, and its partition
+--------------------------------------------------------
+
+Written from the kernel memory page (lsn_kmem_loader: kernel passes, done
+levels, beats taken, ``kd_stop``; Format errors; Compressed path: Word
+buffer, H's copy, X's structure, Rates), the partitions page (PRE side,
+Clear windows, Kernel-write bus) and the PRE page (Bias file), with the
+loader model ``dv/unit/kmem/kload_ref.py`` and the encoder
+``tests/cases/lsn_wcomp.py``; none of them reads the RTL. The cases drive
+``tb_kmem_loader.sv``, which also builds as a bench of the kernel-loader
+partition (``+define+LSN_TB_PART``, ``run_kmem.py --part``):
+
+* ``kload_abort``: for each kind of load (compressed INT16 whose segments
+  pair, compressed INT16 in halves with an odd chunk count, compressed INT8,
+  dense INT16 and dense INT8), a flush and a ``layer_start`` in every cycle
+  from the cycle after ``kp_start`` to past the end of the model's load
+  bound, with no gap and with random gaps: the writes up to the abort are a
+  prefix of the part's writes, none after it, no done level, ``kd_stop`` or
+  ``kf_ev`` after it, ``kl_idle`` high in the three cycles after it, and the
+  same layer then loads exactly. The checker requires, per kind, runs that
+  cut the load in its middle.
+* ``kload_stall``: ``kd_valid`` low for 1, 2 or 5 cycles before every beat
+  of a part, for the five kinds and compressed parts at 0% and 100% weight
+  density (at 0% the expander's writes set the rate and the loader
+  back-pressures the stream): every run checked as a normal load and its
+  cycles within the rate bound plus the stall.
+* ``kload_errstall`` and ``kload_shortstall`` (SHORT of a compressed part):
+  each format error with a stall of 1 to 32 cycles before each beat of a
+  window around the failing byte. The bench traces ``kd_valid`` and
+  ``kd_ready``; for the cycle n in which the check fails (``kf_ev`` - 4) the
+  checker requires runs with the stream idle and with a beat offered (the
+  padding checks and SHORT of a compressed part), idle (PAST with the region
+  ended), the last beat offered and not taken (PAST with KERNEL_BYTES not a
+  multiple of 16) or taken (SHORT of a dense part, which ends on its last
+  beat); in every run the address, no write from n+2 and no beat of the
+  region taken from n+1 until the flush.
+* ``kload_stop``: after each compressed part but the last, 0 to 3 beats of
+  the region still offered after the part's end, the next kernel pass 1, 2,
+  3 or 6 cycles after ``kl_pass_done``, then 0 or 2 beats of the stopped
+  region with the old generation.
+* ``kload_struct``: compressed parts whose maps are chosen so that every
+  step kind (INT16 pair, halves h = 0 and h = 1, INT8 segment, bias, padding
+  of 0 to 7 words) occurs at every buffer offset ``hp`` mod 32, every gather
+  output i takes every input ``pa(i)`` = 0..i (INT16 whole segment, both
+  halves, both INT8 segments of a pair) and INT8 pair candidates have every
+  pair of lengths 1..9; the bins are counted from the parts by the page's
+  parse rules, and the test fails if one is not reached.
+* ``kmem_part_kload_*``: the compressed, prefetch, error and rate cases and
+  the five cases above through lsn_part_kload (its receiving skid buffer,
+  the slice copies, the output flops; a flush as ``kd_clr`` in cycle T and
+  the partition's flush in T+1, the sender withdrawing its beat from T+1).
+  The log is of the loader's frame one cycle later, so the same timing
+  rules are checked. ``kload_bias`` (partition only): bias requests in about
+  7 cycles of 10 (random groups among those written, random counts) while
+  next-pass prefetch writes the other bias bank (INT16 with Np' = M, INT8
+  with Np' = 2M, dense and compressed) and while a pass of at most 16 maps
+  writes group 0 of the bank read; every answer, LEAD = LV + 4 cycles after
+  its request, compared with the biases written before the RAM read (LEAD -
+  2 cycles after the request), and no bias parity event.
+* Bound checkers: ``lsn_part_kload_chk`` (the kernel beat held until taken
+  except from ``kd_clr``, at most one slice copy a cycle and only of its
+  slice, every slice's done copy equal to ``kl_pass_done``, no write of the
+  running pass after its done level, no write while the partition reports
+  idle, single ``kd_stop`` and ``kf_ev`` pulses) and ``lsn_kmem_wexp_chk``
+  (a beat written only with room, at most 32 words buffered, the write
+  pointer at a beat slot, a step only with its words buffered, padding of at
+  most 7 words, a single ``ex_done``, nothing left after a clear).
+
+What was run (``dv/run_tests.py -j 2``, both configurations):
+
+* On main at c074cbe (the expander before the kernel-loader cut): every
+  ``kmem_*`` test and ``pre_side_once`` passed (28 runs) before the new
+  tests; the new loader tests all passed but ``kmem_kload_shortstall``
+  (below).
+* With the kernel-loader cut merged (a147743, the smaller expander): every
+  ``kmem_*`` test passed but ``kmem_kload_shortstall`` (below). With the cut
+  and the loader fix (3b38730) merged, at 8ed949f with
+  ``lsn_kmem_wexp_chk``: every ``kmem_*`` test (the 29 of
+  ``dv/unit/kmem/tests.txt`` on both configurations) and ``pre_side_once``
+  passed, 60 of 60. ``kmem_kload_rate`` kept its bound with the figures of
+  the expander before the cut (front-camera: 2,336 INT16 chunks in 1,184
+  write steps, 1,189 cycles at 0% weight density and 2,508 at 100% against
+  bounds of 1,216 and 2,547; INT8 613 and 1,348 cycles); through the
+  partition one cycle more (1,190 at 0%). ``kmem_part_kload_bias`` compared
+  21,579 bias entries in 2,548 answers on front-camera (420 answers while the
+  other bank was written, 26 while another group of the same bank was), 13,016
+  in 1,546 on driver-monitor (225 and 28). ``kmem_part_kload_abort`` cut a
+  load in its middle in 114 to 320 runs per kind of load (driver-monitor).
+* Top level with ``lsn_part_kload_chk`` and ``lsn_kmem_wexp_chk`` bound
+  (they are compiled into every top-level bench): ``top_wcomp_d25`` and
+  ``top_kpath_abort_pf`` passed on driver-monitor on 8ed949f with
+  ``lsn_kmem_wexp_chk`` (the tree of the commit that adds it); no other
+  top-level test was run with them, and none on front-camera.
+* The same stimuli of the 13 loader cases (``kload_int8`` .. ``kload_struct``)
+  on the expander of c074cbe and on that of a147743, both configurations:
+  the bench logs (every write with its data, every beat handshake, the done
+  level, ``kd_stop``, ``kf_ev``, ``kl_kend``, the CRC and, for the error
+  cases, the stream trace) are identical cycle for cycle (a comparison of
+  the two designs on these stimuli, not a proof of equivalence).
+* ``kmem_kload_shortstall`` (fc, dm) failed on main and on a147743: SHORT
+  of a compressed part failed its check in cycle n, but the loader entered
+  DONE in n+1 (its state did not yet see the registered error) and took and
+  dropped a beat of the region in that cycle, where the kernel memory page
+  says that from n+1 the loader takes no beat (the beat was past the part
+  and the flush dropped the region anyway). It passes with the loader fix
+  3b38730.
+* Three one-line faults, each applied to a copy of the tree at 8ed949f (the
+  kernel-loader cut and the loader fix merged) with ``lsn_kmem_wexp_chk``,
+  and run against the kernel-loader tests named
+  (driver-monitor; a check of these tests, not rows of the mutation table):
+  the expander's chunk valid not cleared by a clear (found by
+  ``kmem_kload_abort`` through ``lsn_kmem_wexp_chk``; ``kmem_kload_wcomp``,
+  ``_err``, ``_pf``, ``_ovr`` and ``kmem_loader_flush`` passed with it), the
+  partition's kernel-stream receiver cleared without the window of
+  ``kd_clr`` (found by ``kmem_part_kload_abort`` and ``kmem_part_kload_err``
+  through the skid buffer's checker; ``_bias``, ``_wcomp`` and ``_pf``
+  passed), and the bias file's LEAD one cycle longer (found by
+  ``kmem_part_kload_bias`` only).
 
 Partition boundary cells
 ------------------------

@@ -698,7 +698,7 @@ def run_kload(args, cfg, rng, name):
     if case == "bias" and not args.part:
         print(f"TEST FAILED {name}: the bias case needs the partition bench (--part)")
         return 1
-    files = UNIT_LISTS + ["dv/sva/lsn_kmem_loader_chk.sv"]
+    files = UNIT_LISTS + ["dv/sva/lsn_kmem_loader_chk.sv", "dv/sva/lsn_kmem_wexp_chk.sv"]
     vargs = []
     if args.part:
         files += PART_FILES
@@ -773,6 +773,7 @@ def main():
         write_loader(spath, layers, cfg)
         sim = vbuild.build(args.config, args.build, "tb_kmem_loader",
                            UNIT_LISTS + ["dv/sva/lsn_kmem_loader_chk.sv",
+                                         "dv/sva/lsn_kmem_wexp_chk.sv",
                                          "dv/unit/kmem/tb_kmem_loader.sv"])
         if sim is None:
             print(f"TEST FAILED {name}: bench build failed")
