@@ -740,6 +740,55 @@ run; the RTL of main at 2f2af17):
   of 324) and top_kpath_rand with seeds 1 to 4 passed, no kernel-path cover
   bin missed on any seed (seeds 3 and 4 through ``dv/tests/run_top.py``).
 
+Partition boundary cells
+------------------------
+
+Unit tests of the boundary cells of the partitions page (``dv/unit/bnd``),
+written from that page's sections "Clear windows", "Group stream", "Lane
+links", "Events, injection, performance and MBIST" and "Boundary cell
+ports", with the cells' port lists only. The bound checkers
+``lsn_bnd_grp_chk`` and ``lsn_bnd_lane_chk`` (one module per link, bound to
+both of its cells) keep shadow credit counters and receiver occupancies from
+the ports and the clear windows; the group and lane benches also check that
+credits at the sender, the link, the receiver FIFO and the returning credit
+add up to the depth outside the clear windows. The group and lane tests
+share one bench, ``tb_bnd`` (one build per configuration), the case chosen
+by ``+test=<case>``; the bench of the other link stays in reset during a
+run. tb_bnd_clr and tb_bnd_inj have benches of their own.
+
+================================================  ===================================  =======
+feature or corner case                            test(s)                              status
+================================================  ===================================  =======
+group stream: per-group order, data, in_end       tb_bnd_grp (fc, dm)                  runs
+group end by in_grp_done, early or after in_end   tb_bnd_grp (fc, dm)                  runs
+parsed group first, rsv_grp, in_grp_done          tb_bnd_grp (fc, dm)                  runs
+group credits within 0..DEPTH, conservation       tb_bnd_grp, tb_bnd_grp_flush         runs
+group flush mid-stream: host T, input side T+1    tb_bnd_grp_flush (fc, dm)            runs
+idle and full credits after flush, then traffic   tb_bnd_grp_flush (fc, dm)            runs
+group stream reset under traffic                  tb_bnd_grp_flush (fc, dm)            runs
+group stream one beat per cycle, one group        tb_bnd_grp_rate (fc, dm)             runs
+lane links: slice s gets lane s mod K in order    tb_bnd_lane (fc, dm)                 runs
+K = 1, 2, 4, 8 up to C; sl_pop zero for s >= K    tb_bnd_lane (fc, dm)                 runs
+lane flush, idle, reset under traffic             tb_bnd_lane (fc, dm)                 runs
+lane links one entry per cycle, K = C and K = 1   tb_bnd_lane_rate (fc, dm)            runs
+clear window length, back-to-back pulses, reset   tb_bnd_clr                           runs
+injection request masking, with and without once  tb_bnd_inj                           runs
+================================================  ===================================  =======
+
+These tests were run on their own with the shared bench
+(``dv/run_tests.py -k '^(trk_|pixmem_|tb_bnd)'``, both configurations,
+with the pixel-memory and tracker unit tests): 12 of 12 passed; the rest of
+the suite was not run with them. Measured rates: group stream 500 beats in
+500 cycles (1.0000 beats per cycle, required 0.98) in both configurations;
+lane links 1.0000 entries per cycle for the slowest slice with K = C and
+with K = 1 in both configurations. Not checked: round-robin fairness
+between groups other than the parsed one (only that some group is picked
+whenever one is eligible and that no stream stalls for 400 cycles).
+Formal proofs (``make formal``, the formal page) cover the arbiter, the
+synchronous FIFO, the skid buffer, the slice controller's credit counter and
+the pulse synchronizer; the same properties run as bound SVA in the
+formal_* simulations.
+
 Kernel loader under aborts and stalls, and its partition
 --------------------------------------------------------
 
@@ -858,55 +907,6 @@ What was run (``dv/run_tests.py -j 2``, both configurations):
   through the skid buffer's checker; ``_bias``, ``_wcomp`` and ``_pf``
   passed), and the bias file's LEAD one cycle longer (found by
   ``kmem_part_kload_bias`` only).
-
-Partition boundary cells
-------------------------
-
-Unit tests of the boundary cells of the partitions page (``dv/unit/bnd``),
-written from that page's sections "Clear windows", "Group stream", "Lane
-links", "Events, injection, performance and MBIST" and "Boundary cell
-ports", with the cells' port lists only. The bound checkers
-``lsn_bnd_grp_chk`` and ``lsn_bnd_lane_chk`` (one module per link, bound to
-both of its cells) keep shadow credit counters and receiver occupancies from
-the ports and the clear windows; the group and lane benches also check that
-credits at the sender, the link, the receiver FIFO and the returning credit
-add up to the depth outside the clear windows. The group and lane tests
-share one bench, ``tb_bnd`` (one build per configuration), the case chosen
-by ``+test=<case>``; the bench of the other link stays in reset during a
-run. tb_bnd_clr and tb_bnd_inj have benches of their own.
-
-================================================  ===================================  =======
-feature or corner case                            test(s)                              status
-================================================  ===================================  =======
-group stream: per-group order, data, in_end       tb_bnd_grp (fc, dm)                  runs
-group end by in_grp_done, early or after in_end   tb_bnd_grp (fc, dm)                  runs
-parsed group first, rsv_grp, in_grp_done          tb_bnd_grp (fc, dm)                  runs
-group credits within 0..DEPTH, conservation       tb_bnd_grp, tb_bnd_grp_flush         runs
-group flush mid-stream: host T, input side T+1    tb_bnd_grp_flush (fc, dm)            runs
-idle and full credits after flush, then traffic   tb_bnd_grp_flush (fc, dm)            runs
-group stream reset under traffic                  tb_bnd_grp_flush (fc, dm)            runs
-group stream one beat per cycle, one group        tb_bnd_grp_rate (fc, dm)             runs
-lane links: slice s gets lane s mod K in order    tb_bnd_lane (fc, dm)                 runs
-K = 1, 2, 4, 8 up to C; sl_pop zero for s >= K    tb_bnd_lane (fc, dm)                 runs
-lane flush, idle, reset under traffic             tb_bnd_lane (fc, dm)                 runs
-lane links one entry per cycle, K = C and K = 1   tb_bnd_lane_rate (fc, dm)            runs
-clear window length, back-to-back pulses, reset   tb_bnd_clr                           runs
-injection request masking, with and without once  tb_bnd_inj                           runs
-================================================  ===================================  =======
-
-These tests were run on their own with the shared bench
-(``dv/run_tests.py -k '^(trk_|pixmem_|tb_bnd)'``, both configurations,
-with the pixel-memory and tracker unit tests): 12 of 12 passed; the rest of
-the suite was not run with them. Measured rates: group stream 500 beats in
-500 cycles (1.0000 beats per cycle, required 0.98) in both configurations;
-lane links 1.0000 entries per cycle for the slowest slice with K = C and
-with K = 1 in both configurations. Not checked: round-robin fairness
-between groups other than the parsed one (only that some group is picked
-whenever one is eligible and that no stream stalls for 400 cycles).
-Formal proofs (``make formal``, the formal page) cover the arbiter, the
-synchronous FIFO, the skid buffer, the slice controller's credit counter and
-the pulse synchronizer; the same properties run as bound SVA in the
-formal_* simulations.
 
 Unit tests of INT8 mode
 -----------------------
