@@ -878,10 +878,12 @@ What was run (``dv/run_tests.py -j 2``, both configurations):
   in 1,546 on driver-monitor (225 and 28). ``kmem_part_kload_abort`` cut a
   load in its middle in 114 to 320 runs per kind of load (driver-monitor).
 * Top level with ``lsn_part_kload_chk`` and ``lsn_kmem_wexp_chk`` bound
-  (they are compiled into every top-level bench): ``top_wcomp_d25`` and
-  ``top_kpath_abort_pf`` passed on driver-monitor on 8ed949f with
-  ``lsn_kmem_wexp_chk`` (the tree of the commit that adds it); no other
-  top-level test was run with them, and none on front-camera.
+  (they are compiled into every top-level bench): ``top_wcomp_d25``,
+  ``top_kpath_abort_pf``, ``top_kpath_pf``, ``top_kpath_rand_s1``,
+  ``top_kfmt_padw`` and ``top_kfmt_short`` passed on driver-monitor on
+  8ed949f with ``lsn_kmem_wexp_chk`` (the sources of the commit that adds
+  it); no other top-level test was run with them, and none on
+  front-camera.
 * The same stimuli of the 13 loader cases (``kload_int8`` .. ``kload_struct``)
   on the expander of c074cbe and on that of a147743, both configurations:
   the bench logs (every write with its data, every beat handshake, the done
