@@ -26,85 +26,100 @@ slice controller registers (section Slice: controller and MAC groups); a
 flop in the group would add a cycle to the MBIST read latency. The
 ``mbist_rdata`` outputs of ``lsn_part_pcol`` and ``lsn_part_kload`` are
 exempt for the same reason: their RAMs' raw read data, which
-``lsn_part_pred`` ORs and registers (section PRE side). ``make elab``
+``lsn_part_pred`` ORs and registers (section PRE side), and the
+``hbr_mbist_rdata`` output of ``lsn_part_rdma_stg``: the head-buffer RAM's
+raw read data, which ``lsn_part_rdma_rsp`` ORs with the ROB's and registers
+(section Read DMA: request side, response side and staging side). ``make elab``
 checks the rule on each wrapper in both configurations and fails on any
 partition output driven by anything but a flop, apart from those exemptions.
 
 Wrappers (rtl/top)
 ------------------
 
-================  ==========================================================
-module            contents
-================  ==========================================================
-lsn_part_host     no layout and no logic of its own: lsn_part_bus,
-                  lsn_part_seq, lsn_part_rdma and lsn_part_wdma, connected
-                  by wires (section Host side)
-lsn_part_bus      the APB and AXI crossings (both clocks), the register
-                  block, the Q-channel, the synchronizers, safety with its
-                  error-event vector and injection routing, the collection of
-                  the datapath events, one skid buffer at the core end of
-                  each AXI channel
-lsn_part_seq      the sequencer, the layer-error code, the control copies
-                  for every datapath partition, the descriptor-slot
-                  injection filter, the skid buffers of its descriptor and
-                  write-back links
-lsn_part_rdma     the read DMA, the group-stream sender, the kernel-stream
-                  sending skid buffer, the ROB injection filter, the skid
-                  buffers of its AR, R and descriptor links
-lsn_part_wdma     the write DMA, the word-stream receiving skid buffer, the
-                  write-buffer injection filter, the skid buffers of its AW,
-                  W, B and write-back links, the MBIST bus copies of every
-                  partition and the MBIST read-data combiner
-lsn_part_input    no layout and no logic of its own: one lsn_part_unpack,
-                  one lsn_part_pmem, ``LSN_NFSM`` = 8 lsn_part_rowfsm and
-                  one lsn_part_alloc, connected by wires (section Input
-                  side)
-lsn_part_unpack   the group-stream receiver, the unpacker's parser and line
-                  assembly, the write-queue link register and credits, the
-                  tracker-write register, the format and overflow events
-lsn_part_pmem     the unpacker's write queue and writer position, pixmem,
-                  trk, the IDP control (stripes, lookups, writer position)
-                  with its copy flops to the row FSMs, the eight pixel
-                  FIFOs, the IDP merge, the read-return registers of the
-                  pixel memory, the injection filters and the input side's
-                  status, event and MBIST output register
-lsn_part_rowfsm   one IDP row FSM (fetch lanes, read port, stage F, channel
-                  pipeline) and its status output flops; one module for all
-                  eight, no per-instance input
-lsn_part_alloc    alloc and the lane senders (lsn_bnd_lane_tx), the
-                  allocator's idle flop
-lsn_part_slice    no layout and no logic of its own: one lsn_part_sctl and
-                  eight lsn_part_macgrp of one slice, connected by wires;
-                  one instance per slice, parameter SLICE_IDX
-lsn_part_sctl     lsn_ctrl on its clock gate, the lane receiver, the
-                  controller-parity injection filter, the hand-off credit
-                  input, the combining of the slice's MAC groups; one module
-                  for every slice: ``slice_idx`` is an input tied by
-                  lsn_part_slice (and passed to lsn_ctrl)
-lsn_part_macgrp   two MAC blocks with their kernel banks, the group's copy
-                  registers of the broadcast and of the kernel-write bus, its
-                  clock gate and kernel-bank injection filter; one module for
-                  every group of every slice: ``slice_idx`` and ``grp_idx``
-                  are inputs tied by lsn_part_slice
-lsn_part_kload    lsn_kmem_loader (with lsn_kmem_wexp), PRE's bias file
-                  (lsn_pre_biasrf) and its parity injection filter, the
-                  kernel stream's receiving skid buffer, one kernel-write
-                  bus copy per slice (section PRE side)
-lsn_part_preside  no layout and no logic of its own: lsn_part_kload, one
-                  lsn_part_pcol per slice, lsn_part_pred and lsn_part_penc,
-                  connected by wires; its ports are those of the former PRE
-                  partition (section PRE side)
-lsn_part_pcol     the column buffers of one slice (16 RAMs, their SEC-DED
-                  encoders), their read and decode (stages s2, s3); one
-                  module for every slice: ``slice_idx`` is an input tied
-                  by lsn_part_preside (section PRE side)
-lsn_part_pred     PRE's scheduler, fill counts and ``credit_ret`` flops, the
-                  lane select, reduction tree, rescale, pool state and
-                  chunk FIFO, the SEC-DED event merge and injection filter,
-                  the PRE-side MBIST read-data register and status levels
-lsn_part_penc     PRE's output path (aligner, encoder, pack) and the
-                  word-stream skid buffer
-================  ==========================================================
+=================  ==========================================================
+module             contents
+=================  ==========================================================
+lsn_part_host      no layout and no logic of its own: lsn_part_bus,
+                   lsn_part_seq, lsn_part_rdma and lsn_part_wdma, connected
+                   by wires (section Host side)
+lsn_part_bus       the APB and AXI crossings (both clocks), the register
+                   block, the Q-channel, the synchronizers, safety with its
+                   error-event vector and injection routing, the collection of
+                   the datapath events, one skid buffer at the core end of
+                   each AXI channel
+lsn_part_seq       the sequencer, the layer-error code, the control copies
+                   for every datapath partition, the descriptor-slot
+                   injection filter, the skid buffers of its descriptor and
+                   write-back links
+lsn_part_rdma      no layout and no logic of its own: lsn_part_rdma_req,
+                   lsn_part_rdma_rsp and lsn_part_rdma_stg, connected by
+                   wires; its ports are those of the read DMA partition
+                   before the cut (section Read DMA: request side, response
+                   side and staging side)
+lsn_part_rdma_req  lsn_rdma_req (stream set-up, burst generators, client
+                   clears, slot policy, allocation register, AR buffer), the
+                   descriptor request's receiving skid buffer, the read DMA
+                   partitions' idle flop
+lsn_part_rdma_rsp  lsn_rdma_rsp (slot table, R write stage, timeout scan,
+                   ROB, descriptor and kernel ports), the skid buffers of R,
+                   the descriptor beats and the kernel stream, the ROB
+                   injection filter, the event and MBIST read-data registers
+lsn_part_rdma_stg  lsn_rdma_stg (head-buffer RAM, staging regions, group
+                   output FIFOs and ports), the group-stream sender
+lsn_part_wdma      the write DMA, the word-stream receiving skid buffer, the
+                   write-buffer injection filter, the skid buffers of its AW,
+                   W, B and write-back links, the MBIST bus copies of every
+                   partition and the MBIST read-data combiner
+lsn_part_input     no layout and no logic of its own: one lsn_part_unpack,
+                   one lsn_part_pmem, ``LSN_NFSM`` = 8 lsn_part_rowfsm and
+                   one lsn_part_alloc, connected by wires (section Input
+                   side)
+lsn_part_unpack    the group-stream receiver, the unpacker's parser and line
+                   assembly, the write-queue link register and credits, the
+                   tracker-write register, the format and overflow events
+lsn_part_pmem      the unpacker's write queue and writer position, pixmem,
+                   trk, the IDP control (stripes, lookups, writer position)
+                   with its copy flops to the row FSMs, the eight pixel
+                   FIFOs, the IDP merge, the read-return registers of the
+                   pixel memory, the injection filters and the input side's
+                   status, event and MBIST output register
+lsn_part_rowfsm    one IDP row FSM (fetch lanes, read port, stage F, channel
+                   pipeline) and its status output flops; one module for all
+                   eight, no per-instance input
+lsn_part_alloc     alloc and the lane senders (lsn_bnd_lane_tx), the
+                   allocator's idle flop
+lsn_part_slice     no layout and no logic of its own: one lsn_part_sctl and
+                   eight lsn_part_macgrp of one slice, connected by wires;
+                   one instance per slice, parameter SLICE_IDX
+lsn_part_sctl      lsn_ctrl on its clock gate, the lane receiver, the
+                   controller-parity injection filter, the hand-off credit
+                   input, the combining of the slice's MAC groups; one module
+                   for every slice: ``slice_idx`` is an input tied by
+                   lsn_part_slice (and passed to lsn_ctrl)
+lsn_part_macgrp    two MAC blocks with their kernel banks, the group's copy
+                   registers of the broadcast and of the kernel-write bus, its
+                   clock gate and kernel-bank injection filter; one module for
+                   every group of every slice: ``slice_idx`` and ``grp_idx``
+                   are inputs tied by lsn_part_slice
+lsn_part_kload     lsn_kmem_loader (with lsn_kmem_wexp), PRE's bias file
+                   (lsn_pre_biasrf) and its parity injection filter, the
+                   kernel stream's receiving skid buffer, one kernel-write
+                   bus copy per slice (section PRE side)
+lsn_part_preside   no layout and no logic of its own: lsn_part_kload, one
+                   lsn_part_pcol per slice, lsn_part_pred and lsn_part_penc,
+                   connected by wires; its ports are those of the former PRE
+                   partition (section PRE side)
+lsn_part_pcol      the column buffers of one slice (16 RAMs, their SEC-DED
+                   encoders), their read and decode (stages s2, s3); one
+                   module for every slice: ``slice_idx`` is an input tied
+                   by lsn_part_preside (section PRE side)
+lsn_part_pred      PRE's scheduler, fill counts and ``credit_ret`` flops, the
+                   lane select, reduction tree, rescale, pool state and
+                   chunk FIFO, the SEC-DED event merge and injection filter,
+                   the PRE-side MBIST read-data register and status levels
+lsn_part_penc      PRE's output path (aligner, encoder, pack) and the
+                   word-stream skid buffer
+=================  ==========================================================
 
 Control from the host side
 --------------------------
@@ -381,8 +396,10 @@ lsn_part_wdma   wdma 20,138, skid buffers of the word stream, W,       25,500
 
 So ``lsn_part_bus``, ``lsn_part_seq`` and ``lsn_part_wdma`` are within the
 40,000-cell limit with the margin the estimate needs (at most 32,000), and
-``lsn_part_rdma`` is not: the read DMA needs a cut of its own (section Read
-DMA: request side and response side). The read DMA's figure is a synthesis
+the read DMA with its boundary cells is not: it is cut into three partitions
+of its own, ``lsn_part_rdma`` only connecting them (section Read DMA:
+request side, response side and staging side, with their estimates). The
+row ``lsn_part_rdma`` above is the read DMA before that cut. The read DMA's figure is a synthesis
 of the unit alone, not an e1fe03a sum: ``make synth-unit UNIT=lsn_rdma``
 (driver-monitor) on commit 2f2af17, the read DMA of this tree, gave 58,837
 cells (8,957 flops; WC setup before placement +95.4 ps): burst generators
@@ -533,60 +550,266 @@ Consequences, each checked against the rule it touches:
 * The pass-done levels and the idle levels of the DMAs stay within
   ``LSN_BND_DONE_LAT`` and the drain's 32 cycles.
 
-Read DMA: request side and response side
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Read DMA: request side, response side and staging side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The read DMA alone is above the limit. Its cut follows its pipeline (read
-DMA page): a request side (stream set-up, the ten burst generators, the
-client clears and the kernel generation, the slot policy with counts,
-leases and the registered grant, the allocation and the AR buffer) and a
-response side (the slot table and R write stage, the ROB and its read
-scheduler, the head-buffer RAM with the staging regions, the output FIFOs,
-the kernel output register, the client ports and the group-stream sender).
-Both would be modules of rtl/rdma with every output between them from a
-flop, so that ``lsn_rdma`` (the unit the read DMA bench tests) is the two
-connected by wires and the partitions are the same two modules.
+The read DMA alone is above the limit (58,837 cells, below). It is cut
+along its pipeline (read DMA page) into three modules of ``rtl/rdma`` and
+three partitions of the same content:
 
-What crosses and what it costs:
+=====================  ==================  ===================================================
+module (rtl/rdma)      partition wrapper   contents
+=====================  ==================  ===================================================
+lsn_rdma_req           lsn_part_rdma_req   stream set-up, the ten burst generators
+                                           (lsn_rdma_stream), the client clears and the kernel
+                                           generation, the slot policy (lsn_rdma_policy:
+                                           counts, leases, reserved slot, arbiter and grant
+                                           register), the allocation register, the AR buffer,
+                                           ``rd_idle``; in the wrapper the receiving skid
+                                           buffer of the descriptor request and the
+                                           partition's idle flop ``rdma_idle``
+lsn_rdma_rsp           lsn_part_rdma_rsp   the slot table with the R write stage and the
+                                           timeout scan (lsn_rdma_slots), the ROB with its read
+                                           scheduler and the descriptor and kernel output FIFOs
+                                           (lsn_rdma_rob), the kernel output register, the
+                                           descriptor and kernel ports, the merge of the two
+                                           buffers' ECC events, injection done and MBIST read
+                                           data, ``rd_beat``; in the wrapper the receiving skid
+                                           buffer of R, the sending skid buffers of the
+                                           descriptor beats and of the kernel stream, the ROB
+                                           injection filter, the event output registers and
+                                           the MBIST read-data flop
+lsn_rdma_stg           lsn_part_rdma_stg   the head-buffer RAM with the staging regions, their
+                                           read scheduler and the group output FIFOs
+                                           (lsn_rdma_stage), the group ports (``in_avail``,
+                                           the ``in_sel`` select); in the wrapper the
+                                           group-stream sender (lsn_bnd_grp_tx)
+=====================  ==================  ===================================================
 
-* Allocation (ID, client, length, burst address, region end), request ->
-  response: registered, so the slot table, the order FIFOs and the
-  timestamps take it one cycle later than today. The AR itself leaves the
-  request side as today; an R beat of the ID comes back many cycles after
-  the slot table has it.
-* Free-slot mask, response -> request: the slot table's mask is one cycle
-  behind the request side's last allocation. The request side keeps the ID
-  it allocated in the previous cycle out of the mask it searches and of its
-  "a slot is free" term, so the registered eligibility never sees a slot
-  free that has just been taken (a grant at most every third cycle; the
-  allocation two cycles after a grant would otherwise pick a taken ID).
-* Free events and lease returns, response -> request: already registered
-  events; the counts and leases see them as today.
-* Client clears (flush, ``in_grp_done``, ``kd_stop``, starts): the clear
-  register of the request side goes to both sides. The response side then
-  sees an allocation and the clear of its client in the same cycle where
-  today the allocation comes one cycle before the clear (an allocation from
-  the grant of the cycle before a flush is dropped with the others): the
-  slot table has to mark that allocation dropped, and the ROB must not push
-  its ID, when both arrive together. This is the one new hazard of the cut.
-* Idle: each side's idle level registered, ANDed in ``rd_idle`` one cycle
-  later than today.
+``lsn_rdma`` is the three modules connected by wires, with its ports
+unchanged (the read DMA page; the unit bench dv/unit/rdma tests it).
+``lsn_part_rdma`` is the three wrappers connected by wires, with no logic of
+its own and its ports unchanged (section Host side), so ``lsn_part_host``
+is unchanged. Each wrapper instantiates its module directly (not
+``lsn_rdma``). Every output of a module that goes to another of the three
+is a flop of the sending module, with no logic between the flop and the
+port, so the rule holds for the wrappers, which pass these signals through.
 
-Sizes from the unit figures above: the request side about 13,175 + 1,682
-+ half of ``lsn_rdma``'s own 11,363 = 20,500 cells; the response side
-6,980 + 12,156 + 13,481 + the other half, 38,300, plus the group-stream
-sender and the skid buffers, about 41,000: above the limit again. The
-response side therefore needs a second cut at the staging push (the ROB
-read path writes a group's beat into its staging region with no
-back-pressure, the lease guarantees the row): the head-buffer RAM, the
-group output FIFOs, the group ports and the group-stream sender in a third
-partition (about 17,000 cells), the push, the lease returns and the group
-clears crossing through flops, the lease return one cycle later (the lease
-of 256 beats covers the round trip with 56 beats to spare), and the ROB
-with the slot table, the descriptor and kernel ports (about 22,000).
+What crosses (``BL`` = ``log2(BB)``: 3 on driver-monitor, 4 on
+front-camera; "as before" means the same flop drives the same load in the
+same cycle as in the uncut read DMA):
 
-Not built in this tree: ``lsn_part_rdma`` holds the whole read DMA (about
-61,000 cells) and stays above the limit.
+==========================  ======  ===========  ===============================  ==============
+signal                      width   from -> to   driving flop                     latency added
+==========================  ======  ===========  ===============================  ==============
+``al_valid``                1       req -> rsp   allocation register (new)        +1 cycle (slot
+                                                                                  table, order
+                                                                                  FIFO, time
+                                                                                  stamp)
+``al_id``, ``al_cli``,      4, 4,   req -> rsp   allocation register (new),       +1 cycle
+``al_len``                  4                    loaded with the allocation
+``al_addr``                 40-BL   req -> rsp   allocation register (new): the   +1 cycle
+                                                 burst address [39:BL] (the low
+                                                 bits are zero and do not cross)
+``al_rlast``                1       req -> rsp   allocation register (new)        +1 cycle
+``clr_cli``                 10      req -> rsp;  the client-clear register        none (as
+                                    req -> stg   ``clr_q`` (bits 9:2 to stg)      before)
+``kst_s1``                  1       req -> rsp   kernel start stage               none
+                                                 ``kstart_s1``
+``kgen``                    1       req -> rsp   kernel generation ``kgen_q``     none
+``free_mask``               16      rsp -> req   slot table ``free_q``            none
+``fr_valid``, ``fr_cli``    1, 4    rsp -> req   ROB scheduler's registered       none
+                                                 read-out free
+``de_valid``, ``de_cli``    1, 4    rsp -> req   drop engine's pick register      none
+``rsp_idle``                1       rsp -> req   response side's idle flop        +1 cycle
+                                                                                  (``rd_idle``)
+``sw_valid``, ``sw_grp``,   1, 3,   rsp -> stg   ROB's staging register (H1)      none
+``sw_data``                 DW+2
+``sw_inj``                  2       rsp -> stg   staging register: the injection  (new signal)
+                                                 kind for this beat's HBR write
+``lse_ret``                 8       stg -> req   staging read scheduler's lease   none
+                                                 return ``ret_q``
+``stg_idle``                1       stg -> req   staging side's idle flop         +1 cycle
+                                                                                  (``rd_idle``)
+``hbr_ce``, ``hbr_ue``,     1, 1,   stg -> rsp   HBR ECC event flops and the      none
+``hbr_row``                 11                   row register (the address
+                                                 ``0x800`` + row is formed in
+                                                 the response side)
+``hbr_mbist_rdata``         144     stg -> rsp   none: the HBR wrapper's raw      none (exempt,
+                                                 read data                        below)
+``rsp_cells_idle``          1       rsp -> req   wrapper: second idle flop of     +2 cycles
+                                    (wrappers)   the skid buffers                 (``rdma_idle``)
+``stg_cells_idle``          1       stg -> req   wrapper: second idle flop of     +2 cycles
+                                    (wrappers)   the group-stream sender          (``rdma_idle``)
+==========================  ======  ===========  ===============================  ==============
+
+The free event toward the slot counters (``fe_*``) is formed in the request
+side from the four free flops (``fr_*`` first, else ``de_*``: the same
+2:1 select the slot table makes), so the counts and ``used`` change in the
+same cycle as before. The ports of ``lsn_part_rdma`` go to the wrappers by
+wires: ``rd_ctl`` to the request and response sides; ``bnd_flush`` to all
+three (each opens its own clear window); ``layer_cfg``, ``pass_cfg``, AR,
+the descriptor request, and ``gx_done`` / ``gx_rsv_grp`` (as
+``in_grp_done`` / ``rsv_grp``, which ``lsn_bnd_grp_tx`` only passes on) to
+the request side; ``axi_timeout``, R, the descriptor beats, the kernel
+stream, ``rd_err`` and the injection ports to the response side;
+``kd_stop`` to the request and response sides; the rest of the group link
+to the staging side; the MBIST bus copy and ``scan_en`` to the response
+and staging sides; ``mbist_rdata`` and ``rdma_idle`` leave from flops of the
+response and request wrappers.
+
+Hazards and how the RTL handles them:
+
+* Allocation one cycle later at the slot table. A grant in cycle n makes
+  the allocation in n+1 in the request side (counts, lease, AR buffer, as
+  before); the allocation register shows it to the response side in n+2,
+  whose slot table clears the slot's ``free`` bit at the end of n+2. The
+  next grant is in n+3 at the earliest (no grant in a cycle that allocates
+  or follows an allocation), and the free ID it picks comes from
+  ``free_mask`` of n+3, which already holds the allocation: the mask needs
+  no correction, with no cycle to spare. The bound checker of the response
+  side asserts that every allocation it receives names a free slot.
+* Allocation and clear of its client in the same cycle. The allocation of
+  cycle n+1 is cancelled when its client is stopped or restarted in n+1
+  (as before), and the cancel is taken before the allocation register; the
+  clear that the response side sees in n+2 comes from a stop or start in
+  n+1. So the response side never sees an allocation and the clear of the
+  same client in one cycle; a clear in n+3 or later finds the slot
+  allocated (``drop`` set) and its ID in the order FIFO (emptied), as
+  before. The bound checker of the response side asserts this.
+* Free mask, free events and lease returns: from flops of the sending side
+  with no further flop, so the counts, ``used``, the leases and the
+  eligibility see them in the same cycle as before; a slot freed in cycle
+  m is in ``free_mask`` from m+1 as before.
+* Staging push and group clears: the staging register's flops and the clear
+  register reach the staging side with no further flop; the HBR write is
+  dropped when the group's clear is in the same cycle, as before.
+* ECC injection (one kind for both RAMs, one request cycle corrupts one
+  word): the ROB's RAM takes a request on its next functional write, as
+  before. The HBR's write is one cycle after the group beat enters the
+  staging register, and a ROB write in that later cycle is not known to the
+  response side earlier, so the decision for the HBR is made when the beat
+  enters the staging register: with a request and no ROB write in that
+  cycle, the beat's ``sw_inj`` is set to the request and ``inj_done`` is
+  given in that cycle; the staging side writes the beat with ``sw_inj`` as
+  the RAM wrapper's injection input. ``inj_done`` of an HBR injection is
+  one cycle earlier than before (the ``lsn_bnd_inj`` filter masks from the
+  next cycle). A beat that takes an injection and is then dropped (its
+  group cleared in the HBR write cycle) gives ``inj_done`` and no ECC event,
+  like a ROB row that is written and never read.
+* ECC events and MBIST read data of the HBR: its event flops and row
+  register reach the response side, which ORs them with the ROB's as before
+  (``rob_ce_ev``, ``rob_ue_ev``, the ROB row first in ``rob_err_addr``),
+  in the same cycle. The HBR wrapper's MBIST read data are raw RAM read
+  data: the staging wrapper's ``hbr_mbist_rdata`` is exempt from the rule
+  (like the column buffers' ``mbist_rdata``) and the response wrapper ORs it
+  with the ROB's into the partition's read-data flop, the cycle of that flop
+  before the cut, so ``LSN_MBIST_RD_LAT`` is unchanged.
+* Idle. Each module registers its own idle level (``req_idle``,
+  ``rsp_idle``, ``stg_idle``: its state and its outgoing flops, the
+  allocation register among the request side's), and ``rd_idle`` is a flop
+  of the request side loaded with the AND of the three flops. All three
+  describe the same cycle, so a beat or an allocation on its way between
+  two modules is seen by the sender's level and ``rd_idle`` never rises
+  while anything is in flight; ``rd_idle`` describes the state two cycles
+  back (one before the cut). The wrappers do the same for their boundary
+  cells: each registers its cells' idle twice (the state of the same cycle
+  as ``rd_idle``), and ``rdma_idle`` is a flop of ``lsn_part_rdma_req``
+  loaded with ``rd_idle`` and the three cell levels, one cycle later than
+  before. The sequencer reads the idle levels only in DRAIN after at least
+  32 cycles (sequencer page), and the Q-channel's idle input is the same
+  registered AND.
+
+Rate argument. The allocation register is on no loop that sets the read
+rate. The grant loop is unchanged (grant n, allocation n+1, counts and
+eligibility n+2, next grant n+3). The AR leaves the AR buffer in n+2 as
+before, and R enters the response side through the same skid buffer, so the
+round trip from grant to beat in staging (about 200 core cycles at 150 bus
+cycles of memory latency) is unchanged. A slot is counted from n+1 to its
+free event and the free events reach the counts in the same cycle as
+before, so the slot caps (descriptor 1, kernel 15, each group 14, all
+groups 14) and the reserved slot hold the same slots for the same cycles.
+Lease returns reach the leases in the same cycle, so a group's 256-beat
+lease covers the round trip with the same 56 beats to spare (read DMA page,
+Throughput). The order-FIFO heads: a slot enters its client's order FIFO in
+n+2 and its head register in n+3 at the earliest (one cycle later than
+before), while its first R beat comes at the earliest one cycle after its AR
+handshake (n+3), is written into the ROB in its R1 stage (n+4) and is
+readable from n+5; a
+client's next slot is in its order FIFO long before the previous slot's last
+beat is read, so the head register still takes it in the cycle after that
+read, and back-to-back slots of one client are read one beat per cycle as
+before. Hence the read utilization and the group rates are those of the
+uncut read DMA; the runs that measure them are listed on the read DMA page.
+
+Estimates (driver-monitor, cells after synthesis; estimates, not synthesis
+figures). Method: the figures of ``make synth-unit UNIT=lsn_rdma`` at commit
+2f2af17 (below) by submodule; the 7,626 cells of the two RAM wrappers
+(``lsn_rdma`` less its submodules and its own logic of 3,737 cells, synthesis
+page) split evenly between the ROB and the HBR (equal data widths within
+two bits); ``lsn_rdma``'s own logic split by what it holds (request: the
+set-up adders, the AR buffer and the candidate selects, about 2,000;
+response: the kernel output register and the descriptor port, about 1,000;
+staging: the group-port select, about 700); each new flop at two cells per
+bit; the boundary cells at the figures of the Host side table.
+
+==================  ==================================================  ========
+partition           sum                                                 estimate
+==================  ==================================================  ========
+lsn_part_rdma_req   burst generators 13,175, slot policy 1,682, own     17,300
+                    logic about 2,000, allocation register (54 bits)
+                    about 110, descriptor-request skid buffer about
+                    250, idle flops
+lsn_part_rdma_rsp   slot table with the timeout scan 6,980, ROB with    25,900
+                    its read scheduler and output FIFOs 12,156, ROB
+                    RAM wrapper about 3,800, own logic about 1,000,
+                    skid buffers of R, descriptor beats and kernel
+                    stream about 1,450, event and MBIST read-data
+                    registers about 470, ``sw_inj`` and the filter
+lsn_part_rdma_stg   staging regions and output FIFOs 13,481, HBR RAM    18,600
+                    wrapper about 3,800, group-port select about 700,
+                    group-stream sender about 600
+==================  ==================================================  ========
+
+All three are within the 40,000-cell limit with the margin an estimate
+needs (at most 32,000). None has been synthesized.
+
+What a test must see (the unit bench tests ``lsn_rdma``, whose ports and
+client behaviour are those of the read DMA page):
+
+* Every client's data, order, burst rule, caps, leases, reserved slot,
+  errors and flush behave as before; the AR sequence of a run with the same
+  stimulus is the one of the uncut read DMA cycle for cycle (the grant loop
+  and the AR buffer are unchanged), and so are the client beats.
+* ``rd_idle`` rises one cycle later than before and never while a slot is
+  allocated, an AR is buffered or a beat is anywhere in the read DMA.
+* ``tmo_ev``: the slot table takes the time stamp in the cycle in which
+  ``ar_valid`` can first rise (one cycle later than before); the window of
+  the read DMA page (``axi_timeout`` to ``axi_timeout + 19`` cycles after
+  the cycle before ``ar_valid`` can rise) holds.
+* ECC injection: one request cycle corrupts one word; with nothing in
+  flight the next R beat's ROB write takes it; an HBR injection's
+  ``inj_done`` comes in the cycle its beat enters the staging register.
+* Clears of a client (flush, ``in_grp_done``, ``kd_stop``, a start) in any
+  cycle from the grant to three cycles after it, then an immediate
+  restart: no beat of the dropped region is delivered (the kernel's by its
+  generation), the next region is exact, every slot is freed.
+* Back-to-back grants every third cycle while slots are freed and taken
+  again (short bursts, fast responses): no ID reused while outstanding.
+* At the top level: the same tests as before pass (top-level list on the
+  read DMA page).
+
+Bound checkers (dv/sva), bound to the three modules so that they run in the
+unit bench and at the top level alike: ``lsn_rdma_req_chk`` (AR stability,
+length, 4 KB, alignment, no allocation in a flush cycle, at most 16 slots),
+``lsn_rdma_rsp_chk`` (``r_ready``, IDs unique among allocated bursts,
+allocation only of a free slot and never with its client's clear, stray
+beats and RLAST mismatches reported with their address, descriptor and
+kernel port stability and generation) and ``lsn_rdma_stg_chk`` (group port
+stability, ``in_avail`` against ``in_valid`` and held until taken or
+cleared). ``lsn_rdma_chk`` stays bound to ``lsn_rdma`` for the properties
+that need both AR and R (``rd_idle`` only with nothing outstanding, IDs
+unique at the AR); it runs in the unit bench.
 
 Slice: controller and MAC groups
 --------------------------------

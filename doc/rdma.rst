@@ -13,7 +13,14 @@ those of the ``lsn_rdma`` section of the unit-interfaces page; the core-side
 AXI channels go to lsn_axi_cdc. ``BB`` below is the beat size in bytes
 (``LSN_AXI_DW/8``: 16 on front-camera, 8 on driver-monitor).
 
-Files: ``lsn_rdma.v`` (top: client set-up, AR issue, client ports),
+The read DMA is three modules connected by wires in ``lsn_rdma.v``, one per
+layout partition (partitions page, Read DMA: request side, response side and
+staging side): ``lsn_rdma_req.v`` (request side: stream set-up, client
+clears, the kernel generation, the burst generators, the slot policy, the
+allocation register, the AR buffer, ``rd_idle``), ``lsn_rdma_rsp.v``
+(response side: slot table, ROB, kernel output register, descriptor and
+kernel ports, the merge of the two buffers' events) and ``lsn_rdma_stg.v``
+(staging side: head-buffer RAM and group ports). Files below them:
 ``lsn_rdma_policy.v`` (slot counts, leases, eligibility, AR arbitration),
 ``lsn_rdma_stream.v`` (burst generator, one per client), ``lsn_rdma_slots.v``
 (ID/slot table, R write stage, timeout scan), ``lsn_rdma_rob.v`` (ROB RAM,
@@ -53,7 +60,9 @@ group g       ``LC_IN_BASE + g*LC_IN_STR``, ``LC_IN_STR``   ``pass_start`` unles
   first burst candidate is ready three cycles after its start (byte count,
   end address, candidate register); the allocation follows the grant by one
   cycle (grant register) and ``ar_valid`` the allocation by one cycle (AR
-  buffer). Each stream advances one burst every second cycle at most, and
+  buffer). The slot table, the order FIFOs and the time stamp take the
+  allocation one cycle after it, from the request side's allocation register
+  (in the cycle ``ar_valid`` can first rise). Each stream advances one burst every second cycle at most, and
   the arbiter grants at most every third cycle.
 * A start also drops whatever is left of the same client's previous region
   (normally nothing: the loader takes the whole kernel region and the
@@ -174,7 +183,10 @@ Slot state: ``free``, ``owner`` (client), ``len``, ``addr`` (burst address),
 Allocation takes the lowest ID free in the grant cycle (a priority encoder
 over the free mask, registered with the grant). That slot is still free in
 the allocation cycle: a grant is made only when neither that cycle nor the
-one before allocates, so the free mask already holds every earlier
+one before allocates, and the slot table takes an allocation from the
+allocation register one cycle after the request side, at the end of the
+second cycle after its grant; so at the next grant (the third cycle after
+the previous one at the earliest) the free mask already holds every earlier
 allocation, and only an allocation takes a slot. A lower slot freed in the
 grant cycle itself is left for a later grant (any free ID is legal; IDs stay
 unique among outstanding bursts).
@@ -293,8 +305,10 @@ S1     stream set-up: ``start + bytes - 1`` (40-bit add, own stage)
 S2     burst candidate: window compare, ``len`` (4-bit), registered
 A1     eligibility from slot counts, group total, lease (registered)
 A2     RR arbitration; grant registered
-A3     allocation from the grant register: priority encoder for the free
-       ID, slot table write, counts and lease update, AR skid buffer input
+A3     allocation from the grant register: counts and lease update, AR
+       skid buffer input, allocation register (free ID picked in A2)
+A4     response side: slot table write, order FIFO push, time stamp, from
+       the allocation register
 R1     R beat register (``r_last`` included); ROB write at
        ``{id, rcv[id]}``; ``rcv``/``cmpl``/``err`` update; open and
        RLAST checks; error event register
@@ -342,7 +356,9 @@ these decisions starts at flops:
   whose read-out free is in the same cycle, is not picked, so no slot is
   freed twice.
 * Allocation (``al_*``): the free ID is the register filled in the grant
-  cycle (above), so the slot table's write enables, the order FIFOs' write
+  cycle (above), and the response side takes the allocation from the
+  allocation register (the partition boundary), so the slot table's write
+  enables, the order FIFOs' write
   data, the AR buffer and the time-out scan take it from a flop; the grant
   register is kept one-hot beside its index, so the allocation's cancel (a
   stop or restart of the granted client in the allocation cycle) and the
@@ -383,7 +399,10 @@ Timeout, errors, flush
   open). ``tmo_ev`` fires once per slot with ``tmo_addr`` = burst address
   when the last R is still missing ``axi_timeout`` cycles after allocation;
   it fires between ``axi_timeout`` and ``axi_timeout + 19`` cycles after
-  allocation (allocation is 1 cycle before ``ar_valid`` can rise).
+  allocation (allocation is 1 cycle before ``ar_valid`` can rise). The time
+  stamp is taken from the allocation register, one cycle after the
+  allocation, so the event comes ``axi_timeout + 3`` to ``axi_timeout + 18``
+  cycles after the allocation (``axi_timeout`` >= 2).
   ``axi_timeout == 0`` disables the check. The slot stays allocated.
 * ``r_resp`` SLVERR or DECERR: ``rerr_ev`` with ``rerr_addr`` = burst address
   (the ``ar_addr`` of that ID) one cycle after R1, once per burst (first
@@ -398,10 +417,16 @@ Timeout, errors, flush
   uncorrectable word; seq aborts on the fault).
 * Error injection: the ROB injection kind (``inj_ecc``, LSN_INJ_ROB) covers
   both RAMs. The ROB takes the request on its next functional write; the
-  head-buffer RAM takes it on a write in a cycle without a ROB write, so one
-  request cycle corrupts one word. ``inj_done`` is the OR of the two. Armed
-  while nothing is in flight, the request corrupts the ROB write of the next
-  R beat (every beat is written to the ROB before it reaches the HBR).
+  head-buffer RAM takes it for a group beat that enters the staging register
+  (H1) in a cycle without a ROB write: the beat carries the request's kind
+  (``sw_inj``) to its HBR write in the next cycle, so one request cycle
+  corrupts one word. ``inj_done`` is the OR of the ROB's and of the staging
+  register's take (for the HBR in the cycle the beat enters the staging
+  register, one cycle before its write). Armed while nothing is in flight,
+  the request corrupts the ROB write of the next R beat (every beat is
+  written to the ROB before it reaches the HBR). A beat that took a request
+  and is then dropped (its client cleared before the row is read, or its
+  group cleared in the HBR write cycle) gives ``inj_done`` and no ECC event.
 * R responses outside the AXI protocol raise the same ``rerr_ev`` (AXI
   read-error source), one cycle after R1 like SLVERR/DECERR, once per
   offending beat (not once per burst):
@@ -429,9 +454,13 @@ Timeout, errors, flush
   ``drop``. An AR already in the skid buffer is still issued (AXI
   valid stability). Dropped slots take their R beats (``r_ready`` stays high,
   nothing is written to the ROB) and are freed after their last R.
-  ``rd_idle`` (registered) is high when every slot is free, the AR buffer,
-  the staging regions, the output FIFOs, the order FIFOs, the grant register
-  and both read pipelines are empty and no stream has bursts left.
+  ``rd_idle`` is high when every slot is free, the AR buffer,
+  the staging regions, the output FIFOs, the order FIFOs, the grant and
+  allocation registers and both read pipelines are empty and no stream has
+  bursts left. Each of the three sides registers its part of that level and
+  ``rd_idle`` is their AND, registered: it shows the state of two cycles
+  before (all three parts of the same cycle, so nothing on its way between
+  two sides is missed).
 
 Throughput
 ----------
