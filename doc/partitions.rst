@@ -625,8 +625,8 @@ signal                      width   from -> to   driving flop                   
                                                                                   (``rd_idle``)
 ``sw_valid``, ``sw_grp``,   1, 3,   rsp -> stg   ROB's staging register (H1)      none
 ``sw_data``                 DW+2
-``sw_inj``                  2       rsp -> stg   staging register: the injection  (new signal)
-                                                 kind for this beat's HBR write
+``sw_inj``                  2       rsp -> stg   injection register: the request  (new signal)
+                                                 for the HBR write of this cycle
 ``lse_ret``                 8       stg -> req   staging read scheduler's lease   none
                                                  return ``ret_q``
 ``stg_idle``                1       stg -> req   staging side's idle flop         +1 cycle
@@ -685,18 +685,26 @@ Hazards and how the RTL handles them:
   register reach the staging side with no further flop; the HBR write is
   dropped when the group's clear is in the same cycle, as before.
 * ECC injection (one kind for both RAMs, one request cycle corrupts one
-  word): the ROB's RAM takes a request on its next functional write, as
-  before. The HBR's write is one cycle after the group beat enters the
-  staging register, and a ROB write in that later cycle is not known to the
-  response side earlier, so the decision for the HBR is made when the beat
-  enters the staging register: with a request and no ROB write in that
-  cycle, the beat's ``sw_inj`` is set to the request and ``inj_done`` is
-  given in that cycle; the staging side writes the beat with ``sw_inj`` as
-  the RAM wrapper's injection input. ``inj_done`` of an HBR injection is
-  one cycle earlier than before (the ``lsn_bnd_inj`` filter masks from the
-  next cycle). A beat that takes an injection and is then dropped (its
-  group cleared in the HBR write cycle) gives ``inj_done`` and no ECC event,
-  like a ROB row that is written and never read.
+  word). The request is the ROB injection filter's output (``lsn_bnd_inj``
+  in the response wrapper), logic of an input and a flop, so it cannot
+  cross to the staging side; the response side registers it as
+  ``sw_inj``, which the staging side gives its RAM wrapper as the injection
+  input, so an HBR write in cycle c takes the request of cycle c-1. The
+  register loads zero after a cycle with an R beat (whose ROB write is in
+  the next cycle), with a ROB write or with an HBR injection, and the
+  request otherwise. So the ROB and the HBR never take a request in the same
+  cycle, and a ONCE request is taken once: after a ROB injection in c the
+  register is zero in c+1 and the filter masks from c+1; after an HBR
+  injection in c the register is zero in c+1 and the filter masks from c+1.
+  The response side forms the HBR's injection done (``hbr_take``) from the
+  flops and inputs that make the HBR's functional write (``sw_valid``, the
+  group's clear, ``scan_en``, the MBIST select) and ``sw_inj``, and
+  ``inj_done`` is its OR with the ROB's, in the cycle of the write as
+  before. The ROB's RAM takes a request on its next functional write, as
+  before; an HBR write takes one only after a cycle without an R beat, a
+  ROB write or an HBR injection (before the cut: any HBR write in a cycle
+  without a ROB write). The bound checker of the response side asserts that
+  the two never take a request in one cycle.
 * ECC events and MBIST read data of the HBR: its event flops and row
   register reach the response side, which ORs them with the ROB's as before
   (``rob_ce_ev``, ``rob_ue_ev``, the ROB row first in ``rob_err_addr``),
@@ -780,7 +788,8 @@ client behaviour are those of the read DMA page):
 * Every client's data, order, burst rule, caps, leases, reserved slot,
   errors and flush behave as before; the AR sequence of a run with the same
   stimulus is the one of the uncut read DMA cycle for cycle (the grant loop
-  and the AR buffer are unchanged), and so are the client beats.
+  and the AR buffer are unchanged), and so are the client beats, as long as
+  the stimulus does not wait on ``rd_idle`` (which rises one cycle later).
 * ``rd_idle`` rises one cycle later than before and never while a slot is
   allocated, an AR is buffered or a beat is anywhere in the read DMA.
 * ``tmo_ev``: the slot table takes the time stamp in the cycle in which
@@ -788,8 +797,10 @@ client behaviour are those of the read DMA page):
   the read DMA page (``axi_timeout`` to ``axi_timeout + 19`` cycles after
   the cycle before ``ar_valid`` can rise) holds.
 * ECC injection: one request cycle corrupts one word; with nothing in
-  flight the next R beat's ROB write takes it; an HBR injection's
-  ``inj_done`` comes in the cycle its beat enters the staging register.
+  flight the next R beat's ROB write takes it; an HBR write takes the
+  request of the cycle before it, when that cycle had no R beat, no ROB
+  write and no HBR injection; ``inj_done`` comes in the cycle of the
+  corrupting write.
 * Clears of a client (flush, ``in_grp_done``, ``kd_stop``, a start) in any
   cycle from the grant to three cycles after it, then an immediate
   restart: no beat of the dropped region is delivered (the kernel's by its

@@ -417,16 +417,15 @@ Timeout, errors, flush
   uncorrectable word; seq aborts on the fault).
 * Error injection: the ROB injection kind (``inj_ecc``, LSN_INJ_ROB) covers
   both RAMs. The ROB takes the request on its next functional write; the
-  head-buffer RAM takes it for a group beat that enters the staging register
-  (H1) in a cycle without a ROB write: the beat carries the request's kind
-  (``sw_inj``) to its HBR write in the next cycle, so one request cycle
-  corrupts one word. ``inj_done`` is the OR of the ROB's and of the staging
-  register's take (for the HBR in the cycle the beat enters the staging
-  register, one cycle before its write). Armed while nothing is in flight,
-  the request corrupts the ROB write of the next R beat (every beat is
-  written to the ROB before it reaches the HBR). A beat that took a request
-  and is then dropped (its client cleared before the row is read, or its
-  group cleared in the HBR write cycle) gives ``inj_done`` and no ECC event.
+  head-buffer RAM takes, on a write, the request of the cycle before it
+  (registered in the response side as ``sw_inj``) when that cycle had no R
+  beat, no ROB write and no HBR injection, so one request cycle corrupts one
+  word and the ROB and the HBR never take one in the same cycle.
+  ``inj_done`` is the OR of the two, in the cycle of the corrupting write.
+  Armed while nothing is in flight, the request corrupts the ROB write of
+  the next R beat (every beat is written to the ROB before it reaches the
+  HBR). A row that took a request and is never read (its client cleared)
+  gives ``inj_done`` and no ECC event.
 * R responses outside the AXI protocol raise the same ``rerr_ev`` (AXI
   read-error source), one cycle after R1 like SLVERR/DECERR, once per
   offending beat (not once per burst):

@@ -11,6 +11,8 @@ set dir $::env(LSN_BND_DIR)
 set tops {lsn_part_host lsn_part_bus lsn_part_seq lsn_part_rdma lsn_part_wdma
   lsn_part_input lsn_part_unpack lsn_part_pmem lsn_part_rowfsm lsn_part_alloc
   lsn_part_slice lsn_part_sctl lsn_part_macgrp}
+# Read DMA (partitions page, Read DMA: request side, response side and staging side)
+lappend tops lsn_part_rdma_req lsn_part_rdma_rsp lsn_part_rdma_stg
 # PRE side (partitions page, PRE side)
 lappend tops lsn_part_preside lsn_part_kload lsn_part_pcol lsn_part_pred lsn_part_penc
 if {[info exists ::env(LSN_BND_TOPS)]} {
@@ -39,6 +41,8 @@ set exempt {
 # PRE side: raw RAM read data, registered in lsn_part_pred (MBIST latency)
 lappend exempt lsn_part_pcol mbist_rdata* "column-buffer RAM read data, registered in lsn_part_pred (MBIST latency)"
 lappend exempt lsn_part_kload mbist_rdata* "bias-file RAM read data, registered in lsn_part_pred (MBIST latency)"
+# Read DMA: raw head-buffer RAM read data, registered in lsn_part_rdma_rsp
+lappend exempt lsn_part_rdma_stg hbr_mbist_rdata* "head-buffer RAM read data, registered in lsn_part_rdma_rsp (MBIST latency)"
 set ff_types {$dff $dffe $adff $adffe $aldff $aldffe $sdff $sdffe $sdffce $dffsr $dffsre}
 
 # Names of the selected objects of a module, written by select -write.

@@ -1,62 +1,34 @@
 // ----------------------------------------------------------------------------
-// lsn_rdma_chk: bound checker of lsn_rdma.
+// lsn_rdma_chk: bound checker of lsn_rdma, for the properties that need both
+// the AR and the R channel (the request and the response side).
 //
-// Checks: AR valid and payload stable until ar_ready; ar_len <= 15 and no
-// burst crosses 4 KB; an AR ID is never reused while outstanding; an R beat
-// for an ID not outstanding (no AR of that ID pending) gives rerr_ev with
-// address 0 two cycles later, an r_last not on beat ar_len gives rerr_ev with
-// the burst address; r_ready is always high; no allocation in a flush cycle; descriptor, kernel
-// and input client valid and payload stable until ready (unless the client
-// is cleared); in_avail agrees with in_valid and holds until the group's beat
-// is taken or the group is cleared; rd_idle only with nothing outstanding; at
-// most 16 slots used.
+// Checks: an AR ID is never reused while outstanding (AR accepted, last R not
+// yet); an R beat for an ID not outstanding (no AR of that ID pending) gives
+// rerr_ev with address 0 two cycles later, an r_last not on beat ar_len gives
+// rerr_ev with the AR's address; rd_idle only with nothing outstanding and
+// no AR shown. The checkers of the three sides (lsn_rdma_req_chk,
+// lsn_rdma_rsp_chk, lsn_rdma_stg_chk) check each side's ports.
 // ----------------------------------------------------------------------------
 module lsn_rdma_chk #(
-    parameter int DW   = 128,
-    parameter int IDW  = 4,
-    parameter int NCLI = 10
+    parameter int IDW = 4
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            flush,
-    input logic            ar_valid,
-    input logic            ar_ready,
-    input logic [ IDW-1:0] ar_id,
-    input logic [    39:0] ar_addr,
-    input logic [     7:0] ar_len,
-    input logic            r_valid,
-    input logic            r_ready,
-    input logic [ IDW-1:0] r_id,
-    input logic            r_last,
-    input logic            rerr_ev,
-    input logic [    39:0] rerr_addr,
-    input logic            dsc_valid,
-    input logic            dsc_ready,
-    input logic [  DW-1:0] dsc_data,
-    input logic            dsc_last,
-    input logic            dsc_err,
-    input logic            kd_valid,
-    input logic            kd_ready,
-    input logic [  DW-1:0] kd_data,
-    input logic            kd_last,
-    input logic            kd_gen,
-    input logic            kd_stop,
-    input logic            kp_start,
-    input logic [     2:0] in_sel,
-    input logic [     7:0] in_avail,
-    input logic            in_valid,
-    input logic            in_ready,
-    input logic [  DW-1:0] in_data,
-    input logic            in_end,
-    input logic            rd_idle,
-    input logic            al_valid,
-    input logic [NCLI-1:0] clr_d,
-    input logic [     4:0] used_q
+    input logic           clk,
+    input logic           rst_n,
+    input logic           ar_valid,
+    input logic           ar_ready,
+    input logic [IDW-1:0] ar_id,
+    input logic [   39:0] ar_addr,
+    input logic [    7:0] ar_len,
+    input logic           r_valid,
+    input logic           r_ready,
+    input logic [IDW-1:0] r_id,
+    input logic           r_last,
+    input logic           rerr_ev,
+    input logic [   39:0] rerr_addr,
+    input logic           rd_idle
 );
 
-  localparam int BEAT_LSB = $clog2(DW / 8);
   localparam int NID = 1 << IDW;
-  localparam int WIN_BEATS = 4096 / (DW / 8);  // beats in 4 KB
 
   logic [NID-1:0] outst_q;  // ID outstanding (AR accepted, last R not yet)
   logic [    7:0] len_q                                                        [NID];
@@ -116,29 +88,10 @@ module lsn_rdma_chk #(
   end
 
   // ---------------------------------------------------------------- AR
-  a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (ar_valid && !ar_ready) |=> ar_valid && $stable(
-      {ar_id, ar_addr, ar_len}
-  ));
-
-  a_ar_len :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_len <= 8'd15);
-
-  a_ar_4k :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ar_valid |-> (int'(ar_addr[11:BEAT_LSB]) + int'(ar_len)) < WIN_BEATS);
-
-  a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_valid |-> ar_addr[BEAT_LSB-1:0] == '0);
-
   a_ar_id_unique :
   assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !outst_q[ar_id]);
 
   // ---------------------------------------------------------------- R
-  a_r_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) r_ready);
-
   // responses outside the protocol are reported (the slot of an AR still
   // waiting in the AR buffer is already open, so that case is excluded)
   a_r_stray_reported :
@@ -149,70 +102,17 @@ module lsn_rdma_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       lerr_s2 |-> rerr_ev && rerr_addr == lerr_addr_s2);
 
-  // ---------------------------------------------------------------- slots and flush
-  a_no_alloc_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !al_valid);
-
-  a_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) used_q <= 5'd16);
-
+  // ---------------------------------------------------------------- idle
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) rd_idle |-> (outst_q == '0 && !ar_valid));
-
-  // ---------------------------------------------------------------- clients
-  a_dsc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (dsc_valid && !dsc_ready && !clr_d[0]) |=>
-      dsc_valid && $stable(
-      {dsc_data, dsc_last, dsc_err}
-  ));
-
-  // the kernel beat is held in an output register: never withdrawn
-  a_kd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (kd_valid && !kd_ready) |=> kd_valid && $stable(
-      {kd_data, kd_last, kd_gen}
-  ));
-
-  // the generation changes only with a new beat (the previous one taken)
-  a_kd_gen_flip :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (kd_gen != $past(kd_gen)) && !$past(flush) |-> $past(!kd_valid || kd_ready));
-
-  a_kd_stop_start :
-  assert property (@(posedge clk) disable iff (!rst_n) !(kd_stop && kp_start));
-
-  // the input head is that of group in_sel: stable while in_sel stays
-  a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (in_valid && !in_ready && !clr_d[2+in_sel]) |=>
-      (in_sel != $past(
-      in_sel
-  )) || (in_valid && $stable(
-      {in_data, in_end}
-  )));
-
-  // in_avail[g] is the in_valid that in_sel = g shows; a group's head beat
-  // stays available until it is taken or the group is cleared
-  a_in_avail_sel :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid == in_avail[in_sel]);
-
-  for (genvar g = 0; g < 8; g++) begin : g_avail
-    a_in_avail_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (in_avail[g] && !(in_ready && in_sel == g) && !clr_d[2+g]) |=> in_avail[g]);
-  end
 
 endmodule
 
 bind lsn_rdma lsn_rdma_chk #(
-    .DW  (DW),
-    .IDW (IDW),
-    .NCLI(NCLI)
+    .IDW(IDW)
 ) u_lsn_rdma_chk (
     .clk      (clk),
     .rst_n    (rst_n),
-    .flush    (flush),
     .ar_valid (ar_valid),
     .ar_ready (ar_ready),
     .ar_id    (ar_id),
@@ -224,26 +124,5 @@ bind lsn_rdma lsn_rdma_chk #(
     .r_last   (r_last),
     .rerr_ev  (rerr_ev),
     .rerr_addr(rerr_addr),
-    .dsc_valid(dsc_valid),
-    .dsc_ready(dsc_ready),
-    .dsc_data (dsc_data),
-    .dsc_last (dsc_last),
-    .dsc_err  (dsc_err),
-    .kd_valid (kd_valid),
-    .kd_ready (kd_ready),
-    .kd_data  (kd_data),
-    .kd_last  (kd_last),
-    .kd_gen   (kd_gen),
-    .kd_stop  (kd_stop),
-    .kp_start (kp_start),
-    .in_sel   (in_sel),
-    .in_avail (in_avail),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .in_end   (in_end),
-    .rd_idle  (rd_idle),
-    .al_valid (al_valid),
-    .clr_d    (clr_d),
-    .used_q   (used_q)
+    .rd_idle  (rd_idle)
 );

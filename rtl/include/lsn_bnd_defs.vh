@@ -65,3 +65,10 @@ localparam integer LSN_HB_INJ_DESC = 0;
 localparam integer LSN_HB_INJ_ROB  = 1;
 localparam integer LSN_HB_INJ_WBUF = 3;
 localparam integer LSN_HB_INJ_W    = 5;
+
+// ---------------------------------------------------------------- read DMA
+// Partitions page, Read DMA: request side, response side and staging side.
+// The request side's lease per group is the staging side's region per group.
+localparam integer LSN_RD_LEASE     = 256;  // staging beats per input group
+localparam integer LSN_RD_HBR_ROW_W = 11;   // head-buffer RAM row: 8 groups x LSN_RD_LEASE
+

@@ -7,7 +7,8 @@
 //   after its last beat (fr_*) or, once dropped (drop_cli), by the drop
 //   engine after its last R (lowest such slot picked into a register, freed
 //   from it in a cycle when the scheduler frees none). fe_* reports every
-//   free, with its owner, from flops to the slot counters.
+//   free, with its owner; de_* is the drop engine's pick register, so that
+//   the slot counters of the request side form the same free from flops.
 //   rerr_ev also reports an R beat for an ID not open (dropped, address 0)
 //   and an r_last that disagrees with len (burst address).
 // Latency: R handshake in cycle n -> ROB write and slot_rcv update at edge
@@ -40,6 +41,9 @@ module lsn_rdma_slots #(
     output wire             fe_valid,
     output wire [      3:0] fe_id,
     output wire [CLI_W-1:0] fe_cli,
+    // drop engine's pick (freed when fr_valid is low)
+    output wire             de_valid,
+    output wire [CLI_W-1:0] de_cli,
     // AXI R (core side)
     input  wire             r_valid,
     output wire             r_ready,
@@ -172,6 +176,8 @@ module lsn_rdma_slots #(
   assign fe_valid = fr_valid | de_take;
   assign fe_id    = fr_valid ? fr_id : de_id_q;
   assign fe_cli   = fr_valid ? fr_cli : de_cli_q;
+  assign de_valid = de_v_q;
+  assign de_cli   = de_cli_q;
 
   // ---------------------------------------------------------------- per-slot update
   genvar gs;

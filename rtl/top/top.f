@@ -4,6 +4,9 @@ rtl/top/lsn_host_collect.v
 rtl/top/lsn_host_safety.v
 rtl/top/lsn_part_bus.v
 rtl/top/lsn_part_seq.v
+rtl/top/lsn_part_rdma_req.v
+rtl/top/lsn_part_rdma_rsp.v
+rtl/top/lsn_part_rdma_stg.v
 rtl/top/lsn_part_rdma.v
 rtl/top/lsn_part_wdma.v
 rtl/top/lsn_part_host.v
