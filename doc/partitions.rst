@@ -728,6 +728,21 @@ Hazards and how the RTL handles them:
   32 cycles (sequencer page), and the Q-channel's idle input is the same
   registered AND.
 
+Timing. Each side's paths from its inputs start with the input budget of
+the layout (section Layout budgets: 0.40 of the period). The longest are:
+in the request side ``free_mask`` into the free-ID priority encoder and,
+with the stops already there before the cut, into the AR arbiter and the
+grant register; ``fr_*`` / ``de_*`` through the 2:1 free select into the
+slot counters; ``lse_ret`` into the leases. In the response side
+``al_*`` into the slot table's write enables and the order FIFOs, and
+``clr_cli`` into the ROB read scheduler (the client's ``avail`` term, then
+the arbiter over ten clients and the 10:1 select of the ROB read address)
+and into the slot table's drop; in the staging side ``clr_grp`` into the
+HBR read scheduler (the arbiter over eight groups and the read-pointer
+select). Each is one arbiter or one encoder and a select, no addition
+wider than 9 bits, after the input. None of these paths has been timed: no
+synthesis of the cut ran.
+
 Rate argument. The allocation register is on no loop that sets the read
 rate. The grant loop is unchanged (grant n, allocation n+1, counts and
 eligibility n+2, next grant n+3). The AR leaves the AR buffer in n+2 as

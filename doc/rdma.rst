@@ -588,13 +588,21 @@ from the first AR to the last R, the start-up latency included.
   window, error addresses, ECC injection, flush with reads outstanding
   followed by a new pass, and R utilization >= 90% for one kernel and one
   group stream with 150-cycle latency.
-* Bound checker dv/sva/lsn_rdma_chk.sv: AR valid/payload stability, no 4 KB
-  crossing, ``ar_len`` <= 15, IDs unique among outstanding bursts, an R beat
-  for an ID not outstanding reported (``rerr_ev`` with address 0 two cycles
-  later) and an ``r_last`` off the ``len``-th beat reported (``rerr_ev`` with
-  the burst address), client valid/payload stability, ``in_valid ==
-  in_avail[in_sel]`` and ``in_avail[g]`` held until the beat is taken or the
-  group cleared, slot counts within the caps, one-hot arbiter grants.
+* Bound checkers: dv/sva/lsn_rdma_chk.sv on ``lsn_rdma`` (IDs unique among
+  outstanding bursts at the AR, an R beat for an ID not outstanding reported
+  with address 0 two cycles later, an ``r_last`` off the ``len``-th beat
+  reported with the burst address, ``rd_idle`` only with nothing
+  outstanding), and one per side, bound to the side's module so that they
+  also run at the top level: dv/sva/lsn_rdma_req_chk.sv (AR valid/payload
+  stability, no 4 KB crossing, ``ar_len`` <= 15, alignment, no allocation in
+  a flush cycle, slot counts within 16, the allocation register),
+  dv/sva/lsn_rdma_rsp_chk.sv (``r_ready``, an allocation names a free slot
+  not outstanding and never comes with its client's clear, stray beats and
+  RLAST mismatches reported, descriptor and kernel port stability and
+  generation, the ROB and the HBR never injected in one cycle) and
+  dv/sva/lsn_rdma_stg_chk.sv (``in_valid == in_avail[in_sel]``, group port
+  stability, ``in_avail[g]`` held until the beat is taken or the group
+  cleared); the arbiters' one-hot grants in lsn_rr_arb_chk.
 * With ``in_avail`` and ``rsv_grp`` added, the unit tests drive ``rsv_grp``
   with their ``in_sel`` and check ``in_avail[in_sel]`` against ``in_valid``
   every cycle; all nine unit tests passed on both configurations.

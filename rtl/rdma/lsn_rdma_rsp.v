@@ -261,15 +261,17 @@ module lsn_rdma_rsp #(
     end
   end
 
-  assign sw_inj = sw_inj_q;
+  assign sw_inj   = sw_inj_q;
   assign inj_done = rob_inj_done | hbr_take;
 
   // both buffers report through the ROB sources; the ROB row wins when both
   // decode an error in one cycle (HBR rows from 0x800)
-  assign rob_ce_ev = rob_ce | hbr_ce;
-  assign rob_ue_ev = rob_ue | hbr_ue;
-  assign rob_err_addr = (rob_ce | rob_ue) ? rob_addr : {{(39 - LSN_RD_HBR_ROW_W) {1'b0}}, 1'b1, hbr_row};
-  assign mbist_rdata = rob_mbist_rdata | hbr_mbist_rdata;
+  wire [39:0] hbr_addr = {{(39 - LSN_RD_HBR_ROW_W) {1'b0}}, 1'b1, hbr_row};
+
+  assign rob_ce_ev    = rob_ce | hbr_ce;
+  assign rob_ue_ev    = rob_ue | hbr_ue;
+  assign rob_err_addr = (rob_ce | rob_ue) ? rob_addr : hbr_addr;
+  assign mbist_rdata  = rob_mbist_rdata | hbr_mbist_rdata;
 
   // ---------------------------------------------------------------- kernel output register
   // The beat offered on kd_* is held here with its region generation: a
