@@ -712,7 +712,10 @@ Hazards and how the RTL handles them:
   data: the staging wrapper's ``hbr_mbist_rdata`` is exempt from the rule
   (like the column buffers' ``mbist_rdata``) and the response wrapper ORs it
   with the ROB's into the partition's read-data flop, the cycle of that flop
-  before the cut, so ``LSN_MBIST_RD_LAT`` is unchanged.
+  before the cut, so ``LSN_MBIST_RD_LAT`` is unchanged. Both ports take the
+  default budgets of the layout (as the column buffers' ``mbist_rdata``): the
+  macro's clock-to-output (about 0.22 ns) and the read select within the
+  0.60 ns of an output, the OR into a flop after the input's 0.80 ns.
 * Idle. Each module registers its own idle level (``req_idle``,
   ``rsp_idle``, ``stg_idle``: its state and its outgoing flops, the
   allocation register among the request side's), and ``rd_idle`` is a flop
