@@ -1516,6 +1516,22 @@ Result
   (C09 73 s, C11 80 s, D01 89 s) passed tests of a second bench before
   their kill, which their killer first now avoids.
 
+  The read DMA's cut moved C09's line (the descriptor client's head-buffer
+  ready) out of ``lsn_rdma.v``; ``run.py --check`` on commit cee1696 (the
+  read DMA, kernel-memory and CI changes merged) found it gone and the other
+  29 lines once each. C09 was drawn again there (``draw.py --redraw C09
+  -j 2``; 5,269 candidates, 253 read DMA control candidates, none skipped):
+  ``gnt_ok`` of ``lsn_rdma_policy.v`` with a dropped ``~`` on the
+  allocation of the cycle before; the same redraw on commit c078477 gave
+  the same row (only the commit label differs). The rows of the units the
+  cuts changed, run alone on commit c078477 (``run.py --only
+  C04,C05,C09,C10,D10 --lazy-baseline -j 2 --update-killers``, nice 5,
+  each mutant's killer first, 691 s): C04 killed by kmem_loader1@fc, C05 by
+  kmem_kload_ovr@dm, C09 by tb_rdma_stream@dm, C10 and D10 by
+  tb_rdma_mbist@fc, each by its first test; the four killing tests passed
+  on the unmutated copy. The other 25 rows were not run on that commit
+  (their lines and units' RTL unchanged since the whole run of 919687a).
+
 Run time of CI
 --------------
 
