@@ -4,8 +4,11 @@ Pixel allocator, controllers and slice
 Unit 8 (``rtl/ctrl``): ``lsn_alloc`` routes the pixel bus of the IDP manager
 into K lane FIFOs; each slice has one ``lsn_ctrl`` that iterates the valid
 kernel taps of its lane's head entry and broadcasts one product per cycle to
-its 16 MAC blocks; ``lsn_slice`` assembles one controller, 16 ``lsn_kbank``
-(kmem page), 16 ``lsn_mac`` (mac page) and the slice clock gate. Reference:
+its 16 MAC blocks. The slice itself, one controller with its 16 kernel banks
+(kmem page) and MAC blocks (mac page), is ``lsn_part_slice`` (partitions
+page): one slice-controller partition ``lsn_part_sctl`` (lsn_ctrl, the lane
+receiver, the slice clock gate) and eight MAC-group partitions
+``lsn_part_macgrp`` of two MAC blocks with their kernel banks. Reference:
 NullHop paper, section III-C (controllers broadcasting a coordinate to the
 kernel banks, boundary-aware skipping of taps, accumulator shift into the PRE
 buffer when the pixel column advances, clustering).
@@ -193,52 +196,38 @@ combinational from *assigned* (a register) and ``sl_valid``, and pops the
 lane FIFO (lsn_alloc's, or the slice's lane receiver in the block), which
 runs on the free clock.
 
-lsn_slice
----------
+The slice (lsn_part_slice)
+--------------------------
 
-Ports (``#(SLICE_IDX)``, which lsn_slice ties to its controller's
-``slice_idx``): ``clk, rst_n, flush, layer_cfg, pass_cfg,
-layer_start, pass_start``; ``sl_valid, sl_pop, sl_entry``; ``kw_valid,
-kw_slice, kw_be[16], kw_addr, kw_data[256]`` (the slice takes the beat when
-``kw_slice`` = SLICE_IDX); ``credit_ret, kl_pass_done``; ``hand_valid,
-hand_data[16*64]`` (block i in bits 64i+63:64i, {row 1, row 0}); ``cg_disable,
-scan_mode``; ``km_ce_ev, km_ue_ev, km_err_addr[40]``; ``par_ev,
-par_addr[40]``; ``inj_ecc[2], inj_done, inj_par, inj_par_done``; MBIST bus;
-``scan_en``; ``mac_active`` (= ``bc_mac``), ``stall_barrier``,
-``slice_idle``.
+The ports, the partition cut and the boundary latencies are the partitions
+page's (sections Slice: controller and MAC groups, Lane links,
+Kernel-write bus). Seen from the controller:
 
-Timing from the controller's broadcast registers (cycle t0): t1 broadcast
-copy registers (one copy per 4 MAC blocks) drive the kernel-bank read
+Timing from the controller's broadcast registers (cycle t0): t1 each MAC
+group's copy registers of the broadcast drive its two kernel-bank reads
 (``rd_en`` = copy of ``bc_mac`` & block used); the weight is valid in t3;
 value, orow, slot, hand and hand_slot go through two more registers and meet
 it at the MAC input in t3; the product accumulates at the end of t5;
-``hand_valid``/``hand_data`` are visible in t6. Block i is *used* when
-16q + i <= NP_M1 (registered at ``pass_start``); an unused block neither
-reads its bank (never written in the pass: its ECC would fault) nor
-accumulates, and hands off zeros.
+``hand_valid``/``hand_data`` are visible in t6 (``LSN_HAND_W`` = 128 bits
+per block, set 0 in the low 64: {row 1, row 0}). Block i is *used* when
+16q + i <= NP_M1 (in INT8 mode 16q + i <= NP_M1 >> 1; registered at
+``pass_start``); an unused block neither reads its bank (never written in
+the pass: its ECC would fault) nor accumulates, and hands off zeros.
 
-lsn_slice runs INT16 layers only: its MAC blocks have ``in_int8`` low, its
-``hand_data`` carries set 0 of each block (64 bits), and its banks are used
-whole (``rd_half`` = ``wr_half`` = 0). The block's slice is lsn_part_slice
-(partitions page), which carries the INT8 mode, the 128-bit hand-off per
-block and the bank halves.
+Kernel writes: each MAC group registers the beats of its slice (t+1) and
+writes the banks whose byte enable is set in t+1; the banks never read and
+write in one cycle (``kl_pass_done`` precedes any read).
 
-Kernel writes: the beat is registered in the slice (t+1) and written into
-the banks with ``kw_be`` in t+1; the banks never read and write in one
-cycle (``kl_pass_done`` precedes any read).
+Clock gates: the controller's (``slice_active``, reset, ``cg_disable``) and
+one per MAC group (partitions page); ``scan_mode`` forces them on.
 
-Clock gate: ``lsn_clk_gate`` with ``en = slice_active | cg_disable |
-kw hit | registered kw write | drain | mbist_en | bank error event |
-!rst_n`` and ``test_en = scan_mode``; everything in the slice runs on the
-gated clock (the clock runs during reset so that every flop sees an edge). The drain
-counter loads 8 on each broadcast and keeps the clock on until the MAC
-pipeline, ECC events and ``hand_valid`` have settled.
-
-Errors: ``km_ce_ev``/``km_ue_ev`` are the OR of the 16 banks' events (t3);
-``km_err_addr`` = {global block index 16*SLICE_IDX + i, word address} of the
-lowest-numbered reporting block. ``inj_ecc`` goes to every bank,
-``inj_done`` is the OR. ``mbist_rdata`` is the OR of the 16 banks; bank i
-has ``MB_ID = LSN_MB_ID_KB + 16*SLICE_IDX + i``.
+Errors: each MAC group registers the OR of its banks' events with {block,
+word} of its lowest reporting block; the slice controller ORs the groups
+and registers ``km_ce_ev``/``km_ue_ev`` with ``km_err_addr`` = {block
+index within the slice, word address} of the lowest reporting block; the
+host side adds the slice index (and gives ``par_addr`` = the slice index).
+``mbist_rdata`` is the OR of the 16 banks; bank i has ``MB_ID =
+LSN_MB_ID_KB + 16*slice + i``.
 
 Parameters and file lists
 -------------------------
@@ -246,8 +235,9 @@ Parameters and file lists
 The configuration buses and the entry are ports of width ``LCW``, ``PCW``
 and ``EW`` (defaults 374, 137, 42), checked at elaboration against
 ``LC_W``, ``PC_W`` and ``PXE_W`` of ``lsn_defs.vh`` (the localparams are
-not visible in a port list). ``rtl/ctrl/ctrl.f`` lists the three modules;
-``lsn_slice`` also needs ``rtl/kmem/kmem.f`` and ``rtl/mac/mac.f``.
+not visible in a port list). ``rtl/ctrl/ctrl.f`` lists the two modules;
+the slice's wrappers are in ``rtl/top/top.f`` (with ``rtl/kmem/kmem.f``,
+``rtl/mac/mac.f`` and the boundary cells of ``rtl/top/bnd.f``).
 
 Reference model
 ---------------
@@ -267,12 +257,19 @@ How it is tested
 ----------------
 
 Unit tests (written from this page, independently of the RTL, ``dv/unit/ctrl``):
-lsn_alloc with random bundles, random K and random ``sl_pop`` stalls,
-compared with the lane split of ``dv/model/ctrl_ref.py``; lsn_ctrl with
-random stripes (every kernel size, pads, pool on/off, K) and random credit
-return and ``kl_pass_done`` delay, comparing the product stream and the
-hand-off stream with the model; lsn_slice with random weights, comparing
-``hand_data`` with the model's partial sums; parity injection; flush under
+the slice-array bench ``tb_ctrl_array`` runs the block's own composition of
+units 7, 8 and 9: ``lsn_kmem_loader``, ``lsn_alloc`` with the lane sender
+``lsn_bnd_lane_tx`` and C ``lsn_part_slice`` (each with its lane receiver,
+controller and eight MAC groups), with the boundary latencies of the
+partitions page around them: the kernel-write bus and ``kl_pass_done``
+through one copy register per slice (as ``lsn_part_kload``'s), ``credit_ret``
+from the bench's PRE model with no stage (as ``lsn_part_pred``'s credit
+flops), the slice index put in front of the kernel-bank event address and
+used as the parity address (as the host side does). Random bundles, random
+K, every kernel size, pads, pool on/off, random credit return and
+``kl_pass_done`` delay; ``hand_data`` (set 0 of every block) compared with
+the model's partial sums and the product counts with the model's;
+parity and kernel-bank ECC injection; flush and reset under
 traffic. Bound checkers ``lsn_alloc_chk`` (no bank overflow, column order,
 a non-lead slice pops with its lead or, once it has popped alone, every
 valid head), ``lsn_ctrl_chk`` (credits 0..4, no product before

@@ -202,8 +202,11 @@ The MBIST port is sampled on ``clk_core``: one raw access per cycle to the RAM
 that ``mbist_id`` selects (the registers page lists the identifiers; PRE's
 RAMs answer to ``LSN_MB_ID_PRE`` + index, PRE page, Storage), only
 while MBIST_CTRL.PORT_ENABLE is set. The host side's write DMA partition
-registers the request once per partition that holds RAMs, and each partition registers its
-read data on the way back, so a read presented in cycle T returns its
+registers the request once for each host-side partition, each slice and the
+kernel loader; the pixel-memory, column and PRE reduction partitions
+register their own copies from the port, one per group of RAMs (partitions
+page, MBIST bus copies). Each partition registers its read data on the way
+back, so a read presented in cycle T returns its
 codeword on ``mbist_rdata`` in cycle T+4 (``LSN_MBIST_RD_LAT`` of
 ``lsn_defs.vh``) and ``mbist_rdata`` is zero in every other cycle; a write
 presented in cycle T is done at the end of T+1. Accesses may follow each

@@ -53,8 +53,9 @@ lsn_part_rdma     the read DMA, the group-stream sender, the kernel-stream
                   buffers of its AR, R and descriptor links
 lsn_part_wdma     the write DMA, the word-stream receiving skid buffer, the
                   write-buffer injection filter, the skid buffers of its AW,
-                  W, B and write-back links, the MBIST bus copies of every
-                  partition and the MBIST read-data combiner
+                  W, B and write-back links, the MBIST bus copies of the
+                  host side, the slices and the kernel loader and the MBIST
+                  read-data combiner
 lsn_part_input    no layout and no logic of its own: one lsn_part_unpack,
                   one lsn_part_pmem, ``LSN_NFSM`` = 8 lsn_part_rowfsm and
                   one lsn_part_alloc, connected by wires (section Input
@@ -66,8 +67,9 @@ lsn_part_pmem     the unpacker's write queue and writer position, pixmem,
                   trk, the IDP control (stripes, lookups, writer position)
                   with its copy flops to the row FSMs, the eight pixel
                   FIFOs, the IDP merge, the read-return registers of the
-                  pixel memory, the injection filters and the input side's
-                  status, event and MBIST output register
+                  pixel memory, the injection filters, the MBIST bus copies
+                  of its RAMs and the input side's status, event and MBIST
+                  output register
 lsn_part_rowfsm   one IDP row FSM (fetch lanes, read port, stage F, channel
                   pipeline) and its status output flops; one module for all
                   eight, no per-instance input
@@ -95,13 +97,15 @@ lsn_part_preside  no layout and no logic of its own: lsn_part_kload, one
                   connected by wires; its ports are those of the former PRE
                   partition (section PRE side)
 lsn_part_pcol     the column buffers of one slice (16 RAMs, their SEC-DED
-                  encoders), their read and decode (stages s2, s3); one
+                  encoders), their read and decode (stages s2, s3), the
+                  MBIST bus copies of its RAMs; one
                   module for every slice: ``slice_idx`` is an input tied
                   by lsn_part_preside (section PRE side)
 lsn_part_pred     PRE's scheduler, fill counts and ``credit_ret`` flops, the
                   lane select, reduction tree, rescale, pool state and
                   chunk FIFO, the SEC-DED event merge and injection filter,
-                  the PRE-side MBIST read-data register and status levels
+                  the MBIST bus copies of its RAMs, the PRE-side MBIST
+                  read-data register and status levels
 lsn_part_penc     PRE's output path (aligner, encoder, pack) and the
                   word-stream skid buffer
 ================  ==========================================================
@@ -225,7 +229,7 @@ pop.
 ``lsn_bnd_lane_rx`` (slice-controller partition):
 
 * a FIFO of ``LSN_BND_LANE_DEPTH`` entries fed by ``lx_valid``/``lx_entry``;
-* lsn_slice's port is unchanged: ``sl_valid``, ``sl_entry`` show the FIFO
+* the controller's lane port is unchanged: ``sl_valid``, ``sl_entry`` show the FIFO
   head and ``sl_pop`` pops it; a pop sends ``lx_credit`` through a flop;
 * ``rx_idle``: FIFO empty. The slice's ``slice_idle`` output is the
   controller's idle, ``rx_idle`` and the MAC groups' idle levels, registered
@@ -338,7 +342,96 @@ Events, injection, performance and MBIST
   In a slice the MAC groups take the slice's copy of the bus and send their
   banks' raw read data unregistered; the slice controller ORs the eight and
   registers them in the cycle of the former slice partition's read-data
-  flop, so the latency is unchanged.
+  flop, so the latency is unchanged. The pixel-memory, column and PRE
+  reduction partitions register their own copies of the bus next to their
+  RAMs instead (section MBIST bus copies).
+
+MBIST bus copies
+~~~~~~~~~~~~~~~~
+
+Inside a partition the MBIST bus reaches every RAM wrapper: each wrapper
+decodes its select from ``mbist_en`` and ``mbist_id``, and every macro tile
+of the wrapper takes ``mbist_addr``, ``mbist_we`` and ``mbist_wdata`` at its
+port multiplexer. One register driving a partition's bus therefore drives
+every tile of the partition (synthesis page, Near-critical paths:
+``mbist_en`` to 736 tracker-tile endpoints at +48.3 ps, and to the pixel
+memory's tiles). Architecture section 12 has high-fanout controls registered
+and replicated near their loads. Rule:
+
+* In ``lsn_part_pmem``, ``lsn_part_pcol`` and ``lsn_part_pred`` the
+  partition's one bus register is replaced by copies inside the partition,
+  each driving one group of RAM wrappers and nothing else (table below).
+  A copy is an ``lsn_bnd_mbcp`` cell in a generate block of its own, its
+  flops marked kept, so that synthesis keeps the copies apart (flops of one
+  vector in one kept block can be merged: known-issues page).
+* A copy is loaded in the cycle the host-side copy would be: from the
+  block's MBIST port (``mbist_en``, ``mbist_id``, ``mbist_addr``,
+  ``mbist_we``, ``mbist_wdata`` of ``lsn_npu``, passed as one vector
+  ``mb_port`` of ``LSN_HB_MB_W`` bits, fields in the order of the host-side
+  copies {wdata, we, addr, id, en}, by ``lsn_npu``'s wires) and
+  ``MBIST_CTRL.PORT_ENABLE`` (``mb_port_enable``, the register block's flop,
+  through ``lsn_part_host``'s wires). Its enable flop (reset) loads
+  ``mbist_en`` AND the port enable; its payload flops (no reset) load the
+  port's fields in a cycle with that enable, as ``lsn_host_mbist`` does. A
+  read presented at the port in cycle T reaches the RAMs in T+1, the
+  partition's read-data flop in T+3 (``lsn_part_pmem``'s output register;
+  ``lsn_part_pred``'s register, which also takes the column partitions' raw
+  data) and ``mbist_rdata`` in T+4: ``LSN_MBIST_RD_LAT`` is unchanged and no
+  stage is added; a write is done at the end of T+1, as before.
+* A copy registers only the bits its group uses: ``mbist_addr`` up to the
+  widest address of the group's RAMs (including the bits that select a RAM
+  of the group), ``mbist_wdata`` up to the group's widest raw word; the
+  bus bits above are zero at the copy's output.
+* The units that hold the groups take the copies as vectors: ``lsn_pixmem``,
+  ``lsn_pre_colslice`` and ``lsn_pre_red`` have a parameter ``MB_NCP``
+  (default 1: one bus for all their RAMs, as their unit benches drive it)
+  and ports ``mbist_en[MB_NCP]``, ``mbist_id[8*MB_NCP]``,
+  ``mbist_addr[16*MB_NCP]``, ``mbist_we[MB_NCP]``,
+  ``mbist_wdata[144*MB_NCP]``; RAM group k takes copy k. With
+  ``MB_NCP`` = 1 the ports are the ones of today. ``lsn_trk`` takes one
+  copy (its wrapper has one MBIST bus; its eight port-register copies are
+  those of the functional ports).
+* The host side's copy for the input side (``inp_mbist_*``) then has no
+  load; ``lsn_part_wdma`` keeps it (not changed here) and a whole-block
+  synthesis removes it. The host side's PRE copy serves ``lsn_part_kload``
+  alone. The read-data path is unchanged.
+
+Copies (driver-monitor / front-camera):
+
+================  =========  =================================================
+partition         copies     group of each copy
+================  =========  =================================================
+lsn_part_pmem     5 / 9      one per pixel-memory bank (``LSN_PM_BANKS`` = 4 /
+                             8 banks; a bank is one SEC-DED wrapper, about 20
+                             macro tiles on driver-monitor), address
+                             ``LSN_PM_BA_W`` bits, 137 data bits; one for the
+                             tracker RAM (one wrapper of 32 tiles), address
+                             ``LSN_TRK_ROW_W`` + 3 bits, data
+                             ``LSN_PM_LA_W`` + 6 bits
+lsn_part_pcol     4          four column-buffer RAMs each (copy c: RAMs 4c to
+                             4c + 3, set ``c >> 1``, row ``c & 1``; 12 macro
+                             tiles on driver-monitor), address 9 bits, 137
+                             data bits
+lsn_part_pred     2          the chunk FIFO's two RAMs (address 6 bits, 144
+                             data bits); the pool state's two RAMs (address 6
+                             bits, 137 data bits)
+lsn_part_unpack,  0          no RAM and no MBIST bus
+lsn_part_rowfsm,
+lsn_part_alloc,
+lsn_part_penc
+================  =========  =================================================
+
+The tracker's copy still drives all 32 tiles of its wrapper, the 736
+endpoints of that synthesis: ``lsn_ram_1r1w`` takes one MBIST bus for all
+its port copies, and an MBIST copy per port copy needs a change of the
+common cells, which this tree does not change. If PRE's bias file moves into
+``lsn_part_pred`` (kernel-loader partition's cut), its RAMs take a copy of
+their own there. Size (estimate, two cells per flop bit, the method of this
+page): on driver-monitor ``lsn_part_pmem`` gains 4 x 157 + 1 x 36 flops,
+about 1,300 cells (about 36,300 in all), each ``lsn_part_pcol`` 4 x 155
+flops, about 1,200 cells, ``lsn_part_pred`` 2 x about 160 flops, about 650
+cells; ``lsn_part_wdma``'s unused input-side copy (170 flops) stays in its
+own layout.
 
 Host side
 ---------
@@ -1041,8 +1134,9 @@ penc's flops; ``stall_output`` keeps the alignment of its two terms (two
 flops each, as before). ``stall_kernel``, ``kl_*``, ``kd_stop`` and the
 kernel format event leave kload's flops as before.
 
-MBIST: the PRE identifiers of the PRE page are unchanged. The column
-partitions and kload take the PRE copy of the bus; a column partition
+MBIST: the PRE identifiers of the PRE page are unchanged. kload takes the
+PRE copy of the bus, the column partitions and pred their own copies
+(section MBIST bus copies); a column partition
 passes ``mbist_en`` to its RAMs only when ``mbist_id`` is
 ``LSN_MB_ID_PRE + slice_idx`` (its RAMs carry the constant identifier
 ``LSN_MB_ID_PRE``). Their read data is the RAM wrappers' raw MBIST data (a
@@ -1323,7 +1417,7 @@ lsn_bnd_lane_rx (slice partition)::
   input             lx_valid
   input  [EW-1:0]   lx_entry
   output            lx_credit       // flop
-  // lsn_slice lane port
+  // the controller's lane port
   output            sl_valid
   output [EW-1:0]   sl_entry
   input             sl_pop

@@ -29,7 +29,7 @@ module lsn_bnd_lane_chk #(
     input logic             rst_n,
     input logic             clr,
     input logic [      1:0] cluster_log2,  // SIDE 0 only
-    // lane heads: alloc side (SIDE 0) or lsn_slice side (SIDE 1)
+    // lane heads: alloc side (SIDE 0) or the slice controller side (SIDE 1)
     input logic [   NS-1:0] sl_valid,
     input logic [NS*EW-1:0] sl_entry,
     input logic [   NS-1:0] sl_pop,
