@@ -1,3 +1,2 @@
 rtl/ctrl/lsn_alloc.v
 rtl/ctrl/lsn_ctrl.v
-rtl/ctrl/lsn_slice.v

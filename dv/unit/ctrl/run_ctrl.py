@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Driver of the slice-array tests of units 7, 8 and 9 (loader -> kernel banks,
-pixel bus -> lsn_alloc -> C lsn_slice, PRE credit model).
+pixel bus -> lsn_alloc -> lane links -> C lsn_part_slice, PRE credit model).
 
 Called by dv/run_tests.py (test type 'python'):
     run_ctrl.py --config fc|dm --build <folder> --case <name> [--seed N]
@@ -17,10 +17,12 @@ map (the descriptor page, the acc formula without bias). It also counts the
 products each lane must broadcast (every tap whose output lies in the map,
 the controllers page) and cross-checks its partial sums with dv/model/ctrl_ref.py
 (second opinion; a disagreement is printed and fails the test).
-The bench (tb_ctrl_array.sv) logs every hand-off, product counts, ECC and
-parity events; this script compares. Case idle_slices feeds every slice through its
-own lane link (the partitions page's cells, as in the block) and checks the
-controllers page's discard: each slice pops every entry of its lane, an unassigned
+The bench (tb_ctrl_array.sv) runs the block's composition of the slice (lsn_part_slice:
+lsn_part_sctl and eight lsn_part_macgrp) with the boundary latencies of the partitions
+page, and logs every hand-off, product counts, ECC and parity events (the event address
+as the host side combines it: {slice, block, word}); this script compares. Every slice
+takes its lane through its own lane link (the partitions page's cells, as in the block).
+Case idle_slices checks the controllers page's discard: each slice pops every entry of its lane, an unassigned
 slice pops each valid head at once with slice_active low and computes nothing, and
 a dense stripe's lane moves at the rate of its assigned slices.
 """
@@ -38,13 +40,15 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import vbuild  # noqa: E402
 from run_kmem import CFG, ceil_div, expected_writes, pass_blob  # noqa: E402
 
-# file lists of units 7, 8 and 9, the bound checkers and the bench
-BENCH = ["rtl/kmem/kmem.f", "rtl/mac/mac.f", "rtl/ctrl/ctrl.f",
+# file lists of units 7, 8 and 9, the slice's partition wrappers and boundary cells,
+# the bound checkers and the bench
+BENCH = ["rtl/kmem/kmem.f", "rtl/mac/mac.f", "rtl/ctrl/ctrl.f", "rtl/top/bnd.f",
+         "rtl/top/lsn_part_sctl.v", "rtl/top/lsn_part_macgrp.v", "rtl/top/lsn_part_slice.v",
          "dv/sva/lsn_sync_fifo_chk.sv", "dv/sva/lsn_skid_buf_chk.sv",
          "dv/sva/lsn_kmem_loader_chk.sv", "dv/sva/lsn_kbank_chk.sv",
          "dv/sva/lsn_mac_chk.sv", "dv/sva/lsn_alloc_chk.sv",
-         "dv/sva/lsn_ctrl_chk.sv", "rtl/top/bnd.f", "dv/sva/lsn_bnd_lane_chk.sv",
-         "dv/unit/ctrl/tb_ctrl_array.sv"]
+         "dv/sva/lsn_ctrl_chk.sv", "dv/sva/lsn_bnd_lane_chk.sv",
+         "dv/sva/lsn_part_slice_chk.sv", "dv/unit/ctrl/tb_ctrl_array.sv"]
 CASES = ["rand", "cluster", "7x7_borders", "7x7_borders_ceil", "zero_cols", "w1",
          "flush", "reset", "slow_pre", "rate", "par", "ecc_ce", "ecc_ue", "np_small",
          "idle_slices"]

@@ -1,22 +1,34 @@
 // ----------------------------------------------------------------------------
-// tb_ctrl_array: slice-array bench of units 7, 8 and 9: lsn_kmem_loader ->
-// kernel banks of C lsn_slice, pixel bus -> lsn_alloc -> lsn_slice, and a PRE
-// credit model (the PRE page, column buffers and credits: a column is freed
-// when every active slice has handed it off; credit_ret of every active slice
-// pulses after a random delay; a hand-off into four full buffers is an error).
+// tb_ctrl_array: slice-array bench of units 7, 8 and 9 in the block's own
+// composition (partitions page): lsn_kmem_loader -> kernel-write copy ->
+// C lsn_part_slice (lsn_part_sctl with lsn_ctrl and the lane receiver, eight
+// lsn_part_macgrp of two kernel banks and MAC blocks); pixel bus ->
+// lsn_alloc -> lsn_bnd_lane_tx (the input side's lane sender) -> each
+// slice's lane link; a PRE credit model (the PRE page, column buffers and
+// credits: a column is freed when every active slice has handed it off;
+// credit_ret of every active slice pulses after a random delay; a hand-off
+// into four full buffers is an error).
+// Boundary latencies of the partitions page around the slices: the
+// kernel-write bus and kl_pass_done pass one copy register (lsn_part_kload's,
+// a beat dropped in a flush cycle); credit_ret reaches the slices with no
+// stage (lsn_part_pred's credit flops); the event address gets the slice
+// index in front and the parity address is the slice index (the host side's
+// combining); mac_active and stall_barrier leave the slice controller's
+// output flops (one cycle after the broadcast); kernel-bank inj_done comes
+// two cycles after the injected write (the group's filter flop, the slice
+// controller's register). The injection requests reach the slices with no
+// stage, ONCE clear (each slice's filters pass them through).
 //
 // Reads +stim (dv/unit/ctrl/run_ctrl.py): layers (L), passes (P) with blob
 // beats and pixel-bus bundles, flush/reset points, ECC and parity injection.
-// Logs to +log: every hand-off (H), product counts (MC), slice-0 MAC-active
-// span (MACT), stall cycles, ECC (CE/UE), parity (PD/PE) events, pass ends.
+// Logs to +log: every hand-off (H, set 0 of every block), product counts
+// (MC), slice-0 MAC-active span (MACT), stall cycles, ECC (CE/UE), parity
+// (PD/PE) events, pass ends.
 // Bench checks: lockstep of the slices of a lane, nothing from inactive
-// slices, no product before kl_pass_done, no product or hand-off after a
-// flush, credits, idle flags at pass end. Inputs change after the falling
-// edge; outputs are sampled 1 ns later.
-// Case idle_slices: each slice gets its own copy of its lane through the
-// lane-link cells of the partitions page (lsn_bnd_lane_tx, lsn_bnd_lane_rx
-// per slice, no partition wrapper), as in the block, instead of alloc's
-// shared head; the bench logs pops per slice (POP), held heads and
+// slices, no product before the slice's kl_pass_done, no product or hand-off
+// after a flush, credits, idle flags and empty lane links at pass end.
+// Inputs change after the falling edge; outputs are sampled 1 ns later.
+// Case idle_slices: the bench logs pops per slice (POP), held heads and
 // slice_active cycles of unassigned slices (HOLD), lane pops after
 // kl_pass_done (LANE), and stops the stimulus when a lane stalls (STALLED).
 // ----------------------------------------------------------------------------
@@ -33,6 +45,8 @@ module tb_ctrl_array;
   localparam integer DW = LSN_AXI_DW;
   localparam integer EW = PXE_W;
   localparam integer AW = LSN_KB_AW;
+  localparam integer HW = LSN_HAND_W;  // hand-off bits per MAC block
+  localparam integer EA_W = 4 + AW;  // slice event address {block, word}
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -70,29 +84,30 @@ module tb_ctrl_array;
   logic [9:0] px_col = '0;
   logic px_eoc = 1'b0;
   logic px_eos = 1'b0;
-  logic [C-1:0] sl_valid;
-  logic [C-1:0] sl_pop;
+  logic [C-1:0] sl_valid;  // alloc's lane heads
   logic [C*EW-1:0] sl_entry;
   logic alloc_idle;
   // slices
   logic [C-1:0] credit_ret = '0;
   logic [C-1:0] hand_valid;
-  logic [C*1024-1:0] hand_data;
+  logic [C*16*HW-1:0] slc_hand_data;  // every block's LSN_HAND_W bits
+  logic [C*1024-1:0] hand_data;  // set 0 of every block: {row 1, row 0}
   logic [C-1:0] km_ce_ev, km_ue_ev, par_ev, inj_done, inj_par_done;
+  logic [C*EA_W-1:0] slc_km_err_addr;
   logic [C*40-1:0] km_err_addr, par_addr;
   logic [C*2-1:0] inj_ecc = '0;
   logic [C-1:0] inj_par = '0;
   logic [C*144-1:0] mbist_rdata;
   logic [C-1:0] mac_active, stall_barrier, slice_idle;
-  // lane links (case idle_slices): every slice gets its own copy of its lane
-  // through the partitions page's lane-link cells, as in the block
-  logic lanelink = 1'b0;
-  logic [C-1:0] a_pop;  // alloc's sl_pop
-  logic [C-1:0] s_valid;  // lane head seen by each slice
-  logic [C*EW-1:0] s_entry;
-  logic [C-1:0] s_pop;  // each slice's sl_pop
-  logic [C-1:0] tx_pop, lx_valid, lx_credit, rx_valid, rx_idle;
-  logic [C*EW-1:0] lx_entry, rx_entry;
+  // lane links: every slice gets its own copy of its lane through the
+  // partitions page's lane-link cells, as in the block; idlecase: the
+  // idle_slices case's pop counts and lane-rate checks
+  logic idlecase = 1'b0;
+  logic [C-1:0] a_pop;  // alloc's sl_pop (the lane sender's)
+  logic [C-1:0] s_valid;  // lane head seen by each controller (its receiver's)
+  logic [C-1:0] s_pop;  // each controller's sl_pop
+  logic [C-1:0] lx_valid, lx_credit, rx_idle;
+  logic [C*EW-1:0] lx_entry;
   logic tx_idle;
   logic [C-1:0] ctrl_active;  // lsn_ctrl slice_active of each slice
 
@@ -153,6 +168,34 @@ module tb_ctrl_array;
       .kf_addr      (kf_addr)
   );
 
+  // Kernel-write bus copy of the slices (lsn_part_kload's, partitions page,
+  // Kernel-write bus): the bus and kl_pass_done registered in one stage.
+  logic kc_valid;
+  logic [LSN_C_W-1:0] kc_slice;
+  logic [15:0] kc_be;
+  logic [AW-1:0] kc_addr;
+  logic kc_half;
+  logic [255:0] kc_data;
+  logic kl_s;  // the slices' kl_pass_done
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) begin
+      kc_valid <= 1'b0;
+      kl_s     <= 1'b0;
+    end else begin
+      kc_valid <= kw_valid && !flush;
+      kl_s     <= kl_pass_done;
+    end
+
+  always_ff @(posedge clk)
+    if (kw_valid) begin
+      kc_slice <= kw_slice;
+      kc_be    <= kw_be;
+      kc_addr  <= kw_addr;
+      kc_half  <= kw_half;
+      kc_data  <= kw_data;
+    end
+
   lsn_alloc #(
       .LCW(LC_W),
       .C  (C),
@@ -186,38 +229,28 @@ module tb_ctrl_array;
       .rst_n       (rst_n),
       .clr         (flush),
       .cluster_log2(layer_cfg[LC_CLOG2+:LC_CLOG2_W]),
-      .sl_valid    (sl_valid & {C{lanelink}}),
+      .sl_valid    (sl_valid),
       .sl_entry    (sl_entry),
-      .sl_pop      (tx_pop),
+      .sl_pop      (a_pop),
       .lx_valid    (lx_valid),
       .lx_entry    (lx_entry),
       .lx_credit   (lx_credit),
       .tx_idle     (tx_idle)
   );
 
-  assign a_pop   = lanelink ? tx_pop : sl_pop;
-  assign s_valid = lanelink ? rx_valid : sl_valid;
-  assign s_entry = lanelink ? rx_entry : sl_entry;
-  assign sl_pop  = s_pop;
-
   for (genvar s = 0; s < C; s++) begin : g_slice
-    lsn_bnd_lane_rx #(
-        .EW   (EW),
-        .DEPTH(LSN_BND_LANE_DEPTH)
-    ) u_lane_rx (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .clr      (flush),
-        .lx_valid (lx_valid[s]),
-        .lx_entry (lx_entry[EW*s+:EW]),
-        .lx_credit(lx_credit[s]),
-        .sl_valid (rx_valid[s]),
-        .sl_entry (rx_entry[EW*s+:EW]),
-        .sl_pop   (s_pop[s] & lanelink),
-        .rx_idle  (rx_idle[s])
-    );
-    assign ctrl_active[s] = u_slice.u_ctrl.slice_active;
-    lsn_slice #(
+    assign ctrl_active[s] = u_slice.u_sctl.u_ctrl.slice_active;
+    assign s_valid[s] = u_slice.u_sctl.sl_valid;
+    assign s_pop[s] = u_slice.u_sctl.sl_pop;
+    assign rx_idle[s] = u_slice.u_sctl.lane_rx_idle;
+    // the host side's combining: {slice, block, word} and the slice index
+    localparam logic [2:0] SI = s;
+    assign km_err_addr[40*s+:40] = 40'({SI, slc_km_err_addr[EA_W*s+:EA_W]});
+    assign par_addr[40*s+:40] = 40'(s);
+    for (genvar i = 0; i < 16; i++) begin : g_set0
+      assign hand_data[1024*s+64*i+:64] = slc_hand_data[16*HW*s+HW*i+:64];
+    end
+    lsn_part_slice #(
         .LCW      (LC_W),
         .PCW      (PC_W),
         .EW       (EW),
@@ -226,34 +259,36 @@ module tb_ctrl_array;
     ) u_slice (
         .clk          (clk),
         .rst_n        (rst_n),
-        .flush        (flush),
         .layer_cfg    (layer_cfg),
         .pass_cfg     (pass_cfg),
         .layer_start  (layer_start),
         .pass_start   (pass_start),
-        .sl_valid     (s_valid[s]),
-        .sl_pop       (s_pop[s]),
-        .sl_entry     (s_entry[EW*s+:EW]),
-        .kw_valid     (kw_valid),
-        .kw_slice     (kw_slice),
-        .kw_be        (kw_be),
-        .kw_addr      (kw_addr),
-        .kw_data      (kw_data),
+        .flush        (flush),
+        .lx_valid     (lx_valid[s]),
+        .lx_entry     (lx_entry[EW*s+:EW]),
+        .lx_credit    (lx_credit[s]),
+        .kw_valid     (kc_valid),
+        .kw_slice     (kc_slice),
+        .kw_be        (kc_be),
+        .kw_addr      (kc_addr),
+        .kw_data      (kc_data),
+        .kwr_half     (kc_half),
+        .kl_pass_done (kl_s),
         .credit_ret   (credit_ret[s]),
-        .kl_pass_done (kl_pass_done),
         .hand_valid   (hand_valid[s]),
-        .hand_data    (hand_data[1024*s+:1024]),
+        .hand_data    (slc_hand_data[16*HW*s+:16*HW]),
         .cg_disable   (1'b0),
         .scan_mode    (1'b0),
         .km_ce_ev     (km_ce_ev[s]),
         .km_ue_ev     (km_ue_ev[s]),
-        .km_err_addr  (km_err_addr[40*s+:40]),
+        .km_err_addr  (slc_km_err_addr[EA_W*s+:EA_W]),
         .par_ev       (par_ev[s]),
-        .par_addr     (par_addr[40*s+:40]),
         .inj_ecc      (inj_ecc[2*s+:2]),
         .inj_done     (inj_done[s]),
         .inj_par      (inj_par[s]),
         .inj_par_done (inj_par_done[s]),
+        .inj_once     (1'b0),
+        .par_once     (1'b0),
         .scan_en      (1'b0),
         .mbist_en     (1'b0),
         .mbist_id     (8'd0),
@@ -308,9 +343,9 @@ module tb_ctrl_array;
     int mcount[C];
     int freed, timer;
     bit khs, phs;
-    bit killed, kl_ok, kl_ok_prev, done, lock_err, par_started, par_seen;
+    bit killed, kl_ok, kl_ok_prev, kl_ok_prev2, done, lock_err, par_started, par_seen;
     int par_hold;
-    int inj_cnt, inj_armed;
+    int inj_cnt, inj_armed, inj_t;
     int first_mac, last_mac, mac0, stall0;
     // lane links: pops per slice, held heads and gate-enable cycles of the
     // unassigned slices, lane pops after kl_pass_done, lane stall watchdog
@@ -417,6 +452,7 @@ module tb_ctrl_array;
     killed = 0;
     kl_ok = 0;
     kl_ok_prev = 0;
+    kl_ok_prev2 = 0;
     done = 0;
     lock_err = 0;
     par_started = 0;
@@ -424,6 +460,7 @@ module tb_ctrl_array;
     par_hold = -1;
     inj_cnt = 0;
     inj_armed = 0;
+    inj_t = -1;
     first_mac = -1;
     last_mac = -1;
     mac0 = 0;
@@ -476,7 +513,10 @@ module tb_ctrl_array;
           end
         end
       end
-      if (inj_armed == 1) begin
+      // the chosen beat left the loader in inj_t: the copy register holds it
+      // in inj_t + 1, the MAC groups' kernel-write registers (the bank write)
+      // in inj_t + 2, when the request must be there
+      if (inj_armed == 1 && t == inj_t + 2) begin
         inj_ecc[2*p_islice+:2] = p_ikind[1:0];
         inj_armed = 2;
       end else if (inj_armed == 2) begin
@@ -534,27 +574,30 @@ module tb_ctrl_array;
             px_ready,
             pi,
             kl_pass_done,
-            sl_valid,
-            sl_pop,
+            s_valid,
+            s_pop,
             mac_active,
             hand_valid,
             credit_ret,
             stall_barrier
         );
       if (rst_n) begin
+        kl_ok_prev2 = kl_ok_prev;
         kl_ok_prev = kl_ok;
-        if (kl_pass_done) kl_ok = 1;
+        if (kl_s) kl_ok = 1;
         // kernel-bank write counting for the ECC injection
         if (p_ikind != 0 && kw_valid && kw_slice == p_islice[LSN_C_W-1:0]) begin
           if (inj_cnt == int'(p_in) && inj_armed == 0) begin
             inj_armed = 1;
+            inj_t = t;
             $fdisplay(fl, "INJB %0d %04h %0h", cyc, kw_be, kw_addr);
           end
           inj_cnt++;
         end
-        if (inj_armed == 2) begin
+        // inj_done two cycles after the injected write (inj_t + 2)
+        if (inj_armed == 3 && t == inj_t + 4) begin
           if (inj_done[p_islice]) $fdisplay(fl, "INJ %0d", cyc);
-          else bench_err("inj_done not seen on the injected bank write");
+          else bench_err("inj_done not seen two cycles after the injected bank write");
         end else if (|inj_done) bench_err("inj_done without injection");
         for (int s = 0; s < C; s++) begin
           if (hand_valid[s]) begin
@@ -570,8 +613,11 @@ module tb_ctrl_array;
           if (mac_active[s]) begin
             mcount[s]++;
             if (!active[s]) bench_err($sformatf("inactive slice %0d broadcasts", s));
-            if (!kl_ok_prev) bench_err($sformatf("slice %0d product before kl_pass_done", s));
-            if (killed && t > nkill) bench_err($sformatf("slice %0d product after flush", s));
+            // mac_active is the broadcast of the cycle before: that broadcast
+            // needs the slice's kl_pass_done in an earlier cycle still
+            if (!kl_ok_prev2) bench_err($sformatf("slice %0d product before kl_pass_done", s));
+            if (killed && t > nkill + 1)
+              bench_err($sformatf("slice %0d product after flush", s));
           end
           if (active[s] && !lock_err && (mac_active[s] !== mac_active[s & ((1 << f_l) - 1)] ||
               hand_valid[s] !== hand_valid[s & ((1 << f_l) - 1)])) begin
@@ -586,7 +632,7 @@ module tb_ctrl_array;
           end
           if (par_ev[s]) $fdisplay(fl, "PE %0d %0d %h", cyc, s, par_addr[40*s+:40]);
         end
-        if (lanelink) begin
+        if (idlecase) begin
           for (int s = 0; s < C; s++) begin
             if (s_valid[s] && s_pop[s]) npop[s]++;
             if (s_pop[s] && !s_valid[s]) bench_err($sformatf("slice %0d pops an empty head", s));
@@ -645,7 +691,7 @@ module tb_ctrl_array;
       if (killed && t >= nkill + 40) break;
       if (stalled) break;
       if (!killed && tail < 0) begin
-        done = (bi == int'(p_nb)) && (pi == int'(p_nbund)) && kl_pass_done;
+        done = (bi == int'(p_nb)) && (pi == int'(p_nbund)) && kl_s;
         for (int s = 0; s < C; s++) if (active[s] && handed[s] < int'(p_nhand)) done = 0;
         if (done) tail = 0;
       end else if (tail >= 0) begin
@@ -656,7 +702,7 @@ module tb_ctrl_array;
     inj_par = '0;
     inj_ecc = '0;
     credit_ret = '0;
-    if (lanelink) begin
+    if (idlecase) begin
       for (int s = 0; s < C; s++) begin
         $fdisplay(fl, "POP %0d %0d", s, npop[s]);
         if (!active[s]) $fdisplay(fl, "HOLD %0d %0d %0d", s, nhold[s], ngate[s]);
@@ -674,7 +720,7 @@ module tb_ctrl_array;
     else begin
       if (!alloc_idle) bench_err("alloc_idle low at the end of the pass");
       if (!kl_idle) bench_err("kl_idle low at the end of the pass");
-      if (lanelink && (!tx_idle || rx_idle != '1))
+      if (!tx_idle || rx_idle != '1)
         bench_err($sformatf(
                   "lane links not idle at the end of the pass: tx %b rx %b", tx_idle, rx_idle));
       for (int s = 0; s < C; s++) begin
@@ -708,7 +754,7 @@ module tb_ctrl_array;
       if (tok == "E" || give_up) break;
       if (tok == "C") begin
         void'($fscanf(fs, "%s", cname));
-        lanelink = (cname == "idle_slices");
+        idlecase = (cname == "idle_slices");
       end else if (tok == "L") begin
         void'($fscanf(
             fs,
