@@ -361,9 +361,11 @@ and replicated near their loads. Rule:
 * In ``lsn_part_pmem``, ``lsn_part_pcol`` and ``lsn_part_pred`` the
   partition's one bus register is replaced by copies inside the partition,
   each driving one group of RAM wrappers and nothing else (table below).
-  A copy is an ``lsn_bnd_mbcp`` cell in a generate block of its own, its
-  flops marked kept, so that synthesis keeps the copies apart (flops of one
-  vector in one kept block can be merged: known-issues page).
+  The copies of a partition are one ``lsn_bnd_mbcp`` cell (rtl/top,
+  ``bnd.f``); each copy is a generate block of its own in it, its flops
+  marked kept, so that synthesis keeps the copies apart (flops of one
+  vector in one kept block can be merged: known-issues page; no synthesis
+  has been run on the copies).
 * A copy is loaded in the cycle the host-side copy would be: from the
   block's MBIST port (``mbist_en``, ``mbist_id``, ``mbist_addr``,
   ``mbist_we``, ``mbist_wdata`` of ``lsn_npu``, passed as one vector
@@ -378,10 +380,10 @@ and replicated near their loads. Rule:
   ``lsn_part_pred``'s register, which also takes the column partitions' raw
   data) and ``mbist_rdata`` in T+4: ``LSN_MBIST_RD_LAT`` is unchanged and no
   stage is added; a write is done at the end of T+1, as before.
-* A copy registers only the bits its group uses: ``mbist_addr`` up to the
-  widest address of the group's RAMs (including the bits that select a RAM
-  of the group), ``mbist_wdata`` up to the group's widest raw word; the
-  bus bits above are zero at the copy's output.
+* A copy registers only the bits its groups use (one width for all copies
+  of a cell): ``mbist_addr`` up to the widest address of the RAMs
+  (including the bits that select a RAM of a group), ``mbist_wdata`` up to
+  the widest raw word; the bus bits above are zero at the copy's output.
 * The units that hold the groups take the copies as vectors: ``lsn_pixmem``,
   ``lsn_pre_colslice`` and ``lsn_pre_red`` have a parameter ``MB_NCP``
   (default 1: one bus for all their RAMs, as their unit benches drive it)
@@ -403,18 +405,20 @@ partition         copies     group of each copy
 ================  =========  =================================================
 lsn_part_pmem     5 / 9      one per pixel-memory bank (``LSN_PM_BANKS`` = 4 /
                              8 banks; a bank is one SEC-DED wrapper, about 20
-                             macro tiles on driver-monitor), address
-                             ``LSN_PM_BA_W`` bits, 137 data bits; one for the
-                             tracker RAM (one wrapper of 32 tiles), address
-                             ``LSN_TRK_ROW_W`` + 3 bits, data
-                             ``LSN_PM_LA_W`` + 6 bits
+                             macro tiles on driver-monitor) and one for the
+                             tracker RAM (one wrapper of 32 tiles); each
+                             registers the wider of ``LSN_PM_BA_W`` and the
+                             tracker's entry address and 137 data bits (one
+                             cell; the tracker's codeword is ``LSN_PM_LA_W`` +
+                             6 bits, so its copy keeps about 120 flops it does
+                             not use)
 lsn_part_pcol     4          four column-buffer RAMs each (copy c: RAMs 4c to
                              4c + 3, set ``c >> 1``, row ``c & 1``; 12 macro
                              tiles on driver-monitor), address 9 bits, 137
                              data bits
-lsn_part_pred     2          the chunk FIFO's two RAMs (address 6 bits, 144
-                             data bits); the pool state's two RAMs (address 6
-                             bits, 137 data bits)
+lsn_part_pred     2          the chunk FIFO's two RAMs and the pool state's
+                             two RAMs; each registers 6 address bits (the RAM
+                             half and the word) and 144 data bits
 lsn_part_unpack,  0          no RAM and no MBIST bus
 lsn_part_rowfsm,
 lsn_part_alloc,
@@ -427,9 +431,9 @@ its port copies, and an MBIST copy per port copy needs a change of the
 common cells, which this tree does not change. If PRE's bias file moves into
 ``lsn_part_pred`` (kernel-loader partition's cut), its RAMs take a copy of
 their own there. Size (estimate, two cells per flop bit, the method of this
-page): on driver-monitor ``lsn_part_pmem`` gains 4 x 157 + 1 x 36 flops,
-about 1,300 cells (about 36,300 in all), each ``lsn_part_pcol`` 4 x 155
-flops, about 1,200 cells, ``lsn_part_pred`` 2 x about 160 flops, about 650
+page; not synthesized): on driver-monitor ``lsn_part_pmem`` gains 5 x 157
+flops, about 1,600 cells (about 36,600 in all), each ``lsn_part_pcol`` 4 x
+156 flops, about 1,250 cells, ``lsn_part_pred`` 2 x 160 flops, about 650
 cells; ``lsn_part_wdma``'s unused input-side copy (170 flops) stays in its
 own layout.
 

@@ -75,7 +75,12 @@ Errors and injection
   of the banks' ``inj_done`` (high in that cycle). The safety unit drops the
   level on ``inj_done``.
 * MBIST: bank b has ``MB_ID = LSN_MB_ID_PM + b``; ``mbist_rdata`` is the OR
-  of the banks. ``scan_en`` goes to every bank.
+  of the banks. ``scan_en`` goes to every bank. Parameter ``MB_NCP``
+  (default 1) is the number of MBIST bus copies at the ports
+  (``mbist_en[MB_NCP]``, ``mbist_id[8*MB_NCP]``, ``mbist_addr[16*MB_NCP]``,
+  ``mbist_we[MB_NCP]``, ``mbist_wdata[144*MB_NCP]``): 1, every bank on the
+  one bus, or BANKS, bank b on copy b (``lsn_part_pmem``, partitions page,
+  MBIST bus copies). The copies carry the same request in the same cycle.
 
 Hazards
 -------

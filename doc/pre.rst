@@ -229,6 +229,16 @@ state) or
 idle block: a functional access to a RAM while MBIST selects it is lost
 (wrapper rule). ``scan_en`` reaches every RAM wrapper.
 
+MBIST bus copies: ``lsn_pre_colslice`` and ``lsn_pre_red`` have a parameter
+``MB_NCP`` (default 1, one bus for all their RAMs, as in ``lsn_pre``): with
+it their MBIST inputs are ``MB_NCP`` copies of the bus (``mbist_en[MB_NCP]``,
+``mbist_id[8*MB_NCP]``, ``mbist_addr[16*MB_NCP]``, ``mbist_we[MB_NCP]``,
+``mbist_wdata[144*MB_NCP]``), which carry the same request in the same
+cycle. ``lsn_pre_colslice`` with 4: column-buffer RAM n (n = 8t + 4r + k)
+on copy n >> 2; ``lsn_pre_red`` with 2: the chunk FIFO on copy 0, the pool
+state on copy 1 (``lsn_part_pcol``, ``lsn_part_pred``; partitions page,
+MBIST bus copies).
+
 Pipeline
 --------
 

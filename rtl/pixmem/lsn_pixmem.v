@@ -12,11 +12,14 @@
 // Errors:   ce_ev / ue_ev from flops one cycle after the decode, err_addr =
 //           line address (lowest bank, ue first). inj_ecc goes to the bank
 //           written in its SRAM cycle; inj_done is the OR of the banks.
+// MBIST:    MB_NCP copies of the MBIST bus: 1 (every bank on one bus) or
+//           BANKS (bank b on copy b, partitions page, MBIST bus copies).
 // ----------------------------------------------------------------------------
 module lsn_pixmem #(
     parameter integer BANKS = `LSN_PM_BANKS,
     parameter integer LINES = `LSN_PM_LINES,
-    parameter integer NFSM  = 8
+    parameter integer NFSM = 8,
+    parameter integer MB_NCP = 1  // MBIST bus copies: 1 or BANKS
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -40,11 +43,11 @@ module lsn_pixmem #(
     output wire                          inj_done,
     // test
     input  wire                          scan_en,
-    input  wire                          mbist_en,
-    input  wire [                   7:0] mbist_id,
-    input  wire [                  15:0] mbist_addr,
-    input  wire                          mbist_we,
-    input  wire [                 143:0] mbist_wdata,
+    input  wire [            MB_NCP-1:0] mbist_en,
+    input  wire [          MB_NCP*8-1:0] mbist_id,
+    input  wire [         MB_NCP*16-1:0] mbist_addr,
+    input  wire [            MB_NCP-1:0] mbist_we,
+    input  wire [        MB_NCP*144-1:0] mbist_wdata,
     output wire [                 143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
@@ -66,6 +69,9 @@ module lsn_pixmem #(
     end
     if (NFSM < 1 || NFSM > 15) begin : g_bad_nfsm
       $error("lsn_pixmem: NFSM must be from 1 to 15");
+    end
+    if (MB_NCP != 1 && MB_NCP != BANKS) begin : g_bad_ncp
+      $error("lsn_pixmem: MB_NCP must be 1 or BANKS");
     end
     if (RD_LAT != 3 || LSN_RAM_ECC_LAT != 2) begin : g_bad_lat
       $error("lsn_pixmem: the pipeline gives 1 + LSN_RAM_ECC_LAT = LSN_PM_RD_LAT = 3");
@@ -189,6 +195,7 @@ module lsn_pixmem #(
 
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      localparam integer MK = (MB_NCP == 1) ? 0 : b;  // the bank's MBIST copy
       // the injection request reaches only the bank written in this cycle
       wire [1:0] inj_b = (en_s1[b] & we_s1[b]) ? inj_ecc : 2'b00;
       // the codeword-zero flag is for users that select ahead of the decode
@@ -216,11 +223,11 @@ module lsn_pixmem #(
           .inj_ecc    (inj_b),
           .inj_done   (b_inj_done[b]),
           .scan_en    (scan_en),
-          .mbist_en   (mbist_en),
-          .mbist_id   (mbist_id),
-          .mbist_addr (mbist_addr),
-          .mbist_we   (mbist_we),
-          .mbist_wdata(mbist_wdata),
+          .mbist_en   (mbist_en[MK]),
+          .mbist_id   (mbist_id[MK*8+:8]),
+          .mbist_addr (mbist_addr[MK*16+:16]),
+          .mbist_we   (mbist_we[MK]),
+          .mbist_wdata(mbist_wdata[MK*144+:144]),
           .mbist_rdata(b_mb_rdata[b*144+:144])
       );
     end

@@ -1,6 +1,5 @@
 // ----------------------------------------------------------------------------
 // lsn_pre_colslice: one slice's PRE column buffers in RAMs and their read.
-//
 // Function: the slice's hand-off is written into buffer wp (a ring pointer)
 //           of its 16 RAMs (set t, row r, quarter k: 4 values of 32 bits,
 //           SEC-DED, 137 raw bits; set 1 only in INT8 mode). A read command
@@ -12,18 +11,19 @@
 //           write off a full ring. While inj_ecc is set every written
 //           codeword has bit 0 (01) or bits 0 and 1 (1x) inverted.
 // Latency:  rc_* in cycle n -> col_data, col_ce, col_ue in n+3 (from flops).
-// Handshakes: none; hand-off is a valid with credits (counted by the
-//           scheduler), the read command a pipelined valid; flush drops the
-//           reads in flight and empties the ring.
+// Handshakes: none (hand-off with the scheduler's credits, the read command
+//           a pipelined valid); flush drops the reads and empties the ring.
 // Test:     MBIST ID LSN_MB_ID_PRE + slice_idx; mbist_addr[8:5] = {t, r, k}
-//           selects the RAM, [4:0] the word; mbist_rdata is the RAMs' raw
-//           read data, unregistered (partitions page, PRE side).
+//           selects the RAM, [4:0] the word; MB_NCP bus copies: 1, or 4 (RAM
+//           n on copy n >> 2); mbist_rdata is the RAMs' raw read data,
+//           unregistered (partitions page, PRE side).
 // ----------------------------------------------------------------------------
 module lsn_pre_colslice #(
-    parameter integer C   = `LSN_NUM_SLICES,
-    parameter integer GW  = $clog2(C) + 1,    // unit-group index width
-    parameter integer NCB = 4,                // column buffers (credits) per slice
-    parameter integer CBD = 32                // RAM words (NCB used)
+    parameter integer C      = `LSN_NUM_SLICES,
+    parameter integer GW     = $clog2(C) + 1,    // unit-group index width
+    parameter integer NCB    = 4,                // column buffers (credits) per slice
+    parameter integer CBD    = 32,               // RAM words (NCB used)
+    parameter integer MB_NCP = 1                 // MBIST bus copies: 1 or 4
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -51,11 +51,11 @@ module lsn_pre_colslice #(
     input  wire [            1:0] inj_ecc,
     // test
     input  wire                   scan_en,
-    input  wire                   mbist_en,
-    input  wire [            7:0] mbist_id,
-    input  wire [           15:0] mbist_addr,
-    input  wire                   mbist_we,
-    input  wire [          143:0] mbist_wdata,
+    input  wire [     MB_NCP-1:0] mbist_en,
+    input  wire [   MB_NCP*8-1:0] mbist_id,
+    input  wire [  MB_NCP*16-1:0] mbist_addr,
+    input  wire [     MB_NCP-1:0] mbist_we,
+    input  wire [ MB_NCP*144-1:0] mbist_wdata,
     output wire [          143:0] mbist_rdata
 );
 
@@ -94,6 +94,9 @@ module lsn_pre_colslice #(
     end
     if (CBD < 2 * NCB || CBD > 32 || (CBD & (CBD - 1)) != 0) begin : g_bad_cbd
       $error("lsn_pre_colslice: CBD must be a power of two from 2 * NCB to 32");
+    end
+    if (MB_NCP != 1 && MB_NCP != 4) begin : g_bad_ncp
+      $error("lsn_pre_colslice: MB_NCP must be 1 or 4");
     end
   endgenerate
 
@@ -163,8 +166,16 @@ module lsn_pre_colslice #(
   wire [CW-1:0] inj_mask;
   wire [NRAM*CW-1:0] ram_rdata;
   wire [NRAM*144-1:0] mb_rdata_ram;
-  // LSN_MB_ID_PRE has its low SW bits zero: identifier = {its high bits, slice_idx}
-  wire mb_hit = mbist_en && (mbist_id[7:SW] == MB_PRE[7:SW]) && (mbist_id[SW-1:0] == slice_idx);
+  // LSN_MB_ID_PRE has its low SW bits zero: identifier = {its high bits, slice_idx};
+  // one hit per bus copy
+  wire [MB_NCP-1:0] mb_hit;
+  genvar gm;
+  generate
+    for (gm = 0; gm < MB_NCP; gm = gm + 1) begin : g_mb_hit
+      assign mb_hit[gm] = mbist_en[gm] && (mbist_id[gm*8+SW+:8-SW] == MB_PRE[7:SW]) &&
+          (mbist_id[gm*8+:SW] == slice_idx);
+    end
+  endgenerate
 
   assign inj_mask = inj_ecc[1] ? {{(CW - 2) {1'b0}}, 2'b11} :
       inj_ecc[0] ? {{(CW - 1) {1'b0}}, 1'b1} : {CW{1'b0}};
@@ -177,6 +188,7 @@ module lsn_pre_colslice #(
       localparam integer ROW = (gr / 4) % 2;
       localparam integer QTR = gr % 4;
       localparam [3:0] SEL = gr;
+      localparam integer MK = (MB_NCP == 1) ? 0 : gr / 4;  // the RAM's MBIST copy
       wire [DW-1:0] data;
       wire [CW-1:0] code;
       wire          mb_en;
@@ -195,7 +207,7 @@ module lsn_pre_colslice #(
           .code(code)
       );
 
-      assign mb_en = mb_hit && (mbist_addr[8:5] == SEL);
+      assign mb_en = mb_hit[MK] && (mbist_addr[MK*16+5+:4] == SEL);
 
       lsn_ram_1r1w #(
           .DEPTH(CBD),
@@ -212,9 +224,9 @@ module lsn_pre_colslice #(
           .scan_en    (scan_en),
           .mbist_en   (mb_en),
           .mbist_id   (MB_PRE),
-          .mbist_addr (mbist_addr),
-          .mbist_we   (mbist_we),
-          .mbist_wdata(mbist_wdata),
+          .mbist_addr (mbist_addr[MK*16+:16]),
+          .mbist_we   (mbist_we[MK]),
+          .mbist_wdata(mbist_wdata[MK*144+:144]),
           .mbist_rdata(mb_rdata_ram[gr*144+:144])
       );
     end

@@ -1,7 +1,6 @@
 // ----------------------------------------------------------------------------
 // lsn_pre_red: PRE scheduler, reduction, rescale, pool and chunk FIFO (the
 // part of PRE between the column RAMs, the bias file and the output path).
-//
 // Function: counts the slices' columns and returns their credits, schedules
 //           one unit (16 maps of one conv row) per cycle and sends its read
 //           command to the column RAMs (lsn_pre_colslice) and its bias
@@ -14,9 +13,10 @@
 //           column RAMs answer in s4; s4 lane select; s5..s4+LV tree; s5+LV
 //           bias add (bias words LEAD = LV+4 after the request); s6+LV
 //           rounding; s7+LV shift/saturate/ReLU; s8+LV pool -> chunk FIFO.
-// Handshakes: hand-off with credits; chunk stream valid/ready; pass_done
-//           from the cycle after last_acc (the wd_last bundle accepted) and
-//           every column consumed, to pass_start; flush clears all.
+// Handshakes: hand-off with credits; chunk stream valid/ready; pass_done from
+//           the cycle after last_acc (the wd_last bundle accepted) and every
+//           column consumed, to pass_start; flush clears all.
+// MBIST:    MB_NCP bus copies: 1, or 2 (chunk FIFO copy 0, pool state 1).
 // ----------------------------------------------------------------------------
 module lsn_pre_red #(
     parameter integer LCW         = 409,              // LC_W of lsn_defs.vh
@@ -24,7 +24,8 @@ module lsn_pre_red #(
     parameter integer C           = `LSN_NUM_SLICES,
     parameter integer CHUNK_DEPTH = 32,               // chunk FIFO entries
     parameter integer CREDITS     = 4,                // column buffers per slice
-    parameter integer POOL_DEPTH  = 32                // pool-state RAM words
+    parameter integer POOL_DEPTH  = 32,               // pool-state RAM words
+    parameter integer MB_NCP      = 1                 // MBIST bus copies: 1 or 2
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -70,11 +71,11 @@ module lsn_pre_red #(
     output wire                       col_stall,    // a column is partly handed
     // test
     input  wire                       scan_en,
-    input  wire                       mbist_en,
-    input  wire [                7:0] mbist_id,
-    input  wire [               15:0] mbist_addr,
-    input  wire                       mbist_we,
-    input  wire [              143:0] mbist_wdata,
+    input  wire [         MB_NCP-1:0] mbist_en,
+    input  wire [       MB_NCP*8-1:0] mbist_id,
+    input  wire [      MB_NCP*16-1:0] mbist_addr,
+    input  wire [         MB_NCP-1:0] mbist_we,
+    input  wire [     MB_NCP*144-1:0] mbist_wdata,
     output wire [              143:0] mbist_rdata   // raw OR of the chunk FIFO and pool state
 );
 
@@ -99,6 +100,7 @@ module lsn_pre_red #(
   localparam integer CK_W = CK_PASSEND + 1;
   localparam integer PW = $clog2(CREDITS);  // column-buffer pointer width
   localparam integer EA_W = 9 + QW;  // SEC-DED event address bits
+  localparam integer MB_POOL = (MB_NCP == 1) ? 0 : 1;  // the pool state's MBIST copy
 
   generate
     if (C < 2 || C > 8 || (C & (C - 1)) != 0 || C != LSN_C) begin : g_bad_c
@@ -113,6 +115,9 @@ module lsn_pre_red #(
     // lsn_ctrl starts every slice with CRED_MAX = 4 credits
     if (CREDITS != LSN_PRE_CREDITS) begin : g_bad_credits
       $error("lsn_pre_red: CREDITS must equal the controllers' CRED_MAX (4)");
+    end
+    if (MB_NCP != 1 && MB_NCP != 2) begin : g_bad_ncp
+      $error("lsn_pre_red: MB_NCP must be 1 or 2");
     end
   endgenerate
 
@@ -428,11 +433,11 @@ module lsn_pre_red #(
       .inj_ecc       (inj_ecc),
       .inj_done      (pool_inj_done),
       .scan_en       (scan_en),
-      .mbist_en      (mbist_en),
-      .mbist_id      (mbist_id),
-      .mbist_addr    (mbist_addr),
-      .mbist_we      (mbist_we),
-      .mbist_wdata   (mbist_wdata),
+      .mbist_en      (mbist_en[MB_POOL]),
+      .mbist_id      (mbist_id[MB_POOL*8+:8]),
+      .mbist_addr    (mbist_addr[MB_POOL*16+:16]),
+      .mbist_we      (mbist_we[MB_POOL]),
+      .mbist_wdata   (mbist_wdata[MB_POOL*144+:144]),
       .mbist_rdata   (pool_mbist_rdata)
   );
 
@@ -466,11 +471,11 @@ module lsn_pre_red #(
       .inj_ecc    (inj_ecc),
       .inj_done   (ck_inj_done),
       .scan_en    (scan_en),
-      .mbist_en   (mbist_en),
-      .mbist_id   (mbist_id),
-      .mbist_addr (mbist_addr),
-      .mbist_we   (mbist_we),
-      .mbist_wdata(mbist_wdata),
+      .mbist_en   (mbist_en[0]),
+      .mbist_id   (mbist_id[7:0]),
+      .mbist_addr (mbist_addr[15:0]),
+      .mbist_we   (mbist_we[0]),
+      .mbist_wdata(mbist_wdata[143:0]),
       .mbist_rdata(ck_mbist_rdata)
   );
 

@@ -99,6 +99,7 @@ module lsn_npu (
   localparam integer BIAS_EA_W = $clog2(LSN_C) + 5;  // bias-file entry (up to 2M per bank)
   localparam integer PRE_EA_W = $clog2(LSN_C) + 9;  // PRE SEC-DED {slice, unit, RAM, word}
   localparam integer SLC_HW = 16 * LSN_HAND_W;  // column hand-off of one slice
+  localparam integer MB_W = LSN_MB_DW + 1 + LSN_MB_AW + LSN_MB_ID_W + 1;  // LSN_HB_MB_W
 
   // ------------------------------------------------------------------ resets
   wire rst_bus_sync_n;
@@ -200,12 +201,20 @@ module lsn_npu (
   wire [          LSN_C-1:0] slc_idle;
   wire                       inj_once;
   wire                       par_once;
+  // the host side's input-side MBIST copy has no load: the pixel-memory
+  // partition registers its own copies from the port (partitions page)
+  // verilator lint_off UNUSEDSIGNAL
   wire                       inp_mbist_en;
   wire [                7:0] inp_mbist_id;
   wire [               15:0] inp_mbist_addr;
   wire                       inp_mbist_we;
   wire [              143:0] inp_mbist_wdata;
+  // verilator lint_on UNUSEDSIGNAL
   wire [              143:0] inp_mbist_rdata;
+  // the block's MBIST port for the datapath partitions' own copies, and
+  // MBIST_CTRL.PORT_ENABLE
+  wire [           MB_W-1:0] mb_port = {mbist_wdata, mbist_we, mbist_addr, mbist_id, mbist_en};
+  wire                       mb_port_enable;
   wire [          LSN_C-1:0] slc_mbist_en;
   wire [        LSN_C*8-1:0] slc_mbist_id;
   wire [       LSN_C*16-1:0] slc_mbist_addr;
@@ -318,6 +327,7 @@ module lsn_npu (
       .mbist_we         (mbist_we),
       .mbist_wdata      (mbist_wdata),
       .mbist_rdata      (mbist_rdata),
+      .mbist_port_enable(mb_port_enable),
       .layer_cfg        (layer_cfg),
       .pass_cfg         (pass_cfg),
       .cg_disable       (cg_disable),
@@ -436,50 +446,47 @@ module lsn_npu (
       .PM_EA_W (PM_EA_W),
       .TRK_EA_W(TRK_EA_W)
   ) u_part_input (
-      .clk          (clk_core),
-      .rst_n        (rst_core_sync_n),
-      .layer_cfg    (layer_cfg),
-      .pass_cfg     (pass_cfg),
-      .pass_start   (inp_pass_start),
-      .flush        (inp_flush),
-      .gx_valid     (gx_valid),
-      .gx_grp       (gx_grp),
-      .gx_data      (gx_data),
-      .gx_end       (gx_end),
-      .gx_credit    (gx_credit),
-      .gx_done      (gx_done),
-      .gx_rsv_grp   (gx_rsv_grp),
-      .lx_valid     (lx_valid),
-      .lx_entry     (lx_entry),
-      .lx_credit    (lx_credit),
-      .idp_pass_done(idp_pass_done),
-      .trk_resident (trk_resident),
-      .inp_idle     (inp_idle),
-      .pm_ce_ev     (pm_ce_ev),
-      .pm_ue_ev     (pm_ue_ev),
-      .pm_err_addr  (pm_err_addr),
-      .trk_ce_ev    (trk_ce_ev),
-      .trk_ue_ev    (trk_ue_ev),
-      .trk_err_addr (trk_err_addr),
-      .fmt_ev       (fmt_ev),
-      .fmt_addr     (fmt_addr),
-      .ovf_ev       (ovf_ev),
-      .ovf_addr     (ovf_addr),
-      .inj_ecc_pm   (inj_ecc_pm),
-      .inj_done_pm  (inj_done_pm),
-      .inj_ecc_trk  (inj_ecc_trk),
-      .inj_done_trk (inj_done_trk),
-      .inj_once     (inj_once),
-      .stall_input  (stall_input),
-      .zero_skip    (zero_skip),
-      .inp_progress (inp_progress),
-      .scan_en      (scan_en),
-      .mbist_en     (inp_mbist_en),
-      .mbist_id     (inp_mbist_id),
-      .mbist_addr   (inp_mbist_addr),
-      .mbist_we     (inp_mbist_we),
-      .mbist_wdata  (inp_mbist_wdata),
-      .mbist_rdata  (inp_mbist_rdata)
+      .clk           (clk_core),
+      .rst_n         (rst_core_sync_n),
+      .layer_cfg     (layer_cfg),
+      .pass_cfg      (pass_cfg),
+      .pass_start    (inp_pass_start),
+      .flush         (inp_flush),
+      .gx_valid      (gx_valid),
+      .gx_grp        (gx_grp),
+      .gx_data       (gx_data),
+      .gx_end        (gx_end),
+      .gx_credit     (gx_credit),
+      .gx_done       (gx_done),
+      .gx_rsv_grp    (gx_rsv_grp),
+      .lx_valid      (lx_valid),
+      .lx_entry      (lx_entry),
+      .lx_credit     (lx_credit),
+      .idp_pass_done (idp_pass_done),
+      .trk_resident  (trk_resident),
+      .inp_idle      (inp_idle),
+      .pm_ce_ev      (pm_ce_ev),
+      .pm_ue_ev      (pm_ue_ev),
+      .pm_err_addr   (pm_err_addr),
+      .trk_ce_ev     (trk_ce_ev),
+      .trk_ue_ev     (trk_ue_ev),
+      .trk_err_addr  (trk_err_addr),
+      .fmt_ev        (fmt_ev),
+      .fmt_addr      (fmt_addr),
+      .ovf_ev        (ovf_ev),
+      .ovf_addr      (ovf_addr),
+      .inj_ecc_pm    (inj_ecc_pm),
+      .inj_done_pm   (inj_done_pm),
+      .inj_ecc_trk   (inj_ecc_trk),
+      .inj_done_trk  (inj_done_trk),
+      .inj_once      (inj_once),
+      .stall_input   (stall_input),
+      .zero_skip     (zero_skip),
+      .inp_progress  (inp_progress),
+      .scan_en       (scan_en),
+      .mb_port       (mb_port),
+      .mb_port_enable(mb_port_enable),
+      .mbist_rdata   (inp_mbist_rdata)
   );
 
   // ------------------------------------------------------------------ slices
@@ -606,6 +613,8 @@ module lsn_npu (
       .inj_done_pre     (inj_done_pre),
       .inj_once         (inj_once),
       .scan_en          (scan_en),
+      .mb_port          (mb_port),
+      .mb_port_enable   (mb_port_enable),
       .mbist_en         (pre_mbist_en),
       .mbist_id         (pre_mbist_id),
       .mbist_addr       (pre_mbist_addr),

@@ -99,6 +99,7 @@ module lsn_part_host #(
     input  wire                 mbist_we,
     input  wire [        143:0] mbist_wdata,
     output wire [        143:0] mbist_rdata,
+    output wire                 mbist_port_enable,  // register flop: datapath MBIST copies
     // configuration to every datapath partition (seq's and the register block's flops)
     output wire [      LCW-1:0] layer_cfg,
     output wire [      PCW-1:0] pass_cfg,
@@ -244,7 +245,6 @@ module lsn_part_host #(
   wire fault_abort;
   // bus -> every host partition; events and injection back
   wire [31:0] axi_timeout;
-  wire mbist_port_enable;
   wire [4:0] inj_host;
   wire [2:0] inj_host_done;
   wire [124:0] rd_err;

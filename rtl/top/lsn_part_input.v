@@ -68,13 +68,11 @@ module lsn_part_input #(
     output wire                stall_input,
     output wire                zero_skip,
     output wire                inp_progress,
-    // test: this partition's copy of the gated MBIST bus
+    // test: the block's MBIST port {wdata, we, addr, id, en} and PORT_ENABLE
+    // (lsn_part_pmem registers its copies)
     input  wire                scan_en,
-    input  wire                mbist_en,
-    input  wire [         7:0] mbist_id,
-    input  wire [        15:0] mbist_addr,
-    input  wire                mbist_we,
-    input  wire [       143:0] mbist_wdata,
+    input  wire [       169:0] mb_port,         // LSN_HB_MB_W
+    input  wire                mb_port_enable,
     output wire [       143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
@@ -277,11 +275,8 @@ module lsn_part_input #(
       .zero_skip     (zero_skip),
       .inp_progress  (inp_progress),
       .scan_en       (scan_en),
-      .mbist_en      (mbist_en),
-      .mbist_id      (mbist_id),
-      .mbist_addr    (mbist_addr),
-      .mbist_we      (mbist_we),
-      .mbist_wdata   (mbist_wdata),
+      .mb_port       (mb_port),
+      .mb_port_enable(mb_port_enable),
       .mbist_rdata   (mbist_rdata)
   );
 

@@ -1,7 +1,6 @@
 // ----------------------------------------------------------------------------
 // lsn_part_pcol: a column partition of the PRE side, one slice's column
 // buffers (partitions page, PRE side).
-//
 // lsn_pre_colslice: the slice's 16 column-buffer RAMs with their encoders,
 // the read of its 4 codewords of a unit and their SEC-DED decode; the PRE
 // SEC-DED injection filter. One module for every slice: slice_idx is an
@@ -11,6 +10,7 @@
 // lsn_part_pred's flops) in cycle n -> col_data, col_ce, col_ue in n+3 from
 // flops. mbist_rdata is the RAMs' raw MBIST read data, unregistered
 // (lsn_part_pred registers it; exempt from the registered-boundary rule).
+// MBIST: four bus copies from the block's port, each for four of the RAMs.
 // Injection: the filter's done is the PRE write cycle (any slice's
 // hand_valid, or wr_cycle: lsn_part_pred's chunk or pool-state write), the
 // same term in every PRE-side partition, so with ONCE all filters mask from
@@ -53,11 +53,8 @@ module lsn_part_pcol #(
     input  wire              inj_once,
     // test
     input  wire              scan_en,
-    input  wire              mbist_en,
-    input  wire [       7:0] mbist_id,
-    input  wire [      15:0] mbist_addr,
-    input  wire              mbist_we,
-    input  wire [     143:0] mbist_wdata,
+    input  wire [     169:0] mb_port,         // the block's MBIST port, LSN_HB_MB_W
+    input  wire              mb_port_enable,  // MBIST_CTRL.PORT_ENABLE
     output wire [     143:0] mbist_rdata      // raw (exempt)
 );
   `include "lsn_defs.vh"
@@ -91,13 +88,38 @@ module lsn_part_pcol #(
   );
 
   // ------------------------------------------------------------------ column buffers
-  wire unused_cfg = &{1'b0, layer_cfg, pass_cfg, unused_done};
+  wire         unused_cfg = &{1'b0, layer_cfg, pass_cfg, unused_done};
+
+  // MBIST bus copies (partitions page, MBIST bus copies): copy c for the
+  // column-buffer RAMs 4c..4c+3 (137-bit codewords, mbist_addr[8:0])
+  wire [  3:0] mb_en;
+  wire [ 31:0] mb_id;
+  wire [ 63:0] mb_addr;
+  wire [  3:0] mb_we;
+  wire [575:0] mb_wdata;
+
+  lsn_bnd_mbcp #(
+      .NCP(4),
+      .AW (9),
+      .DW (137)
+  ) u_mbcp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_enable(mb_port_enable),
+      .mb_port    (mb_port),
+      .cp_en      (mb_en),
+      .cp_id      (mb_id),
+      .cp_addr    (mb_addr),
+      .cp_we      (mb_we),
+      .cp_wdata   (mb_wdata)
+  );
 
   lsn_pre_colslice #(
-      .C  (C),
-      .GW (GW),
-      .NCB(LSN_PRE_CREDITS),
-      .CBD(32)
+      .C     (C),
+      .GW    (GW),
+      .NCB   (LSN_PRE_CREDITS),
+      .CBD   (32),
+      .MB_NCP(4)
   ) u_col (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -119,11 +141,11 @@ module lsn_part_pcol #(
       .col_ue     (col_ue),
       .inj_ecc    (col_inj_ecc),
       .scan_en    (scan_en),
-      .mbist_en   (mbist_en),
-      .mbist_id   (mbist_id),
-      .mbist_addr (mbist_addr),
-      .mbist_we   (mbist_we),
-      .mbist_wdata(mbist_wdata),
+      .mbist_en   (mb_en),
+      .mbist_id   (mb_id),
+      .mbist_addr (mb_addr),
+      .mbist_we   (mb_we),
+      .mbist_wdata(mb_wdata),
       .mbist_rdata(mbist_rdata)
   );
 

@@ -1,12 +1,11 @@
 // ----------------------------------------------------------------------------
 // lsn_part_pmem: the input side's pixel-memory partition (partitions page,
 // Input side).
-//
 // The unpacker's write queue and writer position (lsn_unpack_wq, fed by
 // lsn_part_unpack) -> pixel memory <- IDP control <-> input tracker; the
 // pixel FIFOs of the eight row FSMs (lsn_part_rowfsm) and the merge onto the
 // pixel bus to lsn_part_alloc; the injection filters (lsn_bnd_inj) of the
-// pixel memory and the tracker.
+// pixel memory and the tracker; MBIST bus copies per bank and for the tracker.
 // Latency: every output to another partition leaves a flop: the queue's
 // credit flop, the tracker's and IDP control's own flops, the IDP control's
 // copies, registered grants, answers and pops to the row FSMs, the merge's
@@ -116,13 +115,10 @@ module lsn_part_pmem #(
     output wire                    stall_input,
     output wire                    zero_skip,
     output wire                    inp_progress,
-    // test: this partition's copy of the gated MBIST bus
+    // test: the block's MBIST port {wdata, we, addr, id, en} and PORT_ENABLE
     input  wire                    scan_en,
-    input  wire                    mbist_en,
-    input  wire [             7:0] mbist_id,
-    input  wire [            15:0] mbist_addr,
-    input  wire                    mbist_we,
-    input  wire [           143:0] mbist_wdata,
+    input  wire [           169:0] mb_port,         // LSN_HB_MB_W
+    input  wire                    mb_port_enable,
     output wire [           143:0] mbist_rdata
 );
   `include "lsn_defs.vh"
@@ -132,6 +128,7 @@ module lsn_part_pmem #(
   localparam integer ENT_W = 56;  // pixel FIFO entry
   localparam integer AW = 40;  // event address width
   localparam integer TRK_ENTRY_W = $clog2(LSN_TRK_ROWS * LSN_MAX_GROUPS);  // tracker entry
+  localparam integer NB = LSN_PM_BANKS;
 
   generate
     if (LCW != LC_W || PCW != PC_W || NFSM != LSN_NFSM) begin : g_bad_param
@@ -251,10 +248,36 @@ module lsn_part_pmem #(
 
   assign wq_credit = wq_credit_q;
 
+  // MBIST bus copies (partitions page, MBIST bus copies): copy b for
+  // pixel-memory bank b, copy NB for the tracker; each registers the widest
+  // address of the two kinds and the bank's 137-bit codeword
+  wire [        NB:0] mb_en;
+  wire [    NB*8+7:0] mb_id;
+  wire [  NB*16+15:0] mb_addr;
+  wire [        NB:0] mb_we;
+  wire [NB*144+143:0] mb_wdata;
+
+  lsn_bnd_mbcp #(
+      .NCP(NB + 1),
+      .AW ((LSN_PM_BA_W > TRK_ENTRY_W) ? LSN_PM_BA_W : TRK_ENTRY_W),
+      .DW (LSN_LINE_W + 9)
+  ) u_mbcp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_enable(mb_port_enable),
+      .mb_port    (mb_port),
+      .cp_en      (mb_en),
+      .cp_id      (mb_id),
+      .cp_addr    (mb_addr),
+      .cp_we      (mb_we),
+      .cp_wdata   (mb_wdata)
+  );
+
   lsn_pixmem #(
-      .BANKS(LSN_PM_BANKS),
-      .LINES(LSN_PM_LINES),
-      .NFSM (NFSM)
+      .BANKS (LSN_PM_BANKS),
+      .LINES (LSN_PM_LINES),
+      .NFSM  (NFSM),
+      .MB_NCP(NB)
   ) u_pixmem (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -274,11 +297,11 @@ module lsn_part_pmem #(
       .inj_ecc    (pm_inj),
       .inj_done   (pm_inj_done),
       .scan_en    (scan_en),
-      .mbist_en   (mbist_en),
-      .mbist_id   (mbist_id),
-      .mbist_addr (mbist_addr),
-      .mbist_we   (mbist_we),
-      .mbist_wdata(mbist_wdata),
+      .mbist_en   (mb_en[NB-1:0]),
+      .mbist_id   (mb_id[NB*8-1:0]),
+      .mbist_addr (mb_addr[NB*16-1:0]),
+      .mbist_we   (mb_we[NB-1:0]),
+      .mbist_wdata(mb_wdata[NB*144-1:0]),
       .mbist_rdata(pm_mbist_rdata)
   );
 
@@ -315,11 +338,11 @@ module lsn_part_pmem #(
       .inj_ecc      (trk_inj),
       .inj_done     (trk_inj_done),
       .scan_en      (scan_en),
-      .mbist_en     (mbist_en),
-      .mbist_id     (mbist_id),
-      .mbist_addr   (mbist_addr),
-      .mbist_we     (mbist_we),
-      .mbist_wdata  (mbist_wdata),
+      .mbist_en     (mb_en[NB]),
+      .mbist_id     (mb_id[NB*8+:8]),
+      .mbist_addr   (mb_addr[NB*16+:16]),
+      .mbist_we     (mb_we[NB]),
+      .mbist_wdata  (mb_wdata[NB*144+:144]),
       .mbist_rdata  (trk_mbist_rdata)
   );
 

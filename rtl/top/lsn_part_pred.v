@@ -1,12 +1,12 @@
 // ----------------------------------------------------------------------------
 // lsn_part_pred: PRE's reduction partition (partitions page, PRE side).
-//
 // lsn_pre_red: the scheduler with every slice's fill count and the
 // credit_ret flops, the read command to the column partitions and the bias
 // request to the kernel-loader partition (flops), the lane select, the
 // reduction tree, rescale, the pool state and the chunk FIFO; the chunk
 // link's sending skid buffer; the PRE SEC-DED injection filter; the
-// collection of the PRE side's status levels and MBIST read data.
+// collection of the PRE side's status levels and MBIST read data; two MBIST
+// bus copies (chunk FIFO, pool state) from the block's port.
 // Latency: credit_ret from its flop with no stage added (the credit loop is
 // unchanged); read command and bias request one cycle after the scheduler's
 // decision; events, pass done, idle, stall, progress one output flop after
@@ -79,13 +79,11 @@ module lsn_part_pred #(
     input  wire                inj_once,
     output wire                stall_output,
     output wire                pre_progress,
-    // test: this partition's RAMs and the PRE side's read data
+    // test: the block's MBIST port {wdata, we, addr, id, en} and PORT_ENABLE
+    // for this partition's RAMs; the PRE side's read data
     input  wire                scan_en,
-    input  wire                mbist_en,
-    input  wire [         7:0] mbist_id,
-    input  wire [        15:0] mbist_addr,
-    input  wire                mbist_we,
-    input  wire [       143:0] mbist_wdata,
+    input  wire [       169:0] mb_port,          // LSN_HB_MB_W
+    input  wire                mb_port_enable,
     input  wire [   C*144-1:0] col_mbist_rdata,  // column partitions, raw
     input  wire [       143:0] kl_mbist_rdata,   // kernel-loader partition, raw
     output wire [       143:0] mbist_rdata
@@ -146,13 +144,39 @@ module lsn_part_pred #(
   wire                col_stall;
   wire [       143:0] red_mbist_rdata;
 
+  // MBIST bus copies (partitions page, MBIST bus copies): copy 0 for the chunk
+  // FIFO's two RAMs (144-bit codeword), copy 1 for the pool state's two RAMs;
+  // each registers mbist_addr[5:0] (the RAM half and the word)
+  wire [         1:0] mb_en;
+  wire [        15:0] mb_id;
+  wire [        31:0] mb_addr;
+  wire [         1:0] mb_we;
+  wire [       287:0] mb_wdata;
+
+  lsn_bnd_mbcp #(
+      .NCP(2),
+      .AW (6),
+      .DW (144)
+  ) u_mbcp (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_enable(mb_port_enable),
+      .mb_port    (mb_port),
+      .cp_en      (mb_en),
+      .cp_id      (mb_id),
+      .cp_addr    (mb_addr),
+      .cp_we      (mb_we),
+      .cp_wdata   (mb_wdata)
+  );
+
   lsn_pre_red #(
       .LCW        (LCW),
       .PCW        (PCW),
       .C          (C),
       .CHUNK_DEPTH(32),
       .CREDITS    (LSN_PRE_CREDITS),
-      .POOL_DEPTH (32)
+      .POOL_DEPTH (32),
+      .MB_NCP     (2)
   ) u_red (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -190,11 +214,11 @@ module lsn_part_pred #(
       .wr_cycle   (wr_cycle),
       .col_stall  (col_stall),
       .scan_en    (scan_en),
-      .mbist_en   (mbist_en),
-      .mbist_id   (mbist_id),
-      .mbist_addr (mbist_addr),
-      .mbist_we   (mbist_we),
-      .mbist_wdata(mbist_wdata),
+      .mbist_en   (mb_en),
+      .mbist_id   (mb_id),
+      .mbist_addr (mb_addr),
+      .mbist_we   (mb_we),
+      .mbist_wdata(mb_wdata),
       .mbist_rdata(red_mbist_rdata)
   );
 

@@ -5,7 +5,9 @@
 // Its ports are those of the former PRE partition; every output leaves a
 // flop of one of the four (mbist_rdata: lsn_part_pred's register).
 // Latency and handshakes: those of the four partitions; the host side's
-// copies of the control pulses and of the MBIST bus fan out to all of them.
+// copies of the control pulses fan out to all of them, its MBIST bus copy to
+// lsn_part_kload; the column partitions and lsn_part_pred register their own
+// MBIST copies from the block's port (partitions page, MBIST bus copies).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_preside #(
@@ -82,8 +84,11 @@ module lsn_part_preside #(
     input  wire [          1:0] inj_ecc_pre,
     output wire                 inj_done_pre,
     input  wire                 inj_once,
-    // test: PRE's RAMs
+    // test: PRE's RAMs; the host side's bus copy (the kernel loader's) and the
+    // block's MBIST port {wdata, we, addr, id, en} with PORT_ENABLE
     input  wire                 scan_en,
+    input  wire [        169:0] mb_port,            // LSN_HB_MB_W
+    input  wire                 mb_port_enable,
     input  wire                 mbist_en,
     input  wire [          7:0] mbist_id,
     input  wire [         15:0] mbist_addr,
@@ -231,11 +236,8 @@ module lsn_part_preside #(
           .inj_ecc_pre   (inj_ecc_pre),
           .inj_once      (inj_once),
           .scan_en       (scan_en),
-          .mbist_en      (mbist_en),
-          .mbist_id      (mbist_id),
-          .mbist_addr    (mbist_addr),
-          .mbist_we      (mbist_we),
-          .mbist_wdata   (mbist_wdata),
+          .mb_port       (mb_port),
+          .mb_port_enable(mb_port_enable),
           .mbist_rdata   (pre_col_mbist_rdata[p*144+:144])
       );
     end
@@ -291,11 +293,8 @@ module lsn_part_preside #(
       .stall_output   (stall_output),
       .pre_progress   (pre_progress),
       .scan_en        (scan_en),
-      .mbist_en       (mbist_en),
-      .mbist_id       (mbist_id),
-      .mbist_addr     (mbist_addr),
-      .mbist_we       (mbist_we),
-      .mbist_wdata    (mbist_wdata),
+      .mb_port        (mb_port),
+      .mb_port_enable (mb_port_enable),
       .col_mbist_rdata(pre_col_mbist_rdata),
       .kl_mbist_rdata (kl_mbist_rdata),
       .mbist_rdata    (mbist_rdata)

@@ -133,6 +133,12 @@ module tb_pre_side;
       .inj_done_pre     (inj_done_pre),
       .inj_once         (inj_once),
       .scan_en          (1'b0),
+      // the block's MBIST port (the column and reduction partitions' own
+      // copies) and the host side's copy (the kernel loader's) carry the same
+      // request: the port's is a cycle earlier in the block, here a cycle later
+      // (the read below ORs the whole latency window)
+      .mb_port          ({144'd0, 1'b0, mbist_addr, mbist_id, mbist_en}),
+      .mb_port_enable   (1'b1),
       .mbist_en         (mbist_en),
       .mbist_id         (mbist_id),
       .mbist_addr       (mbist_addr),
