@@ -304,8 +304,24 @@ Workloads and top-level corner cases
   deny while a chain runs and an accept after the chain with a second head
   queued, every chain checked by the scoreboard.
 
+The slice-array bench (``dv/unit/ctrl``, every ``ctrl_`` test) runs C
+``lsn_part_slice`` (the block's slice: ``lsn_part_sctl`` and eight
+``lsn_part_macgrp``), each slice behind its own lane link (``lsn_bnd_lane_tx``
+after ``lsn_alloc``, as in ``lsn_part_alloc``), with the boundary latencies of
+the partitions page around the slices: one kernel-write copy register
+(``lsn_part_kload``'s) before the slices, ``credit_ret`` with no stage, the
+slice index put in front of the kernel-bank event address and used as the
+parity address (the host side's combining), ``mac_active`` one cycle after
+the broadcast and the kernel-bank ``inj_done`` two cycles after the injected
+write (the partitions' output flops). The cases, the layers, the model and
+its expected values are those the bench had on the slice module it used
+before (which repeated the partitions' logic and was removed); the checks
+are the same, with those latencies, and every case now also checks that the
+lane links are idle at the end of a pass. Run on commit 78220c3 (``python3
+dv/run_tests.py -k '^ctrl_'``, both configurations): 36 of 36 passed.
+
 ctrl_idle_slices feeds each slice of the slice-array bench through its own
-lane link (the partitions page's lane cells, no partition wrapper), on
+lane link (the partitions page's lane cells, as in the block), on
 layers whose Np' leaves slices of a lane without a map (1x1 and 3x3, K = 1,
 2 and, on front-camera, 4, passes with different Np'): every slice pops
 every entry of its lane, an unassigned slice pops each valid head in the
