@@ -226,8 +226,8 @@ word} of its lowest reporting block; the slice controller ORs the groups
 and registers ``km_ce_ev``/``km_ue_ev`` with ``km_err_addr`` = {block
 index within the slice, word address} of the lowest reporting block; the
 host side adds the slice index (and gives ``par_addr`` = the slice index).
-``mbist_rdata`` is the OR of the 16 banks; bank i has ``MB_ID =
-LSN_MB_ID_KB + 16*slice + i``.
+``mbist_rdata`` is the slice controller's register of the OR of the 16
+banks' raw read data; bank i has ``MB_ID = LSN_MB_ID_KB + 16*slice + i``.
 
 Parameters and file lists
 -------------------------
