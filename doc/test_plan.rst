@@ -478,6 +478,21 @@ address 0x200) with the checks of the other top-level error tests;
 ``top_mbist`` also reads the descriptor slots, the head-buffer RAM and
 PRE's RAMs.
 
+MBIST bus copies (partitions page, MBIST bus copies: the pixel-memory,
+column and PRE reduction partitions register their own copies of the
+block's MBIST port). No test was written for them (their designer writes
+none). Run on commit fe2404e (the copies) and d6dfe1d (the PRE-side bench's
+file list), both configurations: the units with ``MB_NCP`` = 1, as their
+benches drive them (``pixmem_*``, ``trk_*``, ``pre_mbist``,
+``pre_i8_mbist``, ``pre_mbist_inj``: 20 of 20 passed), ``pre_side_once``
+(``lsn_part_preside`` with the copies; its MBIST reads of both slices' set-0
+column buffers reach copies 0 and 1 of each column partition: 2 of 2
+passed) and ``top_mbist`` (every pixel-memory bank's copy, the tracker's,
+copy 0 of the first and the last column partition and the chunk FIFO's
+copy, read latency 4: 2 of 2 passed). No test reaches copies 2 and 3 of a
+column partition (the set-1 RAMs), the pool state's copy through
+``lsn_part_pred`` or the cell ``lsn_bnd_mbcp`` alone.
+
 PRE pool state (``dv/unit/pre/tb_pre_pool.svh``, case ``pool_ecc``: pool
 passes with row pairs in stripe 0, G = 1, 2 and 2C in INT8). In each pass the
 slices hand column 0 only, whose units all write the state. ``pre_pool_mb_ce``
