@@ -491,7 +491,7 @@ passed) and ``top_mbist`` (every pixel-memory bank's copy, the tracker's,
 copy 0 of the first and the last column partition and the chunk FIFO's
 copy, read latency 4: 2 of 2 passed); ``make lint`` (fe2404e) and ``make
 elab`` (d6dfe1d, every boundary check PASS in both configurations, the
-input side's and the PRE side's output bit counts unchanged) passed. No
+input side's output bit counts as before the copies) passed. No
 test reaches copies 2 and 3 of a
 column partition (the set-1 RAMs), the pool state's copy through
 ``lsn_part_pred`` or the cell ``lsn_bnd_mbcp`` alone.
