@@ -306,8 +306,24 @@ Workloads and top-level corner cases
   deny while a chain runs and an accept after the chain with a second head
   queued, every chain checked by the scoreboard.
 
+The slice-array bench (``dv/unit/ctrl``, every ``ctrl_`` test) runs C
+``lsn_part_slice`` (the block's slice: ``lsn_part_sctl`` and eight
+``lsn_part_macgrp``), each slice behind its own lane link (``lsn_bnd_lane_tx``
+after ``lsn_alloc``, as in ``lsn_part_alloc``), with the boundary latencies of
+the partitions page around the slices: one kernel-write copy register
+(``lsn_part_kload``'s) before the slices, ``credit_ret`` with no stage, the
+slice index put in front of the kernel-bank event address and used as the
+parity address (the host side's combining), ``mac_active`` one cycle after
+the broadcast and the kernel-bank ``inj_done`` two cycles after the injected
+write (the partitions' output flops). The cases, the layers, the model and
+its expected values are those the bench had on the slice module it used
+before (which repeated the partitions' logic and was removed); the checks
+are the same, with those latencies, and every case now also checks that the
+lane links are idle at the end of a pass. Run on commit 78220c3 (``python3
+dv/run_tests.py -k '^ctrl_'``, both configurations): 36 of 36 passed.
+
 ctrl_idle_slices feeds each slice of the slice-array bench through its own
-lane link (the partitions page's lane cells, no partition wrapper), on
+lane link (the partitions page's lane cells, as in the block), on
 layers whose Np' leaves slices of a lane without a map (1x1 and 3x3, K = 1,
 2 and, on front-camera, 4, passes with different Np'): every slice pops
 every entry of its lane, an unassigned slice pops each valid head in the
@@ -463,6 +479,24 @@ PRE_UE through ``lsn_npu`` (a K = 2 layer whose lane 1 hands off first:
 address 0x200) with the checks of the other top-level error tests;
 ``top_mbist`` also reads the descriptor slots, the head-buffer RAM and
 PRE's RAMs.
+
+MBIST bus copies (partitions page, MBIST bus copies: the pixel-memory,
+column and PRE reduction partitions register their own copies of the
+block's MBIST port). No test was written for them (their designer writes
+none). Run on commit fe2404e (the copies) and d6dfe1d (the PRE-side bench's
+file list), both configurations: the units with ``MB_NCP`` = 1, as their
+benches drive them (``pixmem_*``, ``trk_*``, ``pre_mbist``,
+``pre_i8_mbist``, ``pre_mbist_inj``: 20 of 20 passed), ``pre_side_once``
+(``lsn_part_preside`` with the copies; its MBIST reads of both slices' set-0
+column buffers reach copies 0 and 1 of each column partition: 2 of 2
+passed) and ``top_mbist`` (every pixel-memory bank's copy, the tracker's,
+copy 0 of the first and the last column partition and the chunk FIFO's
+copy, read latency 4: 2 of 2 passed); ``make lint`` (fe2404e) and ``make
+elab`` (d6dfe1d, every boundary check PASS in both configurations, the
+input side's output bit counts as before the copies) passed. No
+test reaches copies 2 and 3 of a
+column partition (the set-1 RAMs), the pool state's copy through
+``lsn_part_pred`` or the cell ``lsn_bnd_mbcp`` alone.
 
 PRE pool state (``dv/unit/pre/tb_pre_pool.svh``, case ``pool_ecc``: pool
 passes with row pairs in stripe 0, G = 1, 2 and 2C in INT8). In each pass the
