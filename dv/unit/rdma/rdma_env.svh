@@ -210,9 +210,17 @@ int sel_row_beats = 0;
 int sel_row_cnt = 0;  // beats taken from the selected group since the switch
 int dsc_budget = 0;  // descriptor fetches still to request
 int dsc_req_pct = 10;
+longint dsc_req_from = 0;  // no descriptor request before this cycle
 int dsc_addr_span = 8192;  // descriptor addresses DSC_LO + 128*(0..span-1)
 bit r_pat45 = 1'b0;  // R valid at most four cycles in five (the bus rate)
 bit withhold_on = 1'b1;
+// R bursts in the order their data became due (lowest ID first among equals)
+// instead of a random pick: with every other knob fixed, the run is then a
+// function of the stimulus alone (tb_rdma_clr_*: replayed runs)
+bit r_in_order = 1'b0;
+// in_avail[g] low from the cycle after group g stopped (in_grp_done or the
+// flush's window) until its next start (read DMA page, Client data ports)
+bit chk_avail_stop = 1'b0;
 
 // responses outside the AXI protocol (tb_rdma_protocol); all off by default.
 // A stray beat carries an ID with no outstanding burst; the test picks the
@@ -326,6 +334,32 @@ bit m_errd[16];
 bit m_tmo_fired[16];
 int m_cli[16];
 int cur_id = -1;  // burst in progress when not interleaving
+longint id_done_cyc[16];  // cycle of the last R of the ID's latest burst (-1 never)
+// accepted ARs, for the replayed runs of tb_rdma_clr_*: cycle the AR was first
+// presented, ID, address, length, client (-2 dropped), cycles since the ID's
+// previous burst completed (-1: first use of the ID)
+typedef struct {
+  longint t;
+  int id;
+  longint addr;
+  int len;
+  int cli;
+  longint reuse;
+} arl_t;
+arl_t ar_log[$];
+// regions dropped by a clear: an AR inside one that was first presented at
+// or before cycle last_t (allocated before the clear took effect) is a
+// dropped burst: its beats must never reach a client
+typedef struct {
+  longint lo;
+  longint hi;
+  longint last_t;
+} old_rgn_t;
+old_rgn_t old_rgn[$];
+int n_old_ar = 0;
+// a group restarted by pass_start: its old region's beats stay legal up to
+// and including its start cycle (pass_start + g + 1), its new region's from then
+longint grp_new_at[8];
 bit ar_wait_q = 1'b0;  // AR valid and not taken at the previous edge
 longint ar_first = 0;
 int n_ar = 0;
@@ -572,6 +606,8 @@ endtask
 
 function automatic void model_reset();
   foreach (m_busy[i]) m_busy[i] = 1'b0;
+  foreach (id_done_cyc[i]) id_done_cyc[i] = -1;
+  foreach (grp_new_at[k]) grp_new_at[k] = -1;
   cur_id = -1;
   ar_wait_q = 1'b0;
   for (int c = 0; c < NCL; c++) begin
@@ -603,6 +639,24 @@ function automatic void model_reset();
 endfunction
 
 // ------------------------------------------------------------ AR acceptance
+function automatic bit is_old_ar(longint a, longint t);
+  foreach (old_rgn[i]) if (a >= old_rgn[i].lo && a <= old_rgn[i].hi && t <= old_rgn[i].last_t)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+// an AR of a cleared region first presented in the three cycles after the
+// clear took effect: no allocation of the client is made from then on, and a
+// new region's first AR comes later (its first candidate three cycles after
+// its start, the grant and the allocation before the AR)
+function automatic bit is_late_old_ar(longint a, longint t);
+  foreach (old_rgn[i])
+  if (a >= old_rgn[i].lo && a <= old_rgn[i].hi && t > old_rgn[i].last_t &&
+      t <= old_rgn[i].last_t + 3)
+    return 1'b1;
+  return 1'b0;
+endfunction
+
 task automatic on_ar();
   int c;
   int id = int'(ar_id);
@@ -614,9 +668,16 @@ task automatic on_ar();
   if (((a & 4095) + (len + 1) * BB) > 4096)
     fail($sformatf("AR %010h len %0d crosses 4 KB", a, len));
   c = client_of(a);
-  if (c < 0 && !(k_extra_ar < 2 && a >= k_old_lo && a <= k_old_hi))
+  if (is_old_ar(a, ar_first)) begin
+    n_old_ar++;
+    c = -2;
+  end else if (is_late_old_ar(a, ar_first)) begin
+    fail($sformatf("AR %010h len %0d of a cleared region after the clear", a, len));
+  end else if (c < 0 && !(k_extra_ar < 2 && a >= k_old_lo && a <= k_old_hi))
     fail($sformatf("AR %010h len %0d outside every client region", a, len));
-  if (after_flush) begin
+  if (c == -2) begin
+    // dropped burst of a cleared client (old_rgn)
+  end else if (after_flush) begin
     flush_extra_ar++;
     if (flush_extra_ar > 2) fail($sformatf("AR %010h issued after flush (%0d)", a, flush_extra_ar));
   end else if (c < 0 && k_extra_ar < 2 && a >= k_old_lo && a <= k_old_hi) begin
@@ -666,6 +727,16 @@ task automatic on_ar();
   m_errd[id] = 1'b0;
   m_tmo_fired[id] = 1'b0;
   m_cli[id] = c;
+  begin
+    arl_t l;
+    l.t = ar_first;
+    l.id = id;
+    l.addr = a;
+    l.len = len;
+    l.cli = c;
+    l.reuse = (id_done_cyc[id] < 0) ? -1 : ar_first - id_done_cyc[id];
+    ar_log.push_back(l);
+  end
   n_ar++;
   if (first_ar_cyc < 0) first_ar_cyc = ar_first;
   if (outstanding() > max_outst) max_outst = outstanding();
@@ -707,6 +778,7 @@ task automatic on_r();
   m_sent[id]++;
   if (m_sent[id] > m_len[id]) begin
     m_busy[id] = 1'b0;
+    id_done_cyc[id] = cyc;
     if (cur_id == id) cur_id = -1;
   end
 endtask
@@ -736,7 +808,12 @@ task automatic drive_r();
       r_valid <= 1'b0;
       return;
     end
-    id = cand[$urandom_range(0, cand.size()-1)];
+    if (r_in_order) begin
+      id = cand[0];
+      foreach (cand[i]) if (m_ready_at[cand[i]] < m_ready_at[id]) id = cand[i];
+    end else begin
+      id = cand[$urandom_range(0, cand.size()-1)];
+    end
     cur_id = id;
   end
   if (!r_interleave && ($urandom_range(1, 100) <= r_gap_pct || (r_pat45 && cyc % 5 == 4))) begin
@@ -1007,6 +1084,24 @@ task automatic clients();
       if (verbose) $display("%0d: in_grp_done[%0d] after %0d beats", cyc, k, grp_taken[k]);
       grp_pulse_q[k] = 1'b0;
     end
+  // a group restarted by pass_start: the new region from its start cycle on
+  for (int k = 0; k < 8; k++)
+    if (grp_new_at[k] == cyc) begin
+      exp_beats[2+k].delete();
+      exp_bursts[2+k].delete();
+      add_region(2 + k, cfg_in_base + k * cfg_in_str, cfg_in_str);
+      grp_taken[k] = 0;
+      grp_extra_ar[k] = 0;
+      grp_stopped[k] = 1'b0;
+      grp_drop_after[k] = -1;
+      grp_new_at[k] = -1;
+    end
+  // a stopped group shows no head beat from the cycle after its stop
+  if (chk_avail_stop && !grace)
+    for (int k = 0; k < 8; k++)
+      if (grp_stopped[k] && exp_beats[2+k].size() == 0 && cyc > grp_stop_cyc[k] && in_avail[k])
+        fail($sformatf("in_avail[%0d] high %0d cycles after the group stopped", k,
+                       cyc - grp_stop_cyc[k]));
   // descriptor requests
   if (dsc_req_valid && dsc_req_ready) begin
     add_region(0, longint'(dsc_req_addr), 128);
@@ -1041,7 +1136,7 @@ task automatic drive_clients();
   // stop a group after its in_end beat or at its early-drop point
   // (never in the pass_start cycle: the unpacker stops a group of a running pass)
   for (int k = 0; k < 8; k++)
-    if (!grp_stopped[k] && !grp_pulse_q[k] && cyc >= last_start_cyc &&
+    if (!grp_stopped[k] && !grp_pulse_q[k] && cyc >= last_start_cyc && grp_new_at[k] < 0 &&
       (exp_beats[2+k].size() == 0 ||
        (grp_drop_after[k] >= 0 && grp_taken[k] >= grp_drop_after[k]))) begin
       if (exp_beats[2+k].size() == 0 || $urandom_range(0, 1)) begin
@@ -1080,7 +1175,8 @@ task automatic drive_clients();
     kd_stop  <= 1'b0;
   end
   dsc_ready <= ($urandom_range(1, 100) <= dsc_ready_pct);
-  if (!dsc_req_v && dsc_budget > 0 && !grace && $urandom_range(1, 100) <= dsc_req_pct) begin
+  if (!dsc_req_v && dsc_budget > 0 && !grace && cyc >= dsc_req_from &&
+      $urandom_range(1, 100) <= dsc_req_pct) begin
     dsc_req_v = 1'b1;
     dsc_req_valid <= 1'b1;
     dsc_req_addr  <= 40'(DSC_LO + 128 * $urandom_range(0, dsc_addr_span - 1));

@@ -12,7 +12,7 @@
 module tb_rdma;
   localparam string CASES = {
     "stream restream starve errors timeout ecc flush reset util protocol util_groups ",
-    "hbr_ecc mbist kstream"
+    "hbr_ecc mbist kstream clr_flush clr_grp clr_kstop clr_start idreuse"
   };
 
   // +test=<case>, or "" without it
@@ -42,6 +42,12 @@ module tb_rdma;
   `include "tb_rdma_hbr_ecc.svh"
   `include "tb_rdma_mbist.svh"
   `include "tb_rdma_kstream.svh"
+  `include "tb_rdma_clr_lib.svh"
+  `include "tb_rdma_clr_flush.svh"
+  `include "tb_rdma_clr_grp.svh"
+  `include "tb_rdma_clr_kstop.svh"
+  `include "tb_rdma_clr_start.svh"
+  `include "tb_rdma_idreuse.svh"
 
   initial begin
     case (test_case)
@@ -59,6 +65,11 @@ module tb_rdma;
       "hbr_ecc": test_hbr_ecc();
       "mbist": test_mbist();
       "kstream": test_kstream();
+      "clr_flush": test_clr_flush();
+      "clr_grp": test_clr_grp();
+      "clr_kstop": test_clr_kstop();
+      "clr_start": test_clr_start();
+      "idreuse": test_idreuse();
       default: begin
         NAME = "tb_rdma";
         $display("TEST FAILED %s: %s; +test=<case> with a case of: %s", NAME,
