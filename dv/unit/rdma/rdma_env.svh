@@ -640,8 +640,8 @@ endfunction
 
 // ------------------------------------------------------------ AR acceptance
 function automatic bit is_old_ar(longint a, longint t);
-  foreach (old_rgn[i]) if (a >= old_rgn[i].lo && a <= old_rgn[i].hi && t <= old_rgn[i].last_t)
-      return 1'b1;
+  foreach (old_rgn[i])
+  if (a >= old_rgn[i].lo && a <= old_rgn[i].hi && t <= old_rgn[i].last_t) return 1'b1;
   return 1'b0;
 endfunction
 
@@ -668,11 +668,13 @@ task automatic on_ar();
   if (((a & 4095) + (len + 1) * BB) > 4096)
     fail($sformatf("AR %010h len %0d crosses 4 KB", a, len));
   c = client_of(a);
-  if (is_old_ar(a, ar_first)) begin
+  // a clear's window wins over a later restart's (the client is stopped
+  // from the cycle after its clear until its new start)
+  if (is_late_old_ar(a, ar_first)) begin
+    fail($sformatf("AR %010h len %0d of a cleared region after the clear", a, len));
+  end else if (is_old_ar(a, ar_first)) begin
     n_old_ar++;
     c = -2;
-  end else if (is_late_old_ar(a, ar_first)) begin
-    fail($sformatf("AR %010h len %0d of a cleared region after the clear", a, len));
   end else if (c < 0 && !(k_extra_ar < 2 && a >= k_old_lo && a <= k_old_hi))
     fail($sformatf("AR %010h len %0d outside every client region", a, len));
   if (c == -2) begin
@@ -1100,8 +1102,8 @@ task automatic clients();
   if (chk_avail_stop && !grace)
     for (int k = 0; k < 8; k++)
       if (grp_stopped[k] && exp_beats[2+k].size() == 0 && cyc > grp_stop_cyc[k] && in_avail[k])
-        fail($sformatf("in_avail[%0d] high %0d cycles after the group stopped", k,
-                       cyc - grp_stop_cyc[k]));
+        fail($sformatf(
+             "in_avail[%0d] high %0d cycles after the group stopped", k, cyc - grp_stop_cyc[k]));
   // descriptor requests
   if (dsc_req_valid && dsc_req_ready) begin
     add_region(0, longint'(dsc_req_addr), 128);
@@ -1175,8 +1177,9 @@ task automatic drive_clients();
     kd_stop  <= 1'b0;
   end
   dsc_ready <= ($urandom_range(1, 100) <= dsc_ready_pct);
-  if (!dsc_req_v && dsc_budget > 0 && !grace && cyc >= dsc_req_from &&
-      $urandom_range(1, 100) <= dsc_req_pct) begin
+  if (!dsc_req_v && dsc_budget > 0 && !grace && cyc >= dsc_req_from && $urandom_range(
+          1, 100
+      ) <= dsc_req_pct) begin
     dsc_req_v = 1'b1;
     dsc_req_valid <= 1'b1;
     dsc_req_addr  <= 40'(DSC_LO + 128 * $urandom_range(0, dsc_addr_span - 1));

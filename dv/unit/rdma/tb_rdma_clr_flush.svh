@@ -6,14 +6,16 @@
 // three input groups of 4 KB and a descriptor fetch; AR always ready, R whole
 // bursts in the order they fall due, clients always ready, the input consumer
 // parsing rows of 16 beats). Target grants of the calibration run (see
-// tb_rdma_clr_lib.svh): the third grant, the first grant of a reused ID,
-// the reused ID granted soonest after its previous burst, the middle and the
-// last grant of the pass, and the descriptor's grant. For each target and d = 0..4: flush in cycle
-// G + d, pass_start with a new kernel region two cycles later (before the
-// dropped bursts have drained). Checked: the replay up to the flush; at most
-// two ARs of the flushed regions (the AR buffer) and none of their beats
+// tb_rdma_clr_lib.svh): the third grant, the first grant of a reused ID, the
+// reused ID granted soonest after its previous burst, the middle and the
+// last grant of the pass, and the descriptor's grant. For each target and
+// d = 0..4: flush in cycle G + d, pass_start with a new kernel region two
+// cycles later (before the dropped bursts have drained). Checked: the replay
+// up to the flush; no AR from the cycle after the flush until the restart,
+// at most two before it that were allocated before it, none of their beats
 // delivered; no client beat from two cycles after the flush; the restarted
-// pass exact (kernel, three groups, in_end, kd_last); rd_idle at the end.
+// pass exact (kernel, three groups, in_end, kd_last); rd_idle at the end
+// (every slot free, the dropped ones included).
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=clr_flush.
 // ----------------------------------------------------------------------------
@@ -33,8 +35,14 @@ task automatic test_clr_flush();
     end
     foreach (tg[j]) begin
       for (int d = 0; d <= 4; d++) begin
-        string what = $sformatf("scenario %0d, grant %0d (client %0d, ID %0d), flush at +%0d", sc,
-                                tg[j], clr_cal[tg[j]].cli, clr_cal[tg[j]].id, d);
+        string what = $sformatf(
+            "scenario %0d, grant %0d (client %0d, ID %0d), flush at +%0d",
+            sc,
+            tg[j],
+            clr_cal[tg[j]].cli,
+            clr_cal[tg[j]].id,
+            d
+        );
         longint t;
         clr_init(sc);
         t = clr_p + clr_cal[tg[j]].g + d;

@@ -3,16 +3,17 @@
 // grant of that group, reads outstanding, then an immediate restart.
 //
 // The scenarios of tb_rdma_clr_flush (tb_rdma_clr_lib.svh). Target grants of
-// the groups in the calibration run (tb_rdma_clr_lib.svh): the second group
-// grant, the first grant of a reused ID, the reused ID granted soonest after
-// its previous burst, the middle and the last group grant. For each target and d = 0..4: in_grp_done of
-// the granted group in cycle G + d, pass_start one cycle later (all three
-// groups restart on their regions; the kernel region goes on). Checked: the
-// replay up to the stop; at most two ARs of the stopped group's region after
-// it and none of their beats delivered; in_avail of the stopped group low
-// from the next cycle until its restart; the other groups' and the kernel's
-// beats exact while the stopped group's bursts drain; the restarted groups
-// exact from their region start; rd_idle at the end.
+// the groups in the calibration run: the second group grant, the first
+// grant of a reused ID, the reused ID granted soonest after its previous
+// burst, the middle and the last group grant. For each target and d = 0..4:
+// in_grp_done of the granted group in cycle G + d, pass_start one cycle
+// later (all three groups restart on their regions; the kernel region goes
+// on). Checked: the replay up to the stop; no AR of the stopped group from
+// the cycle after the stop, at most two before it that were allocated
+// before it, none of their beats delivered; in_avail of the stopped group
+// low from the next cycle until its restart; the other groups' and the
+// kernel's beats exact while the stopped group's bursts drain; the restarted
+// groups exact from their region start; rd_idle at the end.
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=clr_grp.
 // ----------------------------------------------------------------------------
@@ -25,8 +26,14 @@ task automatic test_clr_grp();
     foreach (tg[j]) begin
       for (int d = 0; d <= 4; d++) begin
         int g = clr_cal[tg[j]].cli - 2;
-        string what = $sformatf("scenario %0d, grant %0d (group %0d, ID %0d), in_grp_done at +%0d",
-                                sc, tg[j], g, clr_cal[tg[j]].id, d);
+        string what = $sformatf(
+            "scenario %0d, grant %0d (group %0d, ID %0d), in_grp_done at +%0d",
+            sc,
+            tg[j],
+            g,
+            clr_cal[tg[j]].id,
+            d
+        );
         longint t;
         clr_init(sc);
         t = clr_p + clr_cal[tg[j]].g + d;

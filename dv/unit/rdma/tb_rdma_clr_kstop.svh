@@ -3,15 +3,16 @@
 // reads outstanding, then an immediate kernel restart.
 //
 // The scenarios of tb_rdma_clr_flush (tb_rdma_clr_lib.svh). Target grants of
-// the kernel client in the calibration run (tb_rdma_clr_lib.svh): its
-// second grant, the first grant of a reused ID, the reused ID granted
-// soonest after its previous burst, its middle and its last grant. For each target and d = 0..4: kd_stop in
-// cycle G + d, kp_start of a new kernel region one cycle later (the earliest
-// the loader's ordering allows). Checked: the replay up to the stop; at most
-// two kernel ARs of the stopped region and none of their beats delivered;
-// no kernel beat of the stopped region from the next cycle; kd_gen flipped
-// by the kp_start; the groups exact; the new kernel region exact; rd_idle at
-// the end.
+// the kernel client in the calibration run: its second grant, the first
+// grant of a reused ID, the reused ID granted soonest after its previous
+// burst, its middle and its last grant. For each target and d = 0..4:
+// kd_stop in cycle G + d, kp_start of a new kernel region one cycle later
+// (the earliest the loader's ordering allows). Checked: the replay up to the
+// stop; no kernel AR of the stopped region from the cycle after the stop, at
+// most two before it that were allocated before it, none of their beats
+// delivered; no kernel beat of the stopped region from the next cycle;
+// kd_gen flipped by the kp_start; the groups exact; the new kernel region
+// exact; rd_idle at the end.
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=clr_kstop.
 // ----------------------------------------------------------------------------
@@ -23,8 +24,13 @@ task automatic test_clr_kstop();
     clr_targets(1, 1, 1, tg);
     foreach (tg[j]) begin
       for (int d = 0; d <= 4; d++) begin
-        string what = $sformatf("scenario %0d, grant %0d (kernel, ID %0d), kd_stop at +%0d", sc,
-                                tg[j], clr_cal[tg[j]].id, d);
+        string what = $sformatf(
+            "scenario %0d, grant %0d (kernel, ID %0d), kd_stop at +%0d",
+            sc,
+            tg[j],
+            clr_cal[tg[j]].id,
+            d
+        );
         longint t;
         clr_init(sc);
         t = clr_p + clr_cal[tg[j]].g + d;

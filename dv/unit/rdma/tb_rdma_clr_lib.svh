@@ -80,9 +80,9 @@ task automatic clr_init(int sc);
   n_old_ar = 0;
   ar_log.delete();
   for (int k = 0; k < 8; k++) begin
-    grp_new_at[k] = -1;
+    grp_new_at[k]   = -1;
     grp_stop_cyc[k] = -1;
-    grp_pulse_q[k] = 1'b0;
+    grp_pulse_q[k]  = 1'b0;
   end
   @(negedge clk);
   set_layer(CLR_KBASE, CLR_INBASE, CLR_STRIDE, CLR_NGRP);
@@ -97,7 +97,7 @@ task automatic clr_init(int sc);
   dsc_req_from = clr_p + 150;
   @(negedge clk);
   pass_start = 1'b0;
-  kp_start = 1'b0;
+  kp_start   = 1'b0;
 endtask
 
 // wait at falling edges until the next rising edge is that of cycle t
@@ -144,8 +144,8 @@ function automatic void clr_check_replay(longint t, string what);
   end
   for (int i = n; i < clr_cal.size(); i++)
   if (clr_cal[i].g + 2 <= t)
-    fail($sformatf("%s: calibration AR %0d (cycle %0d) missing in the replay", what, i,
-                   clr_cal[i].g + 2));
+    fail($sformatf(
+         "%s: calibration AR %0d (cycle %0d) missing in the replay", what, i, clr_cal[i].g + 2));
 endfunction
 
 // grants of the calibration run chosen as targets for clients lo..hi: the
@@ -179,10 +179,17 @@ function automatic void clr_targets(int lo, int hi, int skip, ref int tg[$]);
     if (!dup) tg.push_back(pick[k]);
   end
   foreach (tg[j])
-  $display("%s:   target grant %0d: cycle %0d, client %0d, ID %0d, %s", NAME, tg[j],
-           clr_cal[tg[j]].g, clr_cal[tg[j]].cli, clr_cal[tg[j]].id,
-           (clr_cal[tg[j]].reuse < 0) ? "first use of the ID" :
-           $sformatf("ID reused %0d cycles after its previous burst", clr_cal[tg[j]].reuse));
+  $display(
+      "%s:   target grant %0d: cycle %0d, client %0d, ID %0d, %s",
+      NAME,
+      tg[j],
+      clr_cal[tg[j]].g,
+      clr_cal[tg[j]].cli,
+      clr_cal[tg[j]].id,
+      (clr_cal[tg[j]].reuse < 0) ? "first use of the ID" : $sformatf(
+          "ID reused %0d cycles after its previous burst", clr_cal[tg[j]].reuse
+      )
+  );
 endfunction
 
 // client regions of the running pass become dropped regions, allocations up

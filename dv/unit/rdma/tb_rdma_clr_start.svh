@@ -12,10 +12,11 @@
 //    cycle pass_start + g + 1; pass_start goes in cycle G + d - g - 1,
 //    d = 0..4, for a grant of group g (all groups restart on their regions).
 // Target grants as in tb_rdma_clr_kstop (kernel) and tb_rdma_clr_grp
-// (groups). Checked: the replay up to the start; at most two ARs of the
-// dropped region after it and none of their beats delivered; the old
-// region's beats exact up to the start, the new region's from its start;
-// rd_idle at the end.
+// (groups). Checked: the replay up to the start; no AR of the dropped region
+// in the three cycles after the stream start, at most two before it that
+// were allocated before it, none of their beats delivered; the old region's
+// beats exact up to the start, the new region's from its start; rd_idle at
+// the end.
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=clr_start.
 // ----------------------------------------------------------------------------
@@ -30,7 +31,11 @@ task automatic test_clr_start();
       for (int d = 0; d <= 5; d++) begin
         string what = $sformatf(
             "scenario %0d, grant %0d (kernel, ID %0d), kernel stream start at +%0d",
-            sc, tk[j], clr_cal[tk[j]].id, d);
+            sc,
+            tk[j],
+            clr_cal[tk[j]].id,
+            d
+        );
         longint t;
         clr_init(sc);
         t = clr_p + clr_cal[tk[j]].g + d - 1;
@@ -45,7 +50,12 @@ task automatic test_clr_start();
         int g = clr_cal[tg[j]].cli - 2;
         string what = $sformatf(
             "scenario %0d, grant %0d (group %0d, ID %0d), group start at +%0d",
-            sc, tg[j], g, clr_cal[tg[j]].id, d);
+            sc,
+            tg[j],
+            g,
+            clr_cal[tg[j]].id,
+            d
+        );
         longint t;
         clr_init(sc);
         t = clr_p + clr_cal[tg[j]].g + d - g - 1;

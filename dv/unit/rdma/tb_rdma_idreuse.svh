@@ -13,8 +13,11 @@
 // burst rule, every client's data exact, rd_idle at the end. The test also
 // requires the case it is for to have happened: at least 300 ARs first
 // presented three cycles after the previous one (back-to-back grants) and at
-// least 100 ARs whose ID completed its previous burst at most four cycles
-// before (the slot freed and taken again at once), counted over phase one.
+// least 100 ARs whose ID completed its previous burst at most eight cycles
+// before (the slot freed and taken again at once: from the last R to the AR
+// of the next burst of its ID, the ROB write and read-out, the free event,
+// the grant and the allocation, seven cycles at the earliest in this bench),
+// counted over phase one.
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=idreuse.
 // ----------------------------------------------------------------------------
@@ -24,7 +27,11 @@ task automatic idr_phase(int npass, int ar_pct, int lmax, int idx0);
   lat_max = lmax;
   for (int p = 0; p < npass; p++) begin
     automatic int ngrp = $urandom_range(1, 8);
-    automatic longint in_base = 64'h1D_0000_0000 + 64'h1_0000 * (idx0 + p) + 16 * $urandom_range(0, 31);
+    automatic
+    longint
+    in_base = 64'h1D_0000_0000 + 64'h1_0000 * (idx0 + p) + 16 * $urandom_range(
+        0, 31
+    );
     automatic longint stride = 16 * $urandom_range(1, 3);
     automatic longint koff = 16 * $urandom_range(0, 31);
     automatic longint kbytes = 16 * $urandom_range(1, 4);
@@ -54,12 +61,13 @@ task automatic test_idreuse();
   idr_phase(300, 100, 6, 0);
   for (int i = 1; i < ar_log.size(); i++) begin
     if (ar_log[i].t - ar_log[i-1].t == 3) n_b2b++;
-    if (ar_log[i].reuse >= 0 && ar_log[i].reuse <= 4) n_tight++;
+    if (ar_log[i].reuse >= 0 && ar_log[i].reuse <= 8) n_tight++;
   end
-  $display("%s: phase 1: %0d ARs, %0d three cycles after the previous one, %0d of an ID freed at most four cycles before",
-           NAME, ar_log.size(), n_b2b, n_tight);
+  $display("%s: phase 1: %0d ARs, %0d three cycles after the previous one, %0d %s", NAME,
+           ar_log.size(), n_b2b, n_tight, "of an ID freed at most eight cycles before");
   if (n_b2b < 300) fail($sformatf("only %0d back-to-back grants (at least 300 needed)", n_b2b));
-  if (n_tight < 100) fail($sformatf("only %0d IDs taken again within four cycles (at least 100 needed)", n_tight));
+  if (n_tight < 100)
+    fail($sformatf("only %0d IDs taken again within eight cycles (at least 100 needed)", n_tight));
   idr_phase(200, 70, 20, 300);
   finish_test();
 endtask
