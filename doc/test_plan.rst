@@ -95,6 +95,12 @@ read DMA: R utilization with 1, 2, 4 and 8        tb_rdma_util_groups (fc, dm)  
 groups at 150-cycle latency, >= 90%
 read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist       runs
 address, MBIST raw access                         (fc, dm)
+read DMA: flush, in_grp_done, kd_stop and a       tb_rdma_clr_flush, _clr_grp,         runs
+kernel or group start 0 to 4 cycles after a       _clr_kstop, _clr_start (fc, dm)
+grant, reads outstanding, immediate restart
+read DMA: grants every third cycle with slots     tb_rdma_idreuse (fc, dm)             runs
+freed and taken again, no ID reused while
+outstanding
 write DMA: bursts, WSTRB, bytes, CRC, bound       tb_wdma_* (one bench, tb_wdma,       runs
                                                   the case chosen by +test=<case>)
 write DMA: stray B, no burst retired early        tb_wdma_protocol (fc, dm)            runs
@@ -709,6 +715,98 @@ run; the RTL of main at 2f2af17):
   top_kfmt_ovr, top_cnt_write (STALL_BARRIER 478 against the derived bound
   of 324) and top_kpath_rand with seeds 1 to 4 passed, no kernel-path cover
   bin missed on any seed (seeds 3 and 4 through ``dv/tests/run_top.py``).
+
+Tests of the read DMA cut
+-------------------------
+
+Written from the partitions page (section Read DMA: request side, response
+side and staging side: hazards and what a test must see) and the read DMA
+page, in the unit bench ``tb_rdma`` (ports of ``lsn_rdma`` only).
+
+* Clears after a grant (``tb_rdma_clr_flush``, ``_clr_grp``,
+  ``_clr_kstop``, ``_clr_start``). The grant is internal; the read DMA page
+  places it two cycles before the burst's first AR cycle (grant register,
+  allocation, AR buffer) when AR is always ready. Each case runs a fixed
+  scenario once from reset (a 16 KB kernel region, three input groups of
+  4 KB, a descriptor fetch while they stream; memory latency 60 or 190
+  cycles, R whole bursts in the order they fall due, every client ready, the
+  input consumer parsing rows of 16 beats), so the run is a function of the
+  stimulus alone, and takes its grants from the AR log. For target grants
+  of the cleared client (an early one, the first grant of a reused ID, the
+  reused ID granted soonest after its previous burst completed, the middle
+  one and the last one) it repeats the scenario from reset with the clear
+  in cycle G + d: flush (d = 0..4, then pass_start with a new kernel region
+  two cycles later, before the dropped bursts have drained); in_grp_done of
+  the granted group (d = 0..4, then pass_start one cycle later); kd_stop
+  (d = 0..4, then kp_start of a new region one cycle later); kp_start with
+  the kernel stream starting in G + d (d = 0..5); pass_start with the
+  granted group starting in G + d (d = 0..4). A replay whose ARs up to the
+  clear differ from the first run's fails. Checked by the harness: no AR of
+  a cleared region in the three cycles after the clear took effect, at most
+  two before it (allocated before it), none of their beats delivered (data
+  against the memory image, order, ``in_end``, ``kd_last``, ``kd_gen``); no
+  client beat from two cycles after a flush; ``in_avail`` of a stopped group
+  low from the next cycle until its restart; the restart exact; ``rd_idle``
+  at the end of every run (every slot free, the dropped ones included).
+* ``tb_rdma_idreuse``: 500 passes back to back (the next ``pass_start`` as
+  soon as the previous pass is delivered), 1 to 8 groups of one to three
+  16-byte units at random offsets (short bursts, some split at a window),
+  kernel regions of one to four units, descriptor fetches, latency 1 to 6
+  cycles (1 to 20 with AR ready 70% in the second phase), R interleaved.
+  Checked: no AR with an outstanding ID (memory model, and ``a_ar_id_unique``
+  of ``lsn_rdma_chk``), the burst rule, the data; required: at least 300 ARs
+  three cycles after the previous one and at least 100 ARs of an ID that
+  completed its previous burst at most eight cycles before.
+* Bound checkers of the slot policy and the staging regions, bound to
+  ``lsn_rdma_policy`` and ``lsn_rdma_stage`` (present before and after the
+  cut, so they run on both and at the top level):
+  ``lsn_rdma_policy_chk`` keeps each slot ID's state from the allocations
+  and the free mask (pending until the mask shows it taken, taken until it
+  shows it free) and asserts that no pending or taken ID is allocated, that
+  the mask shows an allocation within two cycles and that the mask the
+  arbiter searches when it grants shows no pending ID free; it keeps its
+  own count of each group's requested beats (``len + 1`` at each
+  allocation, less the lease returns, zero at the group's clear) and asserts
+  that a group allocates only with 16 beats of lease free, that the count
+  stays within the 256-beat lease, that no lease return comes with nothing
+  requested, and that the policy's lease register is the lease less the
+  count. ``lsn_rdma_stage_chk`` asserts that no beat is written into a
+  staging region holding 256 beats, that a region holds at most 256, that
+  the read scheduler reads only staged beats and that a lease return follows
+  each read by one cycle. The designer's checkers of the three sides
+  (``lsn_rdma_req_chk``, ``_rsp_chk``, ``_stg_chk``) run beside them.
+
+What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations,
+19 cases each):
+
+* On the read DMA before the cut (main 3bccac0 RTL with this bench and the
+  two checkers, commit 3421e79): 38 of 38 passed.
+* On the cut (rcut 1e2341d RTL, the same bench and checkers; the ``rtl/``
+  and ``dv/`` trees of commit a65866e): 38 of 38 passed.
+* Read utilization (``tb_rdma_util_groups``, ``tb_rdma_util``), identical
+  before and after the cut, figure for figure: front-camera 92.7% to 96.1%
+  over N = 1, 2, 4, 8 and the row lengths (lowest N = 1, L = 144), 94.1% to
+  94.6% for the 3x3 layer's initial load; driver-monitor 96.8% to 98.2%,
+  94.6% to 97.4%; one group and the kernel 96.2% (front-camera) and 98.1%
+  (driver-monitor).
+* The AR sequence (cycle, ID, address, length) of the same stimulus on both
+  (a comparison of ``+verbose`` logs in the build folder, not a test):
+  identical for tb_rdma_stream, _restream, _starve, _errors, _util_groups,
+  _clr_grp and _clr_kstop on both configurations; tb_rdma_flush and
+  tb_rdma_kstream agree up to their first wait on ``rd_idle``, which rises
+  one cycle later after the cut, and diverge after it (random stimulus drawn
+  in other cycles).
+* Faults put into scratch copies of the cut RTL (driver-monitor, not
+  registered as mutants): the free mask one flop later at the request side
+  fails every case at ``a_pick_mask_current`` and, with assertions off, at
+  the memory model's ID check (an ID reused while outstanding); the
+  allocation's cancel removed fails the four clear cases at the designer's
+  ``a_al_no_clr`` / ``a_no_alloc_in_flush`` and, with assertions off, at
+  the harness's AR-after-clear check, while tb_rdma_idreuse, _stream and
+  _util_groups pass (no clear fell on an allocation cycle in them:
+  ``a_al_no_clr`` did not fire).
+* Not run: the top-level tests with the two new checkers (they are bound at
+  the top level by ``dv/tests/run_top.py``'s checker list).
 
 Partition boundary cells
 ------------------------
