@@ -347,6 +347,12 @@ typedef struct {
   longint reuse;
 } arl_t;
 arl_t ar_log[$];
+// client beats taken (cycle, client), for the replayed runs of tb_rdma_clr_*
+typedef struct {
+  longint t;
+  int cli;
+} bl_t;
+bl_t beat_log[$];
 // regions dropped by a clear: an AR inside one that was first presented at
 // or before cycle last_t (allocated before the clear took effect) is a
 // dropped burst: its beats must never reach a client
@@ -357,6 +363,20 @@ typedef struct {
 } old_rgn_t;
 old_rgn_t old_rgn[$];
 int n_old_ar = 0;
+// regions dropped by a clear under AR back-pressure (tb_rdma_clr_rand): from
+// the clear's cycle clr_t to cycle lim, an AR inside one is a burst allocated
+// before the clear only while AR has been presented in every cycle since
+// clr_t (the AR buffer not yet drained) and fewer than two ARs were taken
+// since clr_t (the buffer holds two); any other AR inside it is an error
+typedef struct {
+  longint lo;
+  longint hi;
+  longint clr_t;
+  longint lim;
+  int k0;  // ARs taken before clr_t (set in cycle clr_t)
+  bit gap;  // a cycle from clr_t on without AR presented
+} bp_rgn_t;
+bp_rgn_t bp_rgn[$];
 // a group restarted by pass_start: its old region's beats stay legal up to
 // and including its start cycle (pass_start + g + 1), its new region's from then
 longint grp_new_at[8];
@@ -657,6 +677,19 @@ function automatic bit is_late_old_ar(longint a, longint t);
   return 1'b0;
 endfunction
 
+// 0: not in a back-pressure dropped region now; 1: a burst allocated before
+// its clear; 2: an AR that cannot be one
+function automatic int bp_old_ar(longint a);
+  int r = 0;
+  foreach (bp_rgn[i])
+  if (a >= bp_rgn[i].lo && a <= bp_rgn[i].hi && cyc >= bp_rgn[i].clr_t &&
+      cyc <= bp_rgn[i].lim) begin
+    if (bp_rgn[i].gap || n_ar - bp_rgn[i].k0 >= 2) return 2;
+    r = 1;
+  end
+  return r;
+endfunction
+
 task automatic on_ar();
   int c;
   int id = int'(ar_id);
@@ -670,7 +703,12 @@ task automatic on_ar();
   c = client_of(a);
   // a clear's window wins over a later restart's (the client is stopped
   // from the cycle after its clear until its new start)
-  if (is_late_old_ar(a, ar_first)) begin
+  if (bp_old_ar(a) == 2) begin
+    fail($sformatf("AR %010h len %0d of a cleared region after the AR buffer drained", a, len));
+  end else if (bp_old_ar(a) == 1) begin
+    n_old_ar++;
+    c = -2;
+  end else if (is_late_old_ar(a, ar_first)) begin
     fail($sformatf("AR %010h len %0d of a cleared region after the clear", a, len));
   end else if (is_old_ar(a, ar_first)) begin
     n_old_ar++;
@@ -844,6 +882,12 @@ task automatic check_beat(int c, logic [DW-1:0] d, bit last, string nm);
   if (exp_beats[c].size() == 0) fail($sformatf("%s beat beyond the expected stream", nm));
   b = exp_beats[c].pop_front();
   n_rd_beats[c]++;
+  begin
+    bl_t l;
+    l.t   = cyc;
+    l.cli = c;
+    beat_log.push_back(l);
+  end
   // a head-buffer RAM double error may be delivered in the cycle of its event:
   // the beat of a candidate row is taken as the corrupted one and checked
   // against the event's row by the test (hbr_bad_addr)
@@ -1194,6 +1238,10 @@ always @(posedge clk) begin
     model_reset();
   end else begin
     if (pass_start) last_start_cyc = cyc;
+    foreach (bp_rgn[i]) begin
+      if (cyc == bp_rgn[i].clr_t) bp_rgn[i].k0 = n_ar;
+      if (cyc >= bp_rgn[i].clr_t && !ar_valid) bp_rgn[i].gap = 1'b1;
+    end
     if (ar_valid && !ar_wait_q) ar_first = cyc;
     if (ar_valid && ar_ready) on_ar();
     ar_wait_q = ar_valid && !ar_ready;

@@ -12,7 +12,7 @@
 module tb_rdma;
   localparam string CASES = {
     "stream restream starve errors timeout ecc flush reset util protocol util_groups ",
-    "hbr_ecc mbist kstream clr_flush clr_grp clr_kstop clr_start idreuse"
+    "hbr_ecc mbist kstream clr_flush clr_grp clr_kstop clr_start clr_rand idreuse"
   };
 
   // +test=<case>, or "" without it
@@ -47,6 +47,7 @@ module tb_rdma;
   `include "tb_rdma_clr_grp.svh"
   `include "tb_rdma_clr_kstop.svh"
   `include "tb_rdma_clr_start.svh"
+  `include "tb_rdma_clr_rand.svh"
   `include "tb_rdma_idreuse.svh"
 
   initial begin
@@ -69,6 +70,7 @@ module tb_rdma;
       "clr_grp": test_clr_grp();
       "clr_kstop": test_clr_kstop();
       "clr_start": test_clr_start();
+      "clr_rand": test_clr_rand();
       "idreuse": test_idreuse();
       default: begin
         NAME = "tb_rdma";

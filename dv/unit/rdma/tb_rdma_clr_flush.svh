@@ -2,20 +2,23 @@
 // tb_rdma_clr_flush: flush in each cycle from 0 to 4 after a grant, reads
 // outstanding, then an immediate restart.
 //
-// Two scenarios (memory latency 60 and 190 cycles; a 16 KB kernel region,
-// three input groups of 4 KB and a descriptor fetch; AR always ready, R whole
-// bursts in the order they fall due, clients always ready, the input consumer
-// parsing rows of 16 beats). Target grants of the calibration run (see
+// Two scenarios (memory latency 60 and 190 cycles; a 16 KB kernel region, three
+// input groups of 4 KB and a descriptor fetch; AR always ready, R whole bursts
+// in the order they fall due, clients always ready, the input consumer parsing
+// rows of 16 beats). Target grants of the calibration run (see
 // tb_rdma_clr_lib.svh): the third grant, the first grant of a reused ID, the
-// reused ID granted soonest after its previous burst, the middle and the
-// last grant of the pass, and the descriptor's grant. For each target and
-// d = 0..4: flush in cycle G + d, pass_start with a new kernel region two
-// cycles later (before the dropped bursts have drained). Checked: the replay
-// up to the flush; no AR from the cycle after the flush until the restart,
-// at most two before it that were allocated before it, none of their beats
-// delivered; no client beat from two cycles after the flush; the restarted
-// pass exact (kernel, three groups, in_end, kd_last); rd_idle at the end
-// (every slot free, the dropped ones included).
+// reused ID granted soonest after its previous burst, the middle and the last
+// grant of the pass, and the descriptor's grant. For each target and d = 0..4:
+// flush in cycle G + d, pass_start with a new kernel region two cycles later
+// (before the dropped bursts have drained). Then target beats (the tenth and
+// the middle beat taken by the kernel and the groups), the flush from four
+// cycles before the beat to the beat's cycle, so that beats are in the read
+// pipeline and the output FIFOs. Checked: the replay up to the flush; no AR
+// from the cycle after the flush until the restart, at most two before it that
+// were allocated before it, none of their beats delivered; no client beat from
+// two cycles after the flush; the restarted pass exact (kernel, three groups,
+// in_end, kd_last); rd_idle at the end (every slot free, the dropped ones
+// included).
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=clr_flush.
 // ----------------------------------------------------------------------------
@@ -24,6 +27,7 @@ task automatic test_clr_flush();
   for (int sc = 0; sc < 2; sc++) begin
     int tg[$];
     int td[$];
+    int tb[$];
     clr_calibrate(sc);
     clr_targets(0, NCL - 1, 2, tg);
     clr_targets(0, 0, 0, td);
@@ -52,6 +56,25 @@ task automatic test_clr_flush();
         clr_finish_run(what);
         clr_check_replay(t - clr_p, what);
         if (verbose) $display("%s: %s: %0d dropped ARs", NAME, what, n_old_ar);
+      end
+    end
+    clr_beat_targets(1, NCL - 1, tb);
+    foreach (tb[j]) begin
+      for (int k = 0; k <= 4; k++) begin
+        string what = $sformatf(
+            "scenario %0d, beat %0d (client %0d), flush %0d cycles before it",
+            sc,
+            tb[j],
+            clr_cal_beats[tb[j]].cli,
+            k
+        );
+        longint t;
+        clr_init(sc);
+        t = clr_p + clr_cal_beats[tb[j]].t - k;
+        clr_pulse(0, 0, t);
+        clr_restart_pass(t + 2);
+        clr_finish_run(what);
+        clr_check_replay(t - clr_p, what);
       end
     end
   end

@@ -39,6 +39,7 @@ typedef struct {
 } clr_gnt_t;
 
 clr_gnt_t clr_cal[$];  // grants of the calibration run
+bl_t clr_cal_beats[$];  // client beats taken in the calibration run (relative cycles)
 longint clr_p = 0;  // pass_start cycle of the current run
 int clr_runs = 0;
 int clr_sc_lat[2] = '{60, 190};
@@ -79,6 +80,7 @@ task automatic clr_init(int sc);
   old_rgn.delete();
   n_old_ar = 0;
   ar_log.delete();
+  beat_log.delete();
   for (int k = 0; k < 8; k++) begin
     grp_new_at[k]   = -1;
     grp_stop_cyc[k] = -1;
@@ -126,6 +128,12 @@ task automatic clr_calibrate(int sc);
     e.cli = ar_log[i].cli;
     e.reuse = ar_log[i].reuse;
     clr_cal.push_back(e);
+  end
+  clr_cal_beats.delete();
+  foreach (beat_log[i]) begin
+    bl_t b = beat_log[i];
+    b.t -= clr_p;
+    clr_cal_beats.push_back(b);
   end
   $display("%s: scenario %0d (latency %0d): %0d grants in the calibration run", NAME, sc,
            clr_sc_lat[sc], clr_cal.size());
@@ -189,6 +197,29 @@ function automatic void clr_targets(int lo, int hi, int skip, ref int tg[$]);
       (clr_cal[tg[j]].reuse < 0) ? "first use of the ID" : $sformatf(
           "ID reused %0d cycles after its previous burst", clr_cal[tg[j]].reuse
       )
+  );
+endfunction
+
+// beats of the calibration run chosen as targets for clients lo..hi (relative
+// cycles in which the beat was taken): the tenth beat of these clients and
+// the one in the middle of their beats. A clear from four cycles before such
+// a beat to the beat's own cycle finds beats of the client in the read
+// DMA's read pipeline and output FIFO (grants come right after a slot's
+// last beat was read, when that client's read pipeline may be empty).
+function automatic void clr_beat_targets(int lo, int hi, ref int tb[$]);
+  int mine[$];
+  tb.delete();
+  foreach (clr_cal_beats[i])
+  if (clr_cal_beats[i].cli >= lo && clr_cal_beats[i].cli <= hi) mine.push_back(i);
+  if (mine.size() > 10) tb.push_back(mine[9]);
+  if (mine.size() > 20) tb.push_back(mine[mine.size()/2]);
+  foreach (tb[j])
+  $display(
+      "%s:   target beat %0d: client %0d, taken in cycle %0d",
+      NAME,
+      tb[j],
+      clr_cal_beats[tb[j]].cli,
+      clr_cal_beats[tb[j]].t
   );
 endfunction
 
