@@ -97,7 +97,10 @@ read DMA head-buffer RAM: SEC-DED, injection,     tb_rdma_hbr_ecc, tb_rdma_mbist
 address, MBIST raw access                         (fc, dm)
 read DMA: flush, in_grp_done, kd_stop and a       tb_rdma_clr_flush, _clr_grp,         runs
 kernel or group start 0 to 4 cycles after a       _clr_kstop, _clr_start (fc, dm)
-grant, reads outstanding, immediate restart
+grant or 0 to 4 cycles before a beat is taken,
+reads outstanding, immediate restart
+read DMA: clears at random points under AR        tb_rdma_clr_rand (fc, dm)            runs
+back-pressure, immediate restart
 read DMA: grants every third cycle with slots     tb_rdma_idreuse (fc, dm)             runs
 freed and taken again, no ID reused while
 outstanding
@@ -740,14 +743,32 @@ page, in the unit bench ``tb_rdma`` (ports of ``lsn_rdma`` only).
   the granted group (d = 0..4, then pass_start one cycle later); kd_stop
   (d = 0..4, then kp_start of a new region one cycle later); kp_start with
   the kernel stream starting in G + d (d = 0..5); pass_start with the
-  granted group starting in G + d (d = 0..4). A replay whose ARs up to the
-  clear differ from the first run's fails. Checked by the harness: no AR of
+  granted group starting in G + d (d = 0..4). A grant comes right after a
+  slot's last beat was read, when its client may have no beat in the read
+  pipeline, so each case also takes target beats of the first run (the
+  tenth and the middle beat taken by the cleared client) and puts the clear
+  from four cycles before the beat up to the beat's own cycle, while beats
+  of the client are in the read pipeline, the staging region and the output
+  FIFO. A replay whose ARs up to the clear differ from the first run's
+  fails. Checked by the harness: no AR of
   a cleared region in the three cycles after the clear took effect, at most
   two before it (allocated before it), none of their beats delivered (data
   against the memory image, order, ``in_end``, ``kd_last``, ``kd_gen``); no
   client beat from two cycles after a flush; ``in_avail`` of a stopped group
   low from the next cycle until its restart; the restart exact; ``rd_idle``
   at the end of every run (every slot free, the dropped ones included).
+* ``tb_rdma_clr_rand``: 80 passes under random knobs (AR ready 40 to 100%,
+  latency 1 to 190 cycles, R gaps and interleaving, client ready 30 to
+  100%, ``in_sel`` switching, 1 to 8 groups), each with one to three clears
+  at random cycles: flush (the pass restarted on the same regions once AR
+  has been seen idle, at least two cycles after the flush), in_grp_done of
+  a running group, kd_stop (kp_start of a new region one to five cycles
+  later) or kp_start of a new region. With AR back-pressure the AR buffer
+  may still hold two bursts allocated before a clear: an AR of a cleared
+  region after the clear is accepted only while AR has been presented in
+  every cycle since the clear and among the first two ARs taken since it;
+  none of their beats may be delivered. Required: every kind of clear
+  happened.
 * ``tb_rdma_idreuse``: 500 passes back to back (the next ``pass_start`` as
   soon as the previous pass is delivered), 1 to 8 groups of one to three
   16-byte units at random offsets (short bursts, some split at a window),
@@ -776,13 +797,15 @@ page, in the unit bench ``tb_rdma`` (ports of ``lsn_rdma`` only).
   each read by one cycle. The designer's checkers of the three sides
   (``lsn_rdma_req_chk``, ``_rsp_chk``, ``_stg_chk``) run beside them.
 
-What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations,
-19 cases each):
+What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
 
-* On the read DMA before the cut (main 3bccac0 RTL with this bench and the
-  two checkers, commit 3421e79): 38 of 38 passed.
-* On the cut (rcut 1e2341d RTL, the same bench and checkers; the ``rtl/``
-  and ``dv/`` trees of commit a65866e): 38 of 38 passed.
+* The bench of commit 952a956 (20 cases): on the read DMA before the cut
+  (main c074cbe RTL with this bench and the two checkers) 40 of 40 passed;
+  on the cut (rcut 1e2341d RTL, the ``rtl/`` and ``dv/`` trees of 952a956)
+  40 of 40 passed. ``tb_rdma_clr_rand`` made 32 flushes, 32 in_grp_done, 37
+  kd_stop and 43 kp_start clears on front-camera (7 ARs of dropped bursts).
+* The bench of commit 3421e79 (19 cases, the clear cases with grant targets
+  only): 38 of 38 passed before the cut (main 3bccac0 RTL) and on the cut.
 * Read utilization (``tb_rdma_util_groups``, ``tb_rdma_util``), identical
   before and after the cut, figure for figure: front-camera 92.7% to 96.1%
   over N = 1, 2, 4, 8 and the row lengths (lowest N = 1, L = 144), 94.1% to
@@ -805,8 +828,20 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations,
   the harness's AR-after-clear check, while tb_rdma_idreuse, _stream and
   _util_groups pass (no clear fell on an allocation cycle in them:
   ``a_al_no_clr`` did not fire).
-* Not run: the top-level tests with the two new checkers (they are bound at
-  the top level by ``dv/tests/run_top.py``'s checker list).
+* A fault that lets a beat of a cleared client through the ROB's delivery
+  (its generation compare removed, scratch copy of the cut, driver-monitor):
+  ``tb_rdma_clr_grp`` and ``_clr_start`` fail (``a_ret_owed`` of the policy
+  checker, a lease return for a beat never requested; with assertions off,
+  a stale group beat delivered), ``tb_rdma_clr_rand`` fails (a stale kernel
+  beat delivered) and ``tb_rdma_kstream`` fails; ``tb_rdma_clr_flush`` and
+  ``_clr_kstop`` pass: the stale kernel beat enters the kernel output FIFO
+  one cycle after the clear, and the immediate restart's own clear (the
+  kernel start two cycles after the stop) drops it before it is offered.
+* Top level (``dv/tests/run_top.py`` binds every ``dv/sva`` checker, these
+  two included): top_3x3_directed and top_abort_restart on driver-monitor
+  passed on rcut 1e2341d with this branch's checkers (a scratch export of
+  that tree in the build folder, ``dv/run_tests.py`` through the top-level
+  slot). No other top-level test was run with them.
 
 Partition boundary cells
 ------------------------
