@@ -60,30 +60,6 @@ Missed targets
   next attempt; it changes the source hash, so it needs a fifth layout
   (about three hours on this machine). This is the partition's best
   figure after four attempts.
-* Mutation testing: the table (seed 7411, 30 faults, 15 in control logic)
-  was drawn from commit d482e52; the partition cuts removed or changed the
-  lines of C04, D07, D08 and D09, which were drawn again on the cut tree
-  (draw.py --redraw, commit 31daf3e; the table's header names both
-  commits). Run alone on commit b53bd03 (run.py --only, against the
-  unmutated tree), all four were killed (kmem_loader1@fc, pre_k1@fc,
-  pre_k1@fc, pre_mbist@fc). D09's waiver went with its line; C03 is the one
-  waived survivor (unobservable by any legal input; no eqy proof was run).
-  make mutants in the full run of commit d3669c2 (the table before the
-  redraw, the same RTL): 24 of the 26 rows that the cuts left in place were
-  killed, C03 survived (waived), and the four rows the cuts had removed
-  ended as ERROR (their lines gone; drawn again since, above). C13
-  (rtl/trk/lsn_trk.v, lookups never issued) is reported KILLED only by a
-  time-out: trk_ecc@dm ran into the runner's 1,800 s limit (1,815 s), and
-  dv/mutants/run.py counts a test that runs out of time as a failing test
-  ("a hang is a failure of the test, hence a kill"). That breaks the
-  project's rule that a time-out is no kill, and is not fixed: counted
-  honestly C13 survives. The tracker's unit bench has no check of its own
-  on the page's lookup latency (a keep_row change gives the new tail_line
-  five cycles later, tail_stable low meanwhile), so nothing but the time
-  limit ends these runs; the fix is that check in the tracker bench, then
-  the runner counting a time-out as no kill. The full run of commit
-  5658795 counted C13 the same way.
-
 Timing and size (before placement)
 ----------------------------------
 
@@ -110,11 +86,18 @@ Timing and size (before placement)
   group, the MAC block, the kernel bank and the bias file, missed by the
   read DMA and the loader (at 2f2af17), and unmeasured elsewhere.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
-  its 32 macro tiles. Every RAM wrapper still decodes its MBIST select from
-  the partition's MBIST bus register (one net to every wrapper of the
-  partition): not replicated yet (a register per wrapper would make the
-  MBIST read latency 5 and needs the clock-gate enables of the gated
-  partitions).
+  its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
+  lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
+  driver-monitor, 9 on front-camera), lsn_part_pcol (4, four column-buffer
+  RAMs each) and lsn_part_pred (2: chunk FIFO, pool state) register the
+  block's MBIST port next to their RAMs, in the cycle of the host side's
+  copy (read latency unchanged). Not synthesized: whether synthesis keeps
+  the copies apart is not measured. The tracker's copy still drives all 32
+  tiles of its wrapper (lsn_ram_1r1w takes one MBIST bus; the common cells
+  were frozen for the layouts of this tree). The slices, lsn_part_kload and
+  the host side still take one host copy per partition; the host side's
+  former input-side copy in lsn_part_wdma (170 flops) now has no load and is
+  left to synthesis to remove.
 * Partition sizes on driver-monitor: the two-block MAC group is 21,031
   cells alone (make synth-unit) and 19,591 in the layout's flat synthesis
   (commit 3cf02f0). The other partitions of this tree's cut are estimates
@@ -122,16 +105,19 @@ Timing and size (before placement)
   input side lsn_part_unpack about 29,000, lsn_part_pmem about 35,000,
   lsn_part_rowfsm about 20,000 (eight), lsn_part_alloc about 21,000; PRE
   side lsn_part_pcol about 25,000 (one per slice), lsn_part_pred about
-  34,000, lsn_part_penc about 21,000, lsn_part_kload about 42,000; host side
+  34,000, lsn_part_penc about 21,000, lsn_part_kload about 27,600; host side
   lsn_part_bus about 31,000, lsn_part_seq about 28,700, lsn_part_wdma about
-  25,500, lsn_part_rdma about 61,100. Two are above the 40,000-cell limit
-  and not cut further yet: lsn_part_rdma (the read DMA measured alone is
-  58,837 cells; its cut into a request side, the ROB with the slot table,
-  and the staging buffer with the group ports is on the partitions page,
-  not built) and lsn_part_kload (the expander alone is 27,159 cells; the
-  first estimate of about 16,000 had assumed 6,000 for it). lsn_part_pmem
-  and lsn_part_pred are estimated above the 32,000 aim and below the limit.
-  The slice controller was not synthesized alone.
+  25,500, and the read DMA in three partitions, lsn_part_rdma_req about
+  17,300, lsn_part_rdma_rsp about 25,900, lsn_part_rdma_stg about 18,600.
+  The read DMA (58,837 cells measured alone at commit 2f2af17) is cut into
+  its request, response and staging sides; the kernel loader's expander
+  (27,159 cells measured alone) was redesigned at the same cycles (one
+  rotation, one gather, beat-slot writes) to about 12,600 by a count of
+  its structure (kernel memory page, Area of the expander). Neither the
+  three read DMA partitions nor the new expander has been synthesized:
+  these are estimates. lsn_part_pmem and lsn_part_pred are estimated above
+  the 32,000 aim and below the limit. The slice controller was not
+  synthesized alone.
 
 Features not yet built
 ----------------------
@@ -139,9 +125,8 @@ Features not yet built
 * ``make pnr`` exists and takes one partition at a time; of the
   driver-monitor partitions only the MAC group has been laid out (see
   Missed targets). The slice controller and the partition kinds of the
-  input side (four), the PRE side (four) and the host side (four) have no
-  layout; the read DMA's and the kernel loader's partitions first need a
-  further cut (partitions page). The netlist smoke
+  input side (four), the PRE side (four) and the host side (six, the read
+  DMA in three) have no layout. The netlist smoke
   test ran on the MAC group's routed netlist of the fourth layout
   (dv/tests/run_top.py --netlist, the command of make pnr-smoke, on the
   tree of this list): the directed 3x3 layer passed through lsn_npu on
@@ -187,9 +172,8 @@ Weaknesses found by tests, probes and review
   size; a short blob is caught at run time by the loader's format check.
   Pass 0 of a layer starts up to 3 cycles later than before (the fence step
   waits for the kernel region).
-* lsn_seq.v (612 lines), lsn_idp_fstage.v (617) and lsn_npu.v (620) are
-  past the coding standard's guide of about 600 lines. rtl/ctrl/lsn_slice.v
-  (the controller-array bench only) stays INT16.
+* lsn_seq.v (612 lines), lsn_idp_fstage.v (617) and lsn_npu.v (629) are
+  past the coding standard's guide of about 600 lines.
 * Partition cut: the PRE side's column
   partitions and kernel-loader partition send their RAMs' raw MBIST read
   data unregistered (exempt from the registered-boundary rule like the MAC
@@ -275,11 +259,10 @@ Weaknesses found by tests, probes and review
   the read-select gates, registered in the slice controller, and exempt
   from the registered-boundary rule so that the MBIST read latency stays 4
   (partitions page). Kernel-bank ``inj_done`` reaches safety one cycle later
-  than before the slice cut. rtl/ctrl/lsn_slice.v is no longer instantiated by the
-  block; only the controller array bench uses it, and its broadcast-copy,
-  kernel-write and hand-off logic is repeated in lsn_part_sctl and
-  lsn_part_macgrp (the duplicates tool's top rows): the bench is to move to
-  the partition wrappers and lsn_slice.v to go.
+  than before the slice cut. The controller-array bench runs
+  lsn_part_slice (the block's own slice composition); it models
+  lsn_part_kload's kernel-write copy register and the host side's event
+  address combining around the slices and does not run those partitions.
 * Write DMA: a B that the subordinate sends after the burst's last W beat
   (or its AW) has entered the crossing FIFO but before that beat's bus
   handshake is outside the protocol and is not detected (the write DMA sees
@@ -301,6 +284,44 @@ Weaknesses found by tests, probes and review
   unknown). Multi-group rows gain little from the look-ahead (cursors
   restart mid-row after a group switch), and about 15 idle cycles between
   stripes remain.
+* Kernel-loader tests: the partition bench of lsn_part_kload aborts only by
+  a flush (``kd_clr``, then flush); ``layer_start`` alone is tested on the
+  loader only. Its bias case compares only the bias entries that were
+  written. The checkers of the partition and of the expander
+  (lsn_part_kload_chk, lsn_kmem_wexp_chk) ran at the top level on
+  driver-monitor in six tests only before the full run. The partition bench
+  observes the loader's handshake and bias writes through the hierarchy
+  (expected values come from the model). tb_pre_side runs the PRE side with
+  the kernel path idle, so bias requests from the reduction partition into
+  the loader partition are run at the top level only. The old and the new
+  expander were compared on the bench's stimuli cycle for cycle (13 loader
+  cases, both configurations, identical logs) and by a co-simulation of the
+  designer's outside the suite; no equivalence proof was run.
+* MBIST bus copies: no test reaches copies 2 and 3 of a column partition
+  (the set-1 RAMs), lsn_part_pred's pool-state copy or lsn_bnd_mbcp alone;
+  they are run only where top_mbist and the unit MBIST tests reach them.
+* Read DMA cut: the clear tests tb_rdma_clr_flush and tb_rdma_clr_kstop
+  alone do not catch a ROB without its generation check (the immediate
+  restart's own clear drops the leaked kernel beat, shown by a scratch
+  fault); tb_rdma_clr_grp, _start, _rand and tb_rdma_kstream catch it.
+  ``rd_idle`` is one cycle later than before the cut.
+* Mutation testing (the table, seed 7411, 30 faults, 15 in control logic,
+  drawn at commit d482e52; C04, D07, D08, D09 drawn again after the
+  partition cuts at commit 31daf3e and C09 after the read DMA's cut at
+  commit cee1696, by draw.py --redraw; the table's header names the
+  commits). A test that runs out of time is no kill: dv/mutants/run.py
+  gives such a mutant TIMEOUT, which fails make mutants, and the tracker
+  bench checks the tracker page's lookup and tail latencies in every cycle
+  and ends a test at the first late answer (C13, lookups never issued, was
+  earlier "killed" only by the runner's time limit). The whole table on
+  commit 919687a (run.py --lazy-baseline -j 2 on a loaded machine, 3,819
+  s): 29 killed, C03 waived (unobservable by any legal input; no eqy proof
+  was run), no TIMEOUT; C13 killed by trk_ecc@dm's check in 120 s. C04,
+  C05, C09, C10 and D10 run alone on commit c078477 (the cut units): all
+  killed. The tracker bench checks that rd_ready is low exactly in the
+  cycle after a keep_row change to a started row; the tracker page says it
+  is low only in a lookup cycle, and with keep_row moving in consecutive
+  cycles the RTL keeps it low without issuing: both satisfy the check.
 * ``bash .ci/run`` on a fresh clone of commit d3669c2 (empty HOME, no
   standard input, JOBS=5 at nice 3, with a layout and a make perf beside
   it): lint 324 s, test 3,058 s (686 passed, 0 failed; the tests' own times

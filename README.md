@@ -57,9 +57,9 @@ what each layer implies.
 
 The top level is built from layout partitions (the partitions page), every
 signal between two of them leaving a flip-flop, identical partitions one
-module with their index as a tied input. The host side is four partitions
+module with their index as a tied input. The host side is six partitions
 (bus side with the crossings, registers, Q-channel and safety; sequencer;
-read DMA; write DMA), the input side four kinds (unpacker; pixel memory with
+the read DMA's request, response and staging sides; write DMA), the input side four kinds (unpacker; pixel memory with
 the tracker, the IDP control and merge; eight row FSMs; allocator), per
 slice a slice-controller partition and eight MAC-group partitions of two MAC
 blocks with their kernel banks, and the PRE side four kinds (kernel loader
@@ -103,10 +103,11 @@ budgets referred to a flop of the partition (so they follow each corner's
 clock tree). The MAC group of this tree is routed with no DRC violation and meets
 setup at both corners but misses hold at BC by 6.9 ps on 60 outputs, and
 its routed netlist passes the 3x3 layer in place of the RTL (see Measured
-results and the known-issues page); no other partition has a layout. Two
-partitions of the cut are still estimated above the 40,000-cell limit (the
-read DMA's and the kernel loader's), the partition sizes other than the MAC
-group's are estimates, the present tree has not been synthesized whole, and
+results and the known-issues page); no other partition has a layout. Every
+partition of the cut is estimated within the 40,000-cell limit (the read DMA
+in three partitions, the kernel loader's expander redesigned smaller at the
+same cycles), but the sizes other than the MAC group's are estimates, the
+present tree has not been synthesized whole, and
 release 1.0 is not declared. Depthwise and strided convolution, the fused
 residual add and on-chip layer chaining are not built. Everything missing or
 missed is listed plainly in the known-issues page.
@@ -154,7 +155,8 @@ simulation unless stated otherwise.
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
 | RTL line points / branch points hit, both configurations (commit d3669c2) | 99.74% / 99.69% | >= 90% each | `make test coverage` |
 | cover points, covergroup bins and cover properties (commit d3669c2) | 154 of 154 | all | `make test coverage` |
-| mutants (seed 7411; four rows redrawn after the partition cuts): killed / waived / killed only by a time-out | 28 / 1 (C03) / 1 (C13: a time-out is no kill, so it stands as a survivor; known issues) | survivors fixed or proved, at most 2 waived | `make mutants` (d3669c2; the four redrawn rows by dv/mutants/run.py --only on b53bd03) |
+| mutants (seed 7411; five rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | dv/mutants/run.py, the command of `make mutants` (whole table on commit 919687a, the cut units' rows again on c078477) |
+| CI on two cores (JOBS=2, pinned to two cores of this machine, the other six loaded): lint / test / elab / coverage / formal | 291 / 6,593 / 770 / 24 / 4 s (686 passed, 0 failed); mutants stopped unfinished | whole run <= 120 min: missed (128 min before mutants) | `bash .ci/run` (commit 3bccac0) |
 
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
