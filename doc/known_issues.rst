@@ -331,13 +331,23 @@ Weaknesses found by tests, probes and review
   154 of 154 cover points; it reported three structural wrappers of the cut
   without points and without a waiver, waived in the landing commit and
   judged again on the same data with 0 errors), formal 2 s (all PASS),
-  mutants 1,877 s: 24 killed, C13 "killed" by a time-out only (see
-  Missed targets), C03 survived (waived), C04, D07, D08, D09 ERROR
-  (redrawn since and killed, see Missed targets); 5,821 s in all. Over the half-hour aim. The two-core run was
-  started twice and measured only in part: on commit fc55597 lint took
-  1,226 s and the front-camera top bench's -Os build ran past the driver's
-  time limit (fixed since); on commit a2365d6 lint took 307 s and the
-  front-camera top bench built in 602 s, then the run was stopped unfinished. From the tests' own times the test step alone would
-  take about 11,762 / 2 s = 98 minutes on two cores (an estimate, not a
-  measurement), so the whole run is likely near or above CI's 120-minute
-  limit on a two-core machine.
+  mutants 1,877 s: 24 killed, C13 "killed" by a time-out only (no kill;
+  since fixed, see Mutation testing), C03 survived (waived), C04, D07, D08, D09 ERROR
+  (redrawn since and killed, see Mutation testing); 5,821 s in all. Over
+  the half-hour aim.
+* Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
+  3bccac0 (empty HOME, no standard input), pinned to two cores of this
+  machine while the other six ran a layout and the engineers' tests: lint
+  291 s, test 6,593 s (686 passed, 0 failed), elab 770 s, coverage 24 s
+  (99.74% of lines, 99.69% of branches, 154 of 154 cover points), formal
+  4 s: 7,682 s (128 minutes) before the mutants step, past CI's 120-minute
+  limit. The mutants step was stopped unfinished to free the cores for the
+  final run. Since then the runner starts tests by the longest path of
+  expected work from a committed times table (dv/test_times.txt, written
+  by the runner), lint and elab run beside the test step, and lint runs
+  slang once per configuration: a replay of that run's own test times gives
+  5,587 s for the test step in the new order (an estimate, not a run), so a
+  two-core run would still pass 120 minutes once mutants run. Top-level
+  tests are about 64% of the test step's work (60% of a top run is RTL and
+  bench evaluation in a profile of top_random_s1@dm); no test is dropped
+  or shortened to fit.
