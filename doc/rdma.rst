@@ -566,6 +566,32 @@ policy; commit 741c52d, dv/run_tests.py):
   run.
 * Not run: synthesis of the read DMA (the paths above are not timed).
 
+
+Run for the cut into request, response and staging sides (partitions page;
+RTL of commit 1e2341d, dv/run_tests.py unless named otherwise):
+
+* The fourteen unit-test cases of tb_rdma on both configurations
+  (``-k '^tb_rdma_'``, with the three sides' bound checkers): 28 of 28
+  passed. Against the same benches run on commit 3bccac0 (the uncut read
+  DMA) every message of eleven cases per configuration is the same (tb_rdma_util 96.2% on
+  front-camera, 98.1% on driver-monitor; tb_rdma_util_groups 92.7% to 96.1%
+  on front-camera); tb_rdma_flush and tb_rdma_kstream differ after their
+  first wait on ``rd_idle`` (one cycle later), tb_rdma_hbr_ecc in the
+  staging row that takes the injection (row 62 of the group's last burst
+  instead of 61: the HBR takes the request of the cycle before its write).
+* ``make lint JOBS=2`` and ``make elab ELAB_JOBS=2``: passed, the
+  registered-boundary check included (``lsn_part_rdma``,
+  ``lsn_part_rdma_req``, ``lsn_part_rdma_rsp``, ``lsn_part_rdma_stg`` on
+  both configurations).
+* Top level on both configurations: top_3x3_directed, top_random_s1,
+  top_abort_restart, top_err_rob_ce, top_err_rob_ue, top_drain_tmo,
+  top_kpath_pf, top_slow_input and top_mbist, 18 of 18 passed; on
+  front-camera top_perf passed with the figures of the uncut read DMA
+  (read utilization at 150-cycle latency, one group, 92.39%: 20,774 R beats
+  in 22,484 bus cycles).
+* Not run: synthesis of the three sides (their sizes are estimates, their
+  input-fed paths are not timed); the other top-level tests.
+
 Verification
 ------------
 
