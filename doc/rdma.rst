@@ -446,8 +446,8 @@ Timeout, errors, flush
   remaining beats never come; beats sent after a late RLAST are stray beats.
   The bound checker (lsn_rdma_chk) checks that each of them is reported,
   with its address.
-* ``flush``: no grant in the flush cycle (an allocation made in that cycle
-  from the previous cycle's grant is dropped with the others); every stream
+* ``flush``: no grant in the flush cycle (an allocation due in that cycle
+  from the previous cycle's grant is cancelled: no AR, no slot); every stream
   stops; one cycle later all order FIFOs, staging regions and output FIFOs
   are cleared, every lease is set to 256 and every allocated slot gets
   ``drop``. An AR already in the skid buffer is still issued (AXI
