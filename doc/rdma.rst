@@ -586,9 +586,10 @@ RTL of commit 1e2341d, dv/run_tests.py unless named otherwise):
 * Top level on both configurations: top_3x3_directed, top_random_s1,
   top_abort_restart, top_err_rob_ce, top_err_rob_ue, top_drain_tmo,
   top_kpath_pf, top_slow_input and top_mbist, 18 of 18 passed; on
-  front-camera top_perf passed with the figures of the uncut read DMA
-  (read utilization at 150-cycle latency, one group, 92.39%: 20,774 R beats
-  in 22,484 bus cycles).
+  front-camera top_perf and top_perf_groups passed with the figures of the
+  uncut read DMA: read utilization at 150-cycle latency (kernel and initial
+  input load) 92.39%, 91.39%, 92.80% and 91.65% with 1, 2, 4 and 8 input
+  groups (20,774 R beats in 22,484 bus cycles with one group).
 * Not run: synthesis of the three sides (their sizes are estimates, their
   input-fed paths are not timed); the other top-level tests.
 
