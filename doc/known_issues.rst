@@ -304,7 +304,18 @@ Weaknesses found by tests, probes and review
   alone do not catch a ROB without its generation check (the immediate
   restart's own clear drops the leaked kernel beat, shown by a scratch
   fault); tb_rdma_clr_grp, _start, _rand and tb_rdma_kstream catch it.
-  ``rd_idle`` is one cycle later than before the cut.
+  ``rd_idle`` is one cycle later than before the cut. The paths that the
+  three read DMA partitions feed from their inputs (the free mask into the
+  AR arbiter, ``clr_cli`` into the ROB's and the head-buffer RAM's read
+  schedulers, the allocation into the slot table) are not timed (no
+  synthesis of the partitions). A head-buffer RAM write takes an injection
+  request only after a cycle with no R beat, no ROB write and no
+  head-buffer RAM injection: under back-to-back R beats only the ROB is
+  injected. One MBIST bus copy (a flop in lsn_part_wdma) feeds both
+  lsn_part_rdma_rsp and lsn_part_rdma_stg. make perf on the cut (commit
+  1e2341d): top_perf and top_perf_groups give the figures of the uncut
+  read DMA (read utilization 92.39%, 91.39%, 92.80%, 91.65% with 1, 2, 4
+  and 8 groups).
 * Mutation testing (the table, seed 7411, 30 faults, 15 in control logic,
   drawn at commit d482e52; C04, D07, D08, D09 drawn again after the
   partition cuts at commit 31daf3e and C09 after the read DMA's cut at
