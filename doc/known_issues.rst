@@ -312,8 +312,8 @@ Weaknesses found by tests, probes and review
   request only after a cycle with no R beat, no ROB write and no
   head-buffer RAM injection: under back-to-back R beats only the ROB is
   injected. One MBIST bus copy (a flop in lsn_part_wdma) feeds both
-  lsn_part_rdma_rsp and lsn_part_rdma_stg. make perf on the cut (commit
-  1e2341d): top_perf and top_perf_groups give the figures of the uncut
+  lsn_part_rdma_rsp and lsn_part_rdma_stg. make perf's tests top_perf and
+  top_perf_groups run alone on the cut (commit 1e2341d) give the figures of the uncut
   read DMA (read utilization 92.39%, 91.39%, 92.80%, 91.65% with 1, 2, 4
   and 8 groups).
 * Mutation testing (the table, seed 7411, 30 faults, 15 in control logic,
