@@ -1698,6 +1698,18 @@ Result
   tb_rdma_mbist@fc, each by its first test; the four killing tests passed
   on the unmutated copy. The other 25 rows were not run on that commit
   (their lines and units' RTL unchanged since the whole run of 919687a).
+  With the controller-array bench on the slice partition and the MBIST bus
+  copies merged (commit e7457a0, ``run.py --check``: 30 of 30 rows apply),
+  the rows of the units they changed, run alone (``run.py --only
+  C01,C02,C06,C07,C08,D07,D08,D09 --lazy-baseline -j 2``, nice 5, killers
+  first, 579 s): C01 and C02 killed by ctrl_cluster@dm, C06 by
+  pixmem_traffic@fc, C07 and C08 by pre_i8_bias@dm, D07 and D08 by
+  pre_k1@fc, D09 by pre_mbist@dm, each by its first test (D09 in 43 s,
+  where the whole run, in manifest order, took 959 s); the five killing
+  tests passed on the unmutated copy. The rows of this tree not run on it:
+  C03, C11-C15, D01-D06, D11-D15 (units unchanged since 919687a) and C04,
+  C05, C09, C10, D10 (run on c078477, before these merges; the read DMA
+  bench's new tests of the merge were not run on them).
 
 Run time of CI
 --------------
