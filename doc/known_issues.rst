@@ -328,8 +328,12 @@ Weaknesses found by tests, probes and review
   commit 919687a (run.py --lazy-baseline -j 2 on a loaded machine, 3,819
   s): 29 killed, C03 waived (unobservable by any legal input; no eqy proof
   was run), no TIMEOUT; C13 killed by trk_ecc@dm's check in 120 s. C04,
-  C05, C09, C10 and D10 run alone on commit c078477 (the cut units): all
-  killed. The tracker bench checks that rd_ready is low exactly in the
+  C05, C09, C10 and D10 run alone on commit c078477 (the cut units) and
+  C01, C02, C06, C07, C08, D07, D08, D09 on commit e7457a0 (the units of
+  the MBIST copies and the controller bench): all killed. Only the tracker
+  bench ends a hang of its DUT by a check of its own; a hang in a test of a
+  Python driver can still take up to the runner's 1,800 s before it ends
+  as TIMEOUT. The tracker bench checks that rd_ready is low exactly in the
   cycle after a keep_row change to a started row; the tracker page says it
   is low only in a lookup cycle, and with keep_row moving in consecutive
   cycles the RTL keeps it low without issuing: both satisfy the check.
