@@ -815,8 +815,11 @@ page, in the unit bench ``tb_rdma`` (ports of ``lsn_rdma`` only).
   tenth and the middle beat taken by the cleared client) and puts the clear
   from four cycles before the beat up to the beat's own cycle, while beats
   of the client are in the read pipeline, the staging region and the output
-  FIFO. A replay whose ARs up to the clear differ from the first run's
-  fails. Checked by the harness: no AR of
+  FIFO. For flush, in_grp_done and kd_stop each beat target runs with the
+  immediate restart and with the restart twelve cycles later: a beat of the
+  cleared client that reaches an output FIFO after the clear is offered
+  then, where the clear of a restart right after would drop it unseen. A
+  replay whose ARs up to the clear differ from the first run's fails. Checked by the harness: no AR of
   a cleared region in the three cycles after the clear took effect, at most
   two before it (allocated before it), none of their beats delivered (data
   against the memory image, order, ``in_end``, ``kd_last``, ``kd_gen``); no
@@ -868,8 +871,15 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
 * The bench of commit 952a956 (20 cases): on the read DMA before the cut
   (main c074cbe RTL with this bench and the two checkers) 40 of 40 passed;
   on the cut (rcut 1e2341d RTL, the ``rtl/`` and ``dv/`` trees of 952a956)
-  40 of 40 passed. ``tb_rdma_clr_rand`` made 32 flushes, 32 in_grp_done, 37
-  kd_stop and 43 kp_start clears on front-camera (7 ARs of dropped bursts).
+  40 of 40 passed; on the integration tree ``int`` 31986f8 (the same read
+  DMA RTL) 40 of 40 passed. ``tb_rdma_clr_rand`` made 32 flushes, 32
+  in_grp_done, 37 kd_stop and 43 kp_start clears on front-camera (7 ARs of
+  dropped bursts), 42, 39, 38 and 40 on driver-monitor (5).
+* ``tb_rdma_clr_flush``, ``_clr_grp`` and ``_clr_kstop`` with the later
+  restart of the beat targets (run in scratch copies of the tree in the
+  build folder, both configurations): 6 of 6 passed on the cut and 6 of 6
+  before the cut (main c074cbe RTL). The rest of the suite was not run
+  again with them (its files are unchanged).
 * The bench of commit 3421e79 (19 cases, the clear cases with grant targets
   only): 38 of 38 passed before the cut (main 3bccac0 RTL) and on the cut.
 * Read utilization (``tb_rdma_util_groups``, ``tb_rdma_util``), identical
@@ -900,9 +910,11 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
   checker, a lease return for a beat never requested; with assertions off,
   a stale group beat delivered), ``tb_rdma_clr_rand`` fails (a stale kernel
   beat delivered) and ``tb_rdma_kstream`` fails; ``tb_rdma_clr_flush`` and
-  ``_clr_kstop`` pass: the stale kernel beat enters the kernel output FIFO
-  one cycle after the clear, and the immediate restart's own clear (the
-  kernel start two cycles after the stop) drops it before it is offered.
+  ``_clr_kstop`` of commit 952a956 passed: the stale kernel beat enters the
+  kernel output FIFO one cycle after the clear, and the immediate restart's
+  own clear (the kernel start two cycles after the stop) drops it before it
+  is offered. With the later restart of the beat targets both fail (a
+  kernel beat beyond the expected stream), with and without assertions.
 * Top level (``dv/tests/run_top.py`` binds every ``dv/sva`` checker, these
   two included): top_3x3_directed and top_abort_restart on driver-monitor
   passed on rcut 1e2341d with this branch's checkers (a scratch export of

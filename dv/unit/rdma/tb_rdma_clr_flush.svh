@@ -13,12 +13,15 @@
 // (before the dropped bursts have drained). Then target beats (the tenth and
 // the middle beat taken by the kernel and the groups), the flush from four
 // cycles before the beat to the beat's cycle, so that beats are in the read
-// pipeline and the output FIFOs. Checked: the replay up to the flush; no AR
-// from the cycle after the flush until the restart, at most two before it that
-// were allocated before it, none of their beats delivered; no client beat from
-// two cycles after the flush; the restarted pass exact (kernel, three groups,
-// in_end, kd_last); rd_idle at the end (every slot free, the dropped ones
-// included).
+// pipeline and the output FIFOs. Each beat target is run with the immediate
+// restart and with the restart twelve cycles later: a beat of the cleared
+// client that reaches an output FIFO after the clear is offered then, where the
+// clear of a restart right after it would drop it unseen. Checked: the replay
+// up to the flush; no AR from the cycle after the flush until the restart, at
+// most two before it that were allocated before it, none of their beats
+// delivered; no client beat from two cycles after the flush; the restarted pass
+// exact (kernel, three groups, in_end, kd_last); rd_idle at the end (every slot
+// free, the dropped ones included).
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=clr_flush.
 // ----------------------------------------------------------------------------
@@ -60,19 +63,22 @@ task automatic test_clr_flush();
     end
     clr_beat_targets(1, NCL - 1, tb);
     foreach (tb[j]) begin
-      for (int k = 0; k <= 4; k++) begin
+      for (int r = 0; r < 10; r++) begin
+        int k = r % 5;
+        int late = r / 5;
         string what = $sformatf(
-            "scenario %0d, beat %0d (client %0d), flush %0d cycles before it",
+            "scenario %0d, beat %0d (client %0d), flush %0d cycles before it%s",
             sc,
             tb[j],
             clr_cal_beats[tb[j]].cli,
-            k
+            k,
+            (late != 0) ? ", the restart twelve cycles later" : ""
         );
         longint t;
         clr_init(sc);
         t = clr_p + clr_cal_beats[tb[j]].t - k;
         clr_pulse(0, 0, t);
-        clr_restart_pass(t + 2);
+        clr_restart_pass(t + ((late != 0) ? 12 : 2));
         clr_finish_run(what);
         clr_check_replay(t - clr_p, what);
       end

@@ -9,12 +9,15 @@
 // d, kp_start of a new kernel region one cycle later (the earliest the loader's
 // ordering allows). Then target beats (the tenth and the middle kernel beat
 // taken), kd_stop from four cycles before the beat to the beat's cycle, so that
-// kernel beats are in the read pipeline and the output FIFO. Checked: the
-// replay up to the stop; no kernel AR of the stopped region from the cycle
-// after the stop, at most two before it that were allocated before it, none of
-// their beats delivered; no kernel beat of the stopped region from the next
-// cycle; kd_gen flipped by the kp_start; the groups exact; the new kernel
-// region exact; rd_idle at the end.
+// kernel beats are in the read pipeline and the output FIFO. Each beat target
+// is run with the immediate restart and with the restart twelve cycles later: a
+// beat of the cleared client that reaches an output FIFO after the clear is
+// offered then, where the clear of a restart right after it would drop it
+// unseen. Checked: the replay up to the stop; no kernel AR of the stopped
+// region from the cycle after the stop, at most two before it that were
+// allocated before it, none of their beats delivered; no kernel beat of the
+// stopped region from the next cycle; kd_gen flipped by the kp_start; the
+// groups exact; the new kernel region exact; rd_idle at the end.
 //
 // Test case of the tb_rdma bench (tb_rdma.sv), selected with +test=clr_kstop.
 // ----------------------------------------------------------------------------
@@ -45,15 +48,21 @@ task automatic test_clr_kstop();
     end
     clr_beat_targets(1, 1, tb);
     foreach (tb[j]) begin
-      for (int k = 0; k <= 4; k++) begin
+      for (int r = 0; r < 10; r++) begin
+        int k = r % 5;
+        int late = r / 5;
         string what = $sformatf(
-            "scenario %0d, kernel beat %0d, kd_stop %0d cycles before it", sc, tb[j], k
+            "scenario %0d, kernel beat %0d, kd_stop %0d cycles before it%s",
+            sc,
+            tb[j],
+            k,
+            (late != 0) ? ", the restart twelve cycles later" : ""
         );
         longint t;
         clr_init(sc);
         t = clr_p + clr_cal_beats[tb[j]].t - k;
         clr_pulse(2, 0, t);
-        clr_kstart(t + 1, CLR_KOFF2);
+        clr_kstart(t + ((late != 0) ? 12 : 1), CLR_KOFF2);
         clr_finish_run(what);
         clr_check_replay(t - clr_p, what);
       end
