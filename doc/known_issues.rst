@@ -300,10 +300,14 @@ Weaknesses found by tests, probes and review
 * MBIST bus copies: no test reaches copies 2 and 3 of a column partition
   (the set-1 RAMs), lsn_part_pred's pool-state copy or lsn_bnd_mbcp alone;
   they are run only where top_mbist and the unit MBIST tests reach them.
-* Read DMA cut: the clear tests tb_rdma_clr_flush and tb_rdma_clr_kstop
-  alone do not catch a ROB without its generation check (the immediate
-  restart's own clear drops the leaked kernel beat, shown by a scratch
-  fault); tb_rdma_clr_grp, _start, _rand and tb_rdma_kstream catch it.
+* Read DMA cut: the clear sweeps (tb_rdma_clr_*) infer the grant cycle from
+  the AR timing of the read DMA page (grant = first AR cycle - 2), checked
+  against the arbiter once, on the uncut read DMA (5,092 of 5,092 ARs). A
+  ROB without its generation check (a scratch fault) passed
+  tb_rdma_clr_flush and tb_rdma_clr_kstop until their beat-aimed clears
+  also ran with the restart 12 cycles later (those three changed cases
+  were run alone, 6 of 6 passing on the cut and on the uncut RTL; the
+  final full run of the landing tree predates them).
   ``rd_idle`` is one cycle later than before the cut. The paths that the
   three read DMA partitions feed from their inputs (the free mask into the
   AR arbiter, ``clr_cli`` into the ROB's and the head-buffer RAM's read
