@@ -36,30 +36,15 @@ Missed targets
   4 cycles per stripe change at the row-FSM boundary, inferred and not
   traced; launch and done copies from the next-state decode gained less
   than a cycle per stripe in a scratch emulation and are not built.
-* Layout, MAC-group partition (driver-monitor; synthesis page, Layout).
-  The first three layouts were of the INT16 group of four blocks: the
-  first two missed by their port budgets (setup -58.7 ps at WC after the
-  clock tree with budgets from the clock port; hold -102.7 ps at BC with a
-  fixed 450 ps virtual-clock latency), the third (port delays referred to a
-  flop of the partition) met setup and hold after the clock tree and after
-  global routing and its detailed route did not finish (killed once by the
-  memory limit). The fourth is of the present group of two INT8 blocks
-  (commit 3cf02f0, source hash 047c3b109dd6, the hash of the tree of this
-  list): before placement +500.7 ps at WC, after the clock tree setup
-  +200.9 ps and hold +0.034 ps, after global routing setup +144.2 ps and
-  hold +0.167 ps with no overflow; after detailed routing (make pnr's
-  report line, 2 h 58 min, peak 7.9 GB): 19,591 cells, 8 macros,
-  utilization 41.5%, every net routed, 0 router DRC violations, setup
-  +226.3 ps at WC and +456.3 ps at BC, hold +59.9 ps at WC and -6.9 ps at
-  BC: NOT MET by 6.9 ps of hold at BC. All 60 failing hold endpoints are
-  output ports hand_data (the MAC blocks' hand-off flops against the
-  output hold budget of the partitions page); the flow repairs hold after
-  the clock tree and after global routing (+0.034 ps and +0.167 ps there)
-  and not after detailed routing, whose parasitics took the margin. A hold
-  margin in the flow's repair (HOLD_SLACK_MARGIN in syn/pnr.mk) is the
-  next attempt; it changes the source hash, so it needs a fifth layout
-  (about three hours on this machine). This is the partition's best
-  figure after four attempts.
+  make perf was not run whole on the tree of this list; its tests that the
+  changes since d3669c2 could move were run alone, each on the change:
+  top_perf and top_perf_groups on the read DMA's cut (commit 1e2341d) and
+  top_perf_kernel on the smaller expander (commit 3b38730), all at
+  front-camera, with the figures above unchanged (read 92.39%, 91.39%,
+  92.80%, 91.65%; MAC-active 99.93% and 99.96%; density 31.39%; write
+  95.56%; kernel load 30.46% of the bytes and 42.85% of the cycles,
+  MAC-active with prefetch 99.93%).
+
 Timing and size (before placement)
 ----------------------------------
 
@@ -123,13 +108,20 @@ Features not yet built
 ----------------------
 
 * ``make pnr`` exists and takes one partition at a time; of the
-  driver-monitor partitions only the MAC group has been laid out (see
-  Missed targets). The slice controller and the partition kinds of the
+  driver-monitor partitions only the MAC group has been laid out: its fifth
+  layout (commit 3bccac0, source hash f01024505fe0, the hash of the tree of
+  this list) meets every figure (routed, 0 DRC, setup +224.0 / +431.2 ps and
+  hold +59.7 / +12.7 ps at WC / BC; synthesis page, Layout). The four
+  layouts before missed: the first two by their port budgets (setup -58.7
+  ps at WC; hold -102.7 ps at BC), the third's detailed route did not finish
+  (memory limit), the fourth missed hold at BC by 6.9 ps on 60 hand_data
+  outputs (the flow repaired hold to a zero margin before detailed routing;
+  a 20 ps margin since). The slice controller and the partition kinds of the
   input side (four), the PRE side (four) and the host side (six, the read
   DMA in three) have no layout. The netlist smoke
   test ran on the MAC group's routed netlist of the fourth layout
   (dv/tests/run_top.py --netlist, the command of make pnr-smoke, on the
-  tree of this list): the directed 3x3 layer passed through lsn_npu on
+  tree of commit 0d12408): the directed 3x3 layer passed through lsn_npu on
   driver-monitor with every MAC group replaced by it, checked by the
   scoreboard and the Python path. make pnr-smoke itself, run in the
   layout's clone of commit 3cf02f0, failed to build its bench there: the

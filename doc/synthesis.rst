@@ -864,6 +864,43 @@ and metrics (``logs/.../*.json``) as the steps ended:
   18,843 core cycles, every MAC group of the 16 the netlist. The
   simulation has no delays.
 
+Fifth layout, the same MAC group with a hold margin: ``make pnr
+PART=lsn_part_macgrp PNR_CFG=dm PNR_CORES=5`` on a clone of commit 3bccac0
+(source hash ``f01024505fe0``: the RTL of the fourth layout and
+``HOLD_SLACK_MARGIN`` = 20 ps in ``syn/pnr.mk``, so that the repairs after
+the clock tree and after global routing aim 20 ps above zero), started at
+04:17 UTC on 2026-12-20, the only flow on the machine, beside a two-core
+CI run and the engineers' simulations (load average 18 to 40 on 8 cores;
+the flow's scheduling group was raised to nice -10 during global routing).
+Figures of the flow's logs and metrics as the steps ended:
+
+* Synthesis (flat) 1 min 19 s: 19,591 cells, 8 macros (as before).
+* Floorplan: 19,877 standard cells, utilization 0.402, setup +500.7 ps at
+  WC before placement, hold -61.5 ps before any repair (as before).
+* Global placement 5 min 9 s: setup +243.8 ps, hold -46.0 ps.
+* Clock tree and repair 3 min 41 s: 303 endpoints with hold violations
+  (20 ps margin), 1,490 hold buffers (987 in the fourth layout), 22,411
+  standard cells; setup worst +200.9 ps, hold worst +20.0 ps.
+* Global route and repair 41 min 24 s (peak 0.9 GB): 61 endpoints below
+  the margin, 51 hold buffers; 22,462 standard cells; setup worst +144.9
+  ps, hold worst +20.3 ps.
+* Detailed route 1 h 35 min 38 s (peak 9.3 GB), the violation count
+  falling to 846, 563, 20, 4, 4 and 0 in its last iterations.
+* The make target's last two commands (``syn/pnr_sta.tcl`` on the final
+  database with its parasitics, propagated clocks, then
+  ``syn/pnr_report.py``) ended at 06:58 with exit status 0::
+
+    pnr lsn_part_macgrp dm src f01024505fe0: cells 19591, macros 8, util 41.8%,
+    setup WC wns 224.0 ps tns 0.0 ps, hold BC ws 12.7 ps, setup BC wns 431.2 ps,
+    hold WC ws 59.7 ps, drc 0, unrouted 0, time 2:39:16, peak 8.9 GB: MET
+
+  ``pnr_signoff.rpt``: no setup or hold violator at either corner, 0
+  unrouted nets; 0 router DRC violations. Detailed routing took 12.8 ps of
+  the 20 ps margin at BC (+20.3 ps after global routing, +12.7 ps
+  routed). The MAC-group partition meets every figure of architecture
+  section 12 on this source hash, which is the hash of the landing tree's
+  MAC group (syn/pnr_report.py --hash-only).
+
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
 the BC corner then times the macros with that view was not checked.
@@ -875,6 +912,8 @@ Not run
   the tree before the partition wrappers).
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
 * Layout of every partition other than the MAC group (section Layout).
+  The slice controller's layout was not started this time (the flow slot
+  went to the fifth MAC-group layout and then to make synth-dm).
 * Timing with buffered reset and high-fanout nets: the OpenROAD
   ``repair_design`` on the unplaced netlist (tried once outside the make
   target) inserted no buffer, so no buffered pre-placement figure exists.
