@@ -298,8 +298,8 @@ Weaknesses found by tests, probes and review
   ROB without its generation check (a scratch fault) passed
   tb_rdma_clr_flush and tb_rdma_clr_kstop until their beat-aimed clears
   also ran with the restart 12 cycles later (those three changed cases
-  were run alone, 6 of 6 passing on the cut and on the uncut RTL; the
-  final full run of the landing tree predates them).
+  were run alone on the landing tree, 6 of 6 passing; the final full run
+  predates them).
   ``rd_idle`` is one cycle later than before the cut. The paths that the
   three read DMA partitions feed from their inputs (the free mask into the
   AR arbiter, ``clr_cli`` into the ROB's and the head-buffer RAM's read
