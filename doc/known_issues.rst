@@ -116,7 +116,10 @@ Features not yet built
   ps at WC; hold -102.7 ps at BC), the third's detailed route did not finish
   (memory limit), the fourth missed hold at BC by 6.9 ps on 60 hand_data
   outputs (the flow repaired hold to a zero margin before detailed routing;
-  a 20 ps margin since). The slice controller and the partition kinds of the
+  a 20 ps margin since). Its routed netlist passes the netlist smoke test
+  (make pnr-smoke's command on commit 0a17fbd: the directed 3x3 layer
+  through lsn_npu on driver-monitor, every MAC group the netlist, checked
+  by the scoreboard and the Python path). The slice controller and the partition kinds of the
   input side (four), the PRE side (four) and the host side (six, the read
   DMA in three) have no layout. The netlist smoke
   test ran on the MAC group's routed netlist of the fourth layout

@@ -900,6 +900,14 @@ Figures of the flow's logs and metrics as the steps ended:
   routed). The MAC-group partition meets every figure of architecture
   section 12 on this source hash, which is the hash of the landing tree's
   MAC group (syn/pnr_report.py --hash-only).
+* Netlist smoke test: the command of ``make pnr-smoke PART=lsn_part_macgrp``
+  (``dv/tests/run_top.py --config dm --test directed --case dir3x3
+  --netlist lsn_part_macgrp=<this layout's 6_final.v>``) on the tree of
+  commit 0a17fbd (every MAC group of the 16 the routed netlist with the
+  ASAP7 cell models, no delays): TEST PASSED, the scoreboard and the Python
+  path agreeing (4,634 bytes, output CRC 0x6caba7dd), busy 18,843 core
+  cycles, as with the RTL. The run in the layout's own clone was stopped
+  for this one.
 
 The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether

@@ -101,8 +101,9 @@ known-issues page lists what fails):
 `make pnr` lays out one partition in the stock OpenROAD flow with port
 budgets referred to a flop of the partition (so they follow each corner's
 clock tree). The MAC group of this tree (its fifth layout) is routed with no
-DRC violation and meets setup and hold at both corners (see Measured results
-and the known-issues page); no other partition has a layout. Every
+DRC violation and meets setup and hold at both corners, and its routed netlist
+passes the 3x3 layer in place of the RTL (see Measured results and the
+known-issues page); no other partition has a layout. Every
 partition of the cut is estimated within the 40,000-cell limit (the read DMA
 in three partitions, the kernel loader's expander redesigned smaller at the
 same cycles), but the sizes other than the MAC group's are estimates, the
@@ -148,6 +149,7 @@ simulation unless stated otherwise.
 | MAC-group partition, third layout (port delays referred to a partition flop): setup at WC / hold at BC after the clock tree, after global routing | +93.2 / +0.007 ps, +26.5 / +0.009 ps; detailed route not finished | >= 0 after detailed routing | `make pnr` (commit b8e2557, source hash 1ce8ce024b7a) |
 | MAC-group partition, fourth layout (two INT8 blocks): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +226.3 / +456.3 ps, +59.9 / -6.9 ps (missed: 60 hand_data outputs at BC), 0, 0; 19,591 cells, 8 macros, 41.5% | >= 0, 0, 0 | `make pnr` (commit 3cf02f0, source hash 047c3b109dd6) |
 | MAC-group partition, fifth layout (hold repaired to a 20 ps margin): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +224.0 / +431.2 ps, +59.7 / +12.7 ps, 0, 0; 19,591 cells, 8 macros, 41.8%, 2 h 39 min, 8.9 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_macgrp` (commit 3bccac0, source hash f01024505fe0, the present tree's) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fifth layout in every MAC group | passed (scoreboard and Python path, output CRC 0x6caba7dd) | passes | `make pnr-smoke`'s command (dv/tests/run_top.py --netlist) on commit 0a17fbd |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on the landing tree) |
 | driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
