@@ -150,7 +150,7 @@ simulation unless stated otherwise.
 | MAC-group partition, fourth layout (two INT8 blocks): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +226.3 / +456.3 ps, +59.9 / -6.9 ps (missed: 60 hand_data outputs at BC), 0, 0; 19,591 cells, 8 macros, 41.5% | >= 0, 0, 0 | `make pnr` (commit 3cf02f0, source hash 047c3b109dd6) |
 | MAC-group partition, fifth layout (hold repaired to a 20 ps margin): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +224.0 / +431.2 ps, +59.7 / +12.7 ps, 0, 0; 19,591 cells, 8 macros, 41.8%, 2 h 39 min, 8.9 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_macgrp` (commit 3bccac0, source hash f01024505fe0, the present tree's) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fifth layout in every MAC group | passed (scoreboard and Python path, output CRC 0x6caba7dd) | passes | `make pnr-smoke`'s command (dv/tests/run_top.py --netlist) on commit 0a17fbd |
-| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on the landing tree) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on commit 0d12408) |
 | driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
