@@ -332,7 +332,8 @@ Weaknesses found by tests, probes and review
   the MBIST copies and the controller bench): all killed. Only the tracker
   bench ends a hang of its DUT by a check of its own; a hang in a test of a
   Python driver can still take up to the runner's 1,800 s before it ends
-  as TIMEOUT. The tracker bench checks that rd_ready is low exactly in the
+  as TIMEOUT. make mutants in the full run of commit 0987f48: 29 killed,
+  C03 waived, no TIMEOUT or ERROR (200 s). The tracker bench checks that rd_ready is low exactly in the
   cycle after a keep_row change to a started row; the tracker page says it
   is low only in a lookup cycle, and with keep_row moving in consecutive
   cycles the RTL keeps it low without issuing: both satisfy the check.
@@ -349,6 +350,15 @@ Weaknesses found by tests, probes and review
   since fixed, see Mutation testing), C03 survived (waived), C04, D07, D08, D09 ERROR
   (redrawn since and killed, see Mutation testing); 5,821 s in all. Over
   the half-hour aim.
+* ``bash .ci/run`` on a fresh clone of commit 0987f48 (empty HOME, no
+  standard input, JOBS=8 on this 8-core machine, with make synth-dm, a
+  netlist smoke test and the end of a layout beside it; load average 12 to
+  21): lint 262 s and elab 811 s (beside the test step), test 2,976 s (730
+  passed, 0 failed), coverage 24 s (99.65% of line points, 99.64% of branch
+  points, 154 of 154 cover points, 33 figures met, 0 errors), formal 3 s
+  (all PASS), mutants 200 s (29 killed, C03 waived, no TIMEOUT, no ERROR;
+  killers first): 3,207 s in all, passed. Over the half-hour aim: the test
+  step alone is 50 minutes on a loaded machine.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and the engineers' tests: lint

@@ -155,9 +155,10 @@ simulation unless stated otherwise.
 | driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
-| RTL line points / branch points hit, both configurations (commit d3669c2) | 99.74% / 99.69% | >= 90% each | `make test coverage` |
-| cover points, covergroup bins and cover properties (commit d3669c2) | 154 of 154 | all | `make test coverage` |
-| mutants (seed 7411; five rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | dv/mutants/run.py, the command of `make mutants` (whole table on commit 919687a, the cut units' rows again on c078477) |
+| RTL line points / branch points hit, both configurations (commit 0987f48) | 99.65% / 99.64% | >= 90% each | `make test coverage` |
+| cover points, covergroup bins and cover properties (commit 0987f48) | 154 of 154 | all | `make test coverage` |
+| mutants (seed 7411; five rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit 0987f48, in the CI run above) |
+| CI, eight cores (JOBS=8, loaded machine): lint / test / elab / coverage / formal / mutants, total | 262 (beside test) / 2,976 / 811 (beside test) / 24 / 3 / 200 s, 3,207 s; 730 passed, 0 failed; mutants 29 killed, 1 waived (C03), 0 TIMEOUT | passes; 30 min aim: missed (53 min) | `bash .ci/run` (commit 0987f48) |
 | CI on two cores (JOBS=2, pinned to two cores of this machine, the other six loaded): lint / test / elab / coverage / formal | 291 / 6,593 / 770 / 24 / 4 s (686 passed, 0 failed); mutants stopped unfinished | whole run <= 120 min: missed (128 min before mutants) | `bash .ci/run` (commit 3bccac0) |
 
 The workload table (busy cycles and MAC-active fraction of each named
