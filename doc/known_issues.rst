@@ -48,28 +48,21 @@ Missed targets
 Timing and size (before placement)
 ----------------------------------
 
-* The present tree has not been synthesized whole in either configuration.
-  The last whole-chip figures are of earlier trees: driver-monitor (make
-  synth-dm on commit e1fe03a) core +11.8 ps, bus +1,376.4 ps, 644,944
-  cells, 246 macros; front-camera (make synth on commit b2e873d) core
-  +1.2 ps, bus +1,373.5 ps, 1,573,654 cells, 361 macros (synthesis page).
-  Units timed alone (make synth-unit, driver-monitor, WC,
-  before placement; synthesis page): the MAC group +666.0 ps (21,031
-  cells, commit 3cf02f0, once the operand isolation selects on the kernel
-  bank's codeword-zero flag and the bank's wrapper decodes in its SRAM
-  stage; +237.8 ps before), the MAC block +380.7 ps (b1e01d4), the kernel
-  bank +553.5 ps, the bias file +722.6 ps, the read DMA +95.4 ps (58,837
-  cells) and the kernel loader -387.4 ps (33,341 cells; expander count,
-  adder and the loader's offset add in one cycle), all three of commit
-  2f2af17. The loader's failing path was pipelined afterwards (commit
-  bbde2e6: a format check registered before it acts, the error address in
-  stages of one add) and has not been synthesized since; the read DMA's
-  slot decisions were moved to flops (commit 741c52d), not synthesized.
-  Every other partition of the present cut, the IDP row FSM with its two
-  fetch lanes and look-ahead, the unpacker, PRE's INT8 paths and the
-  sequencer are untimed: the +300 ps aim before placement is met by the MAC
-  group, the MAC block, the kernel bank and the bias file, missed by the
-  read DMA and the loader (at 2f2af17), and unmeasured elsewhere.
+* Driver-monitor, the present tree (make synth-dm on commit a0c070f, the
+  RTL of the full CI run; synthesis page): 934,075 cells, 122,087 flops,
+  405 macros; core -155.6 ps before placement (34 failing endpoints, all
+  in the kernel loader: ``kd_stop``, ``kf_beat_s1``, ``end_q``, its beat
+  decision in one cycle), bus +1,379.7 ps. MISSED: the core clock before
+  placement, and the +300 ps aim on the loader's partition; not fixed in
+  this tree (the loader had not been synthesized since its error path was
+  pipelined, commit bbde2e6). The per-partition worst slacks were not
+  extracted (one whole-chip report; the worst 10 endpoints are all the
+  loader's). Front-camera (make synth) has not been run on the present
+  tree; its last figures are of commit b2e873d (core +1.2 ps, bus +1,373.5
+  ps, 1,573,654 cells, 361 macros). Units timed alone (make synth-unit,
+  driver-monitor, WC, before placement): the MAC group +666.0 ps (21,031
+  cells, commit 3cf02f0), the MAC block +380.7 ps (b1e01d4), the kernel
+  bank +553.5 ps, the bias file +722.6 ps (2f2af17).
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
@@ -83,26 +76,24 @@ Timing and size (before placement)
   the host side still take one host copy per partition; the host side's
   former input-side copy in lsn_part_wdma (170 flops) now has no load and is
   left to synthesis to remove.
-* Partition sizes on driver-monitor: the two-block MAC group is 21,031
-  cells alone (make synth-unit) and 19,591 in the layout's flat synthesis
-  (commit 3cf02f0). The other partitions of this tree's cut are estimates
-  from the e1fe03a synthesis and the units timed alone (partitions page):
-  input side lsn_part_unpack about 29,000, lsn_part_pmem about 35,000,
-  lsn_part_rowfsm about 20,000 (eight), lsn_part_alloc about 21,000; PRE
-  side lsn_part_pcol about 25,000 (one per slice), lsn_part_pred about
-  34,000, lsn_part_penc about 21,000, lsn_part_kload about 27,600; host side
-  lsn_part_bus about 31,000, lsn_part_seq about 28,700, lsn_part_wdma about
-  25,500, and the read DMA in three partitions, lsn_part_rdma_req about
-  17,300, lsn_part_rdma_rsp about 25,900, lsn_part_rdma_stg about 18,600.
-  The read DMA (58,837 cells measured alone at commit 2f2af17) is cut into
-  its request, response and staging sides; the kernel loader's expander
-  (27,159 cells measured alone) was redesigned at the same cycles (one
-  rotation, one gather, beat-slot writes) to about 12,600 by a count of
-  its structure (kernel memory page, Area of the expander). Neither the
-  three read DMA partitions nor the new expander has been synthesized:
-  these are estimates. lsn_part_pmem and lsn_part_pred are estimated above
-  the 32,000 aim and below the limit. The slice controller was not
-  synthesized alone.
+* Partition sizes on driver-monitor, measured (make synth-dm on commit
+  a0c070f, hierarchical, summed by instance path; synthesis page):
+  lsn_part_bus 31,552, lsn_part_seq 30,560, lsn_part_rdma_req 17,673,
+  lsn_part_rdma_rsp 26,596, lsn_part_rdma_stg 17,677, lsn_part_wdma 27,883,
+  lsn_part_unpack 24,111, lsn_part_pmem 51,711, lsn_part_rowfsm 25,151,
+  lsn_part_alloc 18,641, lsn_part_kload 31,898, lsn_part_pcol 24,488,
+  lsn_part_pred 42,267, lsn_part_penc 20,835, lsn_part_sctl 3,471,
+  lsn_part_macgrp 19,952 to 20,507. MISSED: two partitions are above the
+  40,000-cell limit, lsn_part_pmem (51,711; estimated 35,000: about
+  19,000 cells in the wrapper itself, the eight pixel FIFOs, the copy flops
+  to the row FSMs, the read-return registers and the MBIST copies, beside
+  pixmem 21,140) and lsn_part_pred (42,267; estimated 34,000: rescale
+  14,866, pool 7,788, lane select 5,539, chunk FIFO 4,916, tree 4,506).
+  Both need a further cut (the pixel FIFOs and the merge apart from the
+  pixel memory; the rescale stage apart from the reduction at a registered
+  point), not designed. The smaller expander measured 18,937 cells
+  (27,159 before, 12,600 by its count); lsn_part_kload 31,898 is within the
+  limit. The slice controller is 3,471 cells.
 
 Features not yet built
 ----------------------

@@ -195,6 +195,62 @@ lsn_datapath, and failed. ``make elab`` checks lsn_part_slice with
 Runs and figures: driver-monitor
 --------------------------------
 
+Run: ``make synth-dm`` (``SYNTH_HIERARCHICAL=1``, ``SYNTH_CORES=3``) on a
+clean clone of commit a0c070f (the tree with the read DMA in three
+partitions, the smaller expander, the MBIST bus copies; the RTL of the full
+CI run of commit 0987f48), started at 07:01 UTC on 2026-12-20 beside a CI
+run and a netlist smoke test; the target ended at 08:30 (5,353 s, most of
+it ABC mapping 382 kept modules one after the other).
+
+* Size (``synth_stat.txt``): 934,075 cells, of them 122,087 flops and 405
+  macros; ``synth_check.txt``: 0 problems.
+* Timing, ``synth_sta.rpt`` (WC, setup, data pins only): clk_core worst
+  slack -155.6 ps, 34 failing endpoints, total -3,976.7 ps; clk_bus
+  +1,379.7 ps. Every failing endpoint is in the kernel loader
+  (``u_part_preside/u_part_kload.u_kl``: ``kd_stop``, ``kf_beat_s1[*]``,
+  ``end_q``): the loader's beat decision to those flops does not fit one
+  cycle. The loader has not been synthesized alone since its error path
+  was pipelined (commit bbde2e6); its SHORT-end fix (3b38730) adds one
+  term to the drop decision. Not fixed in this tree.
+* Cells per layout partition (``synth_stat.txt``, summed by instance path:
+  every module whose instance path is the partition's or below it;
+  hierarchical synthesis uniquifies each instance, so tied index inputs are
+  constants here and copies of one partition differ a little):
+
+  =====================================  =======  ======  ======  =========
+  partition                              cells    flops   macros  estimate
+  =====================================  =======  ======  ======  =========
+  lsn_part_bus                           31,552   6,010   0       31,000
+  lsn_part_seq                           30,560   3,507   2       28,700
+  lsn_part_rdma_req                      17,673   3,119   0       17,300
+  lsn_part_rdma_rsp                      26,596   4,100   4       25,900
+  lsn_part_rdma_stg                      17,677   2,677   32      18,600
+  lsn_part_wdma                          27,883   5,461   2       25,500
+  lsn_part_unpack                        24,111   4,212   0       29,000
+  lsn_part_pmem                          51,711   7,446   112     35,000
+  lsn_part_rowfsm (g_fsm[0]; [7] 25,069) 25,151   2,751   0       20,000
+  lsn_part_alloc                         18,641   3,059   0       21,000
+  lsn_part_kload                         31,898   2,907   16      27,600
+  lsn_part_pcol (each of two)            24,488   1,094   48      25,000
+  lsn_part_pred                          42,267   5,184   13      34,000
+  lsn_part_penc                          20,835   2,577   0       21,000
+  lsn_part_sctl (slice 0)                3,471    568     0       --
+  lsn_part_macgrp (19,952 to 20,507)     19,952   2,578   8       (21,031
+                                                                  alone)
+  =====================================  =======  ======  ======  =========
+
+  Two partitions are above the 40,000-cell limit: lsn_part_pmem (51,711:
+  pixmem 21,140, the unpacker's write queue 4,771, the IDP control 2,600,
+  the tracker 2,101, the merge 2,093, and about 19,000 in the wrapper
+  itself: the eight pixel FIFOs, the copy flops to the row FSMs, the
+  read-return registers and the MBIST copies) and lsn_part_pred (42,267:
+  rescale 14,866, pool 7,788, lane select 5,539, chunk FIFO 4,916,
+  reduction tree 4,506). The expander is 18,937 cells (27,159 before the
+  redesign; about 12,600 by the count of the kernel memory page), the
+  loader with it 25,385. Every other partition is within the limit; the
+  sizes of lsn_part_bus, lsn_part_seq and lsn_part_kload are
+  close to the 32,000 aim of the estimates' margin.
+
 Run: ``make synth-dm`` (``SYNTH_HIERARCHICAL=1``, ``SYNTH_CORES=3``), in the
 background, on a clean clone of commit e1fe03a (the tree with the partition
 wrappers, the registered sequencer outputs and the tracker's registered RAM

@@ -103,12 +103,11 @@ budgets referred to a flop of the partition (so they follow each corner's
 clock tree). The MAC group of this tree (its fifth layout) is routed with no
 DRC violation and meets setup and hold at both corners, and its routed netlist
 passes the 3x3 layer in place of the RTL (see Measured results and the
-known-issues page); no other partition has a layout. Every
-partition of the cut is estimated within the 40,000-cell limit (the read DMA
-in three partitions, the kernel loader's expander redesigned smaller at the
-same cycles), but the sizes other than the MAC group's are estimates, the
-present tree has not been synthesized whole, and
-release 1.0 is not declared. Depthwise and strided convolution, the fused
+known-issues page); no other partition has a layout. The present tree's
+driver-monitor synthesis puts every partition within the 40,000-cell limit
+but two (the pixel-memory partition, 51,711 cells, and PRE's reduction
+partition, 42,267), and its core clock misses by 155.6 ps before placement on
+the kernel loader's beat decision; release 1.0 is not declared. Depthwise and strided convolution, the fused
 residual add and on-chip layer chaining are not built. Everything missing or
 missed is listed plainly in the known-issues page.
 
@@ -151,8 +150,9 @@ simulation unless stated otherwise.
 | MAC-group partition, fifth layout (hold repaired to a 20 ps margin): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +224.0 / +431.2 ps, +59.7 / +12.7 ps, 0, 0; 19,591 cells, 8 macros, 41.8%, 2 h 39 min, 8.9 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_macgrp` (commit 3bccac0, source hash f01024505fe0, the present tree's) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fifth layout in every MAC group | passed (scoreboard and Python path, output CRC 0x6caba7dd) | passes | `make pnr-smoke`'s command (dv/tests/run_top.py --netlist) on commit 0a17fbd |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on commit 0d12408) |
-| driver-monitor whole chip, core / bus clock before placement (commit e1fe03a) | +11.8 ps / +1,376.4 ps | >= 0 | `make synth-dm` |
-| driver-monitor size (commit e1fe03a) | 644,944 cells, 246 macros | -- | `make synth-dm` |
+| driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
+| driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
+| driver-monitor partitions, cells after synthesis (commit a0c070f): bus, seq, rdma req / rsp / stg, wdma; unpack, pmem, rowfsm, alloc; kload, pcol, pred, penc; sctl, macgrp | 31,552, 30,560, 17,673 / 26,596 / 17,677, 27,883; 24,111, 51,711 (missed), 25,151, 18,641; 31,898, 24,488, 42,267 (missed), 20,835; 3,471, 19,952 | <= 40,000 each | `make synth-dm` (summed by instance path, synthesis page) |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
 | RTL line points / branch points hit, both configurations (commit 0987f48) | 99.65% / 99.64% | >= 90% each | `make test coverage` |
@@ -164,9 +164,8 @@ simulation unless stated otherwise.
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
 density figure depends on the map size (see the known-issues list). The
-whole-chip synthesis rows are of earlier trees: the present tree has not been
-synthesized whole. Only the MAC-group partition has been laid out (synthesis
-page, Layout).
+front-camera synthesis rows are of an earlier tree. Only the MAC-group
+partition has been laid out (synthesis page, Layout).
 
 ## Commands
 
