@@ -33,6 +33,12 @@ raw read data, which ``lsn_part_rdma_rsp`` ORs with the ROB's and registers
 checks the rule on each wrapper in both configurations and fails on any
 partition output driven by anything but a flop, apart from those exemptions.
 
+The cell figures of the sections below are the estimates each cut was
+designed with. The measured sizes are on the synthesis page (make synth-dm
+on commit a0c070f, cells per partition): every partition is within the
+40,000-cell limit except lsn_part_pmem (51,711) and lsn_part_pred
+(42,267), which need a further cut (not designed yet).
+
 Wrappers (rtl/top)
 ------------------
 
