@@ -350,6 +350,12 @@ Weaknesses found by tests, probes and review
   (all PASS), mutants 200 s (29 killed, C03 waived, no TIMEOUT, no ERROR;
   killers first): 3,207 s in all, passed. Over the half-hour aim: the test
   step alone is 50 minutes on a loaded machine.
+  Again on a fresh clone of commit bb4cecf (the same RTL, the read DMA
+  bench's three changed clear cases and documents; make synth-dm beside
+  it): lint 139 s and elab 542 s (beside), test 2,340 s (730 passed, 0
+  failed), coverage 25 s (the same figures), formal 2 s, mutants 199 s (29
+  killed, C03 waived): 2,569 s, passed; over the half-hour aim. The
+  commits after bb4cecf change documents only.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and the engineers' tests: lint

@@ -155,10 +155,10 @@ simulation unless stated otherwise.
 | driver-monitor partitions, cells after synthesis (commit a0c070f): bus, seq, rdma req / rsp / stg, wdma; unpack, pmem, rowfsm, alloc; kload, pcol, pred, penc; sctl, macgrp | 31,552, 30,560, 17,673 / 26,596 / 17,677, 27,883; 24,111, 51,711 (missed), 25,151, 18,641; 31,898, 24,488, 42,267 (missed), 20,835; 3,471, 19,952 | <= 40,000 each | `make synth-dm` (summed by instance path, synthesis page) |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
-| RTL line points / branch points hit, both configurations (commit 0987f48) | 99.65% / 99.64% | >= 90% each | `make test coverage` |
-| cover points, covergroup bins and cover properties (commit 0987f48) | 154 of 154 | all | `make test coverage` |
-| mutants (seed 7411; five rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit 0987f48, in the CI run above) |
-| CI, eight cores (JOBS=8, loaded machine): lint / test / elab / coverage / formal / mutants, total | 262 (beside test) / 2,976 / 811 (beside test) / 24 / 3 / 200 s, 3,207 s; 730 passed, 0 failed; mutants 29 killed, 1 waived (C03), 0 TIMEOUT | passes; 30 min aim: missed (53 min) | `bash .ci/run` (commit 0987f48) |
+| RTL line points / branch points hit, both configurations (commit bb4cecf) | 99.65% / 99.64% | >= 90% each | `make test coverage` |
+| cover points, covergroup bins and cover properties (commit bb4cecf) | 154 of 154 | all | `make test coverage` |
+| mutants (seed 7411; five rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit bb4cecf, in the CI run above) |
+| CI, eight cores (JOBS=8, loaded machine): lint / test / elab / coverage / formal / mutants, total | 139 (beside test) / 2,340 / 542 (beside test) / 25 / 2 / 199 s, 2,569 s; 730 passed, 0 failed; mutants 29 killed, 1 waived (C03), 0 TIMEOUT | passes; 30 min aim: missed (43 min) | `bash .ci/run` (commit bb4cecf; 3,207 s on 0987f48) |
 | CI on two cores (JOBS=2, pinned to two cores of this machine, the other six loaded): lint / test / elab / coverage / formal | 291 / 6,593 / 770 / 24 / 4 s (686 passed, 0 failed); mutants stopped unfinished | whole run <= 120 min: missed (128 min before mutants) | `bash .ci/run` (commit 3bccac0) |
 
 The workload table (busy cycles and MAC-active fraction of each named
