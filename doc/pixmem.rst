@@ -14,7 +14,7 @@ As on the interfaces page (section lsn_pixmem) plus ``clk``, ``rst_n``,
 
   output [NFSM-1:0] rd_ue   // with rd_valid[f]: the line is uncorrectable
 
- Parameters ``BANKS`` (`LSN_PM_BANKS, a power
+Parameters ``BANKS`` (`LSN_PM_BANKS, a power
 of two 2..16), ``LINES`` (`LSN_PM_LINES, a power of two, ``LINES/BANKS``
 >= 2), ``NFSM`` (8, 1..15). Reader f uses ``rd_addr[f*LA_W +: LA_W]`` and
 ``rd_data[f*128 +: 128]``.

@@ -130,31 +130,31 @@ commands, per configuration:
 Exemptions, listed in the script with their reasons; an exemption that
 matches no port fails the run:
 
-=============  ========================================  ====================
-wrapper        output ports                              reason
-=============  ========================================  ====================
-lsn_part_host  ``m_axi_*``                               AXI4 manager port of
-                                                         lsn_npu
-lsn_part_host  ``s_apb_*``                               APB4 target port of
-                                                         lsn_npu
-lsn_part_host  ``irq``                                   interrupt port of
-                                                         lsn_npu
-lsn_part_host  ``fault_ce``, ``fault_ue``                fault ports of
-                                                         lsn_npu
-lsn_part_host  ``qaccept_n``, ``qdeny``, ``qactive``     Q-channel ports of
-                                                         lsn_npu
-lsn_part_bus   the same ports as lsn_part_host above     the same: the bus
-                                                         partition drives
-                                                         them
-lsn_part_pcol  ``mbist_rdata``                           column-buffer RAM
-                                                         read data, registered
-                                                         in lsn_part_pred
-                                                         (MBIST latency)
-lsn_part_kload ``mbist_rdata``                           bias-file RAM read
-                                                         data, registered in
-                                                         lsn_part_pred (MBIST
-                                                         latency)
-=============  ========================================  ====================
+==============  ========================================  ====================
+wrapper         output ports                              reason
+==============  ========================================  ====================
+lsn_part_host   ``m_axi_*``                               AXI4 manager port of
+                                                          lsn_npu
+lsn_part_host   ``s_apb_*``                               APB4 target port of
+                                                          lsn_npu
+lsn_part_host   ``irq``                                   interrupt port of
+                                                          lsn_npu
+lsn_part_host   ``fault_ce``, ``fault_ue``                fault ports of
+                                                          lsn_npu
+lsn_part_host   ``qaccept_n``, ``qdeny``, ``qactive``     Q-channel ports of
+                                                          lsn_npu
+lsn_part_bus    the same ports as lsn_part_host above     the same: the bus
+                                                          partition drives
+                                                          them
+lsn_part_pcol   ``mbist_rdata``                           column-buffer RAM
+                                                          read data, registered
+                                                          in lsn_part_pred
+                                                          (MBIST latency)
+lsn_part_kload  ``mbist_rdata``                           bias-file RAM read
+                                                          data, registered in
+                                                          lsn_part_pred (MBIST
+                                                          latency)
+==============  ========================================  ====================
 
 The host-side ports leave the block, not to another partition; the
 integration page gives their timing. The two PRE-side ports are the raw
@@ -228,7 +228,7 @@ it ABC mapping 382 kept modules one after the other).
   lsn_part_wdma                          27,883   5,461   2       25,500
   lsn_part_unpack                        24,111   4,212   0       29,000
   lsn_part_pmem                          51,711   7,446   112     35,000
-  lsn_part_rowfsm (g_fsm[0]; [7] 25,069) 25,151   2,751   0       20,000
+  lsn_part_rowfsm (g_fsm[7]: 25,069)     25,151   2,751   0       20,000
   lsn_part_alloc                         18,641   3,059   0       21,000
   lsn_part_kload                         31,898   2,907   16      27,600
   lsn_part_pcol (each of two)            24,488   1,094   48      25,000
