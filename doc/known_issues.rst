@@ -358,7 +358,7 @@ Weaknesses found by tests, probes and review
   commits after bb4cecf change documents only.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
-  machine while the other six ran a layout and the engineers' tests: lint
+  machine while the other six ran a layout and other simulations: lint
   291 s, test 6,593 s (686 passed, 0 failed), elab 770 s, coverage 24 s
   (99.74% of lines, 99.69% of branches, 154 of 154 cover points), formal
   4 s: 7,682 s (128 minutes) before the mutants step, past CI's 120-minute

@@ -926,7 +926,7 @@ PART=lsn_part_macgrp PNR_CFG=dm PNR_CORES=5`` on a clone of commit 3bccac0
 ``HOLD_SLACK_MARGIN`` = 20 ps in ``syn/pnr.mk``, so that the repairs after
 the clock tree and after global routing aim 20 ps above zero), started at
 04:17 UTC on 2026-12-20, the only flow on the machine, beside a two-core
-CI run and the engineers' simulations (load average 18 to 40 on 8 cores;
+CI run and other simulations (load average 18 to 40 on 8 cores;
 the flow's scheduling group was raised to nice -10 during global routing).
 Figures of the flow's logs and metrics as the steps ended:
 

@@ -870,7 +870,7 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
 
 * The bench of commit 952a956 (20 cases): on the read DMA before the cut
   (main c074cbe RTL with this bench and the two checkers) 40 of 40 passed;
-  on the cut (rcut 1e2341d RTL, the ``rtl/`` and ``dv/`` trees of 952a956)
+  on the cut (the RTL of commit 1e2341d, the ``rtl/`` and ``dv/`` trees of 952a956)
   40 of 40 passed; on the integration tree ``int`` 31986f8 (the same read
   DMA RTL) 40 of 40 passed. ``tb_rdma_clr_rand`` made 32 flushes, 32
   in_grp_done, 37 kd_stop and 43 kp_start clears on front-camera (7 ARs of
@@ -899,7 +899,7 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
   registered as mutants): the free mask one flop later at the request side
   fails every case at ``a_pick_mask_current`` and, with assertions off, at
   the memory model's ID check (an ID reused while outstanding); the
-  allocation's cancel removed fails the four clear cases at the designer's
+  allocation's cancel removed fails the four clear cases at the response side's
   ``a_al_no_clr`` / ``a_no_alloc_in_flush`` and, with assertions off, at
   the harness's AR-after-clear check, while tb_rdma_idreuse, _stream and
   _util_groups pass (no clear fell on an allocation cycle in them:
@@ -917,7 +917,7 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
   kernel beat beyond the expected stream), with and without assertions.
 * Top level (``dv/tests/run_top.py`` binds every ``dv/sva`` checker, these
   two included): top_3x3_directed and top_abort_restart on driver-monitor
-  passed on rcut 1e2341d with this branch's checkers (a scratch export of
+  passed on commit 1e2341d with these checkers (a scratch export of
   that tree in the build folder, ``dv/run_tests.py`` through the top-level
   slot). No other top-level test was run with them.
 
