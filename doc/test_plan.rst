@@ -899,7 +899,7 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
   registered as mutants): the free mask one flop later at the request side
   fails every case at ``a_pick_mask_current`` and, with assertions off, at
   the memory model's ID check (an ID reused while outstanding); the
-  allocation's cancel removed fails the four clear cases at the response side's
+  allocation's cancel removed fails the four clear cases at the side checkers'
   ``a_al_no_clr`` / ``a_no_alloc_in_flush`` and, with assertions off, at
   the harness's AR-after-clear check, while tb_rdma_idreuse, _stream and
   _util_groups pass (no clear fell on an allocation cycle in them:
