@@ -171,19 +171,24 @@ synth-unit:
 # constraints syn/lsn_part.sdc: synthesis, floorplan with the macros placed, placement,
 # clock tree, global and detailed route, the flow's final report, then syn/pnr_sta.tcl
 # (setup and hold at both corners, unrouted nets) and one line of figures from
-# syn/pnr_report.py, which fails the target on a missing report or a missed figure.
+# syn/pnr_report.py, which fails the target on a missing report or a missed figure. A
+# partition's own floorplan settings, with their reasons, are in syn/pnr_parts.txt.
 #   make pnr [PART=lsn_part_macgrp] [PNR_CFG=dm] [PNR_CORES=3]   work in build/pnr/<part>-<cfg>/
 PART      ?= lsn_part_macgrp
 PNR_CFG   ?= dm
 PNR_CORES ?= 3
 PNR_WORK   = $(CURDIR)/$(BUILD)/pnr/$(PART)-$(PNR_CFG)
+# PART's own settings from syn/pnr_parts.txt (each with its reason there; part of the hash)
+PNR_SET    = $(shell python3 syn/pnr_report.py --work - --part $(PART) --cfg $(PNR_CFG) --settings)
 PNR_ORFS   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(PNR_CORES) LSN_CFG=$(PNR_CFG) \
-  LSN_PART=$(PART) LSN_PNR_WORK=$(PNR_WORK)
+  LSN_PART=$(PART) LSN_PNR_WORK=$(PNR_WORK) $(PNR_SET)
 
 .PHONY: pnr
 
 pnr:
+	@python3 syn/pnr_report.py --work - --part $(PART) --cfg $(PNR_CFG) --settings >/dev/null || \
+	  { python3 syn/pnr_report.py --work - --part $(PART) --cfg $(PNR_CFG) --settings; exit 1; }
 	@mkdir -p $(PNR_WORK)
 	cd $(PNR_WORK) && $(PNR_ORFS) finish
 	cd $(PNR_WORK) && $(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta

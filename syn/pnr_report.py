@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """One line of figures for a partition layout of make pnr (synthesis page, Layout).
 
-    pnr_report.py --work <WORK_HOME> --part <module> --cfg dm|fc [--hash-only]
+    pnr_report.py --work <WORK_HOME> --part <module> --cfg dm|fc [--hash-only|--settings]
 
 Reads the stock flow's reports and logs under <WORK_HOME> (synth_stat.txt, the
 step metrics 5_2_route.json and 6_report.json, the step logs with their elapsed
@@ -13,7 +13,8 @@ time and peak memory) and reports/pnr_signoff.rpt (syn/pnr_sta.tcl), and prints
 The source hash covers the partition's RTL (its module and every module below it,
 found by name in the configuration's file list, and the include files), the flow
 settings (syn/config.mk, syn/pnr.mk, syn/lsn_part.sdc, syn/pnr_sta.tcl) and the
-configuration name: a figure holds for every commit with the same hash.
+configuration name, and the partition's own settings in syn/pnr_parts.txt if it has a
+line there: a figure holds for every commit with the same hash.
 Exit 1 on a missing report or step log, an unparsed line, a step log without its
 time line, or figures that miss the release gate (NOT MET); 0 when met.
 """
@@ -27,6 +28,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 FLOW_FILES = ["syn/config.mk", "syn/pnr.mk", "syn/lsn_part.sdc", "syn/pnr_sta.tcl"]
+PART_SETTINGS = "syn/pnr_parts.txt"
 STEPS = ["2_1_floorplan", "2_2_floorplan_macro", "2_3_floorplan_tapcell", "2_4_floorplan_pdn",
          "3_3_place_gp", "3_4_place_resized", "3_5_place_dp", "4_1_cts", "5_1_grt",
          "5_2_route", "5_3_fillcell", "6_1_fill", "6_report"]
@@ -92,9 +94,33 @@ def source_files(part, cfg):
     return files + [os.path.join("rtl/include", inc) for inc in sorted(done)]
 
 
+def part_settings(part):
+    """The VARIABLE=value settings of part's line in syn/pnr_parts.txt (empty: none)."""
+    path = os.path.join(ROOT, PART_SETTINGS)
+    if not os.path.exists(path):
+        raise ReportError(f"missing {PART_SETTINGS}")
+    found = []
+    with open(path) as fh:
+        for line in fh:
+            body, _, reason = line.partition("#")
+            words = body.split()
+            if not words or words[0] != part:
+                continue
+            if not reason.strip() or len(words) < 2:
+                raise ReportError(f"{PART_SETTINGS}: line of {part} without settings or reason")
+            for w in words[1:]:
+                if not re.fullmatch(r"[A-Z_][A-Z0-9_]*=\S+", w):
+                    raise ReportError(f"{PART_SETTINGS}: unparsed setting {w!r}")
+            found += words[1:]
+    return found
+
+
 def source_hash(part, cfg):
     h = hashlib.sha256()
     h.update(f"cfg={cfg} part={part}\n".encode())
+    settings = part_settings(part)
+    if settings:
+        h.update(("settings " + " ".join(settings) + "\n").encode())
     for f in source_files(part, cfg) + FLOW_FILES:
         with open(os.path.join(ROOT, f), "rb") as fh:
             data = fh.read()
@@ -182,8 +208,13 @@ def main():
     ap.add_argument("--part", required=True)
     ap.add_argument("--cfg", required=True, choices=["fc", "dm"])
     ap.add_argument("--hash-only", action="store_true")
+    ap.add_argument("--settings", action="store_true",
+                    help="print the partition's settings of syn/pnr_parts.txt and exit")
     a = ap.parse_args()
     try:
+        if a.settings:
+            print(" ".join(part_settings(a.part)))
+            return 0
         src = source_hash(a.part, a.cfg)
         if a.hash_only:
             print(src)
