@@ -689,8 +689,10 @@ the counts above; the other partitions are not yet cut finer.
    alone) is the first 12 hex digits of a SHA-256 over the partition's RTL
    (its module file, every module below it found by name in
    ``rtl/lsn_<cfg>.f``, the include files), ``syn/config.mk``,
-   ``syn/pnr.mk``, ``syn/lsn_part.sdc`` and ``syn/pnr_sta.tcl``: a figure
-   holds for every commit with the same hash.
+   ``syn/pnr.mk``, ``syn/lsn_part.sdc`` and ``syn/pnr_sta.tcl``, and the
+   partition's own settings of ``syn/pnr_parts.txt`` where it has a line
+   there (each setting with its reason): a figure holds for every commit with
+   the same hash.
 
 Constraints: ``syn/lsn_part.sdc``, budgets and reasons on the partitions
 page (section Layout budgets); no false or multicycle path. Each flow step
@@ -969,15 +971,62 @@ The macros have one Liberty view, read for WC and again for BC; OpenSTA warns
 that the library already exists (STA-1140) on the second read, and whether
 the BC corner then times the macros with that view was not checked.
 
+Runs: lsn_part_sctl, driver-monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slice controller (``lsn_part_sctl``: ``lsn_ctrl``, the lane-link
+receiver, the per-group copies of the broadcast and of the hand-off control,
+the slice clock gate) has 2,078 ports on about 3,500 cells. The first run
+(``make pnr PART=lsn_part_sctl``, commit 5d3cc5c, ``CORE_UTILIZATION`` 40)
+stopped at pin placement: ``PPL-0024``, 2,078 pins against 1,556 positions
+on a die perimeter of 155.5 um, which asks for at least 199.5 um. The
+partition's die is set by its pins, not by its cells: ``syn/pnr_parts.txt``
+gives it ``CORE_UTILIZATION=20`` (about 220 um of perimeter), with that
+reason on its line; the Makefile passes a partition's settings from that file
+to the flow and ``syn/pnr_report.py`` adds them to the partition's source
+hash (a partition without a line, such as the MAC group, keeps the hash of the
+flow files alone, so ``f01024505fe0`` is unchanged).
+
+``make pnr PART=lsn_part_sctl PNR_CORES=6`` on a clone of commit ca6d732
+(source hash ``e42a880b140a``), started at 09:25 UTC on 2026-12-20, one
+layout on a machine loaded by eight other jobs (the flow's scheduling group
+at nice -10). Figures of the flow's logs and metrics:
+
+* Synthesis (flat) 13 s: 3,468 cells, no macro.
+* Floorplan: 3,688 standard cells, utilization 0.205, setup +451.3 ps at WC
+  before placement, hold -61.5 ps before any repair.
+* Global placement 3 min 53 s: 5,540 standard cells (the flow's buffering),
+  setup +223.9 ps, hold -47.5 ps.
+* Clock tree and repair 54 s: 202 endpoints with hold violations (20 ps
+  margin), 389 hold buffers, 6,675 standard cells; setup +217.8 ps, hold
+  +10.1 ps.
+* Global route and repair 2 min 2 s: 3 endpoints below the margin, 3 hold
+  buffers; 6,678 standard cells, setup +176.8 ps, hold +20.2 ps.
+* Detailed route 13 min 5 s (peak 4.2 GB).
+* The make target ended at 09:51 with exit status 0::
+
+    pnr lsn_part_sctl dm src e42a880b140a: cells 3468, macros 0, util 29.4%,
+    setup WC wns 222.3 ps tns 0.0 ps, hold BC ws 8.6 ps, setup BC wns 454.8 ps,
+    hold WC ws 82.1 ps, drc 0, unrouted 0, time 0:25:43, peak 4.0 GB: MET
+
+  ``pnr_signoff.rpt``: no setup or hold violator at either corner, 0
+  unrouted nets; 0 router DRC violations. Detailed routing took 11.6 ps of
+  the 20 ps hold margin at BC (+20.2 ps after global routing, +8.6 ps
+  routed), as in the MAC group's layout (12.8 ps).
+* Netlist smoke test: ``make pnr-smoke PART=lsn_part_sctl`` in the
+  layout's clone (commit ca6d732; both slice controllers the routed netlist
+  with the ASAP7 cell models, no delays): TEST PASSED, the scoreboard and the
+  Python path agreeing (4,634 bytes, output CRC 0x6caba7dd), busy 18,843 core
+  cycles and every performance counter as with the RTL.
+
 Not run
 -------
 
 * Front-camera synthesis and timing of the present tree (the run above read
   the tree before the partition wrappers).
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
-* Layout of every partition other than the MAC group (section Layout).
-  The slice controller's layout was not started this time (the flow slot
-  went to the fifth MAC-group layout and then to make synth-dm).
+* Layout of every partition other than the MAC group and the slice
+  controller (section Layout; each run below names its partition).
 * Timing with buffered reset and high-fanout nets: the OpenROAD
   ``repair_design`` on the unplaced netlist (tried once outside the make
   target) inserted no buffer, so no buffered pre-placement figure exists.

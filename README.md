@@ -102,8 +102,9 @@ known-issues page lists what fails):
 budgets referred to a flop of the partition (so they follow each corner's
 clock tree). The MAC group of this tree (its fifth layout) is routed with no
 DRC violation and meets setup and hold at both corners, and its routed netlist
-passes the 3x3 layer in place of the RTL (see Measured results and the
-known-issues page); no other partition has a layout. The present tree's
+passes the 3x3 layer in place of the RTL, and so does the slice controller's
+first layout (see Measured results and the known-issues page); no other
+partition has a layout. The present tree's
 driver-monitor synthesis puts every partition within the 40,000-cell limit
 but two (the pixel-memory partition, 51,711 cells, and PRE's reduction
 partition, 42,267), and its core clock misses by 155.6 ps before placement on
@@ -149,6 +150,8 @@ simulation unless stated otherwise.
 | MAC-group partition, fourth layout (two INT8 blocks): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +226.3 / +456.3 ps, +59.9 / -6.9 ps (missed: 60 hand_data outputs at BC), 0, 0; 19,591 cells, 8 macros, 41.5% | >= 0, 0, 0 | `make pnr` (commit 3cf02f0, source hash 047c3b109dd6) |
 | MAC-group partition, fifth layout (hold repaired to a 20 ps margin): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +224.0 / +431.2 ps, +59.7 / +12.7 ps, 0, 0; 19,591 cells, 8 macros, 41.8%, 2 h 39 min, 8.9 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_macgrp` (commit 3bccac0, source hash f01024505fe0, the present tree's) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fifth layout in every MAC group | passed (scoreboard and Python path, output CRC 0x6caba7dd) | passes | `make pnr-smoke`'s command (dv/tests/run_top.py --netlist) on commit 0a17fbd |
+| slice-controller partition (driver-monitor), first layout at 20% utilization (its 2,078 ports set the die): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +222.3 / +454.8 ps, +82.1 / +8.6 ps, 0, 0; 3,468 cells, 29.4%, 26 min, 4.0 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_sctl` (commit ca6d732, source hash e42a880b140a) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed slice-controller netlist in both slices | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_sctl` (commit ca6d732) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on commit 0d12408) |
 | driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
 | driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
