@@ -29,7 +29,10 @@ exempt for the same reason: their RAMs' raw read data, which
 ``lsn_part_pred`` ORs and registers (section PRE side), and the
 ``hbr_mbist_rdata`` output of ``lsn_part_rdma_stg``: the head-buffer RAM's
 raw read data, which ``lsn_part_rdma_rsp`` ORs with the ROB's and registers
-(section Read DMA: request side, response side and staging side). ``make elab``
+(section Read DMA: request side, response side and staging side), and the
+``trk_mbist_rdata`` output of ``lsn_part_idp``: the tracker RAM's raw read
+data, which ``lsn_part_pmem`` ORs with the pixel memory's and registers
+(section Input side, IDP-control partition). ``make elab``
 checks the rule on each wrapper in both configurations and fails on any
 partition output driven by anything but a flop, apart from those exemptions.
 
@@ -78,19 +81,23 @@ lsn_part_wdma      the write DMA, the word-stream receiving skid buffer, the
                    host side, the slices and the kernel loader and the MBIST
                    read-data combiner
 lsn_part_input     no layout and no logic of its own: one lsn_part_unpack,
-                   one lsn_part_pmem, ``LSN_NFSM`` = 8 lsn_part_rowfsm and
-                   one lsn_part_alloc, connected by wires (section Input
-                   side)
+                   one lsn_part_pmem, one lsn_part_idp, ``LSN_NFSM`` = 8
+                   lsn_part_rowfsm and one lsn_part_alloc, connected by
+                   wires (section Input side)
 lsn_part_unpack    the group-stream receiver, the unpacker's parser and line
                    assembly, the write-queue link register and credits, the
                    tracker-write register, the format and overflow events
 lsn_part_pmem      the unpacker's write queue and writer position, pixmem,
-                   trk, the IDP control (stripes, lookups, writer position)
-                   with its copy flops to the row FSMs, the eight pixel
-                   FIFOs, the IDP merge, the read-return registers of the
-                   pixel memory, the injection filters, the MBIST bus copies
-                   of its RAMs and the input side's status, event and MBIST
-                   output register
+                   the registered grants and read-return registers of the
+                   pixel memory, its injection filter, the MBIST bus copies
+                   of its banks, the pixel-memory event register, the
+                   queue's busy flop and the input side's MBIST read-data
+                   register (section Input side, IDP-control partition)
+lsn_part_idp       the IDP control (stripes, lookups, writer position) with
+                   its copy flops to the row FSMs, trk with its injection
+                   filter and MBIST bus copy, the eight pixel FIFOs and
+                   their pop flops, the IDP merge, and the input side's
+                   status and tracker-event output register
 lsn_part_rowfsm    one IDP row FSM (fetch lanes, read port, stage F, channel
                    pipeline) and its status output flops; one module for all
                    eight, no per-instance input
@@ -424,15 +431,16 @@ Copies (driver-monitor / front-camera):
 ================  =========  =================================================
 partition         copies     group of each copy
 ================  =========  =================================================
-lsn_part_pmem     5 / 9      one per pixel-memory bank (``LSN_PM_BANKS`` = 4 /
+lsn_part_pmem     4 / 8      one per pixel-memory bank (``LSN_PM_BANKS`` = 4 /
                              8 banks; a bank is one SEC-DED wrapper, about 20
-                             macro tiles on driver-monitor) and one for the
-                             tracker RAM (one wrapper of 32 tiles); each
-                             registers the wider of ``LSN_PM_BA_W`` and the
-                             tracker's entry address and 137 data bits (one
-                             cell; the tracker's codeword is ``LSN_PM_LA_W`` +
-                             6 bits, so its copy keeps about 120 flops it does
-                             not use)
+                             macro tiles on driver-monitor); each registers
+                             the wider of ``LSN_PM_BA_W`` and the tracker's
+                             entry address and 137 data bits
+lsn_part_idp      1          the tracker RAM (one wrapper of 32 tiles), the
+                             same widths as the pixel memory's copies (the
+                             tracker's codeword is ``LSN_PM_LA_W`` + 6 bits,
+                             so its copy keeps about 120 flops it does not
+                             use); in lsn_part_pmem until the IDP-control cut
 lsn_part_pcol     4          four column-buffer RAMs each (copy c: RAMs 4c to
                              4c + 3, set ``c >> 1``, row ``c & 1``; 12 macro
                              tiles on driver-monitor), address 9 bits, 137
@@ -1183,7 +1191,193 @@ a write and the hazard rules of the IDP are unchanged.
   partition before; ``unp_idle`` (receiver, parser, line assembly, credits
   full, link register empty), ``stall_space`` and the beat-taken level for
   ``inp_progress`` through one flop each, and ``lsn_part_pmem`` adds the
-  queue's own busy to the idle AND.
+  queue's own busy to the idle AND (since the IDP-control cut: ``lsn_part_idp``,
+  through the ``wq_busy`` flop, subsection below).
+
+IDP-control partition (lsn_part_idp)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Measured before the cut: ``make synth-unit UNIT=lsn_part_pmem`` (driver-monitor,
+``SYNTH_HIERARCHICAL=1``) on commit ca6d732: 51,316 cells, 7,446 flops, 112
+macros (80 ``fakeram7_256x32``, 32 ``fakeregfile_128x64``), core slack +626.7
+ps before placement (WC, data pins). Per kept module (``synth_stat.txt``):
+
+=====================================  =======  ===============================
+module (instance path)                 cells    contents
+=====================================  =======  ===============================
+lsn_part_pmem itself                   18,600   the modules synthesis flattened
+                                                into it: the eight pixel FIFOs,
+                                                lsn_trk's own logic,
+                                                lsn_unpack_wq's writer position,
+                                                the MBIST copies, the injection
+                                                filters; the pop, grant and
+                                                read-return registers, the
+                                                output register (4,775 flops)
+u_pixmem (own logic)                   12,711   request decode, nine-way
+                                                arbiters of four banks, bank
+                                                registers, read-return select
+                                                of eight readers, error search
+u_pixmem banks (4 x tile, dec., enc.)  8,268    tile 1,086, SEC-DED decoder
+                                                593, encoder 388, each bank
+u_unpack_wq.u_wq (the queue FIFO)      4,781    6 x 155 bits: 5.1 cells per bit
+u_idp_ctl                              2,604
+u_merge                                2,211
+u_trk.u_ram (wrapper and tile)         2,141    1,064 + 1,077
+=====================================  =======  ===============================
+
+The wrapper's 18,600 split by its flops (*estimate*: storage at the write
+queue's measured 5.1 cells per bit, a register with an enable about 3 cells
+per bit): the pixel FIFOs, 8 x 5 x 56 = 2,240 bits, about 11,500; the
+read-return registers, 8 x 131 bits, about 3,100; the five MBIST copies, 5 x
+157 bits, about 2,400; the tracker's own logic, the writer position, the
+filters and the output register the rest, about 1,600. The readers'
+request and grant logic is small in the wrapper (eight masked requests,
+eight grant flops); the select of eight 128-bit answers from four banks is
+part of pixmem's own 12,711.
+
+The pixel FIFOs and the merge alone (about 13,900) would leave
+``lsn_part_pmem`` at about 37,400, below the limit but above the 32,000 aim.
+The IDP control and the tracker go with them: they talk to each other by a
+same-cycle lookup handshake and to the row FSMs, the FIFOs and the merge,
+and their one input from the pixel memory's side is the writer position,
+which already leaves flops of ``lsn_unpack_wq``. So the cut crosses only
+flops and levels and adds no cycle to any pixel, read, lookup or
+writer-position path.
+
+Contents:
+
+* ``lsn_part_idp`` (new): ``lsn_idp_ctl`` (``FSM_LAT`` = 1, with its copy
+  flops to the row FSMs), ``lsn_trk`` with its injection filter
+  (``lsn_bnd_inj``) and its MBIST bus copy (``lsn_bnd_mbcp``, one copy), the
+  eight pixel FIFOs and their pop flops, ``lsn_idp_merge``, and the input
+  side's status collection: the pass-done, residency, idle, stall,
+  zero-skip and progress flops and the tracker's event register.
+* ``lsn_part_pmem`` (smaller): ``lsn_unpack_wq`` and its credit flop,
+  ``lsn_pixmem``, the registered grants, masked requests and read-return
+  registers of the eight readers, the pixel-memory injection filter, one
+  MBIST bus copy per bank (4 / 8), the pixel-memory event register, the
+  input side's MBIST read-data register, and one new flop, ``wq_busy``.
+* ``lsn_part_input`` connects six partition kinds; its ports, and so
+  ``lsn_npu``, are unchanged. ``lsn_part_rowfsm``, ``lsn_part_alloc`` and
+  ``lsn_part_unpack`` are unchanged.
+
+Crossings of the cut (widths driver-monitor / front-camera; ``LA_W`` = 12 /
+15):
+
+=====================  =======  =============  =========================  =====
+signal                 width    from -> to     driving flop               added
+=====================  =======  =============  =========================  =====
+``wr_row``             10       pmem -> idp    ``lsn_unpack_wq`` wrow_q   0
+``wr_grp``             3        pmem -> idp    ``lsn_unpack_wq`` wgrp_q   0
+``wr_line``            LA_W     pmem -> idp    ``lsn_unpack_wq`` wl_q     0
+``unp_pass_done``      1        pmem -> idp    ``lsn_unpack_wq`` done_q   0
+``wq_busy``            1        pmem -> idp    new flop: queue not empty  see
+                                               or an entry arriving       Idle
+``trk_mbist_rdata``    144      idp -> pmem    none: the tracker RAM's    0
+                                               raw read data (exempt)
+=====================  =======  =============  =========================  =====
+
+The other links of the two partitions keep their driving flops and
+latencies and only change their end: the tracker writes (``trk_wr_valid``,
+``trk_wr_row``, ``trk_wr_grp``, ``trk_wr_line``), ``wr_wrap_ev`` and the
+unpacker's status flops (``unp_idle``, ``unp_stall``, ``unp_progress``)
+go from ``lsn_part_unpack`` to ``lsn_part_idp`` (``trk_wr_valid`` also
+to ``lsn_part_pmem``, whose write queue counts it); ``tail_line``,
+``tail_stable`` and ``stripe_bot_row`` come from ``lsn_part_idp``; every
+row-FSM control input, ``ent_pop``, the pixel FIFOs' write port and the
+row FSMs' status flops run between ``lsn_part_rowfsm`` and
+``lsn_part_idp``; the read ports stay between ``lsn_part_rowfsm`` and
+``lsn_part_pmem``; the pixel bus and ``alloc_idle`` run between
+``lsn_part_idp`` and ``lsn_part_alloc``. Outputs of ``lsn_part_input``:
+``idp_pass_done``, ``trk_resident``, ``inp_idle``, ``trk_ce_ev``,
+``trk_ue_ev``, ``trk_err_addr``, ``inj_done_trk``, ``stall_input``,
+``zero_skip`` and ``inp_progress`` leave ``lsn_part_idp``'s output register
+(the stage of ``lsn_part_pmem``'s register before); ``pm_ce_ev``,
+``pm_ue_ev``, ``pm_err_addr``, ``inj_done_pm`` and ``mbist_rdata`` leave
+``lsn_part_pmem`` as before. Control copies (``layer_cfg``, ``pass_cfg``,
+``pass_start``, ``flush``), ``inj_once``, ``mb_port``, ``mb_port_enable``
+and ``scan_en`` reach both; ``inj_ecc_trk`` goes to ``lsn_part_idp``,
+``inj_ecc_pm`` to ``lsn_part_pmem``.
+
+Hazards and clear windows:
+
+* Writer position: the IDP control reads ``wr_row``, ``wr_grp`` and
+  ``wr_line`` in the same cycle as before (the queue's flops, wires to the
+  IDP control's own registers and compares), so the IDP hazard rules (a row
+  FSM never reads a line the writer has not completed; the writer stalls on
+  the tracker's tail) hold unchanged. The paths from these ports have the
+  input budget of the layout (section Layout budgets).
+* Idle: ``inp_idle`` is the AND of ``unp_idle``, not ``wq_busy``,
+  the IDP control's idle (which contains the row FSMs' idle flops and the
+  merge's busy) and ``alloc_idle``, registered in ``lsn_part_idp``.
+  ``wq_busy`` in cycle t is the queue's not-empty level or its push of cycle
+  t-1, registered: a line in the queue in cycle t was there in t-1 or
+  pushed in t-1, so ``wq_busy`` is high in every cycle in which the queue
+  holds a line. ``inp_idle`` is never high in a cycle in which it was low
+  before the cut; it rises at most one cycle later (after the queue's last
+  write), inside the drain's 32-cycle wait.
+* Pass done: ``idp_pass_done`` is the AND of the IDP control's pass-done
+  flop and ``unp_pass_done``, registered in ``lsn_part_idp``; both are flops
+  wired to it as before, so the level has the same cycle and
+  ``LSN_BND_DONE_LAT`` keeps its margin.
+* Clear: nothing is in flight between the two partitions (levels and the
+  MBIST read data only). Both take the input side's copies of ``flush`` and
+  ``pass_start`` in the same cycle, so the write queue, the writer
+  position, the IDP control, the tracker, the pixel FIFOs and the merge
+  clear in the same cycle as before. No boundary cell, credit or clear
+  window is added; the pixel FIFOs' credits (row FSM) and the write queue's
+  (``lsn_part_unpack``) keep their loops, since each FIFO moves with its
+  pop flops and the queue stays with its credit flop.
+* MBIST: the tracker's copy in ``lsn_part_idp`` is loaded from the block's
+  MBIST port in the cycle of the others (T+1), with the same address and
+  data widths as before (the wider of ``LSN_PM_BA_W`` and the tracker's
+  entry address; 137 data bits), so an address above the tracker's reaches
+  it as before. The tracker RAM's raw read data crosses to ``lsn_part_pmem``
+  unregistered and is ORed with the banks' into the MBIST read-data flop in
+  T+3, as before: ``LSN_MBIST_RD_LAT`` is unchanged. ``trk_mbist_rdata``
+  is exempt from the registered-boundary rule (``syn/bnd_check.tcl``), like
+  the PRE side's raw RAM ports; ``syn/lsn_part.sdc`` gives the MBIST
+  raw-data budgets to the MAC group and the slice controller only, so this
+  port and its input in ``lsn_part_pmem`` are timed with the default
+  budgets (known-issues page).
+* Injection: the tracker's filter moves with the tracker and the
+  pixel memory's stays; each still sits in its RAM's partition, so the ONCE
+  rule is unchanged.
+* Events: ``trk_ce_ev`` / ``trk_ue_ev`` / ``trk_err_addr`` leave
+  ``lsn_part_idp``'s output register and the pixel memory's events leave
+  ``lsn_part_pmem``'s, each one flop after its unit as before.
+
+Rate: no cycle is added between the row FSMs, the pixel memory, the
+tracker, the pixel FIFOs, the merge and the allocator, nor on the writer
+position; only the idle level can rise one cycle later. The layers' cycle
+counts are therefore expected to equal those before the cut; ``make perf``
+(``top_perf``, ``top_perf_groups``) measures them (section Input side:
+tests).
+
+Estimates (driver-monitor, *estimates* from the measurement above, before
+the synthesis of the new wrappers):
+
+=================  =========  ================================================
+partition          estimate   how
+=================  =========  ================================================
+lsn_part_idp       20,600     pixel FIFOs about 11,500, merge 2,211, IDP
+                              control 2,604, tracker RAM 2,141 and its own
+                              logic about 1,500, its MBIST copy about 470,
+                              output register, pop flops and idle about 200;
+                              32 macros
+lsn_part_pmem      30,700     pixmem with its banks 20,979, write queue 4,781
+                              and its position, read-return registers about
+                              3,100, four MBIST copies about 1,900, filter,
+                              event and MBIST read-data registers; 80 macros
+=================  =========  ================================================
+
+What a test of the cut can see (for the tests of this cut, written from
+this section): the same cycle counts as before at the top level; a layer
+with the write queue busy while every other input-side unit is idle never
+gives ``inp_idle``; tracker and pixel-bank MBIST reads and writes at
+``LSN_MBIST_RD_LAT``; tracker and pixel-memory ECC injection (once and
+continuous) with their events and addresses; pass done and residency after
+an abort and an immediate restart.
 
 Input side: tests
 -----------------
