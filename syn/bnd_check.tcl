@@ -9,7 +9,7 @@
 set cfg $::env(LSN_CFG)
 set dir $::env(LSN_BND_DIR)
 set tops {lsn_part_host lsn_part_bus lsn_part_seq lsn_part_rdma lsn_part_wdma
-  lsn_part_input lsn_part_unpack lsn_part_pmem lsn_part_rowfsm lsn_part_alloc
+  lsn_part_input lsn_part_unpack lsn_part_pmem lsn_part_idp lsn_part_rowfsm lsn_part_alloc
   lsn_part_slice lsn_part_sctl lsn_part_macgrp}
 # Read DMA (partitions page, Read DMA: request side, response side and staging side)
 lappend tops lsn_part_rdma_req lsn_part_rdma_rsp lsn_part_rdma_stg
@@ -43,6 +43,8 @@ lappend exempt lsn_part_pcol mbist_rdata* "column-buffer RAM read data, register
 lappend exempt lsn_part_kload mbist_rdata* "bias-file RAM read data, registered in lsn_part_pred (MBIST latency)"
 # Read DMA: raw head-buffer RAM read data, registered in lsn_part_rdma_rsp
 lappend exempt lsn_part_rdma_stg hbr_mbist_rdata* "head-buffer RAM read data, registered in lsn_part_rdma_rsp (MBIST latency)"
+# Input side: raw tracker RAM read data, registered in lsn_part_pmem
+lappend exempt lsn_part_idp trk_mbist_rdata* "tracker RAM read data, registered in lsn_part_pmem (MBIST latency)"
 set ff_types {$dff $dffe $adff $adffe $aldff $aldffe $sdff $sdffe $sdffce $dffsr $dffsre}
 
 # Names of the selected objects of a module, written by select -write.

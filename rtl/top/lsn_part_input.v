@@ -2,16 +2,17 @@
 // lsn_part_input: the input side (partitions page, Input side). A wrapper
 // with no logic and no layout of its own: lsn_part_unpack (group-stream
 // receiver, the unpacker's parser and line assembly), lsn_part_pmem (the
-// unpacker's write queue, pixmem, trk, IDP control, pixel FIFOs and merge),
-// the LSN_NFSM row FSMs (lsn_part_rowfsm, one module) and lsn_part_alloc
-// (allocator and lane senders), connected by wires.
+// unpacker's write queue, pixmem), lsn_part_idp (IDP control, trk, pixel
+// FIFOs, merge, status), the LSN_NFSM row FSMs (lsn_part_rowfsm, one module)
+// and lsn_part_alloc (allocator and lane senders), connected by wires.
 // Latency: every output leaves a flop of one of those partitions; the
 // boundaries between them are described on the partitions page.
 // Handshakes: the group link and the lane links run on credits; events are
 // one-cycle pulses with their address; status levels are levels.
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
 // and flush are this side's copies, LSN_BND_CTL_LAT after seq's; each copy
-// flop fans out to lsn_part_unpack, lsn_part_pmem and lsn_part_alloc.
+// flop fans out to lsn_part_unpack, lsn_part_pmem, lsn_part_idp and
+// lsn_part_alloc.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_input #(
@@ -69,7 +70,7 @@ module lsn_part_input #(
     output wire                zero_skip,
     output wire                inp_progress,
     // test: the block's MBIST port {wdata, we, addr, id, en} and PORT_ENABLE
-    // (lsn_part_pmem registers its copies)
+    // (lsn_part_pmem and lsn_part_idp register their copies)
     input  wire                scan_en,
     input  wire [       169:0] mb_port,         // LSN_HB_MB_W
     input  wire                mb_port_enable,
@@ -145,6 +146,12 @@ module lsn_part_input #(
   wire                  unp_idle;
   wire                  unp_stall;
   wire                  unp_progress;
+  wire [           9:0] wr_row;
+  wire [           2:0] wr_grp;
+  wire [      LA_W-1:0] wr_line;
+  wire                  unp_pass_done;
+  wire                  wq_busy;
+  wire [         143:0] trk_mbist_rdata;
 
   // ------------------------------------------------------------------ unpacker partition
   lsn_part_unpack #(
@@ -189,95 +196,127 @@ module lsn_part_input #(
 
   // ------------------------------------------------------------------ pixel-memory partition
   lsn_part_pmem #(
+      .LCW    (LCW),
+      .PCW    (PCW),
+      .NFSM   (NFSM),
+      .PM_EA_W(PM_EA_W)
+  ) u_part_pmem (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .layer_cfg      (layer_cfg),
+      .pass_cfg       (pass_cfg),
+      .pass_start     (pass_start),
+      .flush          (flush),
+      .wq_valid       (wq_valid),
+      .wq_data        (wq_data),
+      .wq_credit      (wq_credit),
+      .wq_err         (wq_err),
+      .trk_wr_valid   (trk_wr_valid),
+      .wr_row         (wr_row),
+      .wr_grp         (wr_grp),
+      .wr_line        (wr_line),
+      .unp_pass_done  (unp_pass_done),
+      .wq_busy        (wq_busy),
+      .trk_mbist_rdata(trk_mbist_rdata),
+      .f_pm_rd_req    (f_pm_rd_req),
+      .f_pm_rd_addr   (f_pm_rd_addr),
+      .f_pm_rd_gnt    (f_pm_rd_gnt),
+      .f_pm_rd_valid  (f_pm_rd_valid),
+      .f_pm_rd_data   (f_pm_rd_data),
+      .f_pm_rd_ue     (f_pm_rd_ue),
+      .pm_ce_ev       (pm_ce_ev),
+      .pm_ue_ev       (pm_ue_ev),
+      .pm_err_addr    (pm_err_addr),
+      .inj_ecc_pm     (inj_ecc_pm),
+      .inj_done_pm    (inj_done_pm),
+      .inj_once       (inj_once),
+      .scan_en        (scan_en),
+      .mb_port        (mb_port),
+      .mb_port_enable (mb_port_enable),
+      .mbist_rdata    (mbist_rdata)
+  );
+
+  // ------------------------------------------------------------------ IDP-control partition
+  lsn_part_idp #(
       .LCW     (LCW),
       .PCW     (PCW),
       .NFSM    (NFSM),
       .PM_EA_W (PM_EA_W),
       .TRK_EA_W(TRK_EA_W)
-  ) u_part_pmem (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .layer_cfg     (layer_cfg),
-      .pass_cfg      (pass_cfg),
-      .pass_start    (pass_start),
-      .flush         (flush),
-      .wq_valid      (wq_valid),
-      .wq_data       (wq_data),
-      .wq_credit     (wq_credit),
-      .wq_err        (wq_err),
-      .trk_wr_valid  (trk_wr_valid),
-      .trk_wr_row    (trk_wr_row),
-      .trk_wr_grp    (trk_wr_grp),
-      .trk_wr_line   (trk_wr_line),
-      .wr_wrap_ev    (wr_wrap_ev),
-      .tail_line     (tail_line),
-      .tail_stable   (tail_stable),
-      .stripe_bot_row(stripe_bot_row),
-      .unp_idle      (unp_idle),
-      .unp_stall     (unp_stall),
-      .unp_progress  (unp_progress),
-      .f_clr         (f_clr),
-      .f_launch      (f_launch),
-      .f_pad         (f_pad),
-      .f_row_y       (f_row_y),
-      .f_ngrp_m1     (f_ngrp_m1),
-      .f_int8        (f_int8),
-      .f_n_full      (f_n_full),
-      .f_n_last      (f_n_last),
-      .f_seg_full    (f_seg_full),
-      .f_seg_last    (f_seg_last),
-      .f_chbase      (f_chbase),
-      .f_s_we        (f_s_we),
-      .f_s_grp       (f_s_grp),
-      .f_s_line      (f_s_line),
-      .f_wpos        (f_wpos),
-      .f_cur_started (f_cur_started),
-      .f_wr_line     (f_wr_line),
-      .f_resident    (f_resident),
-      .f_pm_rd_req   (f_pm_rd_req),
-      .f_pm_rd_addr  (f_pm_rd_addr),
-      .f_pm_rd_gnt   (f_pm_rd_gnt),
-      .f_pm_rd_valid (f_pm_rd_valid),
-      .f_pm_rd_data  (f_pm_rd_data),
-      .f_pm_rd_ue    (f_pm_rd_ue),
-      .f_ent_valid   (f_ent_valid),
-      .f_ent_data    (f_ent_data),
-      .f_ent_pop     (f_ent_pop),
-      .f_done        (f_done),
-      .f_idle        (f_idle),
-      .f_zero_skip   (f_zero_skip),
-      .f_stall       (f_stall),
-      .px_valid      (px_valid),
-      .px_ready      (px_ready),
-      .px_pix        (px_pix),
-      .px_value      (px_value),
-      .px_chan       (px_chan),
-      .px_row        (px_row),
-      .px_col        (px_col),
-      .px_eoc        (px_eoc),
-      .px_eos        (px_eos),
-      .alloc_idle    (alloc_idle),
-      .idp_pass_done (idp_pass_done),
-      .trk_resident  (trk_resident),
-      .inp_idle      (inp_idle),
-      .pm_ce_ev      (pm_ce_ev),
-      .pm_ue_ev      (pm_ue_ev),
-      .pm_err_addr   (pm_err_addr),
-      .trk_ce_ev     (trk_ce_ev),
-      .trk_ue_ev     (trk_ue_ev),
-      .trk_err_addr  (trk_err_addr),
-      .inj_ecc_pm    (inj_ecc_pm),
-      .inj_done_pm   (inj_done_pm),
-      .inj_ecc_trk   (inj_ecc_trk),
-      .inj_done_trk  (inj_done_trk),
-      .inj_once      (inj_once),
-      .stall_input   (stall_input),
-      .zero_skip     (zero_skip),
-      .inp_progress  (inp_progress),
-      .scan_en       (scan_en),
-      .mb_port       (mb_port),
-      .mb_port_enable(mb_port_enable),
-      .mbist_rdata   (mbist_rdata)
+  ) u_part_idp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .layer_cfg      (layer_cfg),
+      .pass_cfg       (pass_cfg),
+      .pass_start     (pass_start),
+      .flush          (flush),
+      .trk_wr_valid   (trk_wr_valid),
+      .trk_wr_row     (trk_wr_row),
+      .trk_wr_grp     (trk_wr_grp),
+      .trk_wr_line    (trk_wr_line),
+      .wr_wrap_ev     (wr_wrap_ev),
+      .tail_line      (tail_line),
+      .tail_stable    (tail_stable),
+      .stripe_bot_row (stripe_bot_row),
+      .unp_idle       (unp_idle),
+      .unp_stall      (unp_stall),
+      .unp_progress   (unp_progress),
+      .wr_row         (wr_row),
+      .wr_grp         (wr_grp),
+      .wr_line        (wr_line),
+      .unp_pass_done  (unp_pass_done),
+      .wq_busy        (wq_busy),
+      .trk_mbist_rdata(trk_mbist_rdata),
+      .f_clr          (f_clr),
+      .f_launch       (f_launch),
+      .f_pad          (f_pad),
+      .f_row_y        (f_row_y),
+      .f_ngrp_m1      (f_ngrp_m1),
+      .f_int8         (f_int8),
+      .f_n_full       (f_n_full),
+      .f_n_last       (f_n_last),
+      .f_seg_full     (f_seg_full),
+      .f_seg_last     (f_seg_last),
+      .f_chbase       (f_chbase),
+      .f_s_we         (f_s_we),
+      .f_s_grp        (f_s_grp),
+      .f_s_line       (f_s_line),
+      .f_wpos         (f_wpos),
+      .f_cur_started  (f_cur_started),
+      .f_wr_line      (f_wr_line),
+      .f_resident     (f_resident),
+      .f_ent_valid    (f_ent_valid),
+      .f_ent_data     (f_ent_data),
+      .f_ent_pop      (f_ent_pop),
+      .f_done         (f_done),
+      .f_idle         (f_idle),
+      .f_zero_skip    (f_zero_skip),
+      .f_stall        (f_stall),
+      .px_valid       (px_valid),
+      .px_ready       (px_ready),
+      .px_pix         (px_pix),
+      .px_value       (px_value),
+      .px_chan        (px_chan),
+      .px_row         (px_row),
+      .px_col         (px_col),
+      .px_eoc         (px_eoc),
+      .px_eos         (px_eos),
+      .alloc_idle     (alloc_idle),
+      .idp_pass_done  (idp_pass_done),
+      .trk_resident   (trk_resident),
+      .inp_idle       (inp_idle),
+      .trk_ce_ev      (trk_ce_ev),
+      .trk_ue_ev      (trk_ue_ev),
+      .trk_err_addr   (trk_err_addr),
+      .inj_ecc_trk    (inj_ecc_trk),
+      .inj_done_trk   (inj_done_trk),
+      .inj_once       (inj_once),
+      .stall_input    (stall_input),
+      .zero_skip      (zero_skip),
+      .inp_progress   (inp_progress),
+      .scan_en        (scan_en),
+      .mb_port        (mb_port),
+      .mb_port_enable (mb_port_enable)
   );
 
   // ------------------------------------------------------------------ row-FSM partitions

@@ -12,6 +12,7 @@ rtl/top/lsn_part_wdma.v
 rtl/top/lsn_part_host.v
 rtl/top/lsn_part_unpack.v
 rtl/top/lsn_part_pmem.v
+rtl/top/lsn_part_idp.v
 rtl/top/lsn_part_rowfsm.v
 rtl/top/lsn_part_alloc.v
 rtl/top/lsn_part_input.v
