@@ -40,7 +40,10 @@ The cell figures of the sections below are the estimates each cut was
 designed with. The measured sizes are on the synthesis page (make synth-dm
 on commit a0c070f, cells per partition): every partition is within the
 40,000-cell limit except lsn_part_pmem (51,711) and lsn_part_pred
-(42,267), which need a further cut (not designed yet).
+(42,267), which need a further cut. The pixel-memory partition's cut is
+built (section Input side, IDP-control partition: ``make synth-unit`` on
+commit 8113096 puts lsn_part_pmem at 31,500 cells and lsn_part_idp at
+19,931); make synth-dm has not been run on it.
 
 Wrappers (rtl/top)
 ------------------
@@ -1370,6 +1373,12 @@ lsn_part_pmem      30,700     pixmem with its banks 20,979, write queue 4,781
                               3,100, four MBIST copies about 1,900, filter,
                               event and MBIST read-data registers; 80 macros
 =================  =========  ================================================
+
+Measured (synthesis page, Pixel-memory partition and its IDP-control cut:
+``make synth-unit``, driver-monitor, commit 8113096): ``lsn_part_pmem``
+31,500 cells, 3,732 flops, 80 macros, +622.6 ps; ``lsn_part_idp`` 19,931
+cells, 3,715 flops, 32 macros, +757.4 ps (WC, before placement). Both are
+within the 40,000-cell limit and the 32,000 aim.
 
 What a test of the cut can see (for the tests of this cut, written from
 this section): the same cycle counts as before at the top level; a layer

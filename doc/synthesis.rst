@@ -99,8 +99,8 @@ commands, per configuration:
   the wrappers of ``syn/bnd_check.tcl``'s list (``lsn_part_host`` and the
   host side's ``lsn_part_bus``, ``lsn_part_seq``, ``lsn_part_rdma``,
   ``lsn_part_wdma``; ``lsn_part_input`` and the input side's
-  ``lsn_part_unpack``, ``lsn_part_pmem``, ``lsn_part_rowfsm``,
-  ``lsn_part_alloc``; ``lsn_part_slice``, ``lsn_part_sctl``,
+  ``lsn_part_unpack``, ``lsn_part_pmem``, ``lsn_part_idp``,
+  ``lsn_part_rowfsm``, ``lsn_part_alloc``; ``lsn_part_slice``, ``lsn_part_sctl``,
   ``lsn_part_macgrp``; the PRE side's ``lsn_part_preside``,
   ``lsn_part_kload``, ``lsn_part_pcol``, ``lsn_part_pred`` and
   ``lsn_part_penc``) as top modules, then ``proc``, ``flatten`` and
@@ -153,6 +153,10 @@ lsn_part_pcol   ``mbist_rdata``                           column-buffer RAM
 lsn_part_kload  ``mbist_rdata``                           bias-file RAM read
                                                           data, registered in
                                                           lsn_part_pred (MBIST
+                                                          latency)
+lsn_part_idp    ``trk_mbist_rdata``                       tracker RAM read
+                                                          data, registered in
+                                                          lsn_part_pmem (MBIST
                                                           latency)
 ==============  ========================================  ====================
 
@@ -641,6 +645,59 @@ and after). No run came near the 25-minute cap of the script.
   the stage at fc0f9ed), so the whole unit shows 206 cells fewer. The
   worst path of both runs is the MBIST select (``mbist_id`` input) into the
   staging buffer's macro.
+
+Pixel-memory partition and its IDP-control cut (make synth-unit)
+----------------------------------------------------------------
+
+``make synth-unit UNIT=<wrapper> SYNTH_HIERARCHICAL=1`` (driver-monitor,
+``SYNTH_CORES=4``, timed with ``syn/lsn_unit.sdc``), one run at a time under
+the machine's synthesis lock, on 2026-12-20 with other jobs loading the
+machine (load average about 20 on 8 cores): ``lsn_part_pmem`` of commit
+ca6d732 (before the cut), then ``lsn_part_idp`` and ``lsn_part_pmem`` of
+commit 8113096 (the cut, partitions page, Input side, IDP-control
+partition). Cells, flops and macros are ``synth_stat.txt``'s totals of the
+wrapper with every module below it; slack is ``synth_sta.rpt`` (WC, setup,
+data pins only); ``synth_check.txt`` found 0 problems in each run.
+
+=======================  ========  ======  ======  ======  ====================
+wrapper                  commit    cells   flops   macros  WC setup, worst
+                                                           slack
+=======================  ========  ======  ======  ======  ====================
+lsn_part_pmem (before)   ca6d732   51,316  7,446   112     +626.7 ps
+lsn_part_pmem            8113096   31,500  3,732   80      +622.6 ps
+lsn_part_idp             8113096   19,931  3,715   32      +757.4 ps
+=======================  ========  ======  ======  ======  ====================
+
+Both partitions of the cut are within the requirements' 40,000-cell limit
+and the 32,000-cell aim of the estimates' margin (estimates 30,700 and
+20,600), and each has more than the +300 ps of core slack that
+architecture section 12 asks before placement; no failing endpoint. The two
+sum to 51,431 cells, 115 more than the partition before the cut.
+
+* ``lsn_part_pmem``: pixmem 12,740 of its own, the four banks' tiles
+  (1,086 each), SEC-DED decoders (600 each) and encoders (388 each), the
+  write queue's FIFO 4,771, and 5,693 cells of the wrapper itself (the
+  read-return registers, the queue's writer position, the four MBIST bus
+  copies, the filter and the output register, flattened into it). Worst
+  path: the ``f_pm_rd_req[4]`` input through the request decode and a
+  bank's arbiter to the write queue's ``wr_row[3]`` flop, +622.6 ps.
+* ``lsn_part_idp``: the IDP control 2,532, the merge 2,152, the tracker's
+  RAM wrapper 1,059 and tile 1,077, and 13,111 cells of the wrapper itself
+  (the eight pixel FIFOs, the tracker's own logic, its MBIST bus copy and
+  filter, the pop flops and the output register, flattened into it). Worst
+  path: a pixel FIFO's read pointer (``g_px_fifo[1].u_px_fifo.rd_ptr_q[0]``)
+  through the merge's pop decision to another FIFO's ``empty_q``, +757.4 ps.
+* Before the cut: the wrapper itself 18,600 cells (4,775 flops), pixmem
+  12,711 of its own and 8,268 in its banks, the queue's FIFO 4,781, the IDP
+  control 2,604, the merge 2,211, the tracker's RAM 2,141 (partitions page,
+  Input side, IDP-control partition).
+
+Each ``make synth-unit ... BUILD=/work/...`` run ended with exit status 2
+after its timing step: ``syn/config.mk`` writes the flow's results under
+``build/synth-unit`` of the repository (``WORK_HOME``) whatever ``BUILD``
+says, and the target's last command prints the report from
+``$(BUILD)/synth-unit``, which does not exist. The reports above were read
+from ``build/synth-unit/<unit>-dm/reports``.
 
 Layout (make pnr)
 -----------------
