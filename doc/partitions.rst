@@ -1082,7 +1082,11 @@ takes the head beat in the same cycle, so all eight heads are read in
 parallel; the three entries behind each head could be a RAM with a
 prefetch into the head, which is not built (known-issues page).
 
-Row FSM boundary (lsn_part_pmem <-> lsn_part_rowfsm). ``lsn_idp`` is split
+Row FSM boundary (lsn_part_pmem <-> lsn_part_rowfsm). Since the IDP-control
+cut (subsection below) the IDP control, the pixel FIFOs and the merge named
+in this paragraph are in ``lsn_part_idp`` and the read-port registers stay
+in ``lsn_part_pmem``; the boundary's flops and latencies are unchanged.
+``lsn_idp`` is split
 into its control ``lsn_idp_ctl`` (setup, stripes, trk lookups, writer
 position, pass done), the eight row FSMs, their pixel FIFOs and the merge;
 ``lsn_idp`` composes them directly, as before, for the unit, and
@@ -1148,7 +1152,8 @@ a flop. The lane FIFOs stay flops: each lane is four ``lsn_sync_fifo``
 banks of 8 x 42 bits written in one cycle each (up to four entries a cycle
 into a lane), so no array reaches 1,024 bits.
 
-Status collection. ``lsn_part_pmem`` collects the row FSMs' and the
+Status collection. ``lsn_part_pmem`` (since the IDP-control cut
+``lsn_part_idp``) collects the row FSMs' and the
 allocator's status flops: ``inp_idle`` is the AND of its own units' idle
 levels, the eight row FSMs' ``idle`` and ``alloc_idle``, registered once
 more (two cycles after the row FSMs' state, inside the drain's 32-cycle
@@ -1313,10 +1318,10 @@ Hazards and clear windows:
 * Idle: ``inp_idle`` is the AND of ``unp_idle``, not ``wq_busy``,
   the IDP control's idle (which contains the row FSMs' idle flops and the
   merge's busy) and ``alloc_idle``, registered in ``lsn_part_idp``.
-  ``wq_busy`` in cycle t is the queue's not-empty level or its push of cycle
-  t-1, registered: a line in the queue in cycle t was there in t-1 or
-  pushed in t-1, so ``wq_busy`` is high in every cycle in which the queue
-  holds a line. ``inp_idle`` is never high in a cycle in which it was low
+  ``wq_busy`` in cycle t is the OR of the queue's not-empty level and its
+  push (``wq_valid``) of cycle t-1, registered: a line in the queue in
+  cycle t was there in t-1 or pushed in t-1, so ``wq_busy`` is high in
+  every cycle in which the queue holds a line. ``inp_idle`` is never high in a cycle in which it was low
   before the cut; it rises at most one cycle later (after the queue's last
   write), inside the drain's 32-cycle wait.
 * Pass done: ``idp_pass_done`` is the AND of the IDP control's pass-done

@@ -18,8 +18,10 @@ diagnostics. Target: 128 MAC blocks at 500 MHz in ASAP7 (front-camera).
  lsn_part_input              v                  v            |    lsn_part_preside
    lsn_part_unpack: unpack   lsn_part_kload:   lsn_part_pcol x C (column buffers),
    lsn_part_pmem: pixmem,      kernel loader,  lsn_part_pred (reduce, rescale,
-     trk, IDP control, merge   bias file         ReLU, pool), lsn_part_penc (encode)
-   lsn_part_rowfsm x 8         |                 ^
+     write queue               bias file         ReLU, pool), lsn_part_penc (encode)
+   lsn_part_idp: IDP control,  |                 ^
+     trk, FIFOs, merge         |                 |
+   lsn_part_rowfsm x 8         |                 |
    lsn_part_alloc              |                 |
  - - - - - -|- - - - - - - - - -|- - - - - - - - | - - - - - - - - - - - - - - - - - -
             | lane links (credits)              | kernel     | column hand-off
@@ -59,8 +61,8 @@ The top level is built from layout partitions (the partitions page), every
 signal between two of them leaving a flip-flop, identical partitions one
 module with their index as a tied input. The host side is six partitions
 (bus side with the crossings, registers, Q-channel and safety; sequencer;
-the read DMA's request, response and staging sides; write DMA), the input side four kinds (unpacker; pixel memory with
-the tracker, the IDP control and merge; eight row FSMs; allocator), per
+the read DMA's request, response and staging sides; write DMA), the input side five kinds (unpacker; pixel memory with
+the write queue; IDP control with the tracker, pixel FIFOs and merge; eight row FSMs; allocator), per
 slice a slice-controller partition and eight MAC-group partitions of two MAC
 blocks with their kernel banks, and the PRE side four kinds (kernel loader
 with the bias file; a column-buffer partition per slice; reduction, rescale
@@ -105,7 +107,8 @@ DRC violation and meets setup and hold at both corners, and its routed netlist
 passes the 3x3 layer in place of the RTL (see Measured results and the
 known-issues page); no other partition has a layout. The present tree's
 driver-monitor synthesis puts every partition within the 40,000-cell limit
-but two (the pixel-memory partition, 51,711 cells, and PRE's reduction
+but two (the pixel-memory partition, 51,711 cells, since cut in two of 31,500 and
+19,931 cells by make synth-unit, and PRE's reduction
 partition, 42,267), and its core clock misses by 155.6 ps before placement on
 the kernel loader's beat decision; release 1.0 is not declared. Depthwise and strided convolution, the fused
 residual add and on-chip layer chaining are not built. Everything missing or
@@ -153,6 +156,7 @@ simulation unless stated otherwise.
 | driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
 | driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
 | driver-monitor partitions, cells after synthesis (commit a0c070f): bus, seq, rdma req / rsp / stg, wdma; unpack, pmem, rowfsm, alloc; kload, pcol, pred, penc; sctl, macgrp | 31,552, 30,560, 17,673 / 26,596 / 17,677, 27,883; 24,111, 51,711 (missed), 25,151, 18,641; 31,898, 24,488, 42,267 (missed), 20,835; 3,471, 19,952 | <= 40,000 each | `make synth-dm` (summed by instance path, synthesis page) |
+| driver-monitor, the pixel-memory partition's cut: lsn_part_pmem / lsn_part_idp alone, cells / core slack before placement | 31,500 / +622.6 ps; 19,931 / +757.4 ps (51,316 / +626.7 ps before the cut, commit ca6d732) | <= 40,000 each; +300 ps aim | `make synth-unit UNIT=lsn_part_pmem`, `UNIT=lsn_part_idp` (commit 8113096) |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
 | RTL line points / branch points hit, both configurations (commit bb4cecf) | 99.65% / 99.64% | >= 90% each | `make test coverage` |
