@@ -26,7 +26,7 @@ slice controller registers (section Slice: controller and MAC groups); a
 flop in the group would add a cycle to the MBIST read latency. The
 ``mbist_rdata`` outputs of ``lsn_part_pcol`` and ``lsn_part_kload`` are
 exempt for the same reason: their RAMs' raw read data, which
-``lsn_part_pred`` ORs and registers (section PRE side), and the
+``lsn_part_pact`` ORs and registers (section PRE side), and the
 ``hbr_mbist_rdata`` output of ``lsn_part_rdma_stg``: the head-buffer RAM's
 raw read data, which ``lsn_part_rdma_rsp`` ORs with the ROB's and registers
 (section Read DMA: request side, response side and staging side). ``make elab``
@@ -37,7 +37,9 @@ The cell figures of the sections below are the estimates each cut was
 designed with. The measured sizes are on the synthesis page (make synth-dm
 on commit a0c070f, cells per partition): every partition is within the
 40,000-cell limit except lsn_part_pmem (51,711) and lsn_part_pred
-(42,267), which need a further cut (not designed yet).
+(42,267), which need a further cut. lsn_part_pred is cut into
+lsn_part_pred and lsn_part_pact (section PRE side; estimates, not yet
+measured).
 
 Wrappers (rtl/top)
 ------------------
@@ -114,19 +116,26 @@ lsn_part_kload     lsn_kmem_loader (with lsn_kmem_wexp), PRE's bias file
                    kernel stream's receiving skid buffer, one kernel-write
                    bus copy per slice (section PRE side)
 lsn_part_preside   no layout and no logic of its own: lsn_part_kload, one
-                   lsn_part_pcol per slice, lsn_part_pred and lsn_part_penc,
-                   connected by wires; its ports are those of the former PRE
-                   partition (section PRE side)
+                   lsn_part_pcol per slice, lsn_part_pred, lsn_part_pact and
+                   lsn_part_penc, connected by wires; its ports are those of
+                   the former PRE partition (section PRE side)
 lsn_part_pcol      the column buffers of one slice (16 RAMs, their SEC-DED
                    encoders), their read and decode (stages s2, s3), the
                    MBIST bus copies of its RAMs; one
                    module for every slice: ``slice_idx`` is an input tied
                    by lsn_part_preside (section PRE side)
-lsn_part_pred      PRE's scheduler, fill counts and ``credit_ret`` flops, the
-                   lane select, reduction tree, rescale, pool state and
-                   chunk FIFO, the SEC-DED event merge and injection filter,
-                   the MBIST bus copies of its RAMs, the PRE-side MBIST
-                   read-data register and status levels
+lsn_part_pred      PRE's scheduler, fill counts, chunk-slot counter and
+                   ``credit_ret`` flops, the lane select, reduction tree and
+                   bias add (its register is the unit link to
+                   lsn_part_pact), the final SEC-DED event merge, the pass
+                   done and the PRE side's status levels
+lsn_part_pact      PRE's activation partition: the unit link's receiving
+                   register, rounding, shift, saturation and ReLU, the pool
+                   state, the chunk FIFO with its read pipeline, the chunk
+                   link's sender, the chunk-slot return, the SEC-DED event
+                   register of its RAMs and the injection filter, the MBIST
+                   bus copies of its RAMs and the PRE-side MBIST read-data
+                   register
 lsn_part_penc      PRE's output path (aligner, encoder, pack) and the
                    word-stream skid buffer
 =================  ==========================================================
@@ -364,7 +373,7 @@ Events, injection, performance and MBIST
   banks' raw read data unregistered; the slice controller ORs the eight and
   registers them in the cycle of the former slice partition's read-data
   flop, so the latency is unchanged. The pixel-memory, column and PRE
-  reduction partitions register their own copies of the bus next to their
+  activation partitions register their own copies of the bus next to their
   RAMs instead (section MBIST bus copies).
 
 MBIST bus copies
@@ -379,7 +388,7 @@ every tile of the partition (synthesis page, Near-critical paths:
 memory's tiles). Architecture section 12 has high-fanout controls registered
 and replicated near their loads. Rule:
 
-* In ``lsn_part_pmem``, ``lsn_part_pcol`` and ``lsn_part_pred`` the
+* In ``lsn_part_pmem``, ``lsn_part_pcol`` and ``lsn_part_pact`` the
   partition's one bus register is replaced by copies inside the partition,
   each driving one group of RAM wrappers and nothing else (table below).
   The copies of a partition are one ``lsn_bnd_mbcp`` cell (rtl/top,
@@ -398,7 +407,7 @@ and replicated near their loads. Rule:
   port's fields in a cycle with that enable, as ``lsn_host_mbist`` does. A
   read presented at the port in cycle T reaches the RAMs in T+1, the
   partition's read-data flop in T+3 (``lsn_part_pmem``'s output register;
-  ``lsn_part_pred``'s register, which also takes the column partitions' raw
+  ``lsn_part_pact``'s register, which also takes the column partitions' raw
   data) and ``mbist_rdata`` in T+4: ``LSN_MBIST_RD_LAT`` is unchanged and no
   stage is added; a write is done at the end of T+1, as before.
 * A copy registers only the bits its groups use (one width for all copies
@@ -437,7 +446,7 @@ lsn_part_pcol     4          four column-buffer RAMs each (copy c: RAMs 4c to
                              4c + 3, set ``c >> 1``, row ``c & 1``; 12 macro
                              tiles on driver-monitor), address 9 bits, 137
                              data bits
-lsn_part_pred     2          the chunk FIFO's two RAMs and the pool state's
+lsn_part_pact     2          the chunk FIFO's two RAMs and the pool state's
                              two RAMs; each registers 6 address bits (the RAM
                              half and the word) and 144 data bits
 lsn_part_unpack,  0          no RAM and no MBIST bus
@@ -454,8 +463,8 @@ common cells, which this tree does not change. If PRE's bias file moves into
 their own there. Size (estimate, two cells per flop bit, the method of this
 page; not synthesized): on driver-monitor ``lsn_part_pmem`` gains 5 x 157
 flops, about 1,600 cells (about 36,600 in all), each ``lsn_part_pcol`` 4 x
-156 flops, about 1,250 cells, ``lsn_part_pred`` 2 x 160 flops, about 650
-cells; ``lsn_part_wdma``'s unused input-side copy (170 flops) stays in its
+156 flops, about 1,250 cells, ``lsn_part_pact`` (formerly
+``lsn_part_pred``) 2 x 160 flops, about 650 cells; ``lsn_part_wdma``'s unused input-side copy (170 flops) stays in its
 own layout.
 
 Host side
@@ -1245,15 +1254,23 @@ Run on commit bd19f24 (the cut) in the build folder, with the checkers:
   1,673, lsn_part_rowfsm 74, lsn_part_alloc 88; front-camera 628, 292,
   1,685, 77, 346).
 
-PRE side: kernel loader, column partitions, reduction and encoder
------------------------------------------------------------------
+PRE side: kernel loader, column partitions, reduction, activation and encoder
+-----------------------------------------------------------------------------
 
 The former PRE partition (lsn_pre with the kernel loader, about 107,000
 cells at commit e1fe03a in flops, about 87,000 estimated with its RAMs and
 more with INT8 and the expander) is cut at registered points of PRE's
-pipeline into four partition kinds. PRE's stages are the ones of the PRE
-page (section Pipeline); the cut adds two stages between the scheduler and
-the reduction tree and none in any loop that sets a rate.
+pipeline into five partition kinds. The first cut (four kinds, commit
+cef1629) put the scheduler, the reduction, the rescale, the pool state and
+the chunk FIFO into one reduction partition; make synth-dm on commit
+a0c070f measured it at 42,267 cells (synthesis page), above the
+requirements' 40,000-cell partition limit (rescale 14,866, pool 7,788, lane
+select 5,539, chunk FIFO 4,916, reduction tree 4,506, the rest about
+4,600). It is cut once more at the register of the bias add, into the
+reduction partition and the activation partition. PRE's stages are the ones
+of the PRE page (section Pipeline); the cuts add two stages between the
+scheduler and the reduction tree and one after the bias add, none in a loop
+that sets a rate.
 
 * ``lsn_part_kload``: the loader and its expander, the bias file (written
   by the loader inside the partition; read by requests from
@@ -1261,86 +1278,149 @@ the reduction tree and none in any loop that sets a rate.
   per-slice kernel-write copies and ``kl_pass_done`` copies (section
   Kernel-write bus), and the loader's status, CRC, ``kd_stop`` and format
   event flops. It serves the host side and the slices for everything of the
-  kernel path, as the former PRE partition did.
+  kernel path, as the former PRE partition did. Not changed by the second
+  cut.
 * ``lsn_part_pcol``, one per slice: the slice's 16 column-buffer RAMs with
   their encoders and write pointer, and the read of the slice's 4 codewords
   of a unit: RAM access, the 4:1 select into decoder order (s2), the four
-  SEC-DED decoders and the map-order select (s3), registered.
-* ``lsn_part_pred``: the scheduler with the fill count of every slice, the
-  ``credit_ret`` flops, the read command to the column partitions, the lane
-  select, the reduction tree, the bias add, rounding, shift, saturation and
-  ReLU, the pool state, the chunk FIFO with its read pipeline, the SEC-DED
-  event merge of PRE and the PRE injection filter, ``pre_pass_done``, and
-  the collection of the PRE side's idle, progress, stall and MBIST levels.
+  SEC-DED decoders and the map-order select (s3), registered. Its logic is
+  not changed by the second cut; its ``wr_cycle`` input now comes from
+  ``lsn_part_pact`` and its raw MBIST read data goes there.
+* ``lsn_part_pred`` (reduction partition): the scheduler with the fill
+  count of every slice and the chunk-slot counter, the ``credit_ret``
+  flops, the read command to the column partitions, the bias request to
+  the kernel-loader partition, the lane select (s4), the reduction tree,
+  the bias add (s5+LV) and its register, which is the unit link to
+  ``lsn_part_pact``; the column-buffer SEC-DED event register and the final
+  merge of PRE's SEC-DED events; ``pre_pass_done``; the collection of the
+  PRE side's idle, progress and stall levels. It holds no RAM, no MBIST
+  bus and no injection filter.
+* ``lsn_part_pact`` (activation partition, new): the unit link's receiving
+  register (s6+LV), the rounding add (s7+LV), shift, saturation and ReLU
+  (s8+LV), the pool state with its RAMs and forwarding (read issued in
+  s7+LV, decoded in s8+LV, pool stage s9+LV), the chunk FIFO with its read
+  pipeline, the chunk link's sending skid buffer, the chunk-slot return
+  flop, the event register of the chunk FIFO and pool state, the PRE
+  SEC-DED injection filter (the one that drives ``inj_done_pre``), the
+  ``wr_cycle`` flop, the MBIST bus copies of its RAMs and the PRE side's
+  MBIST read-data register.
 * ``lsn_part_penc``: lsn_pre_out (aligner, encoder, pack) behind the chunk
   link's receiving skid buffer, and the word stream's sending skid buffer.
+  Not changed (its chunk link now comes from ``lsn_part_pact``).
 
-``lsn_part_preside`` holds the four kinds (one lsn_part_pcol per slice, its
+``lsn_part_preside`` holds the five kinds (one lsn_part_pcol per slice, its
 ``slice_idx`` tied there) and only connects them; ``lsn_npu`` instantiates
-it in place of the former PRE partition, with the same ports.
-``lsn_part_host`` keeps its ports: its PRE copies of ``flush``,
-``pass_start``, ``layer_start``, ``kp_start`` and of the MBIST bus (all
-from flops) fan out to the four kinds, so every PRE-side partition sees a
-pulse in the same cycle (T+1 after seq). Each host-side input of the former
-PRE partition comes from the one partition that makes it (table below).
+it in place of the former PRE partition, with the same ports (unchanged by
+the second cut). ``lsn_part_host`` keeps its ports: its PRE copies of
+``flush``, ``pass_start``, ``layer_start``, ``kp_start`` and of the MBIST
+bus (all from flops) fan out to the five kinds, so every PRE-side partition
+sees a pulse in the same cycle (T+1 after seq). Each host-side input of the
+former PRE partition comes from the one partition that makes it (table
+below).
+
+The unit blocks follow the cut (PRE page): ``lsn_pre_red`` holds what
+``lsn_part_pred`` holds (with the new ``lsn_pre_biasadd``), the new
+``lsn_pre_act`` what ``lsn_part_pact`` holds (``lsn_pre_rescale`` without
+the bias add, ``lsn_pre_pool``, ``lsn_pre_ckfifo``, the slot-return flop,
+the event register), and ``lsn_pre`` connects them as the partitions do,
+with the boundary registers in place and without the boundary cells (skid
+buffers, injection filters, MBIST copies).
 
 Crossings and their latency (every output from a flop, apart from the two
-MBIST read-data exemptions below):
+MBIST read-data exemptions below). Widths: ``C_W`` = log2(C), ``GW`` = C_W
++ 1 (the unit-group index), ``EA_W`` = C_W + 9 (PRE's SEC-DED event
+address); driver-monitor C = 2 (C_W 1, GW 2, EA_W 10), front-camera C = 8
+(3, 4, 12).
 
-======================  ==============  =====================================
-link                    from -> to      kind, latency
-======================  ==============  =====================================
-hand-off                slices -> pcol  ``hand_data`` of slice s to pcol s,
-                        and pred        ``hand_valid`` of every slice to every
-                                        pcol and to pred (wires from the MAC
-                                        groups' flops); as before
-``credit_ret``          pred -> slices  from pred's credit flops, no stage
-                                        added: the credit loop is unchanged
-read command            pred -> pcol    ``rc_valid``, ``rc_g``, ``rc_row``,
-                                        ``rc_ptr``, ``rc_consume``: the
-                                        scheduler's s0 decision registered;
-                                        the RAMs take the address one cycle
-                                        later than before
-column data             pcol -> pred    16 x 32 decoded values in map order
-                                        and 4 + 4 ce/ue flags per slice, from
-                                        the s3 register
-bias request            pred -> kload   ``br_valid``, ``br_grp``, ``br_cnt``,
-                                        ``br_bank``: the s0 decision
-                                        registered (s1)
-bias data               kload -> pred   the bias file's registered 16 words
-                                        (rd_data), LEAD cycles after the
-                                        request
-chunk link              pred -> penc    valid/ready, ``lsn_skid_buf`` at each
-                                        end, payload the 263-bit chunk
-``wr_cycle``            pred -> pcol    flop: a chunk (or pool-state) RAM
-                                        write of pred in this cycle
-penc status             penc -> pred    flops: ``last_acc`` (the bundle with
-                                        ``wd_last`` accepted), idle, output
-                                        stall, progress
-kload status            kload -> pred   flops: idle, progress
-MBIST read data         pcol, kload     raw (exemption), ORed and registered
-                        -> pred         in pred
-======================  ==============  =====================================
+=====================  ==============  =========  ==========================================
+link                   from -> to      bits       driving flops, latency
+=====================  ==============  =========  ==========================================
+hand-off               slices -> pcol  C x 2,048  ``hand_data`` of slice s to pcol s,
+                       and pred, pact  + C        ``hand_valid`` of every slice to every
+                                                  pcol, to pred (fill counts) and to pact
+                                                  (the injection term): wires from the MAC
+                                                  groups' flops; as before
+``credit_ret``         pred -> slices  C          pred's credit flops, no stage added: the
+                                                  credit loop is unchanged
+read command           pred -> pcol    GW + 5     ``rc_valid``, ``rc_g``, ``rc_row``,
+                                                  ``rc_ptr`` (2), ``rc_consume``: the
+                                                  scheduler's s0 decision registered (s1)
+column data            pcol -> pred    512 + 8    16 x 32 decoded values in map order and
+                                       per slice  4 + 4 ce/ue flags, from the s3 register
+bias request           pred -> kload   GW + 7     ``br_valid``, ``br_grp``, ``br_cnt`` (5),
+                                                  ``br_bank``: the s0 decision registered
+                                                  (s1)
+bias data              kload -> pred   512        the bias file's registered 16 words
+                                                  (``rd_data``), LEAD = LV + 4 cycles after
+                                                  the request, used by the bias add (s5+LV)
+unit link (new)        pred -> pact    1 + 512    ``ux_valid``, ``ux_acc`` (16 x int32: the
+                                       + GW + 9   cluster sum plus the bias, modular),
+                                                  ``ux_tag`` {pass_end, row_end, cnt (5),
+                                                  last, first, g (GW)}: the bias-add
+                                                  register of s5+LV (``lsn_pre_biasadd``);
+                                                  pact's receiving register takes them one
+                                                  cycle later (s6+LV). A pipelined valid, no
+                                                  back-pressure (chunk slots, below).
+                                                  524 bits on driver-monitor, 526 on
+                                                  front-camera
+chunk-slot return      pact -> pred    1          ``ck_slot_ret``: pact's flop of "a chunk
+(new)                                             left the chunk register" (taken by the
+                                                  chunk link's sender); pred's slot counter
+                                                  counts it one cycle later
+activation events      pact -> pred    2 + 2      ``act_ce_ev``, ``act_ce_addr``,
+(new)                                  x EA_W     ``act_ue_ev``, ``act_ue_addr``: pact's
+                                                  event register (chunk FIFO before pool
+                                                  state), the stage of the former merge
+                                                  register; 22 bits on driver-monitor, 26 on
+                                                  front-camera
+pact idle (new)        pact -> pred    1          ``pact_idle``: pact's idle flop
+``wr_cycle``           pact -> pcol    1          pact's flop, loaded in the cycle before a
+                                                  chunk-FIFO or pool-state write of pact
+                                                  (formerly pred's)
+chunk link             pact -> penc    263 + 1,   valid/ready, ``lsn_skid_buf`` at each end
+                                       ready 1    (the sender now in pact), payload the
+                                                  263-bit chunk
+penc status            penc -> pred    4          flops: ``last_acc`` (the bundle with
+                                                  ``wd_last`` accepted), idle, output stall,
+                                                  progress
+kload status           kload -> pred   2          flops: idle, progress
+MBIST read data        pcol, kload     C x 144    raw (exemption), ORed with pact's own RAMs'
+                       -> pact         + 144      raw data and registered in pact
+=====================  ==============  =========  ==========================================
+
+Outputs of the PRE side to the host side, by partition (the ports of
+``lsn_part_preside``): pred drives ``pre_pass_done``, ``pre_idle``,
+``pre_ce_ev`` / ``pre_ce_addr``, ``pre_ue_ev`` / ``pre_ue_addr``,
+``stall_output``, ``pre_progress`` and ``slc_credit_ret``; pact drives
+``inj_done_pre`` and ``mbist_rdata``; penc the word stream; kload everything
+of the kernel path, the bias parity event and ``inj_par_done_bias``, as
+before.
 
 Latency in PRE's pipeline (stage names of the PRE page, section Pipeline):
-the scheduler decides in s0 as before; its decision is registered as the
-read command (s1), so the column partitions' RAMs take the address at the
-end of s1 (before the cut: s0); the RAM access and the select into decoder
-order (s2) and the decode (s3) follow, the s3 register being the column
-partition's output; pred's lane select register (s4, new) picks lane j's
-slice ``(q << CLUSTER_LOG2) + j`` for j < K and zero otherwise; the tree,
-the bias add, the rescale and the pool stage follow two cycles later than
-before the cut. The bias request leaves pred registered in s1 and the bias
-file in kload answers ``LEAD`` = LV + 4 cycles later, in step with pred's
-bias add (s5+LV). A unit issued in cycle t writes its chunk at the end of
-t+LV+8; the chunk slot loop is LV+13 cycles (16 on front-camera), below the
-32 slots, so slots do not limit one unit per cycle. The two stages only
-lengthen the latency from hand-off to output words.
+the scheduler decides in s0; its decision is registered as the read command
+(s1), so the column partitions' RAMs take the address at the end of s1; the
+RAM access and the select into decoder order (s2) and the decode (s3)
+follow, the s3 register being the column partition's output; pred's lane
+select register (s4) picks lane j's slice ``(q << CLUSTER_LOG2) + j`` for
+j < K and zero otherwise; the tree (s5..s4+LV) and the bias add (s5+LV)
+follow in pred. The bias request leaves pred registered in s1 and the bias
+file in kload answers ``LEAD`` = LV + 4 cycles later, in step with the bias
+add (unchanged by the second cut: lsn_part_kload keeps its ports and
+timing). The bias-add register is the unit link; pact registers it again
+without logic (s6+LV, the extra stage of the second cut: a 33-bit add
+behind the 0.40-period input budget would leave no margin of the +300 ps
+aim), then rounds (s7+LV, the pool-state read of the unit issued), shifts,
+saturates and applies ReLU (s8+LV, the pool-state words decoded) and pools
+(s9+LV, the chunk or the pool state written). A unit issued in cycle t
+writes its chunk at the end of t+LV+9 (before the second cut t+LV+8); the
+chunk link's two skid buffers follow as before. The extra stage only
+lengthens the latency from hand-off to output words, by one cycle.
 
 Credit loop: the hand-off reaches pred (``hand_valid``, its fill count) and
 pcol (the RAM write) in the same cycle as before; pred decides in s0 as
 before and its credit flop drives ``credit_ret`` in the next cycle, so the
-loop stays 10 cycles (PRE page, Column buffers and credits). Reuse of a
+loop stays 10 cycles (PRE page, Column buffers and credits); the second
+cut's stage is behind the lane select and outside the loop. Reuse of a
 buffer: the RAMs read a buffer one cycle after its credit left pred (the
 credit flop and the read-command flop are loaded in the same cycle); the
 slice's next hand-off into it reaches pcol at the earliest 8 cycles after
@@ -1351,116 +1431,164 @@ the guard is at 4 is ignored, as pred's fill count ignores one without a
 credit; the two differ only for a hand-off without a credit, which the
 checker flags.
 
-Events: pcol registers, per decoder, the ce/ue flags of the unit it read
-(only a slice of the unit's cluster reads and reports; flush drops them).
-pred takes the first failing slice and decoder in the PRE page's order
-(lane ascending, then decoder), forms the address from the unit's group,
-row and buffer (carried in pred's tag pipeline) and merges it with the
-chunk FIFO's events in the merge register, in the cycle of the former merge
-register: a decode in cycle D still gives the event at D+2 and
-``fault_ce`` / ``fault_ue`` 7 cycles after the decode. Bias parity: the bias
-file's ``par_ev`` is registered once in kload, as in the former partition.
+Chunk-slot loop: pred's scheduler issues a unit that ends a window only
+while a chunk FIFO slot is free (PRE page, Pipeline); the slot comes back
+when the chunk leaves pact's chunk register. A unit issued in t is written
+at the end of t+LV+9, read from the FIFO in t+LV+10, in the codeword
+register at the end of t+LV+11 and in the chunk register at the end of
+t+LV+12; the sender takes it in t+LV+13 at the earliest, ``ck_slot_ret``
+pulses in t+LV+14 and the slot can be used again in t+LV+15. The loop is
+LV+15 cycles (16 on driver-monitor, 18 on front-camera; LV+13 before the
+second cut), below the 32 slots (``CHUNK_DEPTH``), so the slots still do
+not limit the rate of one unit per cycle: the extra stage and the return
+flop lie in this loop, which does not set a rate with 32 slots. The
+FIFO never overflows: a slot returns only after its entry was read.
+
+Events (PRE page, Error behaviour; the timing and order are unchanged by the
+second cut): pcol registers, per decoder, the ce/ue flags of the unit it
+read (only a slice of the unit's cluster reads and reports; flush drops
+them). pred takes the first failing slice and decoder in the PRE page's
+order (lane ascending, then decoder), forms the address from the unit's
+group, row and buffer (carried in pred's tag pipeline) and registers it in
+its column-buffer event register (D+2 for a decode in cycle D). pact's
+chunk FIFO and pool state register their decoder flags (D+1) and pact's
+event register takes the first of them, chunk FIFO before pool state (D+2),
+cleared by flush as before. pred's output flop takes the final merge of the
+two D+2 registers, column buffers first: ``pre_ce_ev`` = the OR of both
+registers' ce, ``pre_ce_addr`` = pred's address if its register holds one,
+else pact's (likewise ue), at D+3 as before the second cut, so
+``fault_ce`` / ``fault_ue`` still rise 7 cycles after the decode. Several
+failing words decoded in one cycle still give one event per class with the
+address of the first in the order column buffers, chunk FIFO, pool state.
+In the unit ``lsn_pre`` the same merge of the two registers is PRE's event
+output (D+2, as before). Bias parity: the bias file's ``par_ev`` is
+registered once in kload, as in the former partition.
 
 Injection with ONCE (PRE page, Injection; kind LSN_INJ_PRE): every
 SEC-DED write of PRE in one cycle is corrupted, and with ONCE exactly one
-write cycle, wherever its words are. The column partitions and pred each
-hold an lsn_bnd_inj filter fed with the same request; each filter's
+write cycle, wherever its words are. The SEC-DED RAMs written by PRE are
+the column buffers (pcol) and the chunk FIFO and pool state (pact); pred
+writes none and holds no filter. The column partitions and pact each hold
+an lsn_bnd_inj filter fed with the same request; each filter's
 ``done_unit`` is the same *write cycle* term, computed in every partition
-from inputs of that cycle: ``|hand_valid`` (any slice hands off) or
-``wr_cycle`` (pred writes its chunk FIFO or pool state; a flop of pred that
-is loaded in the cycle before such a write), AND a non-zero request, AND
-not ``scan_en``. All filters therefore mask from the same cycle and a ONCE
-request corrupts the writes of one cycle only. Only pred's filter drives
-``inj_done_pre``. The bias parity filter is in kload, beside the bias file.
+from inputs of that cycle: ``|hand_valid`` (any slice hands off) or a
+chunk-FIFO or pool-state write of pact (in pact its own pool-stage valid;
+in pcol ``wr_cycle``, pact's flop loaded in the cycle before such a write),
+AND a non-zero request, AND not ``scan_en``. All filters therefore mask
+from the same cycle and a ONCE request corrupts the writes of one cycle
+only. pact's filter alone drives ``inj_done_pre`` (formerly pred's). The
+bias parity filter is in kload, beside the bias file.
 
-Clear windows: all four kinds see flush in the same cycle. The chunk link's
-skid buffers are cleared by their partition's window (a sender cleared in
-T+1 withdraws in T+2, inside the receiver's window T+1..T+3). The read
-command, the column partitions' s1/s2 valids, the bias request and the
-``wr_cycle`` flop are cleared by flush itself, as the stages they replace.
-The kernel stream's receiver (kload) keeps both windows (its own and
+Clear windows: all five kinds see flush in the same cycle T. The chunk
+link's skid buffers are cleared by their partition's window (a sender
+cleared in T withdraws in T+1, inside the receiver's window T..T+2). The
+read command, the column partitions' s1/s2 valids, the bias request, the
+unit link's valid (pred's bias-add register) and pact's receiving register
+are cleared by flush itself, as the stages they replace: a unit in pred's
+register in cycle T is dropped by pact's receiving register in T. The
+``wr_cycle`` flop and the chunk-slot return flop are cleared by flush; pred
+resets the slot counter to 32 in T, and no chunk leaves pact after T (the
+chunk FIFO and its read pipeline are empty from T+1), so the counter ends
+full. The event registers are cleared by flush; an event already registered
+in T-1 reaches pred's output flop in T and is reported, as before the second
+cut. The kernel stream's receiver (kload) keeps both windows (its own and
 ``kd_clr``'s, section Clear windows).
 
 Status: ``pre_pass_done`` leaves pred: pred sets its pass-done flop when
 ``last_acc`` (from penc's flop) has been seen and every column is consumed,
-and registers it once more to the port; it rises one cycle later than
-before, and seq's ``LSN_BND_DONE_LAT`` still holds (every PRE-side
-partition clears its state at pass_start in T+1). ``pre_idle`` leaves pred's
-flop: pred's own idle (scheduler, fill counts, read and tag pipelines,
-chunk FIFO, the chunk link's sender) AND kload's and penc's idle flops, each
-of which includes its link inputs in flight (``kd_valid``, the chunk link's
-valid); it falls one cycle later than before after work reaches kload or
-penc from the host side, which is busy itself in that cycle. ``pre_progress``
-and ``stall_output`` are pred's flops of the OR of its own term and kload's /
-penc's flops; ``stall_output`` keeps the alignment of its two terms (two
-flops each, as before). ``stall_kernel``, ``kl_*``, ``kd_stop`` and the
-kernel format event leave kload's flops as before.
+and registers it once more to the port; seq's ``LSN_BND_DONE_LAT`` still
+holds (every PRE-side partition clears its state at pass_start in T+1).
+``pre_idle`` leaves pred's flop: pred's own idle (scheduler, fill counts,
+read and tag pipelines, the lane select, tree and bias-add register) AND
+the idle flops of pact, kload and penc. Each of those includes its link
+inputs in flight, so no unit is between two idle flops unseen: pact's idle
+is ``!ux_valid`` (a unit in pred's register) AND its own stages, pool
+forwarding registers, chunk FIFO and read pipeline empty AND ``!cx_valid``
+(its sender); penc's includes the chunk link's valid, kload's ``kd_valid``.
+``pre_progress`` and ``stall_output`` are pred's flops of
+the OR of its own term and kload's / penc's flops, as before;
+``stall_output`` keeps the alignment of its two terms (two flops each).
+``stall_kernel``, ``kl_*``, ``kd_stop`` and the kernel format event leave
+kload's flops as before. A pass ends only after penc accepted its last
+bundle; by then every chunk of the pass has left pact and its slot has
+returned.
 
 MBIST: the PRE identifiers of the PRE page are unchanged. kload takes the
-PRE copy of the bus, the column partitions and pred their own copies
-(section MBIST bus copies); a column partition
-passes ``mbist_en`` to its RAMs only when ``mbist_id`` is
-``LSN_MB_ID_PRE + slice_idx`` (its RAMs carry the constant identifier
-``LSN_MB_ID_PRE``). Their read data is the RAM wrappers' raw MBIST data (a
-RAM output ANDed with the wrapper's read flop, ORed over the partition's
-RAMs), unregistered; pred ORs it with its own RAMs' raw data and registers
-the result in the cycle of the former PRE partition's read-data flop, so the
+PRE copy of the bus, the column partitions and pact their own copies
+(section MBIST bus copies: pact registers the two copies formerly in pred,
+chunk FIFO and pool state); a column partition passes ``mbist_en`` to its
+RAMs only when ``mbist_id`` is ``LSN_MB_ID_PRE + slice_idx`` (its RAMs
+carry the constant identifier ``LSN_MB_ID_PRE``). The column partitions' and
+kload's read data are the RAM wrappers' raw MBIST data (a RAM output ANDed
+with the wrapper's read flop, ORed over the partition's RAMs),
+unregistered; pact ORs them with its own RAMs' raw data and registers the
+result in the cycle of the former PRE partition's read-data flop, so the
 read latency stays ``LSN_MBIST_RD_LAT``. These two ports
 (``lsn_part_pcol`` and ``lsn_part_kload`` ``mbist_rdata``) are exempt from
 the registered-boundary rule for the reason of the MAC group's: a flop would
 add a cycle to the read latency. They are timed with the default output
 budget (the layout constraints are not changed): macro clock-to-output, one
 AND and an OR of 16 (pcol) or 16 (kload) words must settle in 0.30 of the
-period.
+period. pact's ``mbist_rdata`` output is its register; pred has no MBIST
+port.
 
 Clock gating: the former PRE partition had no clock gate of its own; the
-four kinds keep none (PRE runs whenever a layer runs).
+five kinds keep none (PRE runs whenever a layer runs).
 
-Size estimates (driver-monitor, C = 2; no synthesis of these partitions has
-been run, every figure below is an estimate): from the e1fe03a synthesis
-(synthesis page) and a count of the cells the present RTL adds, with a
-SEC-DED encoder of 128 data bits counted as about 600 two-input gates, a
-decoder as about 1,100, a RAM wrapper's port multiplexers and read-data
-gates as about 300 cells for a 137-bit word, and a flop with its enable
-multiplexer as about 1.5 cells.
+Size estimates (driver-monitor, C = 2). Measured (make synth-dm on commit
+a0c070f, synthesis page): lsn_part_kload 31,898, lsn_part_pcol 24,488 each,
+lsn_part_pred 42,267 before the second cut, lsn_part_penc 20,835. The two
+new kinds are estimates from that measurement (no synthesis of them has been
+run when this section was written): the rescale's 14,866 cells split by its
+structure (three registered stages of 16 values: the bias add, 16 adders of
+32 bits with 512 + tag flops; the rounding add, 16 adders of 33 bits with 528
+flops; the shift by up to 31, the saturation and ReLU with 256 flops) at the
+ratio of the measured total to a count of those adders, shifters and flops.
 
 ==============  ===========  ================================================
 partition       cells        how
 ==============  ===========  ================================================
-lsn_part_pcol   about        16 encoders 9,600; 4 decoders 4,400; 16 RAM
-                25,000       wrappers 4,800; s1 select and registers 2,200;
-                             s2 map-order select and output flops 1,800;
-                             MBIST read-data OR 2,100; pointers, guard,
-                             filter 300; 48 macros (``fakeregfile_32x46``)
-lsn_part_kload  about        the loader's own logic 4,422 and its
-                27,600       ``lsn_crc32`` 1,760 (measured alone on commit
-                             2f2af17, synthesis page, Kernel path area); the
-                             registered format-error path since then about
-                             300; the expander about 12,600 (a count of its
-                             structure, kernel memory page, Area of the
-                             expander); the driver-monitor bias file 7,038
-                             (measured); two kernel-write copies 900; skid
-                             buffer and status flops 600; 16 macros
-                             (``fakeregfile_128x64``)
-lsn_part_pred   about        of the e1fe03a PRE, without the column buffers,
-                31,000       chunk FIFO, bias file and output path: rescale
-                             15,393, tree, pool, scheduler and events about
-                             6,600; chunk FIFO in RAMs about 5,000; lane
-                             select stage 2,000; INT8 pool groups and
-                             saturation 800; tag pipeline, read command,
-                             bias request, chunk skid buffer, MBIST OR and
-                             status 1,600; 7 macros
-lsn_part_penc   about        aligner about 4,500, encoder about 9,000 (INT8
-                21,000       included), pack about 7,000, the two skid
-                             buffers 800
+lsn_part_pred   about        lane select 5,539, reduction tree 4,506 (both
+                17,500       measured), bias add with its register about
+                             4,400 (of the rescale's 14,866), scheduler, fill
+                             counts, tag pipeline, read command, bias request,
+                             event registers and status about 3,000 (of the
+                             4,600 rest, without the chunk link's sender, the
+                             MBIST copies and the read-data OR and register);
+                             no macro
+lsn_part_pact   about        rounding, shift, saturation and ReLU about
+                27,500       10,500 (the rest of the rescale), the receiving
+                             register about 1,100 (526 flops with enables),
+                             pool 7,788 and chunk FIFO 4,916 (measured), the
+                             chunk link's sender about 1,000, the MBIST copies
+                             about 650, the read-data OR of C + 2 words and
+                             its register about 900, the slot-return flop,
+                             event register, idle, ``wr_cycle`` and filter
+                             about 300; 13 macros (chunk FIFO 7, pool state 6)
 ==============  ===========  ================================================
 
-The output path has no figure of its own in the e1fe03a run; it is
-estimated from its registers and select trees. The pool state in a RAM
-(PRE page, Pool state) adds about 3,000 cells to lsn_part_pred on
-driver-monitor (SEC-DED of 256 bits and the forwarding registers against
-the 1,024 flops it replaces), about 34,000 in all, above the 32,000 aimed
-at and below the 40,000-cell limit.
+Both are within the requirements' 40,000-cell limit and the 32,000 cells
+aimed at (lsn_part_pact with about 4,500 of margin). The figures are
+estimates until ``make synth-unit UNIT=lsn_part_pred`` and ``UNIT=lsn_part_pact``
+measure them (synthesis page).
+
+How the cut is to be tested (tests written from this section by someone
+other than its designer; the existing PRE unit tests and the top-level
+tests run the composed blocks): the PRE-side bench on ``lsn_part_preside``
+with the unit link and the chunk-slot loop at one unit per cycle (a dense
+16-map K = C case and a pooled G = 2 case: no unit may wait for a slot when
+fewer than 32 chunks are in flight); flush in each cycle of a unit's way
+from pred's bias-add register to pact's chunk register (no chunk after the
+flush, the slot counter full, ``pre_idle`` high within the PRE page's
+bound); ``pre_idle`` never high while a unit is on the unit link or a slot
+return is in flight; SEC-DED events of a column buffer, a chunk and a pool
+state word decoded in one cycle (one event per class, address order column
+buffers, chunk FIFO, pool state; at D+3 at the partition output); ONCE
+injection with a hand-off and a chunk write in one cycle and in adjacent
+cycles (pact's ``inj_done_pre`` once, every filter masked from the same
+cycle); MBIST of identifiers ``LSN_MB_ID_PRE + 8`` and ``+ 10`` through
+pact's copies and read-data register at ``LSN_MBIST_RD_LAT``; the boundary
+check of ``lsn_part_pred`` and ``lsn_part_pact`` (``make elab``).
 
 Kernel-loader partition size. It was first estimated at about 16,000
 cells from the loader of e1fe03a and an assumed 6,000 for the expander;
@@ -1507,7 +1635,9 @@ and every wrapper's boundary check passed in both configurations
 2,953 and 144 on front-camera).
 
 Front-camera (not a layout target): lsn_part_pcol is the same module per
-slice; lsn_part_pred grows with C (the lane select and the tree: 8 lanes).
+slice; lsn_part_pred grows with C (the lane select and the tree: 8 lanes);
+lsn_part_pact does not depend on C but for the event address width and the
+MBIST read-data OR (C + 2 words).
 
 Layout budgets
 --------------
