@@ -14,7 +14,8 @@ set tops {lsn_part_host lsn_part_bus lsn_part_seq lsn_part_rdma lsn_part_wdma
 # Read DMA (partitions page, Read DMA: request side, response side and staging side)
 lappend tops lsn_part_rdma_req lsn_part_rdma_rsp lsn_part_rdma_stg
 # PRE side (partitions page, PRE side)
-lappend tops lsn_part_preside lsn_part_kload lsn_part_pcol lsn_part_pred lsn_part_penc
+lappend tops lsn_part_preside lsn_part_kload lsn_part_pcol lsn_part_pred lsn_part_pact
+lappend tops lsn_part_penc
 if {[info exists ::env(LSN_BND_TOPS)]} {
   set tops $::env(LSN_BND_TOPS)
 }
@@ -38,9 +39,9 @@ set exempt {
   lsn_part_bus qactive    "Q-channel port of lsn_npu (integration page)"
   lsn_part_macgrp mbist_rdata* "kernel-bank macro read data, registered in lsn_part_sctl (MBIST latency)"
 }
-# PRE side: raw RAM read data, registered in lsn_part_pred (MBIST latency)
-lappend exempt lsn_part_pcol mbist_rdata* "column-buffer RAM read data, registered in lsn_part_pred (MBIST latency)"
-lappend exempt lsn_part_kload mbist_rdata* "bias-file RAM read data, registered in lsn_part_pred (MBIST latency)"
+# PRE side: raw RAM read data, registered in lsn_part_pact (MBIST latency)
+lappend exempt lsn_part_pcol mbist_rdata* "column-buffer RAM read data, registered in lsn_part_pact (MBIST latency)"
+lappend exempt lsn_part_kload mbist_rdata* "bias-file RAM read data, registered in lsn_part_pact (MBIST latency)"
 # Read DMA: raw head-buffer RAM read data, registered in lsn_part_rdma_rsp
 lappend exempt lsn_part_rdma_stg hbr_mbist_rdata* "head-buffer RAM read data, registered in lsn_part_rdma_rsp (MBIST latency)"
 set ff_types {$dff $dffe $adff $adffe $aldff $aldffe $sdff $sdffe $sdffce $dffsr $dffsre}

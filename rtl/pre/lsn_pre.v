@@ -11,15 +11,17 @@
 //           conv row: unit group g = map group (INT16) or half g & 1 of
 //           slice group g >> 1 (INT8). The blocks are the ones the PRE-side
 //           partitions hold: lsn_pre_colslice per slice, lsn_pre_red,
-//           lsn_pre_biasrf, lsn_pre_out (partitions page, PRE side).
+//           lsn_pre_act, lsn_pre_biasrf, lsn_pre_out (partitions page, PRE
+//           side), with the partitions' registers between them.
 // Pipeline: s0 schedule, s1 read command, s2 SRAM and decoder order, s3
 //           SEC-DED decode, s4 lane select, s5..s4+LV reduction (LV =
-//           log2(C)), bias add, rounding add, shift/saturate/ReLU, pool ->
-//           chunk FIFO, output path. One unit (16 values) per cycle, 8
-//           output words per cycle.
+//           log2(C)), bias add, the activation stage's receiving register,
+//           rounding add, shift/saturate/ReLU, pool -> chunk FIFO, output
+//           path. One unit (16 values) per cycle, 8 output words per cycle.
 // Handshakes: hand-off with credits; wd_* valid/ready; pre_pass_done from
 //           the cycle after the wd_last bundle is accepted and every column
-//           is consumed, to pass_start; flush clears all. Events from flops.
+//           is consumed, to pass_start; flush clears all. Events from two
+//           flops each (the column RAMs' register, the activation stage's).
 // ----------------------------------------------------------------------------
 module lsn_pre #(
     parameter integer LCW         = 409,              // LC_W of lsn_defs.vh
@@ -85,6 +87,7 @@ module lsn_pre #(
   localparam integer LV = $clog2(C);  // tree levels
   localparam integer PW = $clog2(CREDITS);  // column-buffer pointer width
   localparam integer EA_W = 9 + LSN_C_W;  // SEC-DED event address bits
+  localparam integer TAG_W = GW + 9;  // unit tag of lsn_pre_red
   localparam integer SLICE_W = 16 * LSN_HAND_W;  // one slice's hand-off
 
   generate
@@ -120,25 +123,33 @@ module lsn_pre #(
   wire [           4:0] br_cnt;
   wire                  br_bank;
   wire [     16*32-1:0] bias_rd;
+  wire                  ux_valid;
+  wire [     16*32-1:0] ux_acc;
+  wire [     TAG_W-1:0] ux_tag;
+  wire                  ck_slot_ret;
+  wire                  act_ce_ev;
+  wire [      EA_W-1:0] act_ce_addr;
+  wire                  act_ue_ev;
+  wire [      EA_W-1:0] act_ue_addr;
+  wire                  act_idle;
   wire                  ck_valid;
   wire                  ck_ready;
   wire [         262:0] ck_data;
   wire                  last_acc;
   wire                  red_idle;
-  wire                  red_inj_wr;
-  wire                  red_wr_cycle;
+  wire                  act_inj_wr;
+  wire                  act_wr_cycle;
   wire                  col_stall;
   wire [      EA_W-1:0] ce_addr_u;
   wire [      EA_W-1:0] ue_addr_u;
-  wire [         143:0] red_mbist_rdata;
+  wire [         143:0] act_mbist_rdata;
 
   lsn_pre_red #(
       .LCW        (LCW),
       .PCW        (PCW),
       .C          (C),
       .CHUNK_DEPTH(CHUNK_DEPTH),
-      .CREDITS    (CREDITS),
-      .POOL_DEPTH (POOL_DEPTH)
+      .CREDITS    (CREDITS)
   ) u_red (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -163,25 +174,56 @@ module lsn_pre #(
       .br_cnt     (br_cnt),
       .br_bank    (br_bank),
       .bias_rd    (bias_rd),
-      .ck_valid   (ck_valid),
-      .ck_ready   (ck_ready),
-      .ck_data    (ck_data),
+      .ux_valid   (ux_valid),
+      .ux_acc     (ux_acc),
+      .ux_tag     (ux_tag),
+      .ck_slot_ret(ck_slot_ret),
       .last_acc   (last_acc),
+      .act_ce_ev  (act_ce_ev),
+      .act_ce_addr(act_ce_addr),
+      .act_ue_ev  (act_ue_ev),
+      .act_ue_addr(act_ue_addr),
       .ecc_ce_ev  (ecc_ce_ev),
       .ecc_ce_addr(ce_addr_u),
       .ecc_ue_ev  (ecc_ue_ev),
       .ecc_ue_addr(ue_addr_u),
+      .col_stall  (col_stall)
+  );
+
+  // ------------------------------------------------------------ rescale, pool, chunk FIFO
+  lsn_pre_act #(
+      .LCW        (LCW),
+      .C          (C),
+      .TAG_W      (TAG_W),
+      .CHUNK_DEPTH(CHUNK_DEPTH),
+      .POOL_DEPTH (POOL_DEPTH)
+  ) u_act (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .layer_cfg  (layer_cfg),
+      .in_valid   (ux_valid),
+      .in_acc     (ux_acc),
+      .in_tag     (ux_tag),
+      .ck_valid   (ck_valid),
+      .ck_ready   (ck_ready),
+      .ck_data    (ck_data),
+      .ck_slot_ret(ck_slot_ret),
+      .ecc_ce_ev  (act_ce_ev),
+      .ecc_ce_addr(act_ce_addr),
+      .ecc_ue_ev  (act_ue_ev),
+      .ecc_ue_addr(act_ue_addr),
       .inj_ecc    (inj_ecc),
-      .inj_wr     (red_inj_wr),
-      .wr_cycle   (red_wr_cycle),
-      .col_stall  (col_stall),
+      .inj_wr     (act_inj_wr),
+      .wr_cycle   (act_wr_cycle),
+      .idle       (act_idle),
       .scan_en    (scan_en),
       .mbist_en   (mbist_en),
       .mbist_id   (mbist_id),
       .mbist_addr (mbist_addr),
       .mbist_we   (mbist_we),
       .mbist_wdata(mbist_wdata),
-      .mbist_rdata(red_mbist_rdata)
+      .mbist_rdata(act_mbist_rdata)
   );
 
   // ------------------------------------------------------------ column RAMs, one per slice
@@ -303,22 +345,22 @@ module lsn_pre #(
   integer         m;
 
   always @(*) begin
-    mb_or = red_mbist_rdata | bias_mbist_rdata;
+    mb_or = act_mbist_rdata | bias_mbist_rdata;
     for (m = 0; m < C; m = m + 1) begin
       mb_or = mb_or | col_mbist_rdata[m*144+:144];
     end
   end
 
   assign stall_output = stall_q;
-  assign pre_idle     = red_idle && out_idle;
+  assign pre_idle     = red_idle && act_idle && out_idle;
   assign ecc_ce_addr  = {{(40 - EA_W) {1'b0}}, ce_addr_u};
   assign ecc_ue_addr  = {{(40 - EA_W) {1'b0}}, ue_addr_u};
   // every SEC-DED write cycle of PRE: a hand-off of any slice, a chunk or a
   // pool-state write (the partitions compute the same term)
-  assign inj_ecc_done = ((|hand_valid) || red_inj_wr) && (|inj_ecc) && !scan_en;
+  assign inj_ecc_done = ((|hand_valid) || act_inj_wr) && (|inj_ecc) && !scan_en;
   assign mbist_rdata  = mb_or;
 
   // the pool stage's valid is for the partitions' injection filters
-  wire unused_wr_cycle = &{1'b0, red_wr_cycle};
+  wire unused_wr_cycle = &{1'b0, act_wr_cycle};
 
 endmodule

@@ -1,31 +1,29 @@
 // ----------------------------------------------------------------------------
-// lsn_pre_red: PRE scheduler, reduction, rescale, pool and chunk FIFO (the
-// part of PRE between the column RAMs, the bias file and the output path).
+// lsn_pre_red: PRE scheduler, reduction and bias add (the part of PRE
+// between the column RAMs, the bias file and the activation stage).
 // Function: counts the slices' columns and returns their credits, schedules
-//           one unit (16 maps of one conv row) per cycle and sends its read
-//           command to the column RAMs (lsn_pre_colslice) and its bias
-//           request to the bias file; selects the cluster's lanes from the
-//           slices' decoded values, sums them, adds the bias, rescales,
-//           pools and writes chunks into the chunk FIFO, whose head is the
-//           chunk stream to the output path. Merges the SEC-DED events of
-//           the column RAMs, the chunk FIFO and the pool state.
+//           one unit (16 maps of one conv row) per cycle while a chunk slot
+//           is free and sends its read command to the column RAMs
+//           (lsn_pre_colslice) and its bias request to the bias file;
+//           selects the cluster's lanes from the slices' decoded values,
+//           sums them and adds the bias; the biased unit goes to the
+//           activation stage (lsn_pre_act) from flops. Merges the SEC-DED
+//           events of the column RAMs with lsn_pre_act's (chunk FIFO, pool).
 // Pipeline: s0 schedule; s1 read command and bias request (registered); the
 //           column RAMs answer in s4; s4 lane select; s5..s4+LV tree; s5+LV
-//           bias add (bias words LEAD = LV+4 after the request); s6+LV
-//           rounding; s7+LV shift/saturate/ReLU; s8+LV pool -> chunk FIFO.
-// Handshakes: hand-off with credits; chunk stream valid/ready; pass_done from
-//           the cycle after last_acc (the wd_last bundle accepted) and every
-//           column consumed, to pass_start; flush clears all.
-// MBIST:    MB_NCP bus copies: 1, or 2 (chunk FIFO copy 0, pool state 1).
+//           bias add (bias words LEAD = LV+4 after the request), registered:
+//           the unit link ux_* to lsn_pre_act.
+// Handshakes: hand-off with credits; unit link a pipelined valid; chunk
+//           slots returned by ck_slot_ret; pass_done from the cycle after
+//           last_acc (the wd_last bundle accepted) and every column
+//           consumed, to pass_start; flush clears all.
 // ----------------------------------------------------------------------------
 module lsn_pre_red #(
     parameter integer LCW         = 409,              // LC_W of lsn_defs.vh
     parameter integer PCW         = 140,              // PC_W of lsn_defs.vh
     parameter integer C           = `LSN_NUM_SLICES,
     parameter integer CHUNK_DEPTH = 32,               // chunk FIFO entries
-    parameter integer CREDITS     = 4,                // column buffers per slice
-    parameter integer POOL_DEPTH  = 32,               // pool-state RAM words
-    parameter integer MB_NCP      = 1                 // MBIST bus copies: 1 or 2
+    parameter integer CREDITS     = 4                 // column buffers per slice
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -55,28 +53,23 @@ module lsn_pre_red #(
     output wire [                4:0] br_cnt,
     output wire                       br_bank,
     input  wire [          16*32-1:0] bias_rd,
-    // chunks to the output path
-    output wire                       ck_valid,
-    input  wire                       ck_ready,
-    output wire [              262:0] ck_data,      // {pass_end, row_end, cnt, 16 pixels}
+    // unit link to the activation stage (from the bias-add flops)
+    output wire                       ux_valid,
+    output wire [          16*32-1:0] ux_acc,       // 16 biased sums, int32
+    output wire [  $clog2(C)+1+9-1:0] ux_tag,       // {pass_end, row_end, cnt, last, first, g}
+    input  wire                       ck_slot_ret,  // pulse: a chunk slot is free again
     input  wire                       last_acc,     // pulse: the wd_last bundle was accepted
-    // safety: SEC-DED of the column RAMs, chunk FIFO and pool state
-    output wire                       ecc_ce_ev,
-    output wire [    9+$clog2(C)-1:0] ecc_ce_addr,
+    // safety: SEC-DED of the column RAMs, merged with the activation stage's
+    // events (chunk FIFO, pool state: from its flops)
+    input  wire                       act_ce_ev,
+    input  wire [    9+$clog2(C)-1:0] act_ce_addr,
+    input  wire                       act_ue_ev,
+    input  wire [    9+$clog2(C)-1:0] act_ue_addr,
+    output wire                       ecc_ce_ev,    // OR of two flops
+    output wire [    9+$clog2(C)-1:0] ecc_ce_addr,  // select of two flops
     output wire                       ecc_ue_ev,
     output wire [    9+$clog2(C)-1:0] ecc_ue_addr,
-    input  wire [                1:0] inj_ecc,
-    output wire                       inj_wr,       // a chunk or pool-state write this cycle
-    output wire                       wr_cycle,     // flop: a unit in the pool stage (it writes)
-    output wire                       col_stall,    // a column is partly handed
-    // test
-    input  wire                       scan_en,
-    input  wire [         MB_NCP-1:0] mbist_en,
-    input  wire [       MB_NCP*8-1:0] mbist_id,
-    input  wire [      MB_NCP*16-1:0] mbist_addr,
-    input  wire [         MB_NCP-1:0] mbist_we,
-    input  wire [     MB_NCP*144-1:0] mbist_wdata,
-    output wire [              143:0] mbist_rdata   // raw OR of the chunk FIFO and pool state
+    output wire                       col_stall     // a column is partly handed
 );
 
   `include "lsn_defs.vh"
@@ -84,23 +77,12 @@ module lsn_pre_red #(
   localparam integer QW = $clog2(C);  // slice-group index width
   localparam integer GW = QW + 1;  // unit-group index width (2C groups in INT8 mode)
   localparam integer NV = 16;  // values per unit
-  // unit tag through reduce and rescale: {pass_end, row_end, cnt, last, first, g}
-  localparam integer TG_G = 0;
-  localparam integer TG_FIRST = GW;
-  localparam integer TG_LAST = GW + 1;
-  localparam integer TG_CNT = GW + 2;
-  localparam integer TG_ROWEND = GW + 7;
-  localparam integer TG_PASSEND = GW + 8;
+  // unit tag through the lane select, the tree, the bias add and the
+  // activation stage (lsn_pre_act names its fields): {pass_end, row_end,
+  // cnt (5 bits), last, first, g (GW bits)}
   localparam integer TAG_W = GW + 9;
-  // chunk FIFO entry: {pass_end, row_end, cnt, 16 pixels}
-  localparam integer CK_VAL = 0;
-  localparam integer CK_CNT = NV * 16;
-  localparam integer CK_ROWEND = CK_CNT + 5;
-  localparam integer CK_PASSEND = CK_ROWEND + 1;
-  localparam integer CK_W = CK_PASSEND + 1;
   localparam integer PW = $clog2(CREDITS);  // column-buffer pointer width
   localparam integer EA_W = 9 + QW;  // SEC-DED event address bits
-  localparam integer MB_POOL = (MB_NCP == 1) ? 0 : 1;  // the pool state's MBIST copy
 
   generate
     if (C < 2 || C > 8 || (C & (C - 1)) != 0 || C != LSN_C) begin : g_bad_c
@@ -109,22 +91,14 @@ module lsn_pre_red #(
     if (LCW != LC_W || PCW != PC_W) begin : g_bad_cfg_w
       $error("lsn_pre_red: LCW/PCW differ from LC_W/PC_W");
     end
-    if (CK_W != 263) begin : g_bad_ck
-      $error("lsn_pre_red: the chunk FIFO word must be 263 bits");
-    end
     // lsn_ctrl starts every slice with CRED_MAX = 4 credits
     if (CREDITS != LSN_PRE_CREDITS) begin : g_bad_credits
       $error("lsn_pre_red: CREDITS must equal the controllers' CRED_MAX (4)");
-    end
-    if (MB_NCP != 1 && MB_NCP != 2) begin : g_bad_ncp
-      $error("lsn_pre_red: MB_NCP must be 1 or 2");
     end
   endgenerate
 
   // ------------------------------------------------------------ configuration
   wire    [           1:0] cfg_clog2 = layer_cfg[LC_CLOG2+:LC_CLOG2_W];
-  wire    [           4:0] cfg_shift = layer_cfg[LC_SHIFT+:LC_SHIFT_W];
-  wire                     cfg_relu = layer_cfg[LC_RELU];
   wire                     cfg_pool = layer_cfg[LC_POOL];
   wire                     cfg_int8 = layer_cfg[LC_INT8];
   wire    [           9:0] cfg_hcv_m1 = layer_cfg[LC_HCV_M1+:LC_HCV_M1_W];
@@ -179,7 +153,6 @@ module lsn_pre_red #(
   wire          col_partial;
   wire          colbuf_empty;
   wire          consume;
-  wire          chunk_pop;
   wire          iss_valid;
   wire [GW-1:0] iss_g;
   wire          iss_row;
@@ -209,7 +182,7 @@ module lsn_pre_red #(
       .cnt_last    (cnt_last_q),
       .col_ready   (col_ready),
       .consume     (consume),
-      .chunk_pop   (chunk_pop),
+      .chunk_pop   (ck_slot_ret),
       .iss_valid   (iss_valid),
       .iss_q       (iss_g),
       .iss_row     (iss_row),
@@ -344,142 +317,23 @@ module lsn_pre_red #(
       .busy     (red_busy)
   );
 
-  // ------------------------------------------------------------ rescale
-  wire             rsc_valid;
-  wire [NV*16-1:0] rsc_val;
-  wire [TAG_W-1:0] rsc_tag;
-  wire             rsc_s1_valid;
-  wire [TAG_W-1:0] rsc_s1_tag;
-  wire             rsc_s2_valid;
-  wire             rsc_busy;
-
-  lsn_pre_rescale #(
+  // ------------------------------------------------------------ s5+LV: bias add
+  // its register is the unit link to the activation stage (partitions page,
+  // PRE side: the reduction partition's output flops)
+  lsn_pre_biasadd #(
       .TAG_W(TAG_W)
-  ) u_rescale (
+  ) u_biasadd (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (flush),
-      .shift    (cfg_shift),
-      .relu     (cfg_relu),
-      .int8     (cfg_int8),
       .in_valid (red_valid),
       .in_sum   (red_sum),
       .in_bias  (bias_rd),
       .in_tag   (red_tag),
-      .out_valid(rsc_valid),
-      .out_val  (rsc_val),
-      .out_tag  (rsc_tag),
-      .s1_valid (rsc_s1_valid),
-      .s1_tag   (rsc_s1_tag),
-      .s2_valid (rsc_s2_valid),
-      .busy     (rsc_busy)
+      .out_valid(ux_valid),
+      .out_acc  (ux_acc),
+      .out_tag  (ux_tag)
   );
-
-  // a unit in the pool stage writes the chunk FIFO or the pool state: this
-  // flop is the pool stage's valid, for the other partitions' injection
-  // filters (partitions page, PRE side)
-  reg wr_cycle_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_cycle_q <= 1'b0;
-    end else begin
-      wr_cycle_q <= rsc_s2_valid && !flush;
-    end
-  end
-
-  assign wr_cycle = wr_cycle_q;
-
-  // ------------------------------------------------------------ pool, chunk FIFO
-  wire            ck_wr_valid;
-  wire [CK_W-1:0] ck_wr_data;
-  wire            ck_wr_ready;
-  wire            pool_ce_ev;
-  wire [EA_W-1:0] pool_ce_addr;
-  wire            pool_ue_ev;
-  wire [EA_W-1:0] pool_ue_addr;
-  wire            pool_inj_done;
-  wire [   143:0] pool_mbist_rdata;
-  wire            pool_in_valid = rsc_valid && !flush;
-
-  lsn_pre_pool #(
-      .QW   (GW),
-      .DEPTH(POOL_DEPTH),
-      .EA_W (EA_W)
-  ) u_pool (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clr           (flush),
-      .rd_valid      (rsc_s1_valid),
-      .rd_q          (rsc_s1_tag[TG_G+:GW]),
-      .rd_first      (rsc_s1_tag[TG_FIRST]),
-      .in_valid      (pool_in_valid),
-      .in_val        (rsc_val),
-      .in_q          (rsc_tag[TG_G+:GW]),
-      .in_first      (rsc_tag[TG_FIRST]),
-      .in_last       (rsc_tag[TG_LAST]),
-      .in_cnt        (rsc_tag[TG_CNT+:5]),
-      .in_row_end    (rsc_tag[TG_ROWEND]),
-      .in_pass_end   (rsc_tag[TG_PASSEND]),
-      .chunk_valid   (ck_wr_valid),
-      .chunk_val     (ck_wr_data[CK_VAL+:NV*16]),
-      .chunk_cnt     (ck_wr_data[CK_CNT+:5]),
-      .chunk_row_end (ck_wr_data[CK_ROWEND]),
-      .chunk_pass_end(ck_wr_data[CK_PASSEND]),
-      .ce_ev         (pool_ce_ev),
-      .ce_addr       (pool_ce_addr),
-      .ue_ev         (pool_ue_ev),
-      .ue_addr       (pool_ue_addr),
-      .inj_ecc       (inj_ecc),
-      .inj_done      (pool_inj_done),
-      .scan_en       (scan_en),
-      .mbist_en      (mbist_en[MB_POOL]),
-      .mbist_id      (mbist_id[MB_POOL*8+:8]),
-      .mbist_addr    (mbist_addr[MB_POOL*16+:16]),
-      .mbist_we      (mbist_we[MB_POOL]),
-      .mbist_wdata   (mbist_wdata[MB_POOL*144+:144]),
-      .mbist_rdata   (pool_mbist_rdata)
-  );
-
-  // never full on a write: the scheduler reserved the slot at issue
-  wire            ck_idle;
-  wire            ck_ce_ev;
-  wire [EA_W-1:0] ck_ce_addr;
-  wire            ck_ue_ev;
-  wire [EA_W-1:0] ck_ue_addr;
-  wire            ck_inj_done;
-  wire [   143:0] ck_mbist_rdata;
-
-  lsn_pre_ckfifo #(
-      .DEPTH(CHUNK_DEPTH),
-      .EA_W (EA_W)
-  ) u_ckfifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clr        (flush),
-      .wr_valid   (ck_wr_valid),
-      .wr_data    (ck_wr_data),
-      .wr_ready   (ck_wr_ready),
-      .rd_valid   (ck_valid),
-      .rd_ready   (ck_ready),
-      .rd_data    (ck_data),
-      .ce_ev      (ck_ce_ev),
-      .ce_addr    (ck_ce_addr),
-      .ue_ev      (ck_ue_ev),
-      .ue_addr    (ck_ue_addr),
-      .idle       (ck_idle),
-      .inj_ecc    (inj_ecc),
-      .inj_done   (ck_inj_done),
-      .scan_en    (scan_en),
-      .mbist_en   (mbist_en[0]),
-      .mbist_id   (mbist_id[7:0]),
-      .mbist_addr (mbist_addr[15:0]),
-      .mbist_we   (mbist_we[0]),
-      .mbist_wdata(mbist_wdata[143:0]),
-      .mbist_rdata(ck_mbist_rdata)
-  );
-
-  assign chunk_pop = ck_valid && ck_ready;
 
   // ------------------------------------------------------------ status
   reg  last_sent_q;
@@ -511,44 +365,39 @@ module lsn_pre_red #(
 
   assign pass_done = pass_done_q;
   assign col_stall = sched_running && col_partial;
-  assign idle = !sched_running && colbuf_empty && !cb_busy && !red_busy && !rsc_busy && ck_idle;
+  assign idle = !sched_running && colbuf_empty && !cb_busy && !red_busy && !ux_valid;
 
   // ------------------------------------------------------------ SEC-DED events
-  // one event per class and cycle; the column RAMs' address before the chunk
-  // FIFO's before the pool state's when several report in one cycle
-  reg             ce_q;
-  reg             ue_q;
-  reg  [EA_W-1:0] ce_addr_q;
-  reg  [EA_W-1:0] ue_addr_q;
-  wire            any_ce = cb_ce_ev || ck_ce_ev || pool_ce_ev;
-  wire            any_ue = cb_ue_ev || ck_ue_ev || pool_ue_ev;
+  // the column RAMs' register, in the stage of the activation stage's
+  // register (a decode in cycle D gives both in D+2); the merge of the two
+  // takes the column RAMs' address first, so several failing words decoded
+  // in one cycle give the column buffers' before the chunk FIFO's before the
+  // pool state's
+  reg            ce_q;
+  reg            ue_q;
+  reg [EA_W-1:0] ce_addr_q;
+  reg [EA_W-1:0] ue_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ce_q <= 1'b0;
       ue_q <= 1'b0;
     end else begin
-      ce_q <= any_ce && !flush;
-      ue_q <= any_ue && !flush;
+      ce_q <= cb_ce_ev && !flush;
+      ue_q <= cb_ue_ev && !flush;
     end
   end
 
   always @(posedge clk) begin
-    if (any_ce) ce_addr_q <= cb_ce_ev ? cb_ce_addr : (ck_ce_ev ? ck_ce_addr : pool_ce_addr);
-    if (any_ue) ue_addr_q <= cb_ue_ev ? cb_ue_addr : (ck_ue_ev ? ck_ue_addr : pool_ue_addr);
+    if (cb_ce_ev) ce_addr_q <= cb_ce_addr;
+    if (cb_ue_ev) ue_addr_q <= cb_ue_addr;
   end
 
-  assign ecc_ce_ev   = ce_q;
-  assign ecc_ce_addr = ce_addr_q;
-  assign ecc_ue_ev   = ue_q;
-  assign ecc_ue_addr = ue_addr_q;
-  assign inj_wr      = ck_wr_valid || pool_in_valid;
-  assign mbist_rdata = ck_mbist_rdata | pool_mbist_rdata;
+  assign ecc_ce_ev   = ce_q || act_ce_ev;
+  assign ecc_ce_addr = ce_q ? ce_addr_q : act_ce_addr;
+  assign ecc_ue_ev   = ue_q || act_ue_ev;
+  assign ecc_ue_addr = ue_q ? ue_addr_q : act_ue_addr;
 
-  // wr_ready is covered by the slot counter (checker: no write while full);
-  // the injection done of the chunk FIFO and pool state is inj_wr with the
-  // request, formed by the user for every PRE RAM together
-  wire unused_fifo = &{1'b0, ck_wr_ready, ck_inj_done, pool_inj_done};
   // the bias read has its own request line from s0
   wire unused_tag = &{1'b0, red_pre_valid, red_pre_tag};
 

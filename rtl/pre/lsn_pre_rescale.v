@@ -1,8 +1,11 @@
 // ----------------------------------------------------------------------------
-// lsn_pre_rescale: PRE bias add, rounding shift, saturation and ReLU.
+// lsn_pre_rescale: PRE rounding shift, saturation and ReLU.
 //
-// Function: per value, in three registered stages:
-//             1. a = sum + bias                       modular int32
+// Function: per value a (the biased sum, lsn_pre_biasadd), in three
+//           registered stages:
+//             1. a registered, no logic (the receiving register of the
+//                unit link from the reduction partition: the value arrives
+//                late from the other partition's flop, partitions page)
 //             2. t = a + 2^(SHIFT-1) if SHIFT > 0     exact, 33 bits
 //             3. t >>> SHIFT, saturate to int16 (INT8 mode: to
 //                [-128, 127], sign-extended to 16 bits), ReLU
@@ -20,10 +23,9 @@ module lsn_pre_rescale #(
     input  wire [      4:0] shift,
     input  wire             relu,
     input  wire             int8,       // saturate to the INT8 range
-    // cluster sums and biases (same cycle)
+    // biased cluster sums (from the other partition's flops)
     input  wire             in_valid,
-    input  wire [16*32-1:0] in_sum,
-    input  wire [16*32-1:0] in_bias,
+    input  wire [16*32-1:0] in_acc,
     input  wire [TAG_W-1:0] in_tag,
     // rescaled values
     output wire             out_valid,
@@ -55,14 +57,12 @@ module lsn_pre_rescale #(
   reg                       valid_s2;
   reg                       valid_s3;
   reg        [   RND_W-1:0] rnd_const;
-  reg        [NV*VAL_W-1:0] acc_d;
   reg        [NV*RND_W-1:0] rnd_d;
   reg        [NV*PIX_W-1:0] act_d;
   reg signed [   RND_W-1:0] shifted;
   reg signed [   RND_W-1:0] sat_max;
   reg signed [   RND_W-1:0] sat_min;
 
-  integer                   i1;
   integer                   i2;
   integer                   i3;
 
@@ -70,13 +70,6 @@ module lsn_pre_rescale #(
   always @(*) begin
     rnd_const = {{(RND_W - 1) {1'b0}}, 1'b1} << shift;
     rnd_const = rnd_const >> 1;
-  end
-
-  // stage 1: bias add, modular int32
-  always @(*) begin
-    for (i1 = 0; i1 < NV; i1 = i1 + 1) begin
-      acc_d[i1*VAL_W+:VAL_W] = in_sum[i1*VAL_W+:VAL_W] + in_bias[i1*VAL_W+:VAL_W];
-    end
   end
 
   // stage 2: rounding add on the sign-extended value
@@ -122,8 +115,9 @@ module lsn_pre_rescale #(
   end
 
   always @(posedge clk) begin
+    // stage 1: the biased sums registered as they arrive
     if (in_valid) begin
-      acc_s1 <= acc_d;
+      acc_s1 <= in_acc;
       tag_s1 <= in_tag;
     end
     if (valid_s1) begin

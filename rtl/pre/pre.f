@@ -4,6 +4,7 @@ rtl/pre/lsn_pre_lanesel.v
 rtl/pre/lsn_pre_sched.v
 rtl/pre/lsn_pre_reduce.v
 rtl/pre/lsn_pre_biasrf.v
+rtl/pre/lsn_pre_biasadd.v
 rtl/pre/lsn_pre_rescale.v
 rtl/pre/lsn_pre_pool.v
 rtl/pre/lsn_pre_ckfifo.v
@@ -12,4 +13,5 @@ rtl/pre/lsn_pre_encoder.v
 rtl/pre/lsn_pre_pack.v
 rtl/pre/lsn_pre_out.v
 rtl/pre/lsn_pre_red.v
+rtl/pre/lsn_pre_act.v
 rtl/pre/lsn_pre.v

@@ -9,10 +9,10 @@
 // Latency: hand-off written at the end of its cycle; read command (from
 // lsn_part_pred's flops) in cycle n -> col_data, col_ce, col_ue in n+3 from
 // flops. mbist_rdata is the RAMs' raw MBIST read data, unregistered
-// (lsn_part_pred registers it; exempt from the registered-boundary rule).
+// (lsn_part_pact registers it; exempt from the registered-boundary rule).
 // MBIST: four bus copies from the block's port, each for four of the RAMs.
 // Injection: the filter's done is the PRE write cycle (any slice's
-// hand_valid, or wr_cycle: lsn_part_pred's chunk or pool-state write), the
+// hand_valid, or wr_cycle: lsn_part_pact's chunk or pool-state write), the
 // same term in every PRE-side partition, so with ONCE all filters mask from
 // the same cycle and one write cycle is corrupted.
 // Handshakes: none (hand-off with credits counted by lsn_part_pred; the read
@@ -37,7 +37,7 @@ module lsn_part_pcol #(
     // column hand-off: every slice's valid, this slice's data
     input  wire [     C-1:0] slc_hand_valid,
     input  wire [16*128-1:0] hand_data,       // LSN_HAND_W bits per MAC block
-    // read command and PRE write cycle from lsn_part_pred (flops)
+    // read command from lsn_part_pred, PRE write cycle from lsn_part_pact (flops)
     input  wire              rc_valid,
     input  wire [    GW-1:0] rc_g,
     input  wire              rc_row,

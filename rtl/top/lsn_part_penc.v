@@ -22,7 +22,7 @@ module lsn_part_penc #(
     // control (the PRE side's copies)
     input  wire [LCW-1:0] layer_cfg,
     input  wire           flush,
-    // chunk link from lsn_part_pred
+    // chunk link from lsn_part_pact
     input  wire           cx_valid,
     output wire           cx_ready,
     input  wire [  262:0] cx_data,        // {pass_end, row_end, cnt, 16 pixels}

@@ -1,12 +1,13 @@
 // ----------------------------------------------------------------------------
 // lsn_part_preside: the PRE side (partitions page, PRE side), no layout and
 // no logic of its own: lsn_part_kload, one lsn_part_pcol per slice (slice
-// index tied here), lsn_part_pred and lsn_part_penc, connected by wires.
-// Its ports are those of the former PRE partition; every output leaves a
-// flop of one of the four (mbist_rdata: lsn_part_pred's register).
-// Latency and handshakes: those of the four partitions; the host side's
+// index tied here), lsn_part_pred, lsn_part_pact and lsn_part_penc,
+// connected by wires. Its ports are those of the former PRE partition;
+// every output leaves a flop of one of the five (mbist_rdata and
+// inj_done_pre: lsn_part_pact's).
+// Latency and handshakes: those of the five partitions; the host side's
 // copies of the control pulses fan out to all of them, its MBIST bus copy to
-// lsn_part_kload; the column partitions and lsn_part_pred register their own
+// lsn_part_kload; the column partitions and lsn_part_pact register their own
 // MBIST copies from the block's port (partitions page, MBIST bus copies).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
@@ -131,6 +132,15 @@ module lsn_part_preside #(
   wire [          143:0] kl_mbist_rdata;
   wire                   kl_idle;
   wire                   kl_progress;
+  wire                   pre_ux_valid;
+  wire [      16*32-1:0] pre_ux_acc;
+  wire [LSN_C_W+1+9-1:0] pre_ux_tag;
+  wire                   pre_ck_slot_ret;
+  wire                   pre_act_ce_ev;
+  wire [   PRE_EA_W-1:0] pre_act_ce_addr;
+  wire                   pre_act_ue_ev;
+  wire [   PRE_EA_W-1:0] pre_act_ue_addr;
+  wire                   pact_idle;
   wire                   pre_cx_valid;
   wire                   pre_cx_ready;
   wire [          262:0] pre_cx_data;
@@ -141,7 +151,7 @@ module lsn_part_preside #(
 
   // ------------------------------------------------------------------ PRE side
   // The host side's PRE copies of the control pulses and of the MBIST bus
-  // fan out to the four kinds (partitions page, PRE side).
+  // fan out to the five kinds (partitions page, PRE side).
   lsn_part_kload #(
       .LCW      (LCW),
       .PCW      (PCW),
@@ -250,48 +260,79 @@ module lsn_part_preside #(
       .GW      (LSN_C_W + 1),
       .PRE_EA_W(PRE_EA_W)
   ) u_part_pred (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .layer_cfg     (layer_cfg),
+      .pass_cfg      (pass_cfg),
+      .pass_start    (pass_start),
+      .flush         (flush),
+      .slc_hand_valid(slc_hand_valid),
+      .slc_credit_ret(slc_credit_ret),
+      .rc_valid      (pre_rc_valid),
+      .rc_g          (pre_rc_g),
+      .rc_row        (pre_rc_row),
+      .rc_ptr        (pre_rc_ptr),
+      .rc_consume    (pre_rc_consume),
+      .col_data      (pre_col_data),
+      .col_ce        (pre_col_ce),
+      .col_ue        (pre_col_ue),
+      .br_valid      (pre_br_valid),
+      .br_grp        (pre_br_grp),
+      .br_cnt        (pre_br_cnt),
+      .br_bank       (pre_br_bank),
+      .bias_rd       (pre_bias_rd),
+      .ux_valid      (pre_ux_valid),
+      .ux_acc        (pre_ux_acc),
+      .ux_tag        (pre_ux_tag),
+      .ck_slot_ret   (pre_ck_slot_ret),
+      .act_ce_ev     (pre_act_ce_ev),
+      .act_ce_addr   (pre_act_ce_addr),
+      .act_ue_ev     (pre_act_ue_ev),
+      .act_ue_addr   (pre_act_ue_addr),
+      .pact_idle     (pact_idle),
+      .penc_last_acc (penc_last_acc),
+      .penc_idle     (penc_idle),
+      .penc_stall    (penc_stall),
+      .penc_progress (penc_progress),
+      .kl_idle       (kl_idle),
+      .kl_progress   (kl_progress),
+      .pre_pass_done (pre_pass_done),
+      .pre_idle      (pre_idle),
+      .pre_ce_ev     (pre_ce_ev),
+      .pre_ce_addr   (pre_ce_addr),
+      .pre_ue_ev     (pre_ue_ev),
+      .pre_ue_addr   (pre_ue_addr),
+      .stall_output  (stall_output),
+      .pre_progress  (pre_progress)
+  );
+
+  lsn_part_pact #(
+      .LCW     (LCW),
+      .C       (LSN_C),
+      .GW      (LSN_C_W + 1),
+      .PRE_EA_W(PRE_EA_W)
+  ) u_part_pact (
       .clk            (clk),
       .rst_n          (rst_n),
       .layer_cfg      (layer_cfg),
-      .pass_cfg       (pass_cfg),
-      .pass_start     (pass_start),
       .flush          (flush),
       .slc_hand_valid (slc_hand_valid),
-      .slc_credit_ret (slc_credit_ret),
-      .rc_valid       (pre_rc_valid),
-      .rc_g           (pre_rc_g),
-      .rc_row         (pre_rc_row),
-      .rc_ptr         (pre_rc_ptr),
-      .rc_consume     (pre_rc_consume),
+      .ux_valid       (pre_ux_valid),
+      .ux_acc         (pre_ux_acc),
+      .ux_tag         (pre_ux_tag),
+      .ck_slot_ret    (pre_ck_slot_ret),
+      .act_ce_ev      (pre_act_ce_ev),
+      .act_ce_addr    (pre_act_ce_addr),
+      .act_ue_ev      (pre_act_ue_ev),
+      .act_ue_addr    (pre_act_ue_addr),
+      .pact_idle      (pact_idle),
       .wr_cycle       (pre_wr_cycle),
-      .col_data       (pre_col_data),
-      .col_ce         (pre_col_ce),
-      .col_ue         (pre_col_ue),
-      .br_valid       (pre_br_valid),
-      .br_grp         (pre_br_grp),
-      .br_cnt         (pre_br_cnt),
-      .br_bank        (pre_br_bank),
-      .bias_rd        (pre_bias_rd),
       .cx_valid       (pre_cx_valid),
       .cx_ready       (pre_cx_ready),
       .cx_data        (pre_cx_data),
-      .penc_last_acc  (penc_last_acc),
-      .penc_idle      (penc_idle),
-      .penc_stall     (penc_stall),
-      .penc_progress  (penc_progress),
-      .kl_idle        (kl_idle),
-      .kl_progress    (kl_progress),
-      .pre_pass_done  (pre_pass_done),
-      .pre_idle       (pre_idle),
-      .pre_ce_ev      (pre_ce_ev),
-      .pre_ce_addr    (pre_ce_addr),
-      .pre_ue_ev      (pre_ue_ev),
-      .pre_ue_addr    (pre_ue_addr),
       .inj_ecc_pre    (inj_ecc_pre),
       .inj_done_pre   (inj_done_pre),
       .inj_once       (inj_once),
-      .stall_output   (stall_output),
-      .pre_progress   (pre_progress),
       .scan_en        (scan_en),
       .mb_port        (mb_port),
       .mb_port_enable (mb_port_enable),

@@ -21,6 +21,7 @@ rtl/top/lsn_part_slice.v
 rtl/top/lsn_part_kload.v
 rtl/top/lsn_part_pcol.v
 rtl/top/lsn_part_pred.v
+rtl/top/lsn_part_pact.v
 rtl/top/lsn_part_penc.v
 rtl/top/lsn_part_preside.v
 rtl/top/lsn_npu.v

@@ -28,7 +28,8 @@ BENCH = ["rtl/pre/pre.f", "dv/sva/lsn_sync_fifo_chk.sv", "dv/sva/lsn_pre_chk.sv"
          "dv/unit/pre/tb_pre.sv"]
 BENCH_SIDE = ["rtl/pre/pre.f", "rtl/kmem/kmem.f", "rtl/top/lsn_bnd_clr.v", "rtl/top/lsn_bnd_inj.v",
               "rtl/top/lsn_bnd_mbcp.v", "rtl/top/lsn_part_kload.v", "rtl/top/lsn_part_pcol.v",
-              "rtl/top/lsn_part_pred.v", "rtl/top/lsn_part_penc.v", "rtl/top/lsn_part_preside.v",
+              "rtl/top/lsn_part_pred.v", "rtl/top/lsn_part_pact.v", "rtl/top/lsn_part_penc.v",
+              "rtl/top/lsn_part_preside.v",
               "dv/unit/pre/tb_pre_side.sv"]
 
 

@@ -17,8 +17,9 @@ diagnostics. Target: 128 MAC blocks at 500 MHz in ASAP7 (front-camera).
                              | group link       | kernels    | words
  lsn_part_input              v                  v            |    lsn_part_preside
    lsn_part_unpack: unpack   lsn_part_kload:   lsn_part_pcol x C (column buffers),
-   lsn_part_pmem: pixmem,      kernel loader,  lsn_part_pred (reduce, rescale,
-     trk, IDP control, merge   bias file         ReLU, pool), lsn_part_penc (encode)
+   lsn_part_pmem: pixmem,      kernel loader,  lsn_part_pred (reduce, bias add),
+     trk, IDP control, merge   bias file       lsn_part_pact (rescale, ReLU, pool),
+                                               lsn_part_penc (encode)
    lsn_part_rowfsm x 8         |                 ^
    lsn_part_alloc              |                 |
  - - - - - -|- - - - - - - - - -|- - - - - - - - | - - - - - - - - - - - - - - - - - -
@@ -62,9 +63,9 @@ module with their index as a tied input. The host side is six partitions
 the read DMA's request, response and staging sides; write DMA), the input side four kinds (unpacker; pixel memory with
 the tracker, the IDP control and merge; eight row FSMs; allocator), per
 slice a slice-controller partition and eight MAC-group partitions of two MAC
-blocks with their kernel banks, and the PRE side four kinds (kernel loader
-with the bias file; a column-buffer partition per slice; reduction, rescale
-and pool; encoder). Flop arrays that are read one entry at a time are in
+blocks with their kernel banks, and the PRE side five kinds (kernel loader
+with the bias file; a column-buffer partition per slice; reduction and bias
+add; rescale, pool and the chunk FIFO; encoder). Flop arrays that are read one entry at a time are in
 RAMs behind the wrappers, with SEC-DED or parity, scan and MBIST: PRE's
 column buffers, chunk FIFO, bias file and pool state, the sequencer's
 descriptor slots and the read DMA's staging buffer. The read DMA shares its
