@@ -1502,9 +1502,10 @@ holds (every PRE-side partition clears its state at pass_start in T+1).
 read and tag pipelines, the lane select, tree and bias-add register) AND
 the idle flops of pact, kload and penc. Each of those includes its link
 inputs in flight, so no unit is between two idle flops unseen: pact's idle
-is ``!ux_valid`` (a unit in pred's register) AND its own stages, pool
-forwarding registers, chunk FIFO and read pipeline empty AND ``!cx_valid``
-(its sender); penc's includes the chunk link's valid, kload's ``kd_valid``.
+is ``!ux_valid`` (a unit in pred's register) AND its own stages, chunk
+FIFO, read pipeline and slot-return flop empty AND ``!cx_valid`` (its
+sender; the pool state's forwarding registers hold data, not work, and are
+not part of it); penc's includes the chunk link's valid, kload's ``kd_valid``.
 ``pre_progress`` and ``stall_output`` are pred's flops of
 the OR of its own term and kload's / penc's flops, as before;
 ``stall_output`` keeps the alignment of its two terms (two flops each).

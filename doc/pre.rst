@@ -7,23 +7,26 @@ and the optional 2x2 max-pool, and encodes the stored output rows into the
 feature-map stream (sparsity-map segments, each followed by its non-zero
 values; NullHop paper, section III-D; architecture page, sections 3 and 4).
 Files in ``rtl/pre/`` (list in ``pre.f``): ``lsn_pre`` (the unit: one
-``lsn_pre_colslice`` per slice, ``lsn_pre_red``, ``lsn_pre_biasrf`` and
-``lsn_pre_out``, connected as the partitions connect them),
-``lsn_pre_colslice`` (one slice's column-buffer RAMs, their encoders and
-write pointer, the read of its 4 codewords, SEC-DED decode), ``lsn_pre_red``
-(configuration, scheduler, reduction, rescale, pool, chunk FIFO, event
-merge, status), ``lsn_pre_fill`` (fill counts, read pointer, credits, the
-read command), ``lsn_pre_lanesel`` (lane select, the column-buffer events),
-``lsn_pre_sched`` (column and unit scheduler), ``lsn_pre_reduce`` (cluster
-tree), ``lsn_pre_biasrf`` (bias file RAMs, parity), ``lsn_pre_rescale``
-(bias add, rounding, shift, saturation, ReLU), ``lsn_pre_pool`` (pool state
-RAMs, forwarding, max), ``lsn_pre_ckfifo`` (chunk FIFO RAMs, SEC-DED, read
-pipeline), ``lsn_pre_out`` with ``lsn_pre_align`` (pixels to segments),
-``lsn_pre_encoder`` (compaction) and ``lsn_pre_pack`` (word bundles). The
-partition wrappers (partitions page, PRE side) hold these blocks:
-``lsn_part_pcol`` one ``lsn_pre_colslice``, ``lsn_part_pred``
-``lsn_pre_red``, ``lsn_part_kload`` ``lsn_pre_biasrf`` beside the loader,
-``lsn_part_penc`` ``lsn_pre_out``.
+``lsn_pre_colslice`` per slice, ``lsn_pre_red``, ``lsn_pre_act``,
+``lsn_pre_biasrf`` and ``lsn_pre_out``, connected as the partitions connect
+them), ``lsn_pre_colslice`` (one slice's column-buffer RAMs, their encoders
+and write pointer, the read of its 4 codewords, SEC-DED decode),
+``lsn_pre_red`` (configuration, scheduler, reduction, bias add, the
+column-buffer event register and the event merge, status), ``lsn_pre_fill``
+(fill counts, read pointer, credits, the read command), ``lsn_pre_lanesel``
+(lane select, the column-buffer events), ``lsn_pre_sched`` (column and unit
+scheduler, chunk slots), ``lsn_pre_reduce`` (cluster tree),
+``lsn_pre_biasadd`` (bias add and its register), ``lsn_pre_act`` (rescale,
+pool, chunk FIFO, the chunk-slot return, the event register of its RAMs),
+``lsn_pre_biasrf`` (bias file RAMs, parity), ``lsn_pre_rescale`` (the
+receiving register, rounding, shift, saturation, ReLU), ``lsn_pre_pool``
+(pool state RAMs, forwarding, max), ``lsn_pre_ckfifo`` (chunk FIFO RAMs,
+SEC-DED, read pipeline), ``lsn_pre_out`` with ``lsn_pre_align`` (pixels to
+segments), ``lsn_pre_encoder`` (compaction) and ``lsn_pre_pack`` (word
+bundles). The partition wrappers (partitions page, PRE side) hold these
+blocks: ``lsn_part_pcol`` one ``lsn_pre_colslice``, ``lsn_part_pred``
+``lsn_pre_red``, ``lsn_part_pact`` ``lsn_pre_act``, ``lsn_part_kload``
+``lsn_pre_biasrf`` beside the loader, ``lsn_part_penc`` ``lsn_pre_out``.
 
 Terms of this page: C slices, K = 2^CLUSTER_LOG2 lanes, Np' maps in the pass
 (``PC_NP_M1 + 1``), Q = ceil(Np'/16) map groups. Slice s is lane ``s mod K``
@@ -91,8 +94,10 @@ Parameters: ``LCW``, ``PCW`` (must equal ``LC_W``, ``PC_W``), ``C``
 ``LSN_PRE_CREDITS``, 4), ``CB_DEPTH`` (32), ``CHUNK_DEPTH`` (32) and
 ``BIAS_DEPTH`` (128), the word counts of the RAMs (section Storage). Every
 output except ``inj_par_done``, ``inj_ecc_done``, ``mbist_rdata`` (an OR of
-the wrappers' read data, each an AND of a RAM output with a flop) and
-``pre_idle`` (a combination of flops) comes from a flop.
+the wrappers' read data, each an AND of a RAM output with a flop),
+``pre_idle`` (a combination of flops) and ``ecc_ce_ev`` / ``ecc_ce_addr``,
+``ecc_ue_ev`` / ``ecc_ue_addr`` (the merge of two event registers, section
+Error behaviour) comes from a flop.
 
 Handshakes and rules:
 
@@ -229,24 +234,26 @@ state) or
 idle block: a functional access to a RAM while MBIST selects it is lost
 (wrapper rule). ``scan_en`` reaches every RAM wrapper.
 
-MBIST bus copies: ``lsn_pre_colslice`` and ``lsn_pre_red`` have a parameter
+MBIST bus copies: ``lsn_pre_colslice`` and ``lsn_pre_act`` have a parameter
 ``MB_NCP`` (default 1, one bus for all their RAMs, as in ``lsn_pre``): with
 it their MBIST inputs are ``MB_NCP`` copies of the bus (``mbist_en[MB_NCP]``,
 ``mbist_id[8*MB_NCP]``, ``mbist_addr[16*MB_NCP]``, ``mbist_we[MB_NCP]``,
 ``mbist_wdata[144*MB_NCP]``), which carry the same request in the same
 cycle. ``lsn_pre_colslice`` with 4: column-buffer RAM n (n = 8t + 4r + k)
-on copy n >> 2; ``lsn_pre_red`` with 2: the chunk FIFO on copy 0, the pool
-state on copy 1 (``lsn_part_pcol``, ``lsn_part_pred``; partitions page,
+on copy n >> 2; ``lsn_pre_act`` with 2: the chunk FIFO on copy 0, the pool
+state on copy 1 (``lsn_part_pcol``, ``lsn_part_pact``; partitions page,
 MBIST bus copies).
 
 Pipeline
 --------
 
-One unit enters per cycle; stages s0 to sLV+8 do not stall (back-pressure is
+One unit enters per cycle; stages s0 to s9+LV do not stall (back-pressure is
 handled by slot credits in front of the chunk FIFO). ``LV = log2(C)`` tree
 levels. The stages are laid out for the partition cut (partitions page,
 section PRE side): s1 and s4 are the registers of the boundaries between
-the scheduler's partition and the column partitions.
+the reduction partition and the column partitions, the s5+LV register (the
+bias add's) and s6+LV (a register without logic) those of the boundary
+between the reduction partition and the activation partition.
 
 =========  ==================================================================
 stage      work (each fits 2.0 ns: at most one 32-bit add, one SRAM access or
@@ -272,12 +279,15 @@ s4         lane select: lane j (j < K) takes the values of slice
 s5..s4+LV  reduction tree over C lanes, one add per level, modular int32.
            The bias banks are read in s3+LV (group g of the unit); their
            16 words are registered in s4+LV
-s5+LV      bias add (modular); parity check of the 16 biases read
-s6+LV      rounding add, 33 bits; pool-state read of group g issued (units
+s5+LV      bias add (modular), registered (the unit link); parity check of
+           the 16 biases read
+s6+LV      the biased values registered again, no logic (the activation
+           stage's receiving register)
+s7+LV      rounding add, 33 bits; pool-state read of group g issued (units
            that do not start a window)
-s7+LV      arithmetic shift by SHIFT, saturation to int16, ReLU; pool-state
+s8+LV      arithmetic shift by SHIFT, saturation to int16, ReLU; pool-state
            words read and decoded (SEC-DED), registered
-s8+LV      pool: max with the pool state of group g (the decoded word, or
+s9+LV      pool: max with the pool state of group g (the decoded word, or
            the word written in one of the two cycles before, forwarded) and
            write of the new state; a unit that ends a window writes a chunk
            (16 pixels, count, row end, pass end) into the chunk FIFO instead:
@@ -296,17 +306,19 @@ pack       word buffer (32 words): appends a group of 1..17 words, emits up
 The sum sees log2(K) adds in the tree (levels above log2(K) add zero lanes)
 plus the bias add; the latency is fixed at LV+5 stages from s0 to the bias
 add for every K. A unit issued in cycle t is written into the chunk FIFO at
-the end of cycle t+LV+8; the earliest the aligner can take it is cycle
-t+LV+12 (read in t+LV+9, codeword register at the end of t+LV+10, chunk
-register at the end of t+LV+11); in the partitioned block the chunk link's
+the end of cycle t+LV+9; the earliest the aligner can take it is cycle
+t+LV+13 (read in t+LV+10, codeword register at the end of t+LV+11, chunk
+register at the end of t+LV+12); in the partitioned block the chunk link's
 two skid buffers (partitions page) add two cycles before the aligner. A
 unit is issued only while a chunk FIFO slot is free for it (slot counter:
 CHUNK_DEPTH after reset and flush, -1 at the issue of a unit that ends a
-window, +1 when a chunk leaves the chunk register, taken by the aligner or
-by the chunk link), so the FIFO never overflows and the non-stalling
-pipeline never loses a unit. The slot loop is LV+13 cycles (16 on
-front-camera), below the 32 slots, so the slots do not limit the rate of one
-unit per cycle.
+window, +1 in the cycle after ``ck_slot_ret``, the activation stage's flop
+that pulses in the cycle after a chunk left the chunk register, taken by
+the aligner or by the chunk link; a chunk that leaves in a flush cycle
+returns no slot, the counter is set full then), so the FIFO never
+overflows and the non-stalling pipeline never loses a unit. The slot loop
+is LV+15 cycles (16 on driver-monitor, 18 on front-camera), below the 32
+slots, so the slots do not limit the rate of one unit per cycle.
 
 Column buffers and credits
 --------------------------
@@ -444,11 +456,11 @@ are used (4 on driver-monitor, 16 on front-camera). 32 x 137 bits is the
 smallest depth that takes the RAM out of flops (three ``fakeregfile_32x46``
 per half).
 
-* Write: the unit in the pool stage (s8+LV) that does not have *last*
+* Write: the unit in the pool stage (s9+LV) that does not have *last*
   writes both halves of word g with its result at the end of the cycle.
 * Read: a unit without *first* reads word g of both halves: the read is
-  issued with the unit in s6+LV (the RAMs take the address at the end of that
-  cycle); s7+LV decodes the two codewords (SEC-DED) and registers the 16
+  issued with the unit in s7+LV (the RAMs take the address at the end of that
+  cycle); s8+LV decodes the two codewords (SEC-DED) and registers the 16
   values and the flags. The read is not issued when the pool stage writes
   the same word in that cycle (the wrapper forbids a read and a write of one
   word in a cycle; the value comes from the forwarding below).
@@ -457,7 +469,7 @@ per half).
   each of the last two cycles (``{valid, g, 16 values}``, two registers of
   256 bits); a unit without *first* in cycle n takes the state written in
   n-1 if its g matches, else the one written in n-2 if its g matches, else
-  the decoded word. The choice is made in s7+LV and registered with the
+  the decoded word. The choice is made in s8+LV and registered with the
   decoded word.
 * Errors: the decoded word's ce/ue flags count only when the word is used
   (no forwarding hit); an unused or unissued read reports nothing. An
@@ -511,7 +523,7 @@ Hazards and ordering
 * Column-buffer reuse: credit returned one cycle after the last read, which
   the RAM took at the end of s0.
 * Pool state: single-stage read-modify-write per group.
-* Chunk FIFO: slot credits, counted at issue, so no stall reaches s0..sLV+6;
+* Chunk FIFO: slot credits, counted at issue, so no stall reaches s0..s9+LV;
   its read pipeline stalls as a whole on the aligner.
 * Segment pipeline e0..e2 and pack: valid/ready; pack takes a group only
   while it holds at most 15 words (a registered compare), so its ready does
@@ -535,7 +547,7 @@ PRE_UE). Check points: the column-buffer decoders in s3 (4 per slice, every
 read of a unit by the K slices of its cluster; the other slices do not read
 and never report), the chunk FIFO decoders at the advance that moves a
 chunk from B into C (both halves, each chunk once) and the pool-state
-decoders in s7+LV (both halves, for a unit that uses the word read: no
+decoders in s8+LV (both halves, for a unit that uses the word read: no
 *first* and no forwarding hit). A single-bit error is corrected (the corrected
 value goes on; a flipped check or parity bit leaves the data unchanged) and
 counts as corrected; a double-bit error, or a syndrome outside the code, is
@@ -545,13 +557,17 @@ corrected read, ``ecc_ue_ev`` after one with at least one uncorrectable read;
 both can pulse in one cycle. Each has its own address register, loaded with
 its event and held otherwise. Timing: a column-buffer word decoded in cycle D
 (s3) gives the event in D+2 (the slice's flag register after the decoders,
-then the merge register, which also takes the first failing slice and
-decoder); a chunk or pool-state word decoded in cycle D likewise in D+2.
-Several failing words in one cycle give one event per class, with the
-address of the first in this order: column buffers before the chunk FIFO
-before the pool state; lane (slice) ascending; decoder ascending; half 0
-before half 1. At the top level the event crosses the output flop of PRE's
-reduction partition and the host side's register, so
+then ``lsn_pre_red``'s column-buffer event register, which also takes the
+first failing slice and decoder); a chunk or pool-state word decoded in
+cycle D likewise in D+2 (the decoders' flag registers, then
+``lsn_pre_act``'s event register, chunk FIFO before pool state). The
+events and addresses of PRE are the merge of the two registers, the column
+buffers' first: several failing words decoded in one cycle give one event
+per class, with the address of the first in this order: column buffers
+before the chunk FIFO before the pool state; lane (slice) ascending;
+decoder ascending; half 0 before half 1. At the top level the event crosses the output flop of PRE's
+reduction partition (which takes the merge of its own register and the
+activation partition's) and the host side's register, so
 ``fault_ce`` / ``fault_ue`` rise 7 cycles after the decode (safety page,
 Error pipeline).
 
@@ -605,11 +621,13 @@ layer with 16 output maps and K = 8 (Q = R = 1) can hand one column per 2.5
 cycles (four credits over the 10-cycle credit loop, see above), 17 words per
 column, so PRE sends 6.8 words per core cycle against the write DMA's 6.4,
 and the back-pressure reaches the slices through the credits. The RAMs and
-the partition cut add nine cycles of latency (read command, RAM access,
-decode and lane select in the column read; two in the pool-state read,
-which runs beside the rescale; three in the chunk FIFO; two in the chunk
-link of the partitioned block) and no cycle to any loop that sets a rate:
-the credit loop, the chunk slot loop (LV+13 cycles against 32 slots), the
+the partition cuts add ten cycles of latency (read command, RAM access,
+decode and lane select in the column read; the activation stage's
+receiving register; two in the pool-state read, which runs beside the
+rescale; three in the chunk FIFO; two in the chunk link of the partitioned
+block) and no cycle to any loop that sets a rate: the credit loop, the
+chunk slot loop (LV+15 cycles against 32 slots: the receiving register and
+the slot-return flop are in it, and it stays below the slots), the
 pool state (one group per cycle, with forwarding) and the chunk FIFO's read
 pipeline (one chunk per cycle).
 ``stall_output`` counts cycles in which a column is partly handed (some

@@ -102,8 +102,8 @@ commands, per configuration:
   ``lsn_part_unpack``, ``lsn_part_pmem``, ``lsn_part_rowfsm``,
   ``lsn_part_alloc``; ``lsn_part_slice``, ``lsn_part_sctl``,
   ``lsn_part_macgrp``; the PRE side's ``lsn_part_preside``,
-  ``lsn_part_kload``, ``lsn_part_pcol``, ``lsn_part_pred`` and
-  ``lsn_part_penc``) as top modules, then ``proc``, ``flatten`` and
+  ``lsn_part_kload``, ``lsn_part_pcol``, ``lsn_part_pred``,
+  ``lsn_part_pact`` and ``lsn_part_penc``) as top modules, then ``proc``, ``flatten`` and
   ``memory_collect``. ``lsn_part_slice`` has its default ``SLICE_IDX`` = 0.
 * Logic more than three cells back from every output is deleted, to save
   time. A bit whose driver would fold to a wire only through deeper logic is
@@ -148,17 +148,17 @@ lsn_part_bus    the same ports as lsn_part_host above     the same: the bus
                                                           them
 lsn_part_pcol   ``mbist_rdata``                           column-buffer RAM
                                                           read data, registered
-                                                          in lsn_part_pred
+                                                          in lsn_part_pact
                                                           (MBIST latency)
 lsn_part_kload  ``mbist_rdata``                           bias-file RAM read
                                                           data, registered in
-                                                          lsn_part_pred (MBIST
+                                                          lsn_part_pact (MBIST
                                                           latency)
 ==============  ========================================  ====================
 
 The host-side ports leave the block, not to another partition; the
 integration page gives their timing. The two PRE-side ports are the raw
-read data of their RAMs, which ``lsn_part_pred`` ORs and registers in the
+read data of their RAMs, which ``lsn_part_pact`` ORs and registers in the
 stage of the former PRE partition's flop (partitions page, PRE side).
 ``mbist_rdata`` is also a port of lsn_npu, but lsn_part_wdma registers it
 (partitions page, Events, injection, performance
