@@ -8,7 +8,18 @@ as known; every other failure fails the run.
 Failing tests
 -------------
 
-No test is listed as failing. The four listed before pass on the tree of
+* ``test: pre_ecc_order@dm`` -- the case aims a column-buffer word and a
+  pool-state word at one decode cycle from the PRE pipeline before the
+  activation partition's cut (pool-state decode in s7+LV); with the cut's
+  receiving register the pool-state word is decoded in s8+LV (PRE page,
+  Pipeline), one cycle after the column-buffer word, so the bench sees
+  three PRE_CE events where it expects two (one merged). The RTL follows
+  the page; the case's stimulus is to be derived again from the page by
+  the PRE tests' author (run on commit 34ae796).
+* ``test: pre_ecc_order@fc`` -- the same case at front-camera, the same
+  reason.
+
+No other test is listed as failing. The four listed before pass on the tree of
 this list: top_kpath_nopf@fc (the bench's memory builder laid the dense
 layer's 1,180,672-byte kernel blob over its own map regions, so pass 1 read
 pass 0's output as kernels; the RTL read what memory held), top_cnt_write@fc
@@ -67,7 +78,7 @@ Timing and size (before placement)
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
   driver-monitor, 9 on front-camera), lsn_part_pcol (4, four column-buffer
-  RAMs each) and lsn_part_pred (2: chunk FIFO, pool state) register the
+  RAMs each) and lsn_part_pact (2: chunk FIFO, pool state) register the
   block's MBIST port next to their RAMs, in the cycle of the host side's
   copy (read latency unchanged). Not synthesized: whether synthesis keeps
   the copies apart is not measured. The tracker's copy still drives all 32
@@ -91,7 +102,15 @@ Timing and size (before placement)
   14,866, pool 7,788, lane select 5,539, chunk FIFO 4,916, tree 4,506).
   Both need a further cut (the pixel FIFOs and the merge apart from the
   pixel memory; the rescale stage apart from the reduction at a registered
-  point), not designed. The smaller expander measured 18,937 cells
+  point). lsn_part_pred is cut at its bias-add register into lsn_part_pred
+  and lsn_part_pact (partitions page, PRE side): alone (make synth-unit,
+  commit 34ae796, driver-monitor) 15,206 cells (+622.6 ps before
+  placement) and 29,549 cells (13 macros, +650.3 ps), both within the limit
+  and the 32,000 aimed at; make synth-dm has not been run on the cut, so
+  the whole-chip figures above are still those of a0c070f. The cut adds one
+  cycle from hand-off to output words (the activation partition's
+  receiving register) and makes the chunk-slot loop LV+15 cycles (18 on
+  front-camera) against 32 slots. The smaller expander measured 18,937 cells
   (27,159 before, 12,600 by its count); lsn_part_kload 31,898 is within the
   limit. The slice controller is 3,471 cells.
 
@@ -163,7 +182,7 @@ Weaknesses found by tests, probes and review
 * Partition cut: the PRE side's column
   partitions and kernel-loader partition send their RAMs' raw MBIST read
   data unregistered (exempt from the registered-boundary rule like the MAC
-  group's, registered in lsn_part_pred), timed with the default output
+  group's, registered in lsn_part_pact), timed with the default output
   budget. Across the row-FSM boundary each row FSM can have one
   pixel-memory read granted every two cycles (before: every cycle);
   multi-group unit layers take about 7% more cycles in a scratch emulation
@@ -284,7 +303,7 @@ Weaknesses found by tests, probes and review
   cases, both configurations, identical logs) and by a co-simulation of the
   designer's outside the suite; no equivalence proof was run.
 * MBIST bus copies: no test reaches copies 2 and 3 of a column partition
-  (the set-1 RAMs), lsn_part_pred's pool-state copy or lsn_bnd_mbcp alone;
+  (the set-1 RAMs), lsn_part_pact's pool-state copy or lsn_bnd_mbcp alone;
   they are run only where top_mbist and the unit MBIST tests reach them.
 * Read DMA cut: the clear sweeps (tb_rdma_clr_*) infer the grant cycle from
   the AR timing of the read DMA page (grant = first AR cycle - 2), checked

@@ -38,8 +38,8 @@ designed with. The measured sizes are on the synthesis page (make synth-dm
 on commit a0c070f, cells per partition): every partition is within the
 40,000-cell limit except lsn_part_pmem (51,711) and lsn_part_pred
 (42,267), which need a further cut. lsn_part_pred is cut into
-lsn_part_pred and lsn_part_pact (section PRE side; estimates, not yet
-measured).
+lsn_part_pred and lsn_part_pact (section PRE side), measured alone at
+15,206 and 29,549 cells (make synth-unit, commit 34ae796).
 
 Wrappers (rtl/top)
 ------------------
@@ -1569,9 +1569,13 @@ lsn_part_pact   about        rounding, shift, saturation and ReLU about
 ==============  ===========  ================================================
 
 Both are within the requirements' 40,000-cell limit and the 32,000 cells
-aimed at (lsn_part_pact with about 4,500 of margin). The figures are
-estimates until ``make synth-unit UNIT=lsn_part_pred`` and ``UNIT=lsn_part_pact``
-measure them (synthesis page).
+aimed at (lsn_part_pact with about 4,500 of margin). Measured alone
+(``make synth-unit UNIT=lsn_part_pred`` and ``UNIT=lsn_part_pact`` on
+commit 34ae796, driver-monitor; synthesis page, PRE reduction and
+activation partitions alone): lsn_part_pred 15,206 cells (2,260 flops, no
+macro, core slack +622.6 ps before placement), lsn_part_pact 29,549 cells
+(3,472 flops, 13 macros, +650.3 ps): both within the limit and the 32,000
+aimed at, lsn_part_pact 2,049 cells above its estimate (the rescale).
 
 How the cut is to be tested (tests written from this section by someone
 other than its designer; the existing PRE unit tests and the top-level

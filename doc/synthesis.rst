@@ -642,6 +642,61 @@ and after). No run came near the 25-minute cap of the script.
   worst path of both runs is the MBIST select (``mbist_id`` input) into the
   staging buffer's macro.
 
+PRE reduction and activation partitions alone (make synth-unit)
+---------------------------------------------------------------
+
+The cut of PRE's reduction partition (partitions page, PRE side) measured
+alone: ``make synth-unit UNIT=lsn_part_pred`` and ``UNIT=lsn_part_pact``
+(driver-monitor, ``SYNTH_CORES=1``, ``SYNTH_HIERARCHICAL=1``, under the
+machine's synthesis lock at ``nice -n 5``, timed with ``syn/lsn_unit.sdc``:
+600 ps of input and output delay), one after the other on a clean clone of
+commit 34ae796, on 2026-12-20 from 09:50 UTC with a layout and other
+simulations on the machine (load average about 20 on 8 cores). Cells
+include the macros; flops are every ``DFF*`` cell; slack is the worst setup
+slack at the slow corner before placement (``synth_sta.rpt``, data pins);
+``synth_check.txt`` reported 0 problems in both runs.
+
+=============  =======  =====  ======  ===========  =========  ============
+partition      cells    flops  macros  WC slack     estimate   limit / aim
+=============  =======  =====  ======  ===========  =========  ============
+lsn_part_pred  15,206   2,260  0       +622.6 ps    17,500     40,000 /
+                                                                32,000
+lsn_part_pact  29,549   3,472  13      +650.3 ps    27,500     40,000 /
+                                                                32,000
+=============  =======  =====  ======  ===========  =========  ============
+
+* lsn_part_pred by kept module: lane select 5,539, reduction tree 4,506
+  (both the counts of the a0c070f synthesis), bias add with its register
+  4,341, ``lsn_pre_red`` itself (scheduler, fill counts, tag pipeline,
+  event registers, status; the smaller modules flattened into it) 738, the
+  wrapper's output register 82. Worst path: ``bias_rd`` (input port, the
+  bias file's register in lsn_part_kload) through the bias add into the
+  unit link's register ``u_red/u_biasadd/out_acc[510]``: 768.9 ps of logic
+  after the 600 ps input delay. With the layout's input budget (0.40 of
+  the period, 800 ps; partitions page, Layout budgets) the same path would
+  have about +422 ps, not timed.
+* lsn_part_pact by kept module: rescale (receiving register, rounding,
+  shift, saturation, ReLU) 13,323, pool state 5,540 with its four SEC-DED
+  cells 1,992 and two macro tiles 10, chunk FIFO 2,860 with its four
+  SEC-DED cells 2,041 and two macro tiles 11 (the submodules are counted
+  apart from their parents here), the wrapper with the chunk link's sender,
+  the MBIST copies, the read-data OR and register, the filter and the
+  flattened glue of ``lsn_pre_act`` 3,772. 13 macros: ``fakeregfile_32x46``
+  (chunk FIFO 3 + 4, pool state 3 + 3). Worst path: the receiving register
+  through the 33-bit rounding add into ``u_act.u_rescale/rnd_s2[195]``
+  (+650.3 ps, register to register: the receiving register keeps the
+  input delay out of the rounding add).
+* Against the reduction partition before the cut (42,267 cells in the make
+  synth-dm of commit a0c070f, summed by instance path): 44,755 in the two,
+  2,488 more (the receiving register's 526 flops with their enables and the
+  skid buffer, MBIST and status logic split in two; the two runs also differ
+  in synthesis scope: alone against inside the whole chip). Both are within
+  the requirements' 40,000-cell partition limit and the 32,000 aimed at;
+  lsn_part_pact is 2,049 cells above its estimate (the rescale, 13,323
+  against about 11,600), 2,451 below 32,000.
+* Not run: make synth-dm with the cut (the lead's target), front-camera,
+  and any layout of the two partitions.
+
 Layout (make pnr)
 -----------------
 

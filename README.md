@@ -107,8 +107,9 @@ passes the 3x3 layer in place of the RTL (see Measured results and the
 known-issues page); no other partition has a layout. The present tree's
 driver-monitor synthesis puts every partition within the 40,000-cell limit
 but two (the pixel-memory partition, 51,711 cells, and PRE's reduction
-partition, 42,267), and its core clock misses by 155.6 ps before placement on
-the kernel loader's beat decision; release 1.0 is not declared. Depthwise and strided convolution, the fused
+partition, 42,267, since cut into a reduction and an activation partition of
+15,206 and 29,549 cells measured alone), and its core clock misses by 155.6 ps
+before placement on the kernel loader's beat decision; release 1.0 is not declared. Depthwise and strided convolution, the fused
 residual add and on-chip layer chaining are not built. Everything missing or
 missed is listed plainly in the known-issues page.
 
@@ -154,6 +155,7 @@ simulation unless stated otherwise.
 | driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
 | driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
 | driver-monitor partitions, cells after synthesis (commit a0c070f): bus, seq, rdma req / rsp / stg, wdma; unpack, pmem, rowfsm, alloc; kload, pcol, pred, penc; sctl, macgrp | 31,552, 30,560, 17,673 / 26,596 / 17,677, 27,883; 24,111, 51,711 (missed), 25,151, 18,641; 31,898, 24,488, 42,267 (missed), 20,835; 3,471, 19,952 | <= 40,000 each | `make synth-dm` (summed by instance path, synthesis page) |
+| PRE reduction / activation partitions alone (driver-monitor): cells / flops / macros / core slack before placement | 15,206 / 2,260 / 0 / +622.6 ps; 29,549 / 3,472 / 13 / +650.3 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_pred`, `UNIT=lsn_part_pact` (commit 34ae796) |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
 | RTL line points / branch points hit, both configurations (commit bb4cecf) | 99.65% / 99.64% | >= 90% each | `make test coverage` |
