@@ -325,6 +325,14 @@ Weaknesses found by tests, probes and review
   top_perf_groups run alone on the cut (commit 1e2341d) give the figures of the uncut
   read DMA (read utilization 92.39%, 91.39%, 92.80%, 91.65% with 1, 2, 4
   and 8 groups).
+* Mutation table after the PRE activation cut (commit 34ae796): row D09
+  (``rtl/pre/lsn_pre.v``, ``mb_or = red_mbist_rdata | bias_mbist_rdata;``)
+  no longer applies: the chunk FIFO and pool state moved from lsn_pre_red
+  into lsn_pre_act, so that line reads ``act_mbist_rdata``.
+  ``dv/mutants/run.py --check`` reports 29 of 30 rows applying and fails;
+  make mutants fails on D09 (ERROR) until the row is drawn again
+  (``draw.py --redraw D09``), which has not been done. C07 and C08 (PRE
+  rows) still apply.
 * Mutation testing (the table, seed 7411, 30 faults, 15 in control logic,
   drawn at commit d482e52; C04, D07, D08, D09 drawn again after the
   partition cuts at commit 31daf3e and C09 after the read DMA's cut at

@@ -910,3 +910,29 @@ the cycles, MAC-active 99.94%), top_perf_groups (93.89%, 92.00%, 90.44%,
 boundary check PASS on every wrapper) passed on commit cef1629. Not run:
 synthesis and layout of the new partitions (their sizes on the partitions
 page are estimates), the other front-camera top-level tests.
+
+What has been run on the cut of the reduction partition into
+``lsn_part_pred`` and ``lsn_part_pact`` (``lsn_pre_red`` and
+``lsn_pre_act``, the bias add registered in ``lsn_pre_biasadd``, the
+activation stage's receiving register), on the RTL of commit 34ae796:
+``make lint`` (Verilator -Wall on the 30 tops of ``lint/tops.txt`` in both
+configurations, slang, Verible: 63 checks, all ok); the Yosys elaboration
+check (``syn/elab.tcl``) of ``lsn_pre``, ``lsn_part_pred`` and
+``lsn_part_pact`` in both configurations (ok); the boundary check
+(``syn/bnd_check.tcl`` with ``LSN_BND_TOPS``) of the six PRE-side wrappers,
+PASS in both configurations (driver-monitor: ``lsn_part_pred`` 568 output
+bits, ``lsn_part_pact`` 434, ``lsn_part_preside`` 996, ``lsn_part_pcol``
+520 with 144 exempt, ``lsn_part_penc`` 139, ``lsn_part_kload`` 1,203 with
+144 exempt; front-camera 584, 438, 2,756, 520, 139, 2,953). PRE unit tests
+``-k '^(tb_pre|pre_)'`` (135 tests, both configurations, ``pre_side_once``
+on ``lsn_part_preside`` included): 133 passed, 2 failed: ``pre_ecc_order``
+in both configurations, whose stimulus aims a column-buffer word and a
+pool-state word at one decode cycle from the pool-state decode stage
+before the cut (s7+LV, now s8+LV); known-issues page. Top level,
+driver-monitor (``python3 dv/run_tests.py`` through the top-bench slot):
+the 30 tests of ``^top_(3x3_directed|random_s[12]|i8_3x3|i8_pool.*|err_.*|inj_.*|abort_.*)@dm$``
+passed. ``make synth-unit`` of both partitions: synthesis page, PRE
+reduction and activation partitions alone. ``python3 dv/mutants/run.py
+--check``: 29 of 30 rows apply; D09 (``lsn_pre.v``, the OR of the PRE RAM
+groups' MBIST read data, whose first operand is now the activation stage's)
+does not.
