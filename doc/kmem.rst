@@ -341,8 +341,8 @@ to the same L1 output stage and the same placement counters:
   A beat is written when ``wp - hp <= 32 - BW`` (BW = 8 or 4 words per
   beat), whole, into slot ``wp[4:log2(BW)]``: beat word k goes to buffer
   word BW*slot + k, so each buffer word has one write source (its slot's
-  enable), not one per beat word. Beside each word its INT8 segment length
-  (below) is written the same way.
+  enable), not one per beat word. Beside each word the lengths of a step
+  that starts at it (section Beat decision timing) are written the same way.
 * No over-read: the remaining words of the part from ``hp`` are at least
   ``MR`` = 8 x (bias chunks not yet parsed) + (segment maps not yet
   parsed), and the part ends on an 8-word boundary, so every word below
@@ -445,10 +445,12 @@ most about 35 cycles more than the beat count for a part). With next-pass
 prefetch these cycles overlap the previous pass.
 
 Timing (2.0 ns): stage H's parse loop (one step per cycle: the next map
-depends on this step's length only) is R0 (five 2:1 levels from ``hp``), a
-16-bit popcount (balanced, four adder levels), a 6-bit add and a compare;
-INT8 pairs use the stored lengths (two 32:1 selects of 5 bits and two 5-bit
-adds). Off the loop and in parallel: the rotation into ``x_w`` (five
+depends on this step's length only) is the stored length at ``hp`` (a 32:1
+select of 5 or 4 bits, five 2:1 levels), a 6-bit compare for the issue and
+a 6-bit add for ``hp``; INT8 pairs chain a second stored length (a 5-bit
+add and a second 32:1 select, then a 5-bit add), which sizes the step but
+does not decide whether it issues (section Beat decision timing). Off the
+loop and in parallel: the rotation into ``x_w`` (five
 levels), and for an INT8 pair the four-level shift by ``la - 1`` into
 ``x_wb`` after the length select (nine 2:1 levels in all). Stage X is the
 prefix count of ``x_ma`` / ``x_mb`` from their flops (four adder levels),
@@ -457,6 +459,58 @@ bias output select; no search loop. The multiplies (NIN x KH*KW at layer
 start, then x chunks per tap) are in their own stages. The counters for
 ``MR`` (21 bits), the offset (28 bits) and the pointers are single adds or
 decrements.
+
+Beat decision timing. In the cycle of a beat the loader decides whether to
+take it (``kd_ready``; the beat is used, ``kd_use``): for a compressed part
+that is the expander's room (space in the buffer, and the beat inside the
+part: H starved on its step, or fewer words ahead of H than ``MRX``). The
+decision fans out to the word buffer's write enables (32 words and their
+stored lengths), the CRC enable, the beat offset, the receiving skid buffer
+of lsn_part_kload and the part-end checks (SHORT, ``kd_stop``, the part's
+end). At commit ca6d732 the starved test sat behind the 16-bit map select,
+the map's popcount and the INT8 pair's two chained length selects, so the
+decision settled about 1.4 ns into the 2.0 ns period (synthesis page,
+Kernel loader timing). It is now formed from flops through short paths,
+with no cycle added or moved:
+
+* Stored step lengths. Each word written into the buffer carries two
+  lengths of a step that starts at it, formed from the beat as it is
+  written (one popcount per beat word, which the INT8 length already had):
+  ``seglen`` (5 bits), a whole segment (INT8 ``1 + ceil(popcount/2)``,
+  INT16 ``1 + popcount``; the layer's mode is fixed before the part's first
+  beat), and ``lenlo`` (4 bits), an INT16 half 0 (``1 + popcount`` of bits
+  7:0). H reads the length at ``hp`` through one 32:1 select instead of
+  selecting the map and counting its bits; half 1 counts the kept map's
+  bits 15:8 from its register. These lengths are read only where a step
+  starts at that word (a map), like the INT8 length before.
+* Starved test without the pair's chain. H waits (starved, no step) when no
+  word is buffered (outside half 1) or when fewer words are buffered than
+  the step without a pair needs: the first INT8 segment, an INT16 whole
+  segment (pair), half 0 or half 1. An INT8 pair issues only when both of
+  its segments are buffered, so this is the test ``wp - hp <`` the step's
+  words of before, in every case. The chained second length sizes the step
+  that issues (``hp``'s advance, the step's length in X, ``MR``), not
+  whether it issues or whether a beat is taken.
+* Counters off H's loop. The part offset of ``hp`` (for the error
+  addresses) is kept one step behind: the offset before the last step plus
+  that step's length, both in flops, added off the loop; its low six bits
+  are ``hp`` itself, which the padding step's length and ``MRX`` use.
+  ``MR``'s next value is one of ``MR`` - 8, - 2, - 1 and ``MR`` (each with
+  the TC load), all formed from flops; the step's issue and the INT8 pair
+  select among them.
+* SHORT. The end of a part is compared with KERNEL_BYTES for both beat
+  offsets, with and without this cycle's beat, from the beat-offset flops;
+  the beat decision selects the result. The error pipe registers the beat
+  offset and a one-bit increment (SHORT with a beat taken in the failing
+  cycle) in S1 and adds them in S2, beside the word-offset add: ``kf_ev``
+  and ``kf_addr`` keep their cycle (n+4) and their value.
+
+The same beats are taken in the same cycles, the same steps issue and the
+same writes, biases, events, CRC, ``kl_kend``, ``kd_stop`` and done levels
+come in the same cycles as before; the ports of the loader, the expander
+and lsn_part_kload are unchanged, so the partitions page's crossings and
+the rates (section Rates) stay as they are. The stored half-0 lengths add
+128 flops (32 x 4 bits) and their select.
 
 Area of the expander (driver-monitor, BW = 4). Measured alone in the
 loader (``make synth-unit UNIT=lsn_kmem_loader``, commit 2f2af17, synthesis

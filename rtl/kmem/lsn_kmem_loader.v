@@ -228,8 +228,13 @@ module lsn_kmem_loader #(
   wire need_beat = wcomp_q ? ex_starved : (in_bias || in_wgt);
   wire past_err = loading && need_beat && bnd_en_q && (!bnd_ok || lastb_q);
   wire part_end = wcomp_q ? ex_done : (chunk_fire && in_wgt && wgt_last);
-  wire [BOFF_W-1:0] boff_end = boff_q + {{(BOFF_W - 1) {1'b0}}, kd_use};
-  wire short_err = part_end && last_q && bnd_en_q && ({boff_end, {BEAT_LSB{1'b0}}} != cfg_kbytes);
+  // SHORT compares the part's end (the beat offset after this cycle's beat)
+  // with KERNEL_BYTES: both candidates are compared from flops, and the beat
+  // taken in this cycle, late in it, only selects one
+  wire [BOFF_W-1:0] boff_p1 = boff_q + 1'b1;
+  wire kb_at_q = ({boff_q, {BEAT_LSB{1'b0}}} == cfg_kbytes);
+  wire kb_at_p1 = ({boff_p1, {BEAT_LSB{1'b0}}} == cfg_kbytes);
+  wire short_err = part_end && last_q && bnd_en_q && !(kd_use ? kb_at_p1 : kb_at_q);
   wire fmt_err = (loading && (past_err || (wcomp_q && ex_er))) || short_err;
 
   // state machine
@@ -473,16 +478,18 @@ module lsn_kmem_loader #(
   // ------------------------------------------------------------ error event
   // Found in cycle n (fmt_now): the kind and the candidates of the address
   // are registered (S1, err_q); S2 adds the expander's word offset in its
-  // step; S3 forms the blob offset (PAST, SHORT: the beat offset; padding
-  // checks: the part's first byte + 2 x the word offset); S4 adds
-  // KERNEL_BASE; kf_ev in n+4. One add per stage.
+  // step and the beat taken with a SHORT end (so that the beat decision does
+  // not reach the S1 flops through an add); S3 forms the blob offset (PAST,
+  // SHORT: the beat offset; padding checks: the part's first byte + 2 x the
+  // word offset); S4 adds KERNEL_BASE; kf_ev in n+4. One add per stage.
   localparam [1:0] KF_EX = 2'd0;
   localparam [1:0] KF_PAST = 2'd1;
   localparam [1:0] KF_SHORT = 2'd2;
   wire              fmt_now = fmt_err && (st_q != ST_ERR) && !err_q && !flush && !layer_start;
   wire              kf_clr = flush || layer_start;
   reg  [       1:0] kf_kind_s1;
-  reg  [BOFF_W-1:0] kf_beat_s1;  // SHORT: the part's end; PAST: the beat needed
+  reg  [BOFF_W-1:0] kf_beat_s1;  // the beat offset of the failing cycle
+  reg               kf_inc_s1;  // SHORT with a beat taken: the part ends one beat later
   reg  [      23:0] kf_wbase_s1;
   reg  [       4:0] kf_woff_s1;
   reg               kf_s2_q;
@@ -515,13 +522,14 @@ module lsn_kmem_loader #(
   always @(posedge clk) begin
     if (loading) begin
       kf_kind_s1  <= short_err ? KF_SHORT : past_err ? KF_PAST : KF_EX;
-      kf_beat_s1  <= short_err ? boff_end : boff_q;
+      kf_beat_s1  <= boff_q;
+      kf_inc_s1   <= short_err && kd_use;
       kf_wbase_s1 <= ex_er_wbase;
       kf_woff_s1  <= ex_er_woff;
     end
     if (err_q) begin
       kf_kind_s2 <= kf_kind_s1;
-      kf_beat_s2 <= kf_beat_s1;
+      kf_beat_s2 <= kf_beat_s1 + {{(BOFF_W - 1) {1'b0}}, kf_inc_s1};
       kf_word_s2 <= kf_wbase_s1 + {19'd0, kf_woff_s1};
     end
     if (kf_s2_q) begin

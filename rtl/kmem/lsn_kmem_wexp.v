@@ -8,6 +8,8 @@
 //   buffered (bias chunk; an INT16 segment whole when its two chunks pair,
 //   else half 0 / half 1; one or two INT8 segments; padding), copies them
 //   through one rotation into X, freeing them; X's one gather forms chunks.
+//   Each word's step lengths are formed as it is written, so that H's
+//   starved test and step issue read flops through one 32:1 select.
 // Flow: bt_room: space, and the beat lies inside the part (H starved on its
 //   step, or fewer words ahead of H than the part surely still holds), so no
 //   word of the next part is taken. No back-pressure on the chunk output.
@@ -108,17 +110,29 @@ module lsn_kmem_wexp #(
   reg     [    15:0] buf_q                                             [0:NWB-1];
   reg     [     5:0] wp_q;  // words written (mod 64), a multiple of BW
   reg     [     5:0] hp_q;  // next word H parses (mod 64)
-  reg     [    23:0] hpa_q;  // hp as an offset in the part
+  // hp as an offset in the part, kept one step behind (hpl_q, the offset
+  // before the last step; nd_q, that step's length): the 24-bit add is off
+  // H's loop, and hpl_q + nd_q (from flops) is the offset of the step at hp
+  reg     [    23:0] hpl_q;
+  reg     [     5:0] nd_q;
+  wire    [    23:0] hpa = hpl_q + {18'd0, nd_q};
   wire    [     5:0] avail = wp_q - hp_q;  // words buffered ahead of H
   wire    [  SW-1:0] wslot = wp_q[4:5-SW];  // slot the next beat fills
 
   integer            si;
   integer            wi;
 
-  // INT8: each word's segment length if it is a map (1 + ceil(count/2)),
-  // formed as it is written, so that H can chain two segments in a cycle
-  reg     [     4:0] len8_q                                            [0:NWB-1];
+  // Each word's step lengths if it is a map, formed as it is written: the
+  // whole segment (INT8 1 + ceil(count/2), so that H can chain two segments
+  // in a cycle; INT16 1 + count) and the INT16 half 0 (1 + count of bits
+  // 7:0). H's starved test and issue then read one 32:1 select of a few
+  // flops instead of a popcount behind the map select, so the beat decision
+  // (bt_room) settles early in the cycle. int8 is a layer constant, stable
+  // from before the part's first beat.
+  reg     [     4:0] seglen_q                                          [0:NWB-1];
+  reg     [     3:0] lenlo_q                                           [0:NWB-1];
   wire    [5*BW-1:0] wlen;
+  wire    [4*BW-1:0] wlenlo;
 
   genvar gl;
   generate
@@ -127,7 +141,9 @@ module lsn_kmem_wexp #(
       wire [84:0] wpre = prefix16(bt_data[16*gl+:16]);
       // verilator lint_on UNUSEDSIGNAL
       wire [ 4:0] wpop = wpre[80+:5];
-      assign wlen[5*gl+:5] = {1'b0, wpop[4:1]} + {4'd0, wpop[0]} + 5'd1;
+      wire [ 4:0] wpop_lo = wpre[40+:5];
+      assign wlen[5*gl+:5]   = int8 ? {1'b0, wpop[4:1]} + {4'd0, wpop[0]} + 5'd1 : wpop + 5'd1;
+      assign wlenlo[4*gl+:4] = wpop_lo[3:0] + 4'd1;
     end
   endgenerate
 
@@ -137,8 +153,9 @@ module lsn_kmem_wexp #(
       for (si = 0; si < NSLOT; si = si + 1) begin
         if (wslot == si[SW-1:0]) begin
           for (wi = 0; wi < BW; wi = wi + 1) begin
-            buf_q[si*BW+wi]  <= bt_data[16*wi+:16];
-            len8_q[si*BW+wi] <= wlen[5*wi+:5];
+            buf_q[si*BW+wi] <= bt_data[16*wi+:16];
+            seglen_q[si*BW+wi] <= wlen[5*wi+:5];
+            lenlo_q[si*BW+wi] <= wlenlo[4*wi+:4];
           end
         end
       end
@@ -214,13 +231,15 @@ module lsn_kmem_wexp #(
   // the map kept from half 0
   reg [15:0] hmap_q;
   wire [15:0] hmap = rot[15:0];
-  // H needs the whole count and the counts of each half
+  // The step lengths at hp are the ones stored with the word (hlen: a whole
+  // segment, hlen_lo: INT16 half 0); half 1 counts the kept map's bits 15:8
+  // from its flops
   // verilator lint_off UNUSEDSIGNAL
-  wire [84:0] hpre = prefix16(h_q ? hmap_q : hmap);
+  wire [84:0] hpre = prefix16({8'd0, hmap_q[15:8]});
   // verilator lint_on UNUSEDSIGNAL
-  wire [4:0] hpop = hpre[80+:5];
-  wire [4:0] hpop_lo = hpre[40+:5];
-  wire [4:0] hpop_hi = hpop - hpop_lo;
+  wire [4:0] hpop_hi = hpre[80+:5];
+  wire [4:0] hlen = seglen_q[hp_q[4:0]];
+  wire [3:0] hlen_lo = lenlo_q[hp_q[4:0]];
   wire last_chunk = (cleft_q == 20'd1);
   // the weight chunk of the tap that the next step starts with (H's own
   // copy of the placement counter): a segment whose chunks are t (even) and
@@ -229,19 +248,29 @@ module lsn_kmem_wexp #(
   wire [3:0] hw_last = cpt[3:0] - 4'd1;
   wire pair_ok = !int8 && !h_q && !last_chunk && !hw_q[0] && (hw_q != hw_last);
   // INT8: two segments of the tap's chunks t (even), t+1 when both are buffered
-  wire [4:0] la8 = len8_q[hp_q[4:0]];
+  wire [4:0] la8 = hlen;
   wire [4:0] hpb = hp_q[4:0] + la8;
-  wire [4:0] lb8 = len8_q[hpb];
+  wire [4:0] lb8 = seglen_q[hpb];
   wire [5:0] lab8 = {1'b0, la8} + {1'b0, lb8};
   wire pair8 = int8 && !last_chunk && !hw_q[0] && (hw_q != hw_last) && (avail > {1'b0, la8}) &&
       (avail >= lab8);
   wire pair_go = pair_ok || pair8;
   // INT16 with TC odd: the last segment covers one chunk (half 0 only)
   wire half_seg = !int8 && !h_q && last_chunk;
-  wire [ 5:0] seg_len = int8 ? (pair8 ? lab8 : {1'b0, la8}) : pair_ok ? {1'b0, hpop} + 6'd1 :
-      h_q ? {1'b0, hpop_hi} : {1'b0, hpop_lo} + 6'd1;
-  wire [5:0] pad_len = {3'd0, (3'd0 - hpa_q[2:0])};
+  wire [ 5:0] seg_len = int8 ? (pair8 ? lab8 : {1'b0, la8}) : pair_ok ? {1'b0, hlen} :
+      h_q ? {1'b0, hpop_hi} : {2'd0, hlen_lo};
+  // Starved test without the INT8 pair's chain: a pair issues only when both
+  // segments are buffered (avail >= lab8), so H waits exactly when the first
+  // segment (or the step without a pair) is not buffered. With no word
+  // buffered the map itself is missing (the stored lengths are not valid).
+  wire [ 5:0] seg_len1 = int8 ? {1'b0, la8} : pair_ok ? {1'b0, hlen} :
+      h_q ? {1'b0, hpop_hi} : {2'd0, hlen_lo};
+  wire seg_wait = (avail == 6'd0 && !h_q) || (avail < seg_len1);
+  // the part is padded to 8 words from its first word, and hp as an offset in
+  // the part has the low bits of hp itself
+  wire [5:0] pad_len = {3'd0, (3'd0 - hp_q[2:0])};
   reg [5:0] need;
+  reg h_wait;
   reg h_go;
 
   always @(*) begin
@@ -251,8 +280,14 @@ module lsn_kmem_wexp #(
       P_PAD:   need = pad_len;
       default: need = 6'd0;
     endcase
-    h_go = ((ph_q == P_BIAS) || (ph_q == P_SEG && tcok_q) || (ph_q == P_PAD)) &&
-           (avail >= need) && !clr && !start;
+    case (ph_q)
+      P_BIAS:  h_wait = (avail < 6'd8);
+      P_SEG:   h_wait = seg_wait;
+      P_PAD:   h_wait = (avail < pad_len);
+      default: h_wait = 1'b0;
+    endcase
+    h_go = ((ph_q == P_BIAS) || (ph_q == P_SEG && tcok_q) || (ph_q == P_PAD)) && !h_wait &&
+           !clr && !start;
   end
 
   // TC is loaded two cycles after start (tcs_q, then tc_q), before any
@@ -262,9 +297,14 @@ module lsn_kmem_wexp #(
   wire [20:0] tc_segs = int8 ? {1'b0, tc_q} : {2'b0, tc_q[19:1]} + {20'd0, tc_q[0]};
   wire [20:0] mr_add = tc_ld ? tc_segs : 21'd0;
   // a map word leaves MR when its segment's first step is parsed
-  wire [20:0] mr_dec = (h_go && ph_q == P_BIAS) ? 21'd8 :
-      (h_go && ph_q == P_SEG && pair8) ? 21'd2 :
-      (h_go && ph_q == P_SEG && !h_q) ? 21'd1 : 21'd0;
+  // The candidates are formed from flops; the step's issue and the INT8 pair,
+  // late in the cycle, only select among them.
+  wire [20:0] mr_base = mr_q + mr_add;
+  wire [20:0] mr_m8 = mr_base - 21'd8;
+  wire [20:0] mr_m2 = mr_base - 21'd2;
+  wire [20:0] mr_m1 = mr_base - 21'd1;
+  wire [20:0] mr_d = (h_go && ph_q == P_BIAS) ? mr_m8 : (h_go && ph_q == P_SEG && pair8) ? mr_m2 :
+      (h_go && ph_q == P_SEG && !h_q) ? mr_m1 : mr_base;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tc2_q <= 1'b0;
@@ -296,7 +336,8 @@ module lsn_kmem_wexp #(
       mr_q    <= 21'd0;
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
-      hpa_q   <= 24'd0;
+      hpl_q   <= 24'd0;
+      nd_q    <= 6'd0;
     end else if (clr || start) begin
       ph_q    <= clr ? P_IDLE : P_BIAS;
       h_q     <= 1'b0;
@@ -306,15 +347,15 @@ module lsn_kmem_wexp #(
       mr_q    <= {11'd0, bias_n, 3'd0};
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
-      hpa_q   <= 24'd0;
+      hpl_q   <= 24'd0;
+      nd_q    <= 6'd0;
     end else begin
       if (bt_valid) wp_q <= wp_q + BW6;
-      if (h_go) begin
-        hp_q  <= hp_q + need;
-        hpa_q <= hpa_q + {18'd0, need};
-      end
+      if (h_go) hp_q <= hp_q + need;
+      hpl_q <= hpa;
+      nd_q  <= h_go ? need : 6'd0;
       // words surely left: 8 per bias chunk, one per map not yet parsed
-      mr_q <= mr_q + mr_add - mr_dec;
+      mr_q  <= mr_d;
       if (tc_ld) begin
         tcok_q  <= 1'b1;
         cleft_q <= tc_q;
@@ -344,11 +385,11 @@ module lsn_kmem_wexp #(
 
   // a beat lies inside the part when H needs it, or when fewer words are
   // buffered ahead of H than the part surely still holds
-  wire       starved = ((ph_q == P_BIAS) || (ph_q == P_SEG) || (ph_q == P_PAD)) && (avail < need);
+  wire       starved = ((ph_q == P_BIAS) || (ph_q == P_SEG) || (ph_q == P_PAD)) && h_wait;
   // The part ends on an 8-word boundary at or above hp + MR, so the words
   // up to that boundary (MRX from hp) are in the part; a beat at wp lies
   // inside it when fewer than MRX words are buffered ahead of H.
-  wire [2:0] pad8 = 3'd0 - (hpa_q[2:0] + mr_q[2:0]);
+  wire [2:0] pad8 = 3'd0 - (hp_q[2:0] + mr_q[2:0]);
   wire [6:0] mrx_lo = {1'b0, mr_q[5:0]} + {4'd0, pad8};
   wire       ahead_ok = (mr_q[20:6] != 15'd0) || ({1'b0, avail} < mrx_lo);
   assign bt_room = (avail <= ROOM_MAX) && (ph_q != P_IDLE) && (ph_q != P_DONE) &&
@@ -412,7 +453,7 @@ module lsn_kmem_wexp #(
       x_ma_q   <= ma_d;
       x_mb_q   <= mb_d;
       x_len_q  <= need;
-      x_hpa_q  <= hpa_q;
+      x_hpa_q  <= hpa;
     end
   end
 
