@@ -141,9 +141,9 @@ module lsn_kmem_wexp #(
       wire [84:0] wpre = prefix16(bt_data[16*gl+:16]);
       // verilator lint_on UNUSEDSIGNAL
       wire [ 4:0] wpop = wpre[80+:5];
-      wire [ 4:0] wpop_lo = wpre[40+:5];
+      wire [ 3:0] wpop_lo = wpre[40+:4];  // at most 8
       assign wlen[5*gl+:5]   = int8 ? {1'b0, wpop[4:1]} + {4'd0, wpop[0]} + 5'd1 : wpop + 5'd1;
-      assign wlenlo[4*gl+:4] = wpop_lo[3:0] + 4'd1;
+      assign wlenlo[4*gl+:4] = wpop_lo + 4'd1;
     end
   endgenerate
 
@@ -228,14 +228,14 @@ module lsn_kmem_wexp #(
   end
 
   // half 0 and INT8 steps read the map at hp (rotation word 0); half 1 uses
-  // the map kept from half 0
-  reg [15:0] hmap_q;
+  // the map bits 15:8 kept from half 0
+  reg [7:0] hmap_hi_q;
   wire [15:0] hmap = rot[15:0];
   // The step lengths at hp are the ones stored with the word (hlen: a whole
   // segment, hlen_lo: INT16 half 0); half 1 counts the kept map's bits 15:8
   // from its flops
   // verilator lint_off UNUSEDSIGNAL
-  wire [84:0] hpre = prefix16({8'd0, hmap_q[15:8]});
+  wire [84:0] hpre = prefix16({8'd0, hmap_hi_q});
   // verilator lint_on UNUSEDSIGNAL
   wire [4:0] hpop_hi = hpre[80+:5];
   wire [4:0] hlen = seglen_q[hp_q[4:0]];
@@ -312,7 +312,7 @@ module lsn_kmem_wexp #(
   end
 
   always @(posedge clk) begin
-    if (h_go && ph_q == P_SEG && !h_q) hmap_q <= hmap;
+    if (h_go && ph_q == P_SEG && !h_q) hmap_hi_q <= hmap[15:8];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -423,7 +423,7 @@ module lsn_kmem_wexp #(
   // the gather maps in the form X uses them. They follow int8 of H's cycle
   // while X reads int8 live: int8 changes only with a new layer (after clr,
   // with X empty), never while a step is in X.
-  wire [15:0] ma_d = (int8 || pair_ok) ? hmap : h_q ? {8'd0, hmap_q[15:8]} : {8'd0, hmap[7:0]};
+  wire [15:0] ma_d = (int8 || pair_ok) ? hmap : h_q ? {8'd0, hmap_hi_q} : {8'd0, hmap[7:0]};
   wire [15:0] mb_d = !int8 ? ma_d : pair8 ? bseg[15:0] : 16'd0;
 
   always @(posedge clk or negedge rst_n) begin
