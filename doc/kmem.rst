@@ -338,11 +338,14 @@ to the same L1 output stage and the same placement counters:
 * Word buffer: 32 words in flops (a circular buffer of 32/BW beat slots),
   with pointers counted from the part's first word: ``wp`` (words written,
   always a multiple of BW) and ``hp`` (next word the header stage parses).
-  A beat is written when ``wp - hp <= 32 - BW`` (BW = 8 or 4 words per
-  beat), whole, into slot ``wp[4:log2(BW)]``: beat word k goes to buffer
-  word BW*slot + k, so each buffer word has one write source (its slot's
-  enable), not one per beat word. Beside each word the lengths of a step
-  that starts at it (section Beat decision timing) are written the same way.
+  A beat offered is written when ``wp - hp <= 32 - BW`` (BW = 8 or 4 words
+  per beat; the slot is free), whole, into slot ``wp[4:log2(BW)]``: beat
+  word k goes to buffer word BW*slot + k, so each buffer word has one write
+  source (its slot's enable), not one per beat word. ``wp`` advances only
+  for a beat taken (below); a beat offered and not taken leaves words at and
+  above ``wp``, which nothing reads before a beat taken rewrites the slot.
+  Beside each word the lengths of a step that starts at it (section Beat
+  decision timing) are written the same way.
 * No over-read: the remaining words of the part from ``hp`` are at least
   ``MR`` = 8 x (bias chunks not yet parsed) + (segment maps not yet
   parsed), and the part ends on an 8-word boundary, so every word below
@@ -498,6 +501,18 @@ with no cycle added or moved:
   ``MR``'s next value is one of ``MR`` - 8, - 2, - 1 and ``MR`` (each with
   the TC load), all formed from flops; the step's issue and the INT8 pair
   select among them.
+* Write enables apart from the decision. The word buffer and its stored
+  lengths are written for every beat offered while its slot is free (the
+  beat's valid from the receiving skid buffer's flop and the free-slot test
+  of the pointers), taken or not; only ``wp``, the CRC, the beat offset and
+  the receiving skid buffer wait on the decision. A beat taken always has
+  its slot free, so every word below ``wp`` is a word of a beat taken, as
+  before.
+* A second copy of ``hp``. ``hp`` selects every level of the rotation (18
+  words of 16 bits); a second register, updated like it, drives the stored
+  length selects, the INT8 pair's second select, the buffered count ``wp -
+  hp`` and the padding length, so these do not wait on the buffering of
+  the rotation's selects.
 * SHORT. The end of a part is compared with KERNEL_BYTES for both beat
   offsets, with and without this cycle's beat, from the beat-offset flops;
   the beat decision selects the result. The error pipe registers the beat
@@ -510,7 +525,7 @@ same writes, biases, events, CRC, ``kl_kend``, ``kd_stop`` and done levels
 come in the same cycles as before; the ports of the loader, the expander
 and lsn_part_kload are unchanged, so the partitions page's crossings and
 the rates (section Rates) stay as they are. The stored half-0 lengths add
-128 flops (32 x 4 bits) and their select.
+128 flops (32 x 4 bits) and their select, the second ``hp`` 6 flops.
 
 Area of the expander (driver-monitor, BW = 4). Measured alone in the
 loader (``make synth-unit UNIT=lsn_kmem_loader``, commit 2f2af17, synthesis

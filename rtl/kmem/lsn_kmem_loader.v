@@ -360,6 +360,7 @@ module lsn_kmem_loader #(
       .cpt       ({1'b0, wch_last_q} + 5'd1),
       .bt_room   (ex_room),
       .bt_starved(ex_starved),
+      .bt_offer  (kd_valid && wcomp_q),
       .bt_valid  (kd_use && wcomp_q),
       .bt_data   (kd_data),
       .ck_valid  (ex_valid),

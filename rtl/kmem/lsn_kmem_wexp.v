@@ -1,18 +1,17 @@
 // ----------------------------------------------------------------------------
 // lsn_kmem_wexp: expander of a compressed (WCOMP) kernel-blob part.
-//
 // Function: NB dense bias chunks, segments (a 16-bit map and its non-zero
 //   entries: INT16 words, or INT8 bytes two per word, zero pad byte) over TC
 //   dense chunks, zero padding to 8 words. Beats go into a 32-word circular
-//   buffer by beat slot; stage H parses one step per cycle once its words are
-//   buffered (bias chunk; an INT16 segment whole when its two chunks pair,
-//   else half 0 / half 1; one or two INT8 segments; padding), copies them
-//   through one rotation into X, freeing them; X's one gather forms chunks.
-//   Each word's step lengths are formed as it is written, so that H's
-//   starved test and step issue read flops through one 32:1 select.
+//   buffer by beat slot, each word with its step lengths; stage H parses one
+//   step per cycle once its words are buffered (bias chunk; an INT16 segment
+//   whole when its two chunks pair, else half 0 / half 1; one or two INT8
+//   segments; padding), copies them through one rotation into X, freeing
+//   them; X's one gather forms chunks.
 // Flow: bt_room: space, and the beat lies inside the part (H starved on its
 //   step, or fewer words ahead of H than the part surely still holds), so no
-//   word of the next part is taken. No back-pressure on the chunk output.
+//   word of the next part is taken. bt_offer writes a beat into a free slot,
+//   bt_valid takes it. No back-pressure on the chunk output.
 // Latency: H step in cycle n -> X in n+1 -> ck_valid in n+2; ex_done and
 //   er_ev come from X unregistered: the part ends with its last chunk.
 // Errors: er_ev, er_kind (PADB, PADV, PADW), er_wbase + er_woff (word offset
@@ -33,7 +32,8 @@ module lsn_kmem_wexp #(
     // beats
     output wire              bt_room,     // a beat may be written this cycle
     output wire              bt_starved,  // H waits for words of its step
-    input  wire              bt_valid,    // a beat is written this cycle
+    input  wire              bt_offer,    // a beat is offered (written if its slot is free)
+    input  wire              bt_valid,    // the offered beat is taken this cycle
     input  wire [AXI_DW-1:0] bt_data,
     // dense chunks
     output wire              ck_valid,
@@ -107,16 +107,20 @@ module lsn_kmem_wexp #(
   // ------------------------------------------------------------ buffer
   localparam integer NSLOT = NWB / BW;  // beat slots of the buffer
   localparam integer SW = (BW == 8) ? 2 : 3;  // slot index width
-  reg     [    15:0] buf_q                                             [0:NWB-1];
+  reg     [    15:0] buf_q                                                       [0:NWB-1];
   reg     [     5:0] wp_q;  // words written (mod 64), a multiple of BW
-  reg     [     5:0] hp_q;  // next word H parses (mod 64)
+  reg     [     5:0] hp_q;  // next word H parses (mod 64): the rotation's select
+  // A second register of hp, updated like hp_q, drives the stored-length
+  // selects and the buffered count: hp_q's load (every rotation level) would
+  // otherwise delay the starved test and the beat decision behind it.
+  reg     [     5:0] hps_q;
   // hp as an offset in the part, kept one step behind (hpl_q, the offset
   // before the last step; nd_q, that step's length): the 24-bit add is off
   // H's loop, and hpl_q + nd_q (from flops) is the offset of the step at hp
   reg     [    23:0] hpl_q;
   reg     [     5:0] nd_q;
   wire    [    23:0] hpa = hpl_q + {18'd0, nd_q};
-  wire    [     5:0] avail = wp_q - hp_q;  // words buffered ahead of H
+  wire    [     5:0] avail = wp_q - hps_q;  // words buffered ahead of H
   wire    [  SW-1:0] wslot = wp_q[4:5-SW];  // slot the next beat fills
 
   integer            si;
@@ -129,8 +133,8 @@ module lsn_kmem_wexp #(
   // flops instead of a popcount behind the map select, so the beat decision
   // (bt_room) settles early in the cycle. int8 is a layer constant, stable
   // from before the part's first beat.
-  reg     [     4:0] seglen_q                                          [0:NWB-1];
-  reg     [     3:0] lenlo_q                                           [0:NWB-1];
+  reg     [     4:0] seglen_q                                                    [0:NWB-1];
+  reg     [     3:0] lenlo_q                                                     [0:NWB-1];
   wire    [5*BW-1:0] wlen;
   wire    [4*BW-1:0] wlenlo;
 
@@ -147,9 +151,15 @@ module lsn_kmem_wexp #(
     end
   endgenerate
 
-  // a beat is written whole into its slot: every buffer word has one source
+  // A beat is written whole into its slot: every buffer word has one source.
+  // An offered beat is written whenever its slot is free, taken or not (the
+  // words from wp on are not buffered, so nothing reads them before a beat
+  // taken rewrites the slot and wp passes it): the write enables do not wait
+  // on the beat decision. A beat taken always has its slot free (bt_room).
+  wire slot_free = (avail <= ROOM_MAX);
+
   always @(posedge clk) begin
-    if (bt_valid) begin
+    if (bt_offer && slot_free) begin
       for (si = 0; si < NSLOT; si = si + 1) begin
         if (wslot == si[SW-1:0]) begin
           for (wi = 0; wi < BW; wi = wi + 1) begin
@@ -238,8 +248,8 @@ module lsn_kmem_wexp #(
   wire [84:0] hpre = prefix16({8'd0, hmap_hi_q});
   // verilator lint_on UNUSEDSIGNAL
   wire [4:0] hpop_hi = hpre[80+:5];
-  wire [4:0] hlen = seglen_q[hp_q[4:0]];
-  wire [3:0] hlen_lo = lenlo_q[hp_q[4:0]];
+  wire [4:0] hlen = seglen_q[hps_q[4:0]];
+  wire [3:0] hlen_lo = lenlo_q[hps_q[4:0]];
   wire last_chunk = (cleft_q == 20'd1);
   // the weight chunk of the tap that the next step starts with (H's own
   // copy of the placement counter): a segment whose chunks are t (even) and
@@ -249,7 +259,7 @@ module lsn_kmem_wexp #(
   wire pair_ok = !int8 && !h_q && !last_chunk && !hw_q[0] && (hw_q != hw_last);
   // INT8: two segments of the tap's chunks t (even), t+1 when both are buffered
   wire [4:0] la8 = hlen;
-  wire [4:0] hpb = hp_q[4:0] + la8;
+  wire [4:0] hpb = hps_q[4:0] + la8;
   wire [4:0] lb8 = seglen_q[hpb];
   wire [5:0] lab8 = {1'b0, la8} + {1'b0, lb8};
   wire pair8 = int8 && !last_chunk && !hw_q[0] && (hw_q != hw_last) && (avail > {1'b0, la8}) &&
@@ -268,7 +278,7 @@ module lsn_kmem_wexp #(
   wire seg_wait = (avail == 6'd0 && !h_q) || (avail < seg_len1);
   // the part is padded to 8 words from its first word, and hp as an offset in
   // the part has the low bits of hp itself
-  wire [5:0] pad_len = {3'd0, (3'd0 - hp_q[2:0])};
+  wire [5:0] pad_len = {3'd0, (3'd0 - hps_q[2:0])};
   reg [5:0] need;
   reg h_wait;
   reg h_go;
@@ -336,6 +346,7 @@ module lsn_kmem_wexp #(
       mr_q    <= 21'd0;
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
+      hps_q   <= 6'd0;
       hpl_q   <= 24'd0;
       nd_q    <= 6'd0;
     end else if (clr || start) begin
@@ -347,11 +358,13 @@ module lsn_kmem_wexp #(
       mr_q    <= {11'd0, bias_n, 3'd0};
       wp_q    <= 6'd0;
       hp_q    <= 6'd0;
+      hps_q   <= 6'd0;
       hpl_q   <= 24'd0;
       nd_q    <= 6'd0;
     end else begin
       if (bt_valid) wp_q <= wp_q + BW6;
       if (h_go) hp_q <= hp_q + need;
+      if (h_go) hps_q <= hps_q + need;
       hpl_q <= hpa;
       nd_q  <= h_go ? need : 6'd0;
       // words surely left: 8 per bias chunk, one per map not yet parsed
@@ -389,11 +402,10 @@ module lsn_kmem_wexp #(
   // The part ends on an 8-word boundary at or above hp + MR, so the words
   // up to that boundary (MRX from hp) are in the part; a beat at wp lies
   // inside it when fewer than MRX words are buffered ahead of H.
-  wire [2:0] pad8 = 3'd0 - (hp_q[2:0] + mr_q[2:0]);
+  wire [2:0] pad8 = 3'd0 - (hps_q[2:0] + mr_q[2:0]);
   wire [6:0] mrx_lo = {1'b0, mr_q[5:0]} + {4'd0, pad8};
   wire       ahead_ok = (mr_q[20:6] != 15'd0) || ({1'b0, avail} < mrx_lo);
-  assign bt_room = (avail <= ROOM_MAX) && (ph_q != P_IDLE) && (ph_q != P_DONE) &&
-      (starved || ahead_ok);
+  assign bt_room = slot_free && (ph_q != P_IDLE) && (ph_q != P_DONE) && (starved || ahead_ok);
   assign bt_starved = starved;
 
   // ------------------------------------------------------------ H -> X
