@@ -63,6 +63,15 @@ Timing and size (before placement)
   driver-monitor, WC, before placement): the MAC group +666.0 ps (21,031
   cells, commit 3cf02f0), the MAC block +380.7 ps (b1e01d4), the kernel
   bank +553.5 ps, the bias file +722.6 ps (2f2af17).
+* Kernel-loader partition alone (make synth-unit UNIT=lsn_part_kload,
+  driver-monitor, unit constraints; synthesis page, Kernel loader timing):
+  +477.1 ps before placement on commit 7eb432d (ca6d732: -44.5 ps), 35,533
+  cells, after the beat decision was formed from flops (kernel memory page,
+  Beat decision timing). The whole-chip figure above (a0c070f) has not been
+  measured again with this change (make synth-dm not run on it), and the
+  partition has no layout. One run per commit: two runs of the same logic
+  (b1fe09c, 26f7e53) gave +460.7 and +346.4 ps, so a single figure carries
+  about 100 ps of the mapping's variation.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
@@ -133,6 +142,11 @@ Features not yet built
 Weaknesses found by tests, probes and review
 --------------------------------------------
 
+* make synth-unit with BUILD other than build: the flow writes under the
+  tree's build/synth-unit/ (WORK_HOME of syn/config.mk), and the target's
+  last step, which prints the report's head from $(BUILD), fails (exit 1)
+  after synthesis and timing have finished; the reports are complete under
+  build/synth-unit/. Seen on the kernel-loader runs of the synthesis page.
 * Flop copies in synthesis: copies of a reset flop written as one vector in
   one kept always block can be merged by the flow's synthesis (lsn_host_mbist
   alone with four copies: 289 reset flops where 292 are expected);

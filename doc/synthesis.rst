@@ -642,6 +642,85 @@ and after). No run came near the 25-minute cap of the script.
   worst path of both runs is the MBIST select (``mbist_id`` input) into the
   staging buffer's macro.
 
+Kernel loader timing (make synth-unit)
+--------------------------------------
+
+``make synth-unit UNIT=lsn_part_kload`` (the kernel-loader partition alone,
+driver-monitor, ``SYNTH_CORES`` 4, under the machine's synthesis lock at
+``nice -n 5``, timed with ``syn/lsn_unit.sdc``: 600 ps of input and output
+delay), each run on the tree of its commit, one after the other, on
+2026-12-20 between 09:25 and 10:30 UTC with layouts, simulations and other
+syntheses on the machine (load average 24 on 8 cores at 09:48). The flow
+writes its results under the tree's ``build/synth-unit/`` (``WORK_HOME`` of
+``syn/config.mk``) whatever ``BUILD`` names; with ``BUILD`` set elsewhere
+the target's last step (the head of ``synth_sta.rpt`` under ``$(BUILD)``)
+fails after synthesis and timing have finished, and the figures below are
+read from the reports the flow wrote. Cells include the macros; flops are
+every ``DFF*`` cell.
+
+=========  ======================================  =========================  =========
+commit     tree                                    cells / flops / macros     WC slack
+=========  ======================================  =========================  =========
+ca6d732    before the change                       35,604 / 3,735 / 16        -44.5 ps
+                                                                              (275
+                                                                              failing)
+b1fe09c    stored step lengths, the starved test   35,565 / 3,862 / 16        +460.7 ps
+           without the INT8 pair's chain, the
+           part offset and MR off H's loop, SHORT
+           for both beat offsets
+26f7e53    b1fe09c with two unused register        35,620 / 3,862 / 16        +346.4 ps
+           ranges removed (same logic)
+7eb432d    buffer written for every beat offered   35,533 / 3,867 / 16        +477.1 ps
+           into a free slot, a second ``hp``
+           register
+=========  ======================================  =========================  =========
+
+Every run: ``synth_check.txt`` 0 problems, the same worst slack in
+``synth_sta_norst.rpt``. Synthesis took 161 s, 341 s, 442 s and 426 s
+(the machine's load grew over the morning), timing 13 s to 32 s. The
+kernel memory page (section Beat decision timing) describes the change;
+every cycle and port is kept.
+
+* ca6d732: every endpoint within 300 ps of the period lies behind the
+  loader's beat decision. The worst paths start at the expander's ``hp``
+  register, whose bits select every rotation level (its buffered bits reach
+  the first select at 0.24 ns), run through the map select, the map's popcount and the starved test to
+  the expander's room (1.39 ns), the loader's ``kd_use``, and end at the
+  word buffer's write enables: failing are 235 buffer bits (-44.5 ps), 27
+  stored INT8 lengths, two bits of ``wp``, 10 bits of ``kf_beat_s1`` and
+  ``err_q``. Within 300 ps as well: ``kd_stop`` (+14.6 ps), ``end_q``
+  (+15.5 ps), the CRC state (+105.6 ps), the beat offset (+210.1 ps), the
+  receiving skid buffer (+255.1 ps), the part offset and ``MR`` (+242.8 ps,
+  +253.0 ps). make synth-dm of commit a0c070f had these paths at -155.6 ps
+  on ``kd_stop``, ``kf_beat_s1`` and ``end_q`` (section Runs and figures:
+  driver-monitor).
+* b1fe09c and 26f7e53: the worst path starts at the loader's last chunk of
+  a tap register (``wch_last_q``, through the pair test) in the first run
+  and at ``hp`` in the second (its buffered bits reach the first select at
+  0.38 ns); both run through the stored length select, a 6-bit compare and
+  the room to the stored lengths' write enables (arrival 1.52 ns and
+  1.63 ns). The two trees have the same logic; the 114 ps between them is
+  the mapping's variation between runs.
+* 7eb432d: no endpoint below +477.1 ps. The worst are ``end_q`` (+477.1 ps,
+  from ``wch_last_q`` through the part-end test and SHORT), ``kd_stop`` (+508.1 ps), ``nk_q`` (+509.1 ps, a ``layer_cfg``
+  input at 600 ps through the NIN x KH*KW multiply) and ``MR``
+  (+520.7 ps). The partition meets the +300 ps aim of architecture section
+  12 before placement in this run; 46 cells fewer, 132 flops more than
+  ca6d732 (the stored half-0 lengths and the second ``hp``).
+
+The loader alone (``make synth-unit UNIT=lsn_kmem_loader``, the same
+settings, after the partition's runs): 25,843 cells, 2,429 flops,
++305.8 ps on b1fe09c and 26,134 cells, 2,434 flops, +374.5 ps on 7eb432d
+(2f2af17: 33,341 cells, -387.4 ps, section Kernel path area), 0 problems,
+the same slack without the reset paths. Its worst endpoint in both runs is
+the ``kd_ready`` output with the unit constraints' 600 ps output delay (in
+the partition ``kd_ready`` ends at the receiving skid buffer's flops); its
+worst register endpoint on 7eb432d is ``end_q`` (+508.4 ps).
+
+The whole chip (make synth-dm) has not been run on these commits, and
+front-camera not at all; the figures above are of the partition alone with
+the unit constraints, not of its layout budgets (``syn/lsn_part.sdc``).
+
 Layout (make pnr)
 -----------------
 

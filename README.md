@@ -138,7 +138,8 @@ simulation unless stated otherwise.
 | MAC block alone (driver-monitor): cells / core slack before placement | 9,169 / +380.7 ps (9,769 / +249.9 ps before the isolation flag) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit b1e01d4; d0f1873 before) |
 | MAC-group partition alone (driver-monitor): cells / macros / core slack before placement | 21,031 / 8 / +666.0 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_macgrp` (commit 3cf02f0) |
 | kernel-path area, driver-monitor, cells before (commit fc0f9ed: no INT8, compressed weights or prefetch) / after (2f2af17): loader with expander, kernel bank, bias file, read DMA | 3,316 / 33,341 (expander 27,159); 726 / 1,064; 6,770 / 7,038; 59,043 / 58,837 | (reported) | `make synth-unit` (synthesis page, Kernel path area) |
-| kernel loader alone (driver-monitor), core slack before placement | -387.4 ps (missed; pipelined since at commit bbde2e6, not timed again) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_kmem_loader` (commit 2f2af17) |
+| kernel loader alone (driver-monitor), core slack before placement | +374.5 ps (26,134 cells; -387.4 ps at commit 2f2af17) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_kmem_loader` (commit 7eb432d) |
+| kernel-loader partition alone (driver-monitor): cells / macros / core slack before placement | 35,533 / 16 / +477.1 ps (35,604 / 16 / -44.5 ps at commit ca6d732) | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_kload` (commit 7eb432d) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
 | fault output after detection at the top level, pixel-memory ECC (driver-monitor) | 5 cycles | <= 16 | `make test` (top_abort_restart, lsn_npu_chk) |
 | MAC-group partition (driver-monitor, four INT16 blocks), cells after synthesis | 22,799 (16 macros); 22,567 at commit b8e2557 | <= 40,000 | `make pnr` (commit 87a9933) |
