@@ -159,13 +159,17 @@ synth-fc synth-dm: synth-%:
 UNIT     ?=
 UNIT_CFG ?= dm
 
+# syn/config.mk (frozen) sets WORK_HOME under the source tree's build/; the flow's work goes
+# to $(BUILD) instead, so WORK_HOME is given on the command line, which overrides it.
+UNIT_WORK = $(abspath $(BUILD))/synth-unit/$(UNIT)-$(UNIT_CFG)
+
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name the module, UNIT=<module>"; exit 1; }
-	@mkdir -p $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG)
-	cd $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) synth
-	cd $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) \
+	@mkdir -p $(UNIT_WORK)
+	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) synth
+	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_3_synth_sta
-	@head -4 $(BUILD)/synth-unit/$(UNIT)-$(UNIT_CFG)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt
+	@head -5 $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt
 
 # Layout of one partition in the stock flow (synthesis page, Layout), settings syn/pnr.mk,
 # constraints syn/lsn_part.sdc: synthesis, floorplan with the macros placed, placement,
