@@ -170,6 +170,19 @@ synth-unit:
 	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_3_synth_sta
 	@head -5 $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt
+	$(if $(filter lsn_part_%,$(UNIT)),$(synth_unit_part))
+
+# A partition wrapper (lsn_part_*) is timed a second time on the same netlist with the
+# layout's constraints, syn/lsn_part.sdc (its port budgets referred to a partition flop),
+# copied into the results folder: reports synth_sta_part*.rpt beside synth_sta*.rpt.
+UNIT_RES = $(UNIT_WORK)/results/asap7/$(UNIT)_$(UNIT_CFG)/base
+define synth_unit_part
+cp syn/lsn_part.sdc $(UNIT_RES)/1_synth_part.sdc
+	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) \
+	  LSN_STA_SDC=1_synth_part.sdc LSN_STA_SUFFIX=_part \
+	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_4_synth_sta_part
+	@head -5 $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta_part.rpt
+endef
 
 # Layout of one partition in the stock flow (synthesis page, Layout), settings syn/pnr.mk,
 # constraints syn/lsn_part.sdc: synthesis, floorplan with the macros placed, placement,

@@ -8,8 +8,25 @@
 # left out. Clocks are ideal; wires have no load (no placement yet).
 # Setup is reported at the slow corner (WC); hold is not meaningful before
 # clock-tree synthesis and is not reported.
+#
+# A second set of constraints can be timed on the same netlist: with
+# LSN_STA_SDC=<file in the results folder> (make synth-unit of a partition
+# wrapper copies syn/lsn_part.sdc there as 1_synth_part.sdc) the design is
+# loaded with that file instead of the flow's 1_synth.sdc, and every report
+# below is named with LSN_STA_SUFFIX (synth_sta<suffix>.rpt and so on), so
+# that the layout's port budgets can be read before placement beside the
+# synthesis budgets of syn/lsn_unit.sdc.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+set lsn_sdc 1_synth.sdc
+set sfx ""
+if {[info exists ::env(LSN_STA_SDC)] && $::env(LSN_STA_SDC) ne ""} {
+  set lsn_sdc $::env(LSN_STA_SDC)
+  if {![info exists ::env(LSN_STA_SUFFIX)] || $::env(LSN_STA_SUFFIX) eq ""} {
+    error "sta_synth.tcl: LSN_STA_SDC needs LSN_STA_SUFFIX"
+  }
+  set sfx $::env(LSN_STA_SUFFIX)
+}
+load_design 1_synth.odb $lsn_sdc
 
 sta::set_recovery_removal_checks_enabled 0
 sta::set_preset_clr_arcs_enabled 0
@@ -23,7 +40,7 @@ foreach clk {clk_core clk_bus} {
   }
 }
 
-set rpt $::env(REPORTS_DIR)/synth_sta.rpt
+set rpt $::env(REPORTS_DIR)/synth_sta${sfx}.rpt
 set corner WC
 
 proc lsn_worst { group } {
@@ -35,7 +52,12 @@ proc lsn_worst { group } {
 }
 
 set out [open $rpt w]
-puts $out "$::env(DESIGN_NAME) timing before placement, corner $corner, setup, data pins only"
+if {$sfx eq ""} {
+  puts $out "$::env(DESIGN_NAME) timing before placement, corner $corner, setup, data pins only"
+} else {
+  puts $out [concat "$::env(DESIGN_NAME) timing before placement, corner $corner, setup," \
+    "data pins only, $lsn_sdc"]
+}
 foreach group $lsn_groups {
   set slack [lsn_worst $group]
   if { $slack eq "" } {
@@ -62,7 +84,7 @@ foreach group $lsn_groups {
 }
 sta::redirect_file_end
 # Endpoints with negative slack, one line each (for per-unit counts).
-sta::redirect_file_begin $::env(REPORTS_DIR)/synth_sta_violators.rpt
+sta::redirect_file_begin $::env(REPORTS_DIR)/synth_sta${sfx}_violators.rpt
 report_checks -path_delay max -corner $corner -group_path_count 100000 -endpoint_path_count 1 \
   -slack_max 0 -format end -digits 1
 sta::redirect_file_end
@@ -74,7 +96,7 @@ sta::redirect_file_end
 # false path is set here only, for this report: it is not a constraint.
 set rst_nets [get_nets -quiet {rst_core_sync_n rst_bus_sync_n}]
 set_false_path -through $rst_nets
-set rpt2 $::env(REPORTS_DIR)/synth_sta_norst.rpt
+set rpt2 $::env(REPORTS_DIR)/synth_sta${sfx}_norst.rpt
 set out [open $rpt2 w]
 puts $out "$::env(DESIGN_NAME) timing before placement, corner $corner, setup, data pins only,"
 puts $out "without paths through the reset synchronizer outputs ([llength $rst_nets] nets)"
@@ -97,7 +119,7 @@ foreach group $lsn_groups {
 report_checks -path_delay max -corner $corner -path_group clk_core -group_path_count 10 \
   -endpoint_path_count 1 -fields $fmt_fields -digits 1
 sta::redirect_file_end
-sta::redirect_file_begin $::env(REPORTS_DIR)/synth_sta_norst_violators.rpt
+sta::redirect_file_begin $::env(REPORTS_DIR)/synth_sta${sfx}_norst_violators.rpt
 report_checks -path_delay max -corner $corner -group_path_count 100000 -endpoint_path_count 1 \
   -slack_max 0 -format end -digits 1
 sta::redirect_file_end
