@@ -3,7 +3,9 @@
 // regions in the head-buffer RAM; read DMA page, Head-buffer RAM; partitions
 // page, Read DMA: staging push).
 //
-// The staging push has no back-pressure: the lease guarantees the row. Checks:
+// The staging push has no back-pressure: the lease guarantees the row. The
+// push is checked in the cycle of its HBR write (wr_en, wr_grp: the unit's
+// write stage W1, one cycle after the beat on sw_*). Checks:
 // a beat is written into group g's region only while the region holds fewer
 // than REG_DEPTH staged beats (a full region would overwrite its oldest
 // unread row, which is also the row read in that cycle); a region never holds
@@ -49,7 +51,7 @@ bind lsn_rdma_stage lsn_rdma_stage_chk #(
     .clk    (clk),
     .rst_n  (rst_n),
     .wr_en  (wr_en),
-    .sw_grp (sw_grp),
+    .sw_grp (wr_grp),
     .clr_grp(clr_grp),
     .gnt    (gnt),
     .ret    (ret),

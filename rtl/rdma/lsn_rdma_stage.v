@@ -5,14 +5,19 @@
 // Function: the head-buffer RAM (lsn_ram_1r1w_ecc, NGRP x REG_DEPTH rows of
 //   {err, end, data}, SEC-DED) holds region g at rows {g, ptr}, a circular
 //   FIFO per group. Group beats read out of the ROB arrive on sw_* and are
-//   written at {g, wptr[g]}; the lease of the slot policy guarantees a free
-//   row. A round-robin scheduler reads one staged beat per cycle for a group
+//   registered (stage W1, the write pointer taken and advanced) and written
+//   at {g, wptr[g]} one cycle later; the lease of the slot policy guarantees
+//   a free row. A round-robin scheduler reads one staged beat per cycle for a group
 //   whose 4-beat output FIFO (flops) has a credit; each read gives one beat
 //   of lease back (ret, registered). A group clear (clr_grp) resets its
 //   pointers, count and FIFO and flips its generation so that reads in
 //   flight are dropped.
-// Latency: write in cycle n -> readable from n+1; read in cycle n -> decoded
-//   beat written into the output FIFO at the end of n+2 -> hb_valid in n+3.
+// Latency: beat on sw_* in cycle n -> HBR write in n+1 -> readable from n+2;
+//   read in cycle n -> decoded beat written into the output FIFO at the end
+//   of n+2 -> hb_valid in n+3.
+// Timing: the HBR's write port (enable, row, data) is driven from the W1
+//   flops only, in HBR_NCP kept copies of 8 macro tiles each; its read port
+//   from this unit's own flops through the scheduler (no input port).
 // Handshakes: sw_* is a single-cycle push (no back-pressure); hb_valid /
 //   hb_ready per group (valid from flops).
 // ----------------------------------------------------------------------------
@@ -64,6 +69,10 @@ module lsn_rdma_stage #(
   localparam integer SCNT_W = PTR_W + 1;  // staged beats 0..REG_DEPTH
   localparam integer CRED_W = $clog2(HB_DEPTH + 1);
   localparam [CRED_W-1:0] CRED_FULL = HB_DEPTH[CRED_W-1:0];
+  // HBR port copies: the write port's W1 flops in this many copies, each
+  // driving the tile rows of 1/HBR_NCP of the rows (8 of 32 macro tiles on
+  // both configurations), so that no one flop drives every tile
+  localparam integer HBR_NCP = 4;
 
   generate
     if (NGRP != 8 || REG_DEPTH != 256 || HB_DEPTH < 4) begin : g_bad_param
@@ -87,7 +96,25 @@ module lsn_rdma_stage #(
   wire [NGRP*(CRED_W)-1:0] hb_count;
   wire [HBE_W*NGRP-1:0] hb_rd_data;
   wire rd_en = |req;
-  wire wr_en = sw_valid & ~clr_grp[sw_grp];
+  // staging push taken in stage W1: a beat offered in a cycle that clears
+  // its group is dropped there, as before the register
+  wire sw_take = sw_valid & ~clr_grp[sw_grp];
+
+  // ---------------------------------------------------------------- write stage W1
+  // A beat taken in cycle n advances its group's write pointer in n and is
+  // written into the HBR in n+1 from these flops (kept copies, one per
+  // HBR_NCP part of the tiles). A clear of the group in n+1 still lets the
+  // RAM write happen: the row lies beyond the pointers the clear resets, is
+  // never counted (the clear wins over the staged count) and is written
+  // again before any read of it. The injection kind travels with the beat.
+  reg [HBR_NCP-1:0] wv_w1;
+  reg [HBR_NCP*ROW_W-1:0] wrow_w1;
+  reg [HBR_NCP*HBE_W-1:0] wdata_w1;
+  reg [GRP_W-1:0] wgrp_w1;
+  reg [1:0] winj_w1;
+  // write of the HBR in this cycle (the bound checker's staging push)
+  wire wr_en = wv_w1[0];
+  wire [GRP_W-1:0] wr_grp = wgrp_w1;
 
   // ---------------------------------------------------------------- read pipeline tags
   reg t1_valid_s1;
@@ -108,11 +135,15 @@ module lsn_rdma_stage #(
   genvar gg;
   generate
     for (gg = 0; gg < NGRP; gg = gg + 1) begin : g_grp
-      wire wr_here = wr_en & (sw_grp == gg);
+      wire take_here = sw_take & (sw_grp == gg);
+      wire wr_here = wr_en & (wr_grp == gg);
       wire issue = gnt[gg];
 
-      assign req[gg]    = (scnt_q[gg] != {SCNT_W{1'b0}}) & (cred_q[gg] != {CRED_W{1'b0}}) &
-                          ~clr_grp[gg];
+      // clr_grp (an input port) is left out of the request so that it does
+      // not reach the HBR read port: a read granted in a clear cycle is
+      // dropped by the generation check (t2_gen_s2), returns no lease (the
+      // clear resets ret_q) and its credit is restored by the clear.
+      assign req[gg] = (scnt_q[gg] != {SCNT_W{1'b0}}) & (cred_q[gg] != {CRED_W{1'b0}});
       assign hb_wr[gg]  = hbr_rvalid & t2_valid_s2 & (t2_grp_s2 == gg) &
                           (t2_gen_s2 == gen_q[gg]) & ~clr_grp[gg];
       assign hb_pop[gg] = hb_valid[gg] & hb_ready[gg];
@@ -134,7 +165,7 @@ module lsn_rdma_stage #(
           ret_q[gg]  <= 1'b0;
         end else begin
           ret_q[gg] <= issue;
-          if (wr_here) begin
+          if (take_here) begin
             wptr_q[gg] <= wptr_q[gg] + {{(PTR_W - 1) {1'b0}}, 1'b1};
           end
           if (issue) begin
@@ -192,6 +223,45 @@ module lsn_rdma_stage #(
       .gnt_idx(gnt_idx)
   );
 
+  genvar gk;
+  generate
+    for (gk = 0; gk < HBR_NCP; gk = gk + 1) begin : g_w1
+      // keep: equal copies by construction, one per part of the tiles;
+      // synthesis must not merge them
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wv_w1[gk] <= 1'b0;
+        end else begin
+          wv_w1[gk] <= sw_take;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (sw_take) begin
+          wrow_w1[gk*ROW_W+:ROW_W]  <= {sw_grp, wptr_q[sw_grp]};
+          wdata_w1[gk*HBE_W+:HBE_W] <= sw_data;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (sw_take) begin
+      wgrp_w1 <= sw_grp;
+    end
+  end
+
+  // the injection kind of the beat, in the cycle of its HBR write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      winj_w1 <= 2'b00;
+    end else begin
+      winj_w1 <= sw_take ? inj_ecc : 2'b00;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t1_valid_s1 <= 1'b0;
@@ -217,21 +287,22 @@ module lsn_rdma_stage #(
   lsn_ram_1r1w_ecc #(
       .DEPTH (NGRP * REG_DEPTH),
       .DATA_W(HBE_W),
-      .MB_ID (LSN_MB_ID_RHB)
+      .MB_ID (LSN_MB_ID_RHB),
+      .NCP   (HBR_NCP)
   ) u_ram (
       .clk        (clk),
       .rst_n      (rst_n),
-      .rd_en      (rd_en),
-      .rd_addr    ({gnt_idx, rptr_q[gnt_idx]}),
+      .rd_en      ({HBR_NCP{rd_en}}),
+      .rd_addr    ({HBR_NCP{gnt_idx, rptr_q[gnt_idx]}}),
       .rvalid     (hbr_rvalid),
       .rdata      (hbr_rdata),
       .ce         (hbr_ce),
       .ue         (hbr_ue),
       .raddr      (hbr_raddr),
-      .wr_en      (wr_en),
-      .wr_addr    ({sw_grp, wptr_q[sw_grp]}),
-      .wdata      (sw_data),
-      .inj_ecc    (inj_ecc),
+      .wr_en      (wv_w1),
+      .wr_addr    (wrow_w1),
+      .wdata      (wdata_w1),
+      .inj_ecc    (winj_w1),
       .inj_done   (inj_done),
       .scan_en    (scan_en),
       .mbist_en   (mbist_en),
@@ -274,7 +345,7 @@ module lsn_rdma_stage #(
   assign ce_ev    = ce_ev_q;
   assign ue_ev    = ue_ev_q;
   assign err_addr = {{(40 - ROW_W - 1) {1'b0}}, 1'b1, err_row_q};  // 0x800 + row
-  assign stg_idle = ~any_staged & ~(|hb_valid) & ~t1_valid_s1 & ~t2_valid_s2 & ~sw_valid;
+  assign stg_idle = ~any_staged & ~(|hb_valid) & ~t1_valid_s1 & ~t2_valid_s2 & ~sw_valid & ~wr_en;
 
   // FIFO write readies and fill levels are guaranteed by the credits; they
   // are observed by the bound checker only.
