@@ -15,6 +15,9 @@
 // lsn_part_pmem); events are one-cycle pulses with their address.
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
 // and flush are the input side's copies, in the same cycle as lsn_part_pmem.
+// layer_cfg is registered once at the port (cfg_q) before it reaches the
+// parser and the line assembly (timing: the port's budget and the parser's
+// group and segment decisions do not fit one cycle).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_unpack #(
@@ -116,6 +119,24 @@ module lsn_part_unpack #(
       .rx_idle    (grp_rx_idle)
   );
 
+  // ------------------------------------------------------------------ configuration copy
+  // layer_cfg changes only while seq loads and checks a descriptor (WAITD,
+  // CHECK), at least eight cycles before seq's first pass_start of the layer
+  // (LSTART, PSET of at least six, FENCE; seq page, Chain FSM), and holds
+  // until the next descriptor load, after the layer's end; so the copy, one
+  // cycle behind, equals layer_cfg in every cycle from pass_start to the end
+  // of the layer. The copy follows the port every cycle (no enable); it is
+  // reset so that no cycle after reset depends on its initial value.
+  reg [LCW-1:0] cfg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= {LCW{1'b0}};
+    end else begin
+      cfg_q <= layer_cfg;
+    end
+  end
+
   // ------------------------------------------------------------------ parser and line assembly
   wire             start = pass_start & ~pass_cfg[PC_RESID];
   wire             restart = flush | start;
@@ -154,7 +175,7 @@ module lsn_part_unpack #(
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .layer_cfg  (layer_cfg),
+      .layer_cfg  (cfg_q),
       .pass_cfg   (pass_cfg),
       .pass_start (pass_start),
       .ovf_stop   (u_ovf_ev),
@@ -190,7 +211,7 @@ module lsn_part_unpack #(
       .rst_n         (rst_n),
       .clr           (restart | err_state),
       .restart       (restart),
-      .layer_cfg     (layer_cfg),
+      .layer_cfg     (cfg_q),
       .adv           (adv),
       .c_valid       (c_valid),
       .c_words       (c_words),
