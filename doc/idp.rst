@@ -15,6 +15,8 @@ lookups, writer position, pass done), ``lsn_idp_rowfsm.v``
 line FIFO; two per row FSM), ``lsn_idp_rdport.v`` (the pixel-memory read
 port of a row FSM, shared by its two lanes), ``lsn_idp_fstage.v`` (stage F
 of a row FSM: cursors, find state, one action per cycle),
+``lsn_idp_grpnx.v`` (stage F's group order as registers: the last-group
+flag and the group after the active one),
 ``lsn_idp_window.v`` (the two-line window of stage F and the value pick),
 ``lsn_idp_nxwin.v`` (the next window: the first two lines of the next
 group's cursor), ``lsn_idp_find2.v`` (the two lowest set bits of an eligible
@@ -329,6 +331,21 @@ window, whose shift and switch copy are decided late in the cycle, sits in
 window only as the clear of its two valid flops. The decision logic of
 stage F (find state, action, column end, switch) is unchanged by the
 lanes; the switch selects one more input of the window registers.
+
+Group order from flops (``lsn_idp_grpnx``). The group after the active one
+(``g_next``) selects the saved cursors that a switch loads, the cursor the
+switch-target find state is computed from and, as ``grp_nx``, the next
+lane's group, its row start and its segment count: about a hundred loads.
+As logic (``g_q == ngrp_m1``, then the increment) it reached those loads
+late and, through the lanes' request and the read port's choice, set the
+row FSM partition's worst path (``make synth-unit UNIT=lsn_part_rowfsm``:
+-479.2 ps, synthesis page, Partitions alone before placement). It is a
+register now, with the last-group flag: loaded for group 0 at a clear or a
+launch, with the group after it at a switch (``g_nn``, the one piece of
+logic left, from the register), and from ``g_q`` in every other cycle, so
+it equals the former logic in every cycle (``ngrp_m1`` changes only
+between layers, while no row FSM runs, and is taken one cycle later). No
+cycle of the row FSM changes.
 
 Unit-level synthesis (driver-monitor, ``lsn_idp`` alone in the stock flow
 with the settings of syn/config.mk, kept hierarchy, 2.0 ns with 30% of the

@@ -106,9 +106,9 @@ even when ``bytes`` is not a multiple of ``BB`` (clients know the length).
 
 Latency: a descriptor or kernel beat is valid at the earliest 5 cycles after
 its R handshake (R register, ROB write, ROB read, ECC decode register, output
-FIFO); an input-group beat at the earliest 9 cycles after it (R register, ROB
-write, ROB read, ECC decode, staging register and HBR write, HBR read, ECC
-decode, output FIFO). ``r_ready`` is always high: every outstanding burst
+FIFO); an input-group beat at the earliest 10 cycles after it (R register,
+ROB write, ROB read, ECC decode, staging register, HBR write stage W1, HBR
+write, HBR read, ECC decode, output FIFO). ``r_ready`` is always high: every outstanding burst
 owns a ROB slot.
 
 Kernel client
@@ -272,15 +272,25 @@ on driver-monitor. Rows ``256*g .. 256*g+255`` are the staging region of
 input group g, a circular FIFO with a write pointer, a read pointer and a
 count of staged beats, all in registers.
 
-* Write: a group beat read out of the ROB is decoded (D3), registered (H1)
-  and written at ``{g, wptr[g]}``; at most one write per cycle. The lease
-  guarantees the row is free.
+* Write: a group beat read out of the ROB is decoded (D3), registered in
+  the staging register, taken by the write stage W1 (which reads and
+  advances ``wptr[g]``; four kept copies of the write port's enable, row and
+  data, each driving the macro tiles of a quarter of the rows) and written
+  at ``{g, wptr[g]}`` from the W1 flops in the next cycle (H1); at most one
+  write per cycle. The lease guarantees the row is free. W1 keeps the
+  partition input (the response side's staging register, ``sw_*``) off the
+  write port of the 32 macro tiles; a beat offered in a cycle that clears
+  its group is dropped at W1, and a W1 beat whose group is cleared in the
+  write cycle is written to a row beyond the reset pointers and never
+  counted.
 * Read: a round-robin scheduler over the 8 groups (H2) reads one staged beat
   per cycle for a group whose output FIFO has a credit; the beat is decoded
   (H4) and written into the group's output FIFO. A row is read at the
   earliest one cycle after the edge that writes it (the count includes a
   beat from that edge), so the RAM never sees a read and a write of one row
-  in one cycle.
+  in one cycle. The scheduler's requests come from the unit's own counts
+  and credits only; a group cleared in the cycle of its grant is read and
+  its beat dropped by the generation check, with no lease return.
 * Clear of a group (``in_grp_done``, flush, restart by ``pass_start``):
   pointers and count reset, generation flipped so that beats of the group
   still in the ROB read path or the HBR read path are dropped, lease 256.
@@ -320,7 +330,10 @@ D1     ROB read scheduler: per client, head slot from its head register
 D2     ROB RAM read
 D3     registered SEC-DED decode (lsn_ram_1r1w_ecc); descriptor/kernel
        output FIFO write, or group beat into the staging register
-H1     HBR write (SEC-DED encode in the wrapper)
+W1     HBR write stage: the staged beat registered in four copies, write
+       pointer advanced
+H1     HBR write from the W1 flops (SEC-DED encode in the wrapper, one
+       encoder per copy)
 H2     HBR read scheduler (RR over groups with a staged beat and an
        output-FIFO credit); HBR read; lease return registered
 H3     HBR RAM read
@@ -476,7 +489,10 @@ the R rate (staging for the groups, a draining kernel client), the R channel
 is the limit (100% while full-length bursts are requested). In the unit
 bench, with R one beat per core cycle and a 190-core-cycle latency, T (grant
 to beat in staging) is about 200 core cycles and the 256-beat lease covers
-it with a margin of 56 beats (section Slots, IDs and the slot policy).
+it with a margin of 56 beats (section Slots, IDs and the slot policy). The
+HBR write stage W1 (section Head-buffer RAM) adds one core cycle to T, one
+beat of that margin; a ROB slot is freed at its ROB read, before W1, so the
+slot round trip is unchanged.
 
 * One input group and the kernel stream: both drain at one beat per core
   cycle; the group's lease covers T, the kernel holds up to 15 slots; R

@@ -4,6 +4,7 @@ rtl/idp/lsn_idp_fetch.v
 rtl/idp/lsn_idp_rdport.v
 rtl/idp/lsn_idp_nxwin.v
 rtl/idp/lsn_idp_window.v
+rtl/idp/lsn_idp_grpnx.v
 rtl/idp/lsn_idp_fstage.v
 rtl/idp/lsn_idp_coord.v
 rtl/idp/lsn_idp_rowfsm.v

@@ -133,11 +133,10 @@ module lsn_idp_fstage #(
   wire [ E_W-1:0] n_e;
   wire [SG_W-1:0] seg0;
 
-  assign last_grp = (g_q == ngrp_m1);
-  assign g_next   = last_grp ? 3'd0 : g_q + 3'd1;
-  // the group after g_next (the next lane's group after a switch)
-  wire [2:0] g_nn;
-  assign g_nn = (g_next == ngrp_m1) ? 3'd0 : g_next + 3'd1;
+  // last_grp (g_q == ngrp_m1) and g_next (the group after g_q) are flops of
+  // u_grpnx, g_nn (the group after g_next, the next lane's after a switch)
+  // its logic: the cursor selects do not wait for a compare and an add
+  wire [     2:0] g_nn;
   assign n_e  = {1'b0, (last_grp ? n_last : n_full)};
   assign seg0 = (ngrp_m1 == 3'd0) ? seg_last : seg_full;
 
@@ -478,6 +477,18 @@ module lsn_idp_fstage #(
   assign lb_d = w_lb + {{(LB_W - 5) {1'b0}}, lbp_v} + {{(LB_W - 1) {1'b0}}, int8 & lbp_q[0]};
 
   // ------------------------------------------------------------ groups
+  lsn_idp_grpnx u_grpnx (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .init   (clr | launch_go),
+      .sw     (sw),
+      .g_q    (g_q),
+      .ngrp_m1(ngrp_m1),
+      .last   (last_grp),
+      .nx     (g_next),
+      .nn     (g_nn)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       g_q    <= 3'd0;

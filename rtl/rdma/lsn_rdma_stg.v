@@ -7,9 +7,10 @@
 //   in_valid/in_data/in_end show group in_sel, in_ready pops it. Group
 //   beats arrive from the response side's staging register (sw_*), each
 //   with the injection kind of its HBR write (sw_inj).
-// Latency: HBR write in the cycle sw_valid is shown; a staged beat reaches
-//   its output FIFO three cycles after its HBR read; lease returns and the
-//   ECC events leave from flops one cycle after the read and the decode.
+// Latency: HBR write in the cycle after sw_valid (lsn_rdma_stage's write
+//   stage W1); a staged beat reaches its output FIFO three cycles after its
+//   HBR read; lease returns and the ECC events leave from flops one cycle
+//   after the read and the decode.
 // Handshakes: sw_* is a push without back-pressure (the lease guarantees the
 //   row); valid/ready on the group port, in_valid and in_data follow in_sel
 //   in the same cycle. Every output toward the other two sides is a flop:

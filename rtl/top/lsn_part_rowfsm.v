@@ -5,7 +5,9 @@
 // Contents: lsn_idp_rowfsm (fetch lanes, read port, stage F, channel
 // pipeline) with its pixel FIFO's credits; the FIFO itself is in
 // lsn_part_pmem. Every input comes from a flop of lsn_part_pmem
-// (LSN_BND_FSM_LAT = 1 cycle after the IDP control).
+// (LSN_BND_FSM_LAT = 1 cycle after the IDP control). The layer constants
+// (ngrp_m1, int8, n_full, n_last, seg_full, seg_last, chbase) are registered
+// once more here (cfg copy) before they reach the row FSM.
 // Latency: outputs leave flops: the read request register (held until the
 // grant this partition sees, one cycle after the arbiter's), the stage S3
 // register that writes the pixel FIFO, and one flop per status level.
@@ -65,6 +67,43 @@ module lsn_part_rowfsm #(
     end
   endgenerate
 
+  // ------------------------------------------------------------------ layer constants
+  // The IDP control loads them at pass_start and fills chbase during its
+  // 16 setup cycles, at least eight cycles before the stripe's launch (IDP
+  // page, Pass setup and stripes); the row FSM reads them from the launch
+  // on and restarts at each clr. The copy, one cycle behind its port, is
+  // therefore equal to it from the launch on, and the ports' delay does not
+  // reach the row FSM's group and cursor decisions. Reset, so that no cycle
+  // depends on an initial value.
+  reg [        2:0] ngrp_m1_q;
+  reg               int8_q;
+  reg [        7:0] n_full_q;
+  reg [        7:0] n_last_q;
+  reg [       12:0] seg_full_q;
+  reg [       12:0] seg_last_q;
+  reg [NGRP*10-1:0] chbase_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ngrp_m1_q  <= 3'd0;
+      int8_q     <= 1'b0;
+      n_full_q   <= 8'd0;
+      n_last_q   <= 8'd0;
+      seg_full_q <= 13'd0;
+      seg_last_q <= 13'd0;
+      chbase_q   <= {(NGRP * 10) {1'b0}};
+    end else begin
+      ngrp_m1_q  <= ngrp_m1;
+      int8_q     <= int8;
+      n_full_q   <= n_full;
+      n_last_q   <= n_last;
+      seg_full_q <= seg_full;
+      seg_last_q <= seg_last;
+      chbase_q   <= chbase;
+    end
+  end
+
+  // ------------------------------------------------------------------ row FSM
   wire fsm_done;
   wire fsm_idle;
   wire fsm_zero_skip;
@@ -83,13 +122,13 @@ module lsn_part_rowfsm #(
       .launch     (launch),
       .pad        (pad),
       .row_y      (row_y),
-      .ngrp_m1    (ngrp_m1),
-      .int8       (int8),
-      .n_full     (n_full),
-      .n_last     (n_last),
-      .seg_full   (seg_full),
-      .seg_last   (seg_last),
-      .chbase     (chbase),
+      .ngrp_m1    (ngrp_m1_q),
+      .int8       (int8_q),
+      .n_full     (n_full_q),
+      .n_last     (n_last_q),
+      .seg_full   (seg_full_q),
+      .seg_last   (seg_last_q),
+      .chbase     (chbase_q),
       .s_we       (s_we),
       .s_grp      (s_grp),
       .s_line     (s_line),
