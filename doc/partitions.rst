@@ -819,6 +819,28 @@ Hazards and how the RTL handles them:
   default budgets of the layout (as the column buffers' ``mbist_rdata``): the
   macro's clock-to-output (about 0.22 ns) and the read select within the
   0.60 ns of an output, the OR into a flop after the input's 0.80 ns.
+* HBR write stage W1 (read DMA page, Head-buffer RAM). The staging side
+  registers the push before its RAM: a beat on ``sw_*`` in cycle c is
+  taken by W1 in c (dropped there when its group's clear is in c, as the
+  write was before), and written into the HBR in c+1 from four kept
+  copies of the write port's flops, each driving a quarter of the 32 macro
+  tiles; ``sw_inj`` of cycle c goes with it, so the injected write is in
+  c+1, one cycle after the response side's ``hbr_take`` and ``inj_done``
+  (which the two bullets above still describe in the response side's
+  cycle: the ROB and the HBR take no request in the same cycle there, and
+  one request cycle still corrupts one word). A W1 beat whose group is
+  cleared in c+1 is written to a row past the reset pointers and never
+  counted. The staging read scheduler's requests no longer include the
+  group clear input (a read granted in the clear cycle is dropped by the
+  generation check, with no lease return). Why: before, the partition
+  input ``sw_grp`` selected the write pointer and drove the write address
+  of all 32 tiles in one net, and ``clr_grp`` reached the read address
+  through the scheduler: ``make synth-unit UNIT=lsn_part_rdma_stg``
+  +50.6 ps, -155.4 ps with this page's layout budgets (synthesis page,
+  Partitions alone before placement). No boundary signal changes its
+  cycle; a group beat reaches the group port one cycle later (read DMA
+  page, Throughput: one beat of the lease's margin), and ``stg_idle``
+  covers W1.
 * Idle. Each module registers its own idle level (``req_idle``,
   ``rsp_idle``, ``stg_idle``: its state and its outgoing flops, the
   allocation register among the request side's), and ``rd_idle`` is a flop
@@ -1177,7 +1199,27 @@ a write and the hazard rules of the IDP are unchanged.
   writes as the tracker sees them). ``wr_wrap_ev`` leaves its own flop.
 * Free space: ``tail_line``, ``tail_stable`` (tracker flops) and
   ``stripe_bot_row`` (a flop of the IDP control) go to the line assembly
-  with no further stage, as in the unit.
+  with no further stage, as in the unit. Since the input-port timing
+  change (next bullet) they pass one register of ``lsn_part_unpack``
+  first.
+* Input-port registers of ``lsn_part_unpack``: ``layer_cfg`` (``cfg_q``)
+  and the three free-space inputs (``tail_q``, ``tail_stable_q``,
+  ``bot_row_q``, together, so that they describe one cycle) are registered
+  once before the parser and the line assembly. Why: with the layout's
+  input budget (0.40 of the period, section Layout budgets) a configuration
+  field reached the group FIFO counts of the receiver through the parser's
+  group and segment decisions, and the tail through the ring-full stall:
+  ``make synth-unit UNIT=lsn_part_unpack`` +258.9 ps, +50.9 ps with the
+  layout budgets (synthesis page, Partitions alone before placement).
+  Cycles: ``layer_cfg`` changes at least eight cycles before the pass's
+  first ``pass_start`` and holds to the layer's end (sequencer page, Chain
+  FSM), so its copy equals it whenever the unpacker uses it; the free space
+  is seen one cycle later. The tail only moves forward (frees lines) except
+  at a streamed ``pass_start``, which also restarts the ring pointer, so a
+  tail one cycle old never lets the writer past the tracker's tail; an
+  overflow is reported at most one cycle later; the ring-full stall ends at
+  most one cycle later, against a ring of ``LSN_PM_LINES`` lines. No port
+  changes its cycle.
 * Status: the format and overflow events and their addresses leave
   ``lsn_part_unpack`` through one register each, as they left the input
   partition before; ``unp_idle`` (receiver, parser, line assembly, credits

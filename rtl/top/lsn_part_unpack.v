@@ -16,8 +16,10 @@
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
 // and flush are the input side's copies, in the same cycle as lsn_part_pmem.
 // layer_cfg is registered once at the port (cfg_q) before it reaches the
-// parser and the line assembly (timing: the port's budget and the parser's
-// group and segment decisions do not fit one cycle).
+// parser and the line assembly, and so are the free-space inputs (tail_q,
+// tail_stable_q, bot_row_q): timing, the port's budget and the parser's
+// group and segment decisions (or the ring-full stall behind them) do not
+// fit one cycle.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_unpack #(
@@ -122,7 +124,7 @@ module lsn_part_unpack #(
   // ------------------------------------------------------------------ configuration copy
   // layer_cfg changes only while seq loads and checks a descriptor (WAITD,
   // CHECK), at least eight cycles before seq's first pass_start of the layer
-  // (LSTART, PSET of at least six, FENCE; seq page, Chain FSM), and holds
+  // (LSTART, PSET of at least six, FENCE; sequencer page, Chain FSM), and holds
   // until the next descriptor load, after the layer's end; so the copy, one
   // cycle behind, equals layer_cfg in every cycle from pass_start to the end
   // of the layer. The copy follows the port every cycle (no enable); it is
@@ -134,6 +136,30 @@ module lsn_part_unpack #(
       cfg_q <= {LCW{1'b0}};
     end else begin
       cfg_q <= layer_cfg;
+    end
+  end
+
+  // ------------------------------------------------------------------ free space copy
+  // tail_line, tail_stable and stripe_bot_row registered together, so that
+  // they describe one cycle, one cycle late. The tail only moves forward
+  // (it frees lines) except at a streamed pass_start, which also restarts
+  // the ring pointer: a tail one cycle old shows at most as much free space
+  // as the tracker does, and the overflow filter sees the same sequence of
+  // the three one cycle later (an overflow is reported at most one cycle
+  // later).
+  reg [LA_W-1:0] tail_q;
+  reg            tail_stable_q;
+  reg [     9:0] bot_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q        <= {LA_W{1'b0}};
+      tail_stable_q <= 1'b0;
+      bot_row_q     <= 10'd0;
+    end else begin
+      tail_q        <= tail_line;
+      tail_stable_q <= tail_stable;
+      bot_row_q     <= stripe_bot_row;
     end
   end
 
@@ -230,9 +256,9 @@ module lsn_part_unpack #(
       .trk_wr_row    (u_trk_row),
       .trk_wr_grp    (u_trk_grp),
       .trk_wr_line   (u_trk_line),
-      .tail_line     (tail_line),
-      .tail_stable   (tail_stable),
-      .stripe_bot_row(stripe_bot_row),
+      .tail_line     (tail_q),
+      .tail_stable   (tail_stable_q),
+      .stripe_bot_row(bot_row_q),
       .ovf_ev        (u_ovf_ev),
       .ovf_addr      (u_ovf_addr),
       .stall_space   (u_stall),
