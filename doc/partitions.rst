@@ -1202,7 +1202,8 @@ a write and the hazard rules of the IDP are unchanged.
   with no further stage, as in the unit. Since the input-port timing
   change (next bullet) they pass one register of ``lsn_part_unpack``
   first.
-* Input-port registers of ``lsn_part_unpack``: ``layer_cfg`` (``cfg_q``)
+* Input-port registers of ``lsn_part_unpack``: ``layer_cfg`` (``cfg_q``),
+  ``pass_cfg``'s RESID bit (``resid_q``, which gates the parser's start)
   and the three free-space inputs (``tail_q``, ``tail_stable_q``,
   ``bot_row_q``, together, so that they describe one cycle) are registered
   once before the parser and the line assembly. Why: with the layout's
@@ -1213,7 +1214,10 @@ a write and the hazard rules of the IDP are unchanged.
   layout budgets (synthesis page, Partitions alone before placement).
   Cycles: ``layer_cfg`` changes at least eight cycles before the pass's
   first ``pass_start`` and holds to the layer's end (sequencer page, Chain
-  FSM), so its copy equals it whenever the unpacker uses it; the free space
+  FSM), so its copy equals it whenever the unpacker uses it; RESID is final
+  from the pass setup's RDY step, at least two cycles before seq's
+  ``pass_start`` (FENCE, PSTART), so its copy equals it from the
+  ``pass_start`` the unpacker sees on; the free space
   is seen one cycle later. The tail only moves forward (frees lines) except
   at a streamed ``pass_start``, which also restarts the ring pointer, so a
   tail one cycle old never lets the writer past the tracker's tail; an

@@ -27,6 +27,24 @@ written into the source tree. Make variables: ``SYNTH_CORES`` (default 4,
 passed as ``NUM_CORES``), ``SYNTH_HIERARCHICAL`` (default 1: the unit
 hierarchy is kept, so ``synth_stat.txt`` gives cells per instance).
 
+``make synth-unit UNIT=<module> [UNIT_CFG=dm]`` runs the same two steps on
+one module as the top, timed with ``syn/lsn_unit.sdc`` (30% of the period
+as input and output delay; a unit with a ``clk_bus`` port, the bus
+partition ``lsn_part_bus``, also has the bus clock there, at 2.5 ns and
+asynchronous to ``clk_core``, with the AXI and APB ports and ``irq`` on it),
+in ``$(BUILD)/synth-unit/<module>-<cfg>/``: ``syn/config.mk`` sets the
+flow's ``WORK_HOME`` under the source tree's ``build/``, and the target
+gives ``WORK_HOME`` on the command line so that the work follows
+``BUILD``. For a partition wrapper (``lsn_part_*``) a third step times the
+same netlist once more with the layout's constraints, ``syn/lsn_part.sdc``
+(copied into the results folder as ``1_synth_part.sdc``; port budgets 0.40
+in and 0.70 out of the period, referred to a partition flop, inputs driven
+by a ``BUFx4``; partitions page, Layout budgets), into
+``synth_sta_part.rpt`` and the other reports of ``syn/sta_synth.tcl`` with
+the suffix ``_part``. With those budgets an output port driven by a flop
+has at most about +480 ps (its 0.70 output delay leaves 600 ps), and an
+input port arrives 200 ps later than with ``syn/lsn_unit.sdc``.
+
 Flow settings (syn/config.mk)
 -----------------------------
 
@@ -641,6 +659,122 @@ and after). No run came near the 25-minute cap of the script.
   the stage at fc0f9ed), so the whole unit shows 206 cells fewer. The
   worst path of both runs is the MBIST select (``mbist_id`` input) into the
   staging buffer's macro.
+
+Partitions alone before placement (make synth-unit)
+---------------------------------------------------
+
+Architecture section 12 aims at +300 ps of core slack before placement on
+every partition. The whole-chip run of commit a0c070f (above) shows only its
+worst paths, all in the kernel loader; so the ten partitions planned for
+layout after the MAC group were synthesized alone, smallest first, for the
+layout order. Runs: ``make synth-unit UNIT=<partition> SYNTH_CORES=2``
+(driver-monitor, kept hierarchy), one after the other under the machine's
+synthesis lock, on a clean clone of commit 92030f6 (the RTL of a0c070f;
+92030f6 adds the bus clock of ``syn/lsn_unit.sdc`` and the ``WORK_HOME`` of
+the target) between 09:25 and 10:10 UTC on 2026-12-20, beside other
+syntheses, layouts and simulations. The layout-budget view (``_part``, see
+Targets) was timed on the same netlists with the target's third step run
+alone (``syn/sta_synth.tcl`` of commit f6bb549, which adds that step).
+Figures: ``synth_stat.txt`` (cells with macros, flops, macros),
+``synth_sta.rpt`` and ``synth_sta_part.rpt`` (WC, setup, data pins; the
+``_norst`` reports give the same figures: a partition has no reset
+synchronizer). ``synth_check.txt``: 0 problems in every run.
+
+=================  ======  =====  ======  =====================  =====================
+partition          cells   flops  macros  core slack:            bus slack:
+                                          lsn_unit / lsn_part    lsn_unit / lsn_part
+=================  ======  =====  ======  =====================  =====================
+lsn_part_rdma_req  17,910  3,193  0       +626.7 / +377.4 ps     --
+lsn_part_rdma_stg  18,877  2,680  32      +50.6 / -155.4 ps      --
+lsn_part_penc      21,007  2,577  0       +1,030.5 / +478.2 ps   --
+lsn_part_unpack    25,089  4,482  0       +258.9 / +50.9 ps      --
+lsn_part_pcol      25,933  1,719  48      +842.9 / +240.5 ps     --
+lsn_part_rowfsm    24,796  2,755  0       -479.2 / -702.5 ps     --
+lsn_part_rdma_rsp  26,518  4,100  4       +527.7 / +318.7 ps     --
+lsn_part_wdma      28,046  5,461  2       +765.2 / +445.1 ps     --
+lsn_part_seq       30,266  3,507  2       +583.6 / +379.5 ps     --
+lsn_part_bus       32,250  6,212  0       +859.1 / +428.3 ps     +1,369.0 / +369.0 ps
+=================  ======  =====  ======  =====================  =====================
+
+The cell counts are within 7% of the whole-chip run's sums by instance path
+(table above: -1.4% for lsn_part_rowfsm to +6.8% for lsn_part_rdma_stg).
+Below the +300 ps aim with ``syn/lsn_unit.sdc``: lsn_part_rdma_stg,
+lsn_part_unpack and lsn_part_rowfsm (MISSED at commit 92030f6); with the
+layout budgets also lsn_part_pcol. The worst paths:
+
+* lsn_part_rdma_stg: the input ``sw_grp`` (the response side's staging
+  register) selects the group's write pointer and drives the write address
+  of all 32 macro tiles of the head-buffer RAM in one net (1,046 ps in the
+  last gate, 160 fF of macro pins), into the macros' ``waddr_in``; 96
+  endpoints fail with the layout budgets. Next: the read address, from the
+  ``clr_grp`` input through the read scheduler (+115.0 ps, layout budgets);
+  then the raw MBIST read data ``hbr_mbist_rdata``, an output that is
+  exempt from the flop rule (+189.0 ps, layout budgets).
+* lsn_part_unpack: a ``layer_cfg`` field (NGRP_M1) through the parser's
+  group and segment decisions and the receiver's pop into the receiver's
+  FIFO counts (with the layout budgets the worst path of 1,687 of the 3,000
+  worst endpoints starts at ``layer_cfg``).
+* lsn_part_rowfsm: ``ngrp_m1`` through stage F's ``g_q == ngrp_m1``
+  compare and increment (the group after the active one, about a hundred
+  loads: nine buffers in series before placement, 407 ps), the next lane's segment
+  count, both lanes' requests and the read port's choice into lane 0's
+  look-ahead ``nf_q`` (67 endpoints fail with the layout budgets).
+* lsn_part_pcol (layout budgets only): the raw MBIST read data output
+  ``mbist_rdata`` of the column-buffer RAMs (exempt from the flop rule, the
+  layout's ordinary 0.70 output budget); every functional path has +500.8
+  ps or more.
+
+Changes and the same target on them (cycles and reasons on the partitions
+page, sections Read DMA: request side, response side and staging side and
+Input side: pixel memory, row FSMs and allocator; the IDP page, Group order
+from flops; the read DMA page, Head-buffer RAM):
+
+* lsn_rdma_stage (commit a2441fe): the HBR write from a registered write
+  stage W1 in four kept copies of 8 macro tiles each; the read scheduler's
+  request without ``clr_grp``.
+* lsn_part_unpack (commits 37fbf67, 0fc84a7): ``layer_cfg`` and the three
+  free-space inputs registered once at the port.
+* lsn_idp_fstage with lsn_idp_grpnx and lsn_part_rowfsm (commit af365d4):
+  stage F's last-group flag and next group as registers, the row FSM
+  partition's layer constants registered once at the port.
+
+Runs on copies of commit af365d4's RTL (lsn_part_unpack: its ``layer_cfg``
+register only; a comment of lsn_rdma_stg.v differed), and lsn_part_unpack
+again on a clean clone of 0fc84a7, one after the other from 10:10 UTC:
+
+=================  ============  ======  =====  ======  =====================
+partition          RTL           cells   flops  macros  core slack:
+                                                        lsn_unit / lsn_part
+=================  ============  ======  =====  ======  =====================
+lsn_part_rdma_stg  af365d4       20,083  2,994  32      +496.3 / +190.8 ps
+lsn_part_unpack    af365d4       25,206  4,891  0       +388.5 / +235.0 ps
+lsn_part_unpack    0fc84a7       UNPACK2
+lsn_part_rowfsm    af365d4       25,184  2,885  0       +437.5 / +347.0 ps
+=================  ============  ======  =====  ======  =====================
+
+* lsn_part_rdma_stg: +496.3 ps, the worst path now from the ``bnd_flush``
+  input through the group-stream sender's clear window, its eligibility and
+  pick into its credit counters (``u_grp_tx/cnt_q``). The 312 flops of the
+  four W1 copies are kept apart (2,994 flops against 2,680). With the
+  layout budgets the worst is the MBIST output ``hbr_mbist_rdata`` (+190.8
+  ps, unchanged: the macro's clock-to-output and the tile read select, then
+  the 0.70 output budget) and the worst functional path is the same
+  ``bnd_flush`` path, +281.0 ps: below the aim by 19 ps with the layout
+  budgets (not changed in this tree).
+* lsn_part_unpack at af365d4: +388.5 ps, the worst path now the parser's
+  own (``in_sel`` to ``r1_pbad_q``); with the layout budgets +235.0 ps from
+  the ``tail_line`` input through the ring-full stall, which 0fc84a7
+  registers. The 409 flops of the ``layer_cfg`` copy are all kept: the
+  hierarchy is kept, so a copy bit that only reaches an unused port of a
+  submodule is not removed.
+* lsn_part_rowfsm: +437.5 ps, the worst path from ``u_grpnx.nx`` through the
+  lanes' requests and the read port into ``nf_q``; with the layout budgets
+  +347.0 ps from the ``launch`` input into the look-ahead ``arr_q``.
+
+Not run: front-camera; lsn_part_pcol's and lsn_part_rdma_stg's MBIST
+outputs are not changed (their layout budget is ``syn/lsn_part.sdc``'s,
+which gives the MBIST class of budgets to lsn_part_macgrp and
+lsn_part_sctl only; that file is frozen for the layouts of this tree).
 
 Layout (make pnr)
 -----------------

@@ -16,8 +16,8 @@
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
 // and flush are the input side's copies, in the same cycle as lsn_part_pmem.
 // layer_cfg is registered once at the port (cfg_q) before it reaches the
-// parser and the line assembly, and so are the free-space inputs (tail_q,
-// tail_stable_q, bot_row_q): timing, the port's budget and the parser's
+// parser and the line assembly, and so are pass_cfg's RESID bit (resid_q)
+// and the free-space inputs (tail_q, tail_stable_q, bot_row_q): timing, the port's budget and the parser's
 // group and segment decisions (or the ring-full stall behind them) do not
 // fit one cycle.
 // ----------------------------------------------------------------------------
@@ -139,6 +139,29 @@ module lsn_part_unpack #(
     end
   end
 
+  // RESID (input resident, no re-stream) gates the parser's start: final
+  // from the pass setup's RDY step, at least two cycles before seq's
+  // pass_start (FENCE, PSTART; sequencer page, Pass loop and Chain FSM), so
+  // its copy equals it from the pass_start this partition sees on.
+  reg            resid_q;
+  wire [PCW-1:0] pass_cfg_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resid_q <= 1'b0;
+    end else begin
+      resid_q <= pass_cfg[PC_RESID];
+    end
+  end
+
+  generate
+    if (PC_RESID == 0 || PC_RESID == PCW - 1) begin : g_bad_resid
+      $error("lsn_part_unpack: PC_RESID must be an inner bit of pass_cfg");
+    end
+  endgenerate
+
+  assign pass_cfg_r = {pass_cfg[PCW-1:PC_RESID+1], resid_q, pass_cfg[PC_RESID-1:0]};
+
   // ------------------------------------------------------------------ free space copy
   // tail_line, tail_stable and stripe_bot_row registered together, so that
   // they describe one cycle, one cycle late. The tail only moves forward
@@ -164,7 +187,7 @@ module lsn_part_unpack #(
   end
 
   // ------------------------------------------------------------------ parser and line assembly
-  wire             start = pass_start & ~pass_cfg[PC_RESID];
+  wire             start = pass_start & ~resid_q;
   wire             restart = flush | start;
   wire             adv;
   wire             run;
@@ -202,7 +225,7 @@ module lsn_part_unpack #(
       .rst_n      (rst_n),
       .flush      (flush),
       .layer_cfg  (cfg_q),
-      .pass_cfg   (pass_cfg),
+      .pass_cfg   (pass_cfg_r),
       .pass_start (pass_start),
       .ovf_stop   (u_ovf_ev),
       .in_sel     (in_sel),
