@@ -63,6 +63,23 @@ Timing and size (before placement)
   driver-monitor, WC, before placement): the MAC group +666.0 ps (21,031
   cells, commit 3cf02f0), the MAC block +380.7 ps (b1e01d4), the kernel
   bank +553.5 ps, the bias file +722.6 ps (2f2af17).
+* Partitions alone before placement (make synth-unit, driver-monitor, WC;
+  synthesis page, Partitions alone before placement). MISSED at commit
+  92030f6 (the RTL of a0c070f): the +300 ps aim on lsn_part_rdma_stg
+  (+50.6 ps), lsn_part_unpack (+258.9 ps) and lsn_part_rowfsm (-479.2 ps);
+  the other seven had +527.7 ps or more with ``syn/lsn_unit.sdc``. In this
+  tree: lsn_part_rdma_stg +496.3 ps, lsn_part_rowfsm +437.5 ps,
+  lsn_part_unpack +306.6 ps at 0fc84a7 (UNPACK3KI). With the layout's
+  budgets (``syn/lsn_part.sdc`` on the same netlists) still below +300 ps:
+  lsn_part_rdma_stg, +190.8 ps on its raw MBIST read data output
+  ``hbr_mbist_rdata`` and +281.0 ps from the ``bnd_flush`` input into the
+  group-stream sender's credit counters; lsn_part_pcol, +240.5 ps on its raw
+  MBIST read data output ``mbist_rdata`` (both MBIST outputs take the
+  layout's ordinary 0.70 output budget, which ``syn/lsn_part.sdc``, frozen
+  for the layouts of this tree, gives every partition but the MAC group and
+  the slice controller; not changed). The seven partitions that met the aim
+  were not synthesized again on this tree: none of their files changed.
+  Front-camera partitions were not synthesized alone.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
@@ -133,6 +150,13 @@ Features not yet built
 Weaknesses found by tests, probes and review
 --------------------------------------------
 
+* lsn_part_unpack's worst path with ``syn/lsn_unit.sdc`` at 0fc84a7 is the
+  parser's ``in_sel`` flop, which selects the group receiver's head beat
+  (about a hundred loads, eight buffers in series before placement): a
+  replicated select would need a select input per copy on
+  ``lsn_bnd_grp_rx``; not built. The same path had +388.5 ps at af365d4 and
+  +306.6 ps at 0fc84a7, with no change to it: synthesis without ABC moves
+  an unchanged path by tens of picoseconds with the logic around it.
 * Flop copies in synthesis: copies of a reset flop written as one vector in
   one kept always block can be merged by the flow's synthesis (lsn_host_mbist
   alone with four copies: 289 reset flops where 292 are expected);

@@ -740,7 +740,8 @@ from flops; the read DMA page, Head-buffer RAM):
 
 Runs on copies of commit af365d4's RTL (lsn_part_unpack: its ``layer_cfg``
 register only; a comment of lsn_rdma_stg.v differed), and lsn_part_unpack
-again on a clean clone of 0fc84a7, one after the other from 10:10 UTC:
+again on clean clones of 0fc84a7 and 7881f91 (RESID registered), one after
+the other from 10:10 UTC:
 
 =================  ============  ======  =====  ======  =====================
 partition          RTL           cells   flops  macros  core slack:
@@ -748,7 +749,8 @@ partition          RTL           cells   flops  macros  core slack:
 =================  ============  ======  =====  ======  =====================
 lsn_part_rdma_stg  af365d4       20,083  2,994  32      +496.3 / +190.8 ps
 lsn_part_unpack    af365d4       25,206  4,891  0       +388.5 / +235.0 ps
-lsn_part_unpack    0fc84a7       UNPACK2
+lsn_part_unpack    0fc84a7       25,204  4,914  0       +306.6 / +283.5 ps
+lsn_part_unpack    7881f91       UNPACK3
 lsn_part_rowfsm    af365d4       25,184  2,885  0       +437.5 / +347.0 ps
 =================  ============  ======  =====  ======  =====================
 
@@ -767,6 +769,14 @@ lsn_part_rowfsm    af365d4       25,184  2,885  0       +437.5 / +347.0 ps
   registers. The 409 flops of the ``layer_cfg`` copy are all kept: the
   hierarchy is kept, so a copy bit that only reaches an unused port of a
   submodule is not removed.
+* lsn_part_unpack at 0fc84a7: +306.6 ps on the same parser path as at
+  af365d4 (+388.5 ps there: the flow maps without ABC, so the structure of
+  unchanged logic moves with the logic around it): the parser's ``in_sel``
+  flop selects the receiver's head beat, about a hundred loads behind eight
+  buffers in series (410 ps), then the segment popcount into ``r1_pbad_q``.
+  With the layout budgets +283.5 ps from ``pass_cfg``'s RESID bit through
+  the parser's start into its base address ``nbase_q``, which 7881f91
+  registers.
 * lsn_part_rowfsm: +437.5 ps, the worst path from ``u_grpnx.nx`` through the
   lanes' requests and the read port into ``nf_q``; with the layout budgets
   +347.0 ps from the ``launch`` input into the look-ahead ``arr_q``.

@@ -9,8 +9,9 @@
 //           into the c_* register. At a row end with several groups the rest
 //           of the beat goes to the group's holding register and S1 takes
 //           the next group's holding register (same cycle) or head beat.
-// Handshake: in_valid/in_ready with in_sel (a register); everything moves
-//           only with adv (from lsn_unpack_pack).
+// Handshake: in_valid/in_ready with in_sel (a register, a kept copy of the
+//           parsed group grp_q); everything moves only with adv (from
+//           lsn_unpack_pack).
 // Errors:   set padding bit, INT8 non-zero pad byte, beat with in_end used
 //           up before the group's H rows: fmt_ev two cycles after the S2
 //           cycle (the lowest faulty byte address), then state ERR.
@@ -110,6 +111,7 @@ module lsn_unpack_parse #(
   reg  [   SG_W-1:0] segs_q;  // segments of the row not yet seen
   reg  [        9:0] row_q;
   reg  [        2:0] grp_q;  // group parsed = in_sel
+  reg  [        2:0] sel_q;  // in_sel: a copy of grp_q
   reg                fresh_q;  // next chunk is the first of its pair
   reg  [       15:0] padf_q;  // padding mask of a full group's last segment
   reg  [       15:0] padl_q;  // and of the last group's
@@ -377,7 +379,7 @@ module lsn_unpack_parse #(
   wire load_in = take_in & in_valid;
 
   assign in_ready = take_in;
-  assign in_sel   = grp_q;
+  assign in_sel   = sel_q;
 
   // ---------------------------------------------------------------- padding masks
   // valid bits of the last segment: (N*W) mod 16 = (N mod 16)(W mod 16) mod 16
@@ -406,6 +408,25 @@ module lsn_unpack_parse #(
   end
 
   wire clr = flush | start;  // clears the parse state
+
+  // in_sel: a copy of grp_q, loaded like it, that selects the receiver's
+  // head beat only; grp_q keeps its own loads (holding registers, bases,
+  // pad masks), which before sat in series with the select's (timing).
+  // keep: equal by construction, synthesis must not merge it with grp_q.
+  generate
+    if (1) begin : g_sel
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sel_q <= 3'd0;
+        end else if (clr || (running && (fmt_err || ovf_stop))) begin
+          sel_q <= 3'd0;
+        end else if (adv && step_ok && rend) begin
+          sel_q <= grp_n;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
