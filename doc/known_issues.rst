@@ -69,8 +69,8 @@ Timing and size (before placement)
   (+50.6 ps), lsn_part_unpack (+258.9 ps) and lsn_part_rowfsm (-479.2 ps);
   the other seven had +527.7 ps or more with ``syn/lsn_unit.sdc``. In this
   tree: lsn_part_rdma_stg +496.3 ps, lsn_part_rowfsm +437.5 ps,
-  lsn_part_unpack +306.6 ps at 0fc84a7 (UNPACK3KI). With the layout's
-  budgets (``syn/lsn_part.sdc`` on the same netlists) still below +300 ps:
+  lsn_part_unpack +536.9 ps (bd6901b). With the layout's budgets
+  (``syn/lsn_part.sdc`` on the same netlists) still below +300 ps:
   lsn_part_rdma_stg, +190.8 ps on its raw MBIST read data output
   ``hbr_mbist_rdata`` and +281.0 ps from the ``bnd_flush`` input into the
   group-stream sender's credit counters; lsn_part_pcol, +240.5 ps on its raw
@@ -150,13 +150,11 @@ Features not yet built
 Weaknesses found by tests, probes and review
 --------------------------------------------
 
-* lsn_part_unpack's worst path with ``syn/lsn_unit.sdc`` at 0fc84a7 is the
-  parser's ``in_sel`` flop, which selects the group receiver's head beat
-  (about a hundred loads, eight buffers in series before placement): a
-  replicated select would need a select input per copy on
-  ``lsn_bnd_grp_rx``; not built. The same path had +388.5 ps at af365d4 and
-  +306.6 ps at 0fc84a7, with no change to it: synthesis without ABC moves
-  an unchanged path by tens of picoseconds with the logic around it.
+* Synthesis without ABC moves an unchanged path by tens of picoseconds with
+  the logic around it: the unpacker parser's ``in_sel`` path had +388.5 ps
+  at af365d4, +306.6 ps at 0fc84a7 and +287.5 ps at 7881f91 with no change
+  to it (bd6901b then gave the select its own flop copy). A partition
+  figure within about 100 ps of the aim is not a margin.
 * Flop copies in synthesis: copies of a reset flop written as one vector in
   one kept always block can be merged by the flow's synthesis (lsn_host_mbist
   alone with four copies: 289 reset flops where 292 are expected);

@@ -740,8 +740,9 @@ from flops; the read DMA page, Head-buffer RAM):
 
 Runs on copies of commit af365d4's RTL (lsn_part_unpack: its ``layer_cfg``
 register only; a comment of lsn_rdma_stg.v differed), and lsn_part_unpack
-again on clean clones of 0fc84a7 and 7881f91 (RESID registered), one after
-the other from 10:10 UTC:
+again on clean clones of 0fc84a7, 7881f91 (RESID registered) and bd6901b
+(the parser's ``in_sel`` from a copy of its group register), one after the
+other from 10:10 UTC:
 
 =================  ============  ======  =====  ======  =====================
 partition          RTL           cells   flops  macros  core slack:
@@ -750,7 +751,8 @@ partition          RTL           cells   flops  macros  core slack:
 lsn_part_rdma_stg  af365d4       20,083  2,994  32      +496.3 / +190.8 ps
 lsn_part_unpack    af365d4       25,206  4,891  0       +388.5 / +235.0 ps
 lsn_part_unpack    0fc84a7       25,204  4,914  0       +306.6 / +283.5 ps
-lsn_part_unpack    7881f91       UNPACK3
+lsn_part_unpack    7881f91       26,030  4,915  0       +287.5 / +274.9 ps
+lsn_part_unpack    bd6901b       26,020  4,918  0       +536.9 / +322.3 ps
 lsn_part_rowfsm    af365d4       25,184  2,885  0       +437.5 / +347.0 ps
 =================  ============  ======  =====  ======  =====================
 
@@ -777,6 +779,18 @@ lsn_part_rowfsm    af365d4       25,184  2,885  0       +437.5 / +347.0 ps
   With the layout budgets +283.5 ps from ``pass_cfg``'s RESID bit through
   the parser's start into its base address ``nbase_q``, which 7881f91
   registers.
+* lsn_part_unpack at 7881f91: +287.5 ps on the same parser path (below the
+  aim; no change to it); with the layout budgets +274.9 ps, now from the
+  ``pass_start`` input through the parser's start (about a hundred loads:
+  the base addresses, the row and group registers) into ``nbase_q``.
+  ``pass_start`` is not registered here: the unpacker would start one cycle
+  after the pixel memory partition, which takes the same copy in the same
+  cycle (partitions page, Input side).
+* lsn_part_unpack at bd6901b: +536.9 ps, the worst path from the
+  ``pass_start`` input into the receiver's FIFO counts; with the layout
+  budgets +322.3 ps, from the ``flush`` input to the same counts. The
+  parser's ``in_sel`` copy is kept (4,918 flops, three more than at
+  7881f91), and its path no longer in the 10 worst.
 * lsn_part_rowfsm: +437.5 ps, the worst path from ``u_grpnx.nx`` through the
   lanes' requests and the read port into ``nf_q``; with the layout budgets
   +347.0 ps from the ``launch`` input into the look-ahead ``arr_q``.

@@ -44,7 +44,11 @@ Handshakes and timing
   ``in_data``, ``in_end``); ``in_ready`` pops it. ``in_ready`` depends on
   ``in_valid`` and on the parse of the beat held in stage 1 (it is high in a
   cycle where that beat is used up, or stage 1 is empty). ``in_sel`` changes
-  only at a row end; in a cycle where it changes ``in_ready`` is low.
+  only at a row end; in a cycle where it changes ``in_ready`` is low. It is
+  a copy of the parser's group register (``sel_q``, kept apart from
+  ``grp_q`` in synthesis, loaded in the same cycles), so that the select of
+  the head beat does not wait behind the loads of ``grp_q`` (synthesis
+  page, Partitions alone before placement).
 * ``in_grp_done[g]``: one-cycle pulse, one cycle after the row end of row
   H-1 of group g was parsed. No beat of g is taken from that cycle on.
 * ``pm_wr_req``/``pm_wr_gnt``: the head of the line write queue; the
