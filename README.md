@@ -137,6 +137,7 @@ simulation unless stated otherwise.
 | MAC-active with next-pass prefetch, 3x3, 128 in, 256 out (two passes), 16x16, 50%, first to last product | 99.93% | >= 90% | `make perf` (top_perf_kernel, commit d3669c2) |
 | MAC block alone (driver-monitor): cells / core slack before placement | 9,169 / +380.7 ps (9,769 / +249.9 ps before the isolation flag) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit b1e01d4; d0f1873 before) |
 | MAC-group partition alone (driver-monitor): cells / macros / core slack before placement | 21,031 / 8 / +666.0 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_macgrp` (commit 3cf02f0) |
+| ten partitions alone (driver-monitor), core slack before placement with `syn/lsn_unit.sdc` / with the layout budgets of `syn/lsn_part.sdc`: rdma_req, rdma_stg, penc, unpack, pcol, rowfsm, rdma_rsp, wdma, seq, bus | +626.7 / +377.4, +496.3 / +190.8 (MBIST output; functional +281.0, missed with the layout budgets), +1,030.5 / +478.2, +536.9 / +322.3, +842.9 / +240.5 (MBIST output, missed with the layout budgets), +437.5 / +347.0, +527.7 / +318.7, +765.2 / +445.1, +583.6 / +379.5, +859.1 / +428.3 ps; bus clock +1,369.0 / +369.0 ps (before the fixes: rdma_stg +50.6, unpack +258.9, rowfsm -479.2 ps) | +300 ps aim | `make synth-unit UNIT=<partition>` (commit 92030f6; rdma_stg and rowfsm af365d4, unpack bd6901b; synthesis page, Partitions alone before placement) |
 | kernel-path area, driver-monitor, cells before (commit fc0f9ed: no INT8, compressed weights or prefetch) / after (2f2af17): loader with expander, kernel bank, bias file, read DMA | 3,316 / 33,341 (expander 27,159); 726 / 1,064; 6,770 / 7,038; 59,043 / 58,837 | (reported) | `make synth-unit` (synthesis page, Kernel path area) |
 | kernel loader alone (driver-monitor), core slack before placement | -387.4 ps (missed; pipelined since at commit bbde2e6, not timed again) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_kmem_loader` (commit 2f2af17) |
 | fault output after detection: at the safety unit, every source | 3 cycles | <= 16 | `make test` (tb_safety_errors) |
