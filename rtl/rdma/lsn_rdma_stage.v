@@ -5,19 +5,15 @@
 // Function: the head-buffer RAM (lsn_ram_1r1w_ecc, NGRP x REG_DEPTH rows of
 //   {err, end, data}, SEC-DED) holds region g at rows {g, ptr}, a circular
 //   FIFO per group. Group beats read out of the ROB arrive on sw_* and are
-//   registered (stage W1, the write pointer taken and advanced) and written
-//   at {g, wptr[g]} one cycle later; the lease of the slot policy guarantees
-//   a free row. A round-robin scheduler reads one staged beat per cycle for a group
+//   registered (write stage W1: the HBR's write port from flops only) and
+//   written at {g, wptr[g]}; the lease of the slot policy guarantees a free
+//   row. A round-robin scheduler reads one staged beat per cycle for a group
 //   whose 4-beat output FIFO (flops) has a credit; each read gives one beat
 //   of lease back (ret, registered). A group clear (clr_grp) resets its
 //   pointers, count and FIFO and flips its generation so that reads in
 //   flight are dropped.
 // Latency: beat on sw_* in cycle n -> HBR write in n+1 -> readable from n+2;
-//   read in cycle n -> decoded beat written into the output FIFO at the end
-//   of n+2 -> hb_valid in n+3.
-// Timing: the HBR's write port (enable, row, data) is driven from the W1
-//   flops only, in HBR_NCP kept copies of 8 macro tiles each; its read port
-//   from this unit's own flops through the scheduler (no input port).
+//   read in n -> beat into the output FIFO at the end of n+2 -> hb_valid n+3.
 // Handshakes: sw_* is a single-cycle push (no back-pressure); hb_valid /
 //   hb_ready per group (valid from flops).
 // ----------------------------------------------------------------------------

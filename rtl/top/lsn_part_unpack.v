@@ -15,11 +15,8 @@
 // lsn_part_pmem); events are one-cycle pulses with their address.
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
 // and flush are the input side's copies, in the same cycle as lsn_part_pmem.
-// layer_cfg is registered once at the port (cfg_q) before it reaches the
-// parser and the line assembly, and so are pass_cfg's RESID bit (resid_q)
-// and the free-space inputs (tail_q, tail_stable_q, bot_row_q): timing, the port's budget and the parser's
-// group and segment decisions (or the ring-full stall behind them) do not
-// fit one cycle.
+// layer_cfg, pass_cfg's RESID bit and the free-space inputs are registered
+// once at the port (timing; see the copies below).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_unpack #(
