@@ -92,21 +92,15 @@ module lsn_bnd_grp_tx #(
   // A group is eligible with a head beat, a credit (held or arriving this
   // cycle) and no window. The reserved group wins when eligible; otherwise
   // round-robin. The arbiter's priority moves only on its own grants.
-  // The flush window (all groups) is applied after the pick, to in_ready
-  // and the take only (timing: the flush input then does not pass the pick
-  // on its way to the counters). In a flush window nothing is taken and
-  // every counter is loaded full, as when the window masked each group's
-  // eligibility; in_sel may then name another group, with in_ready low.
-  reg [CW-1:0] cnt_q[0:NGRP-1];  // credits held per group
+  reg  [  CW-1:0] cnt_q    [0:NGRP-1];  // credits held per group
   wire [NGRP-1:0] cred_ok;
   wire [NGRP-1:0] elig;
   wire [NGRP-1:0] rr_gnt;
-  wire [GW-1:0] rr_idx;
-  wire rsv_pick;
-  wire [GW-1:0] pick_idx;
+  wire [  GW-1:0] rr_idx;
+  wire            rsv_pick;
+  wire [  GW-1:0] pick_idx;
   wire [NGRP-1:0] pick_oh;
-  wire take_pick;  // a beat taken, the flush window aside
-  wire take;
+  wire            take;
 
   genvar g;
   generate
@@ -115,13 +109,12 @@ module lsn_bnd_grp_tx #(
     end
   endgenerate
 
-  assign elig      = in_avail & cred_ok & ~done_win;
-  assign rsv_pick  = elig[gx_rsv_grp];
-  assign pick_idx  = rsv_pick ? gx_rsv_grp : rr_idx;
-  assign in_sel    = pick_idx;
-  assign in_ready  = (|elig) & ~flush_win;
-  assign take_pick = in_valid & (|elig);
-  assign take      = take_pick & ~flush_win;
+  assign elig     = in_avail & cred_ok & ~win;
+  assign rsv_pick = elig[gx_rsv_grp];
+  assign pick_idx = rsv_pick ? gx_rsv_grp : rr_idx;
+  assign in_sel   = pick_idx;
+  assign in_ready = |elig;
+  assign take     = in_valid & in_ready;
 
   lsn_rr_arb #(
       .N(NGRP)
@@ -136,8 +129,7 @@ module lsn_bnd_grp_tx #(
 
   generate
     for (g = 0; g < NGRP; g = g + 1) begin : g_pick_oh
-      // take_pick: in a flush window every counter is loaded full anyway
-      assign pick_oh[g] = take_pick & (pick_idx == g);
+      assign pick_oh[g] = take & (pick_idx == g);
     end
   endgenerate
 
