@@ -211,15 +211,6 @@ The link carries beats of any group, tagged, under per-group credits.
   rdma's ``in_grp_done``, which drops the rest of the group as before, and
   ``gx_rsv_grp`` to rdma's ``rsv_grp`` (the slot kept for the parsed group);
 * ``tx_idle``: every counter full and no beat in the output flops.
-* The flush window (all groups, from the sender's ``clr``) is applied after
-  the pick: it holds ``in_ready`` and the take low and sets every counter
-  full, but does not mask each group's eligibility, so that the flush input
-  does not pass the pick and the round-robin on its way to the counters
-  (``make synth-unit UNIT=lsn_part_rdma_stg`` with the layout budgets:
-  +281.0 ps on that path, synthesis page, Partitions alone before
-  placement). Nothing is taken in the window, as before; ``in_sel`` may
-  name another group while ``in_ready`` is low. The done windows of
-  single groups still mask their eligibility.
 
 ``lsn_bnd_grp_rx`` (input side), between the link and the unpacker:
 
