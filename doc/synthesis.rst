@@ -764,7 +764,12 @@ lsn_part_rowfsm    af365d4       25,184  2,885  0       +437.5 / +347.0 ps
   ps, unchanged: the macro's clock-to-output and the tile read select, then
   the 0.70 output budget) and the worst functional path is the same
   ``bnd_flush`` path, +281.0 ps: below the aim by 19 ps with the layout
-  budgets (not changed in this tree).
+  budgets. A try on it, applying the sender's flush window after its pick
+  instead of to each group's eligibility (commit f1f9ec9, the same target
+  on a clean clone: 20,195 cells, +422.6 / +203.7 ps), moved the worst path
+  to the ``clr_grp`` input through the staging side's ``in_avail`` and the
+  sender's pick into the same counters and lowered both figures; it was
+  reverted (1ef1e57), so this tree has the af365d4 figures.
 * lsn_part_unpack at af365d4: +388.5 ps, the worst path now the parser's
   own (``in_sel`` to ``r1_pbad_q``); with the layout budgets +235.0 ps from
   the ``tail_line`` input through the ring-full stall, which 0fc84a7
