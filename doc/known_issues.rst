@@ -83,6 +83,23 @@ Timing and size (before placement)
   partition has no layout. One run per commit: two runs of the same logic
   (b1fe09c, 26f7e53) gave +460.7 and +346.4 ps, so a single figure carries
   about 100 ps of the mapping's variation.
+* Partitions alone before placement (make synth-unit, driver-monitor, WC;
+  synthesis page, Partitions alone before placement). MISSED at commit
+  92030f6 (the RTL of a0c070f): the +300 ps aim on lsn_part_rdma_stg
+  (+50.6 ps), lsn_part_unpack (+258.9 ps) and lsn_part_rowfsm (-479.2 ps);
+  the other seven had +527.7 ps or more with ``syn/lsn_unit.sdc``. In this
+  tree: lsn_part_rdma_stg +496.3 ps, lsn_part_rowfsm +437.5 ps,
+  lsn_part_unpack +536.9 ps (bd6901b). With the layout's budgets
+  (``syn/lsn_part.sdc`` on the same netlists) still below +300 ps:
+  lsn_part_rdma_stg, +190.8 ps on its raw MBIST read data output
+  ``hbr_mbist_rdata`` and +281.0 ps from the ``bnd_flush`` input into the
+  group-stream sender's credit counters; lsn_part_pcol, +240.5 ps on its raw
+  MBIST read data output ``mbist_rdata`` (both MBIST outputs take the
+  layout's ordinary 0.70 output budget, which ``syn/lsn_part.sdc``, frozen
+  for the layouts of this tree, gives every partition but the MAC group and
+  the slice controller; not changed). The seven partitions that met the aim
+  were not synthesized again on this tree: none of their files changed.
+  Front-camera partitions were not synthesized alone.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
@@ -161,11 +178,11 @@ Features not yet built
 Weaknesses found by tests, probes and review
 --------------------------------------------
 
-* make synth-unit with BUILD other than build: the flow writes under the
-  tree's build/synth-unit/ (WORK_HOME of syn/config.mk), and the target's
-  last step, which prints the report's head from $(BUILD), fails (exit 1)
-  after synthesis and timing have finished; the reports are complete under
-  build/synth-unit/. Seen on the kernel-loader runs of the synthesis page.
+* Synthesis without ABC moves an unchanged path by tens of picoseconds with
+  the logic around it: the unpacker parser's ``in_sel`` path had +388.5 ps
+  at af365d4, +306.6 ps at 0fc84a7 and +287.5 ps at 7881f91 with no change
+  to it (bd6901b then gave the select its own flop copy). A partition
+  figure within about 100 ps of the aim is not a margin.
 * Flop copies in synthesis: copies of a reset flop written as one vector in
   one kept always block can be merged by the flow's synthesis (lsn_host_mbist
   alone with four copies: 289 reset flops where 292 are expected);

@@ -15,6 +15,8 @@
 // lsn_part_pmem); events are one-cycle pulses with their address.
 // Control: layer_cfg / pass_cfg stable through the layer / pass; pass_start
 // and flush are the input side's copies, in the same cycle as lsn_part_pmem.
+// layer_cfg, pass_cfg's RESID bit and the free-space inputs are registered
+// once at the port (timing; see the copies below).
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_part_unpack #(
@@ -116,8 +118,73 @@ module lsn_part_unpack #(
       .rx_idle    (grp_rx_idle)
   );
 
+  // ------------------------------------------------------------------ configuration copy
+  // layer_cfg changes only while seq loads and checks a descriptor (WAITD,
+  // CHECK), at least eight cycles before seq's first pass_start of the layer
+  // (LSTART, PSET of at least six, FENCE; sequencer page, Chain FSM), and holds
+  // until the next descriptor load, after the layer's end; so the copy, one
+  // cycle behind, equals layer_cfg in every cycle from pass_start to the end
+  // of the layer. The copy follows the port every cycle (no enable); it is
+  // reset so that no cycle after reset depends on its initial value.
+  reg [LCW-1:0] cfg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q <= {LCW{1'b0}};
+    end else begin
+      cfg_q <= layer_cfg;
+    end
+  end
+
+  // RESID (input resident, no re-stream) gates the parser's start: final
+  // from the pass setup's RDY step, at least two cycles before seq's
+  // pass_start (FENCE, PSTART; sequencer page, Pass loop and Chain FSM), so
+  // its copy equals it from the pass_start this partition sees on.
+  reg            resid_q;
+  wire [PCW-1:0] pass_cfg_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resid_q <= 1'b0;
+    end else begin
+      resid_q <= pass_cfg[PC_RESID];
+    end
+  end
+
+  generate
+    if (PC_RESID == 0 || PC_RESID == PCW - 1) begin : g_bad_resid
+      $error("lsn_part_unpack: PC_RESID must be an inner bit of pass_cfg");
+    end
+  endgenerate
+
+  assign pass_cfg_r = {pass_cfg[PCW-1:PC_RESID+1], resid_q, pass_cfg[PC_RESID-1:0]};
+
+  // ------------------------------------------------------------------ free space copy
+  // tail_line, tail_stable and stripe_bot_row registered together, so that
+  // they describe one cycle, one cycle late. The tail only moves forward
+  // (it frees lines) except at a streamed pass_start, which also restarts
+  // the ring pointer: a tail one cycle old shows at most as much free space
+  // as the tracker does, and the overflow filter sees the same sequence of
+  // the three one cycle later (an overflow is reported at most one cycle
+  // later).
+  reg [LA_W-1:0] tail_q;
+  reg            tail_stable_q;
+  reg [     9:0] bot_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q        <= {LA_W{1'b0}};
+      tail_stable_q <= 1'b0;
+      bot_row_q     <= 10'd0;
+    end else begin
+      tail_q        <= tail_line;
+      tail_stable_q <= tail_stable;
+      bot_row_q     <= stripe_bot_row;
+    end
+  end
+
   // ------------------------------------------------------------------ parser and line assembly
-  wire             start = pass_start & ~pass_cfg[PC_RESID];
+  wire             start = pass_start & ~resid_q;
   wire             restart = flush | start;
   wire             adv;
   wire             run;
@@ -154,8 +221,8 @@ module lsn_part_unpack #(
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .layer_cfg  (layer_cfg),
-      .pass_cfg   (pass_cfg),
+      .layer_cfg  (cfg_q),
+      .pass_cfg   (pass_cfg_r),
       .pass_start (pass_start),
       .ovf_stop   (u_ovf_ev),
       .in_sel     (in_sel),
@@ -190,7 +257,7 @@ module lsn_part_unpack #(
       .rst_n         (rst_n),
       .clr           (restart | err_state),
       .restart       (restart),
-      .layer_cfg     (layer_cfg),
+      .layer_cfg     (cfg_q),
       .adv           (adv),
       .c_valid       (c_valid),
       .c_words       (c_words),
@@ -209,9 +276,9 @@ module lsn_part_unpack #(
       .trk_wr_row    (u_trk_row),
       .trk_wr_grp    (u_trk_grp),
       .trk_wr_line   (u_trk_line),
-      .tail_line     (tail_line),
-      .tail_stable   (tail_stable),
-      .stripe_bot_row(stripe_bot_row),
+      .tail_line     (tail_q),
+      .tail_stable   (tail_stable_q),
+      .stripe_bot_row(bot_row_q),
       .ovf_ev        (u_ovf_ev),
       .ovf_addr      (u_ovf_addr),
       .stall_space   (u_stall),
