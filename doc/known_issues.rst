@@ -143,29 +143,26 @@ Timing and size (before placement)
 Features not yet built
 ----------------------
 
-* ``make pnr`` exists and takes one partition at a time; of the
-  driver-monitor partitions only the MAC group has been laid out: its fifth
-  layout (commit 3bccac0, source hash f01024505fe0, the hash of the tree of
-  this list) meets every figure (routed, 0 DRC, setup +224.0 / +431.2 ps and
-  hold +59.7 / +12.7 ps at WC / BC; synthesis page, Layout). The four
-  layouts before missed: the first two by their port budgets (setup -58.7
+* ``make pnr`` exists and takes one partition at a time. Laid out and met
+  (routed, 0 router DRC violations, setup and hold >= 0 at WC and BC; the
+  synthesis page, Layout, with each run): the MAC group (fifth layout, commit
+  3bccac0, source hash f01024505fe0), the slice controller (first layout,
+  ca6d732, e42a880b140a, at 20% utilization for its 2,078 ports), the
+  allocator (first layout, ca6d732, 041e17e02114); each hash is the
+  landing tree's, and each routed netlist passes the netlist smoke test (the
+  directed 3x3 layer through lsn_npu on driver-monitor with the netlist in
+  place of the partition's RTL, checked by the scoreboard and the Python
+  path). Not laid out (one layout at a time, one to three hours each):
+  the host side's six kinds (bus side, sequencer, the read DMA's request,
+  response and staging sides, write DMA), the input side's unpacker, pixel
+  memory, IDP control and row FSM, and the PRE side's kernel loader, column,
+  reduction and activation partitions. The MAC group's four layouts
+  before its fifth missed: the first two by their port budgets (setup -58.7
   ps at WC; hold -102.7 ps at BC), the third's detailed route did not finish
   (memory limit), the fourth missed hold at BC by 6.9 ps on 60 hand_data
-  outputs (the flow repaired hold to a zero margin before detailed routing;
-  a 20 ps margin since). Its routed netlist passes the netlist smoke test
-  (make pnr-smoke's command on commit 0a17fbd: the directed 3x3 layer
-  through lsn_npu on driver-monitor, every MAC group the netlist, checked
-  by the scoreboard and the Python path). The slice controller and the partition kinds of the
-  input side (four), the PRE side (four) and the host side (six, the read
-  DMA in three) have no layout. The netlist smoke
-  test ran on the MAC group's routed netlist of the fourth layout
-  (dv/tests/run_top.py --netlist, the command of make pnr-smoke, on the
-  tree of commit 0d12408): the directed 3x3 layer passed through lsn_npu on
-  driver-monitor with every MAC group replaced by it, checked by the
-  scoreboard and the Python path. make pnr-smoke itself, run in the
-  layout's clone of commit 3cf02f0, failed to build its bench there: the
-  flat netlist has no parameters and lsn_part_slice passes some; the bench
-  now drops them in netlist mode and checks the ports instead.
+  outputs (hold is repaired to a 20 ps margin since). The slice controller's
+  first run at 40% utilization stopped at pin placement (PPL-0024, more
+  ports than pin positions on its die edge), before any layout figure.
 * The next release's depthwise and strided convolution, fused residual add
   and on-chip layer chaining: not built. INT8 mode, compressed weights and
   next-pass kernel prefetch are built (README).

@@ -1374,6 +1374,44 @@ at nice -10). Figures of the flow's logs and metrics:
   Python path agreeing (4,634 bytes, output CRC 0x6caba7dd), busy 18,843 core
   cycles and every performance counter as with the RTL.
 
+Runs: lsn_part_alloc, driver-monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The allocator partition (``lsn_part_alloc``: ``lsn_alloc`` with its lane
+FIFOs, the lane senders to both slices, the allocator's idle flop), first
+layout. ``make pnr PART=lsn_part_alloc PNR_CORES=5`` on a clone of commit
+ca6d732 (source hash ``041e17e02114``; no line in ``syn/pnr_parts.txt``),
+started at 09:55 UTC on 2026-12-20 beside eight other jobs (load average
+about 26 on 8 cores; the flow's scheduling group at nice -10). The partition
+alone before placement (``make synth-unit UNIT=lsn_part_alloc``, same
+commit): 18,767 cells, core slack +718.5 ps. Figures of the flow's logs and
+metrics:
+
+* Synthesis (flat) 1 min 28 s: 19,111 cells, no macro.
+* Floorplan: 19,228 standard cells, utilization 0.40, setup +499.7 ps at WC
+  before placement, hold -61.5 ps before any repair.
+* Global placement 2 min 15 s: setup +204.1 ps, hold -43.5 ps.
+* Clock tree and repair 1 min 40 s: 88 endpoints with hold violations (20
+  ps margin), 27 hold buffers, 20,037 standard cells; setup +187.6 ps, hold
+  +15.2 ps.
+* Global route and repair 7 min 39 s: one endpoint below the margin, one
+  hold buffer; 20,038 standard cells, setup +145.0 ps, hold +20.5 ps.
+* Detailed route 46 min 25 s (peak 7.1 GB), the violation count falling to
+  554, 390, 12 and 0 in its last iterations.
+* The make target ended at 11:03 with exit status 0::
+
+    pnr lsn_part_alloc dm src 041e17e02114: cells 19111, macros 0, util 41.9%,
+    setup WC wns 167.3 ps tns 0.0 ps, hold BC ws 15.5 ps, setup BC wns 455.7 ps,
+    hold WC ws 83.8 ps, drc 0, unrouted 0, time 1:06:33, peak 7.2 GB: MET
+
+  ``pnr_signoff.rpt``: no setup or hold violator at either corner, 0
+  unrouted nets; 0 router DRC violations.
+* Netlist smoke test: ``make pnr-smoke PART=lsn_part_alloc`` in the
+  layout's clone (commit ca6d732; the allocator the routed netlist with the
+  ASAP7 cell models, no delays): TEST PASSED, the scoreboard and the Python
+  path agreeing (4,634 bytes, output CRC 0x6caba7dd), busy 18,843 core
+  cycles, as with the RTL.
+
 Not run
 -------
 

@@ -104,9 +104,9 @@ known-issues page lists what fails):
 budgets referred to a flop of the partition (so they follow each corner's
 clock tree). The MAC group of this tree (its fifth layout) is routed with no
 DRC violation and meets setup and hold at both corners, and its routed netlist
-passes the 3x3 layer in place of the RTL, and so does the slice controller's
-first layout (see Measured results and the known-issues page); no other
-partition has a layout. The present tree's
+passes the 3x3 layer in place of the RTL, and so do the first layouts of the
+slice controller and of the allocator (see Measured results and the
+known-issues page); no other partition has a layout. The present tree's
 driver-monitor synthesis puts every partition within the 40,000-cell limit
 but two (the pixel-memory partition, 51,711 cells, since cut in two of 31,500 and
 19,931 cells by make synth-unit, and PRE's reduction partition, 42,267, since
@@ -158,6 +158,8 @@ simulation unless stated otherwise.
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fifth layout in every MAC group | passed (scoreboard and Python path, output CRC 0x6caba7dd) | passes | `make pnr-smoke`'s command (dv/tests/run_top.py --netlist) on commit 0a17fbd |
 | slice-controller partition (driver-monitor), first layout at 20% utilization (its 2,078 ports set the die): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +222.3 / +454.8 ps, +82.1 / +8.6 ps, 0, 0; 3,468 cells, 29.4%, 26 min, 4.0 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_sctl` (commit ca6d732, source hash e42a880b140a) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed slice-controller netlist in both slices | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_sctl` (commit ca6d732) |
+| allocator partition (driver-monitor), first layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +167.3 / +455.7 ps, +83.8 / +15.5 ps, 0, 0; 19,111 cells, 41.9%, 1 h 7 min, 7.2 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_alloc` (commit ca6d732, source hash 041e17e02114) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed allocator netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_alloc` (commit ca6d732) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on commit 0d12408) |
 | driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
 | driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
