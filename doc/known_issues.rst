@@ -43,7 +43,9 @@ Missed targets
   front-camera, with the figures above unchanged (read 92.39%, 91.39%,
   92.80%, 91.65%; MAC-active 99.93% and 99.96%; density 31.39%; write
   95.56%; kernel load 30.46% of the bytes and 42.85% of the cycles,
-  MAC-active with prefetch 99.93%).
+  MAC-active with prefetch 99.93%). top_perf and top_perf_groups ran again
+  on the pixel-memory partition's IDP-control cut (commit 8113096, front-camera):
+  every figure unchanged.
 
 Timing and size (before placement)
 ----------------------------------
@@ -95,6 +97,15 @@ Timing and size (before placement)
   (27,159 before, 12,600 by its count); lsn_part_kload 31,898 is within the
   limit. The slice controller is 3,471 cells.
 
+* Pixel-memory partition cut (partitions page, Input side, IDP-control
+  partition): built at commit 8113096, replacing for lsn_part_pmem the
+  further cut named in the bullet above. Measured alone (make synth-unit,
+  driver-monitor, commit 8113096; synthesis page): lsn_part_pmem 31,500
+  cells, 80 macros, +622.6 ps; lsn_part_idp 19,931 cells, 32 macros,
+  +757.4 ps. make synth-dm has not been run on the cut (the whole-chip
+  figures above are of the tree before it), and neither partition has a
+  layout.
+
 Features not yet built
 ----------------------
 
@@ -111,7 +122,7 @@ Features not yet built
   (make pnr-smoke's command on commit 0a17fbd: the directed 3x3 layer
   through lsn_npu on driver-monitor, every MAC group the netlist, checked
   by the scoreboard and the Python path). The slice controller and the partition kinds of the
-  input side (four), the PRE side (four) and the host side (six, the read
+  input side (five since the IDP-control cut), the PRE side (four) and the host side (six, the read
   DMA in three) have no layout. The netlist smoke
   test ran on the MAC group's routed netlist of the fourth layout
   (dv/tests/run_top.py --netlist, the command of make pnr-smoke, on the
@@ -372,3 +383,23 @@ Weaknesses found by tests, probes and review
   tests are about 64% of the test step's work (60% of a top run is RTL and
   bench evaluation in a profile of top_random_s1@dm); no test is dropped
   or shortened to fit.
+* IDP-control cut: ``lsn_part_idp``'s ``trk_mbist_rdata`` is the tracker
+  RAM's raw MBIST read data, exempt from the registered-boundary rule and
+  registered in lsn_part_pmem, so that the MBIST read latency stays 4.
+  syn/lsn_part.sdc gives the MBIST raw-data budgets to the MAC group and the
+  slice controller only, so this port and lsn_part_pmem's input from it are
+  timed with the default budgets (as the PRE side's raw ports), which the
+  macro's clock-to-output may not meet in a layout; the constraints file is
+  frozen for the layouts of this tree.
+* IDP-control cut: the writer position (``wr_row``, ``wr_grp``,
+  ``wr_line``) now reaches the IDP control from lsn_unpack_wq's flops
+  across a partition boundary, so the IDP control's logic on it has the
+  layout's input budget (slack at least +757.4 ps before placement, the
+  partition's worst, with the unit constraints' 30% input delay). ``inp_idle`` rises up to one cycle later
+  after the write queue's last write (the registered ``wq_busy``), inside
+  the drain's 32-cycle wait.
+* ``make synth-unit ... BUILD=<folder outside the repository>`` ends with
+  exit status 2 after a complete synthesis and timing step: syn/config.mk
+  puts the flow's results under the repository's ``build/synth-unit``
+  (``WORK_HOME``) whatever ``BUILD`` says, and the target's last command
+  prints the report from ``$(BUILD)/synth-unit``.

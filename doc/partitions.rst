@@ -1385,6 +1385,30 @@ Measured (synthesis page, Pixel-memory partition and its IDP-control cut:
 cells, 3,715 flops, 32 macros, +757.4 ps (WC, before placement). Both are
 within the 40,000-cell limit and the 32,000 aim.
 
+Runs on commit 8113096 (the cut), in the build folder, with the checkers:
+
+* ``verilator --lint-only -Wall`` of ``lsn_part_idp``, ``lsn_part_pmem``
+  and ``lsn_part_input`` in both configurations: clean; ``make lint``
+  (63 checks: Verilator on the 30 tops of ``lint/tops.txt`` in both
+  configurations, slang, Verible's format check): every check ok.
+* ``syn/elab.tcl`` of the same three tops in both configurations: ok;
+  ``syn/bnd_check.tcl`` with ``LSN_BND_TOPS`` set to the six input-side
+  wrappers: every one PASS in both configurations (driver-monitor output
+  bits checked: lsn_part_input 367, lsn_part_unpack 286, lsn_part_pmem
+  1,235, lsn_part_idp 465 with 144 exempt, lsn_part_rowfsm 74,
+  lsn_part_alloc 88; front-camera 628, 292, 1,241, 474 with 144 exempt,
+  77, 346). ``make elab`` as a whole was not run.
+* Top level (``python3 dv/run_tests.py -k
+  '^top_(3x3_directed|random_s[12]|i8_3x3|err_.*|abort_.*|resident|mbist)@dm$'``):
+  29 of 29 passed; the same at front-camera: 29 of 29 passed.
+* ``top_perf@fc`` and ``top_perf_groups@fc``: MAC-active 99.93% (99.96%
+  with 256 input maps in two groups), density ratio 31.39% (94,394 against
+  300,729 core cycles), read utilization 92.39% and 92.39 / 91.39 / 92.80 /
+  91.65% for 1 / 2 / 4 / 8 groups (over the whole layer 91.55 / 90.56 /
+  91.94 / 90.81%), write-beat utilization 95.56% (2,176 W beats in 2,277 bus
+  cycles): every figure equal to the README's (commit d3669c2), every
+  target met. The other ``make perf`` tests were not run on the cut.
+
 What a test of the cut can see (for the tests of this cut, written from
 this section): the same cycle counts as before at the top level; a layer
 with the write queue busy while every other input-side unit is idle never
