@@ -54,7 +54,15 @@ Missed targets
   front-camera, with the figures above unchanged (read 92.39%, 91.39%,
   92.80%, 91.65%; MAC-active 99.93% and 99.96%; density 31.39%; write
   95.56%; kernel load 30.46% of the bytes and 42.85% of the cycles,
-  MAC-active with prefetch 99.93%).
+  MAC-active with prefetch 99.93%). top_perf and top_perf_i8 run alone on
+  the cut of PRE's reduction partition (commit 34ae796, front-camera, which
+  adds one cycle from hand-off to output words): MAC-active 99.93% and
+  99.97% (two groups), density ratio 31.40% (94,395 / 300,634 cycles),
+  read utilization 92.39% (whole layer 91.55%), write-beat utilization
+  95.56%; INT8 99.89% of the products, 54.25% of the INT16 cycles
+  (161,175 / 297,113), 99.87% write beats: every target met.
+  top_perf_groups, top_perf_dens32 and top_perf_kernel were not run on
+  that commit.
 
 Timing and size (before placement)
 ----------------------------------

@@ -931,7 +931,16 @@ pool-state word at one decode cycle from the pool-state decode stage
 before the cut (s7+LV, now s8+LV); known-issues page. Top level,
 driver-monitor (``python3 dv/run_tests.py`` through the top-bench slot):
 the 30 tests of ``^top_(3x3_directed|random_s[12]|i8_3x3|i8_pool.*|err_.*|inj_.*|abort_.*)@dm$``
-passed. ``make synth-unit`` of both partitions: synthesis page, PRE
+passed, and top_mbist@dm; front-camera, the same 30 tests at ``@fc`` and
+``top_perf@fc`` and ``top_perf_i8@fc`` (``make perf``'s tests, run alone):
+32 passed, with MAC-active 99.93% (99.97% with two groups), density ratio
+31.40%, read utilization 92.39%, write-beat utilization 95.56%, INT8
+99.89% of the products, 54.25% of the INT16 cycles and 99.87% write beats
+(every target met; known-issues page, Missed targets). Not run:
+top_perf_groups, top_perf_dens32, top_perf_kernel, the other top-level
+tests, ``make elab`` as a whole (the elaboration check also passed on
+``lsn_part_preside`` in both configurations and ``lsn_npu`` on
+driver-monitor). ``make synth-unit`` of both partitions: synthesis page, PRE
 reduction and activation partitions alone. ``python3 dv/mutants/run.py
 --check``: 29 of 30 rows apply; D09 (``lsn_pre.v``, the OR of the PRE RAM
 groups' MBIST read data, whose first operand is now the activation stage's)
