@@ -701,7 +701,7 @@ per bank, blob order; section Bias file). A unit of group g requests entries
 ``16g .. 16g+15`` (``req_grp`` = g, all GW bits) of bank ``PC_KHALF``
 (``req_bank``, registered at ``pass_start``; 0 without prefetch, in both
 modes) with the same request timing as in INT16 mode (request with the unit
-in s0, the 16 biases registered in s2+LV, bias add in s3+LV). The parity of
+in s0, the 16 biases registered in s4+LV, bias add in s5+LV). The parity of
 the entries ``16g + v < Np'`` is checked; ``par_addr`` is the lowest failing
 entry ``16g + v`` (C_W+5 bits meaningful, which is also the width of the
 bias parity address across the partitions). Write port: ``bias_base`` (8
