@@ -58,6 +58,16 @@ Missed targets
   on the pixel-memory partition's IDP-control cut (commit 8113096, front-camera):
   every figure unchanged.
 
+  MAC-active with prefetch 99.93%). top_perf and top_perf_i8 run alone on
+  the cut of PRE's reduction partition (commit 34ae796, front-camera, which
+  adds one cycle from hand-off to output words): MAC-active 99.93% and
+  99.97% (two groups), density ratio 31.40% (94,395 / 300,634 cycles),
+  read utilization 92.39% (whole layer 91.55%), write-beat utilization
+  95.56%; INT8 99.89% of the products, 54.25% of the INT16 cycles
+  (161,175 / 297,113), 99.87% write beats: every target met.
+  top_perf_groups, top_perf_dens32 and top_perf_kernel were not run on
+  that commit.
+
 Timing and size (before placement)
 ----------------------------------
 
