@@ -527,6 +527,18 @@ and lsn_part_kload are unchanged, so the partitions page's crossings and
 the rates (section Rates) stay as they are. The stored half-0 lengths add
 128 flops (32 x 4 bits) and their select, the second ``hp`` 6 flops.
 
+Run on this change (commit 7eb432d, the existing tests; the tests written
+for the change are the test plan's): ``python3 dv/run_tests.py -k
+'^kmem_'``, 58 of 58 passed (both configurations; also on b1fe09c and
+26f7e53); through ``/work/bin/topslot``, ``-k
+'^top_(3x3_directed|kpath_.*|kpass_.*|i8_3x3|kfmt_.*|wcomp_.*)@dm$|^top_perf_kernel@fc$'``,
+22 of 22 passed, with ``top_perf_kernel`` at the README's figures
+(compressed kernel load 30.46% of the dense bytes and 42.85% of its cycles,
+11,558 against 26,974 core cycles; MAC-active with prefetch 99.93%);
+``make lint``, 61 of 61 checks. ``make synth-unit UNIT=lsn_part_kload``:
++477.1 ps before placement (synthesis page, Kernel loader timing). Not run
+on it: the rest of the suite, make synth-dm, make elab.
+
 Area of the expander (driver-monitor, BW = 4). Measured alone in the
 loader (``make synth-unit UNIT=lsn_kmem_loader``, commit 2f2af17, synthesis
 page, Kernel path area): 27,159 cells, 1,412 flops. A count of that
