@@ -199,8 +199,10 @@ UNIT=lsn_kmem_loader, driver-monitor) had -387.4 ps at WC before
 placement at commit 2f2af17 on the path from the expander's step words
 through its set-bit count and both adds to the offset register, and
 -85 ps to -50 ps through the checks into the state and the write enables;
-the loader of commit bbde2e6 has not been synthesized. kmem_* (both
-configurations) passed on it.
+the loader of commit bbde2e6 was not synthesized. kmem_* (both
+configurations) passed on it. The loader alone at commit 7eb432d (after
+the change of section Beat decision timing) has +374.5 ps (synthesis page,
+Kernel loader timing).
 
 Overrun of a compressed part. The maps of a part *overrun* it when they
 claim more values than the part holds: a segment (usually the last) whose
@@ -545,7 +547,10 @@ page, Kernel path area): 27,159 cells, 1,412 flops. A count of that
 structure from the RTL, in two-input cells (an n:1 select is n-1 cells per
 bit, a flop one cell, as measured), names what dominates; the same count of
 the present structure is its estimate. Both columns are hand counts, not
-synthesis results; the present expander has not been synthesized.
+synthesis results. Synthesized in the kernel-loader partition (make
+synth-unit UNIT=lsn_part_kload, synthesis page, Kernel loader timing), the
+expander of this structure is 19,172 cells at commit ca6d732 and 19,579
+at 7eb432d (with the stored lengths of section Beat decision timing).
 
 =============================================  ==========  ==========
 structure                                      2f2af17     present
@@ -592,8 +597,8 @@ kmem_kload_shortstall had failed on the loader before commit 3b38730: at
 the end of a SHORT part the loader spent the cycle after the check in DONE
 and took (and dropped) a beat of the current region there; since then a
 failing check stops every current-region beat from the next cycle on, as
-stated above (stale beats are still dropped, as in ERR). The expander has
-not been synthesized.
+stated above (stale beats are still dropped, as in ERR). The expander was
+not synthesized then (see Area of the expander for the later runs).
 
 Tests of these loads (``dv/unit/kmem``, from this page): dense INT8 passes
 (Np' 1..2M/K, all K, kernel sizes, Nin), WCOMP passes in both modes
