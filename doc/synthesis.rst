@@ -716,9 +716,10 @@ layout budgets also lsn_part_pcol. The worst paths:
   worst endpoints starts at ``layer_cfg``).
 * lsn_part_rowfsm: ``ngrp_m1`` through stage F's ``g_q == ngrp_m1``
   compare and increment (the group after the active one, about a hundred
-  loads: nine buffers in series before placement, 407 ps), the next lane's segment
-  count, both lanes' requests and the read port's choice into lane 0's
-  look-ahead ``nf_q`` (67 endpoints fail with the layout budgets).
+  loads: nine buffers in series before placement, 407 ps), the next
+  lane's segment count, both lanes' requests and the read port's choice
+  into lane 0's look-ahead ``nf_q`` (67 endpoints fail with the layout
+  budgets).
 * lsn_part_pcol (layout budgets only): the raw MBIST read data output
   ``mbist_rdata`` of the column-buffer RAMs (exempt from the flop rule, the
   layout's ordinary 0.70 output budget); every functional path has +500.8
@@ -732,8 +733,10 @@ from flops; the read DMA page, Head-buffer RAM):
 * lsn_rdma_stage (commit a2441fe): the HBR write from a registered write
   stage W1 in four kept copies of 8 macro tiles each; the read scheduler's
   request without ``clr_grp``.
-* lsn_part_unpack (commits 37fbf67, 0fc84a7): ``layer_cfg`` and the three
-  free-space inputs registered once at the port.
+* lsn_part_unpack (commits 37fbf67, 0fc84a7, 7881f91): ``layer_cfg``, the
+  three free-space inputs and ``pass_cfg``'s RESID bit registered once at
+  the port; lsn_unpack_parse (bd6901b): ``in_sel`` from a kept copy of the
+  parser's group register (unpacker page, Handshakes and timing).
 * lsn_idp_fstage with lsn_idp_grpnx and lsn_part_rowfsm (commit af365d4):
   stage F's last-group flag and next group as registers, the row FSM
   partition's layer constants registered once at the port.
@@ -795,7 +798,8 @@ lsn_part_rowfsm    af365d4       25,184  2,885  0       +437.5 / +347.0 ps
   ``pass_start`` input into the receiver's FIFO counts; with the layout
   budgets +322.3 ps, from the ``flush`` input to the same counts. The
   parser's ``in_sel`` copy is kept (4,918 flops, three more than at
-  7881f91), and its path no longer in the 10 worst.
+  7881f91), and its path is no longer among the 10 worst endpoints (all
+  ten are the receiver's FIFO counts and full flags, +536.9 to +561.4 ps).
 * lsn_part_rowfsm: +437.5 ps, the worst path from ``u_grpnx.nx`` through the
   lanes' requests and the read port into ``nf_q``; with the layout budgets
   +347.0 ps from the ``launch`` input into the look-ahead ``arr_q``.
