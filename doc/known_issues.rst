@@ -56,9 +56,7 @@ Missed targets
   95.56%; kernel load 30.46% of the bytes and 42.85% of the cycles,
   MAC-active with prefetch 99.93%). top_perf and top_perf_groups ran again
   on the pixel-memory partition's IDP-control cut (commit 8113096, front-camera):
-  every figure unchanged.
-
-  MAC-active with prefetch 99.93%). top_perf and top_perf_i8 run alone on
+  every figure unchanged. top_perf and top_perf_i8 ran alone on
   the cut of PRE's reduction partition (commit 34ae796, front-camera, which
   adds one cycle from hand-off to output words): MAC-active 99.93% and
   99.97% (two groups), density ratio 31.40% (94,395 / 300,634 cycles),
