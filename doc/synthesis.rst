@@ -677,10 +677,10 @@ partition). Cells, flops and macros are ``synth_stat.txt``'s totals of the
 wrapper with every module below it; slack is ``synth_sta.rpt`` (WC, setup,
 data pins only); ``synth_check.txt`` found 0 problems in each run.
 
-=======================  ========  ======  ======  ======  ======
+=======================  ========  ======  ======  ======  ====================
 wrapper                  commit    cells   flops   macros  WC setup, worst
                                                            slack
-=======================  ========  ======  ======  ======  =============
+=======================  ========  ======  ======  ======  ====================
 lsn_part_pmem (before)   ca6d732   51,316  7,446   112     +626.7 ps
 lsn_part_pmem            8113096   31,500  3,732   80      +622.6 ps
 lsn_part_idp             8113096   19,931  3,715   32      +757.4 ps
@@ -717,7 +717,7 @@ results under ``build/synth-unit`` of the repository (``WORK_HOME``) whatever
 ``$(BUILD)/synth-unit``. The reports above were read from
 ``build/synth-unit/<unit>-dm/reports``. The target now passes ``WORK_HOME``
 under ``BUILD`` to the flow (section Partitions alone before placement).
-=======
+
 PRE reduction and activation partitions alone (make synth-unit)
 ---------------------------------------------------------------
 
@@ -772,7 +772,7 @@ lsn_part_pact  29,549   3,472  13      +650.3 ps    27,500     40,000 /
   against about 11,600), 2,451 below 32,000.
 * Not run: make synth-dm with the cut (the lead's target), front-camera,
   and any layout of the two partitions.
-=======
+
 Kernel loader timing (make synth-unit)
 --------------------------------------
 
@@ -851,7 +851,7 @@ worst register endpoint on 7eb432d is ``end_q`` (+508.4 ps).
 The whole chip (make synth-dm) has not been run on these commits, and
 front-camera not at all; the figures above are of the partition alone with
 the unit constraints, not of its layout budgets (``syn/lsn_part.sdc``).
-=======
+
 Partitions alone before placement (make synth-unit)
 ---------------------------------------------------
 
