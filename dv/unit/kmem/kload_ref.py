@@ -37,6 +37,19 @@ Cases:
          (gen_errstall; shortstall: SHORT of a compressed part, errstall the others)
   stop   kd_stop with the rest of the region arriving before the next kernel pass
          (gen_stop)
+  beat   the loader's beat decision (kernel memory page, Beat decision timing): compressed
+         parts whose last segment ends at every word of the 8-word padding unit and of
+         the beat (INT16 pairs, INT16 halves, INT8), loaded part after part with kd_stop
+         and the rest of each region offered; SHORT of a last part ending at each of
+         those words with a stall before each of its last beats (the SHORT compare for
+         the beat offsets with and without the failing cycle's beat); the beat after a
+         stop: the next kernel pass issued in the cycle after kl_pass_done rises (d = 0)
+         or one cycle later with the rest of the region and stale beats offered; dense
+         INT16 and INT8 passes back to back and SHORT of a dense last part (gen_beat)
+  beatstall
+         a stall of one or two cycles before every beat of parts whose steps use the
+         stored lengths of words written in the cycle before (INT8 pairs at 75% and 100%,
+         INT16 halves of an odd chunk count, INT16 pairs at 75%; gen_beatstall)
   struct compressed parts built to reach every step kind at every buffer offset, every
          gather input of every output and every INT8 pair length (gen_struct)
   rate   compressed passes at 0%, 25%, 50% and 100% density with kd_valid always high:
@@ -44,6 +57,7 @@ Cases:
          of a pair or one chunk per cycle out; one beat per cycle in but for the page's
          end-of-part allowance)
 """
+import copy
 import os
 import sys
 import zlib
@@ -537,6 +551,10 @@ def gen_kload(case, cfg, rng):
         gen_struct(st, cfg, rng)
     elif case == "bias":
         gen_bias(st, cfg, rng)
+    elif case == "beat":
+        gen_beat(st, cfg, rng)
+    elif case == "beatstall":
+        gen_beatstall(st, cfg, rng)
     else:
         raise ValueError(case)
     return st
@@ -698,6 +716,158 @@ def gen_stop(st, cfg, rng):
                         last = k == lay.npass - 1
                         st.stream(lay, k, stop_tail=None if last else (a, d, b, k + 1))
                     st.lines.append("WD")
+
+
+# ------------------------------------------------------------------ beat decision
+BEAT_MODES = {
+    # INT16 pairs (two chunks per tap), INT16 halves (one chunk per tap, TC odd or even),
+    # INT8 (pairs where two segments per tap)
+    "16p": dict(np_=16, int8=False),
+    "16h": dict(np_=6, int8=False),
+    "8": dict(np_=32, int8=True),
+}
+
+
+def part_end(lay, k):
+    """Word offset (from the part's first word) at which part k's last segment ends: the
+    padding step's hp of part_steps()."""
+    return part_steps(lay, k)[-1][1]
+
+
+def end_layers(st, cfg, rng, mode, want=8, tries=400):
+    """Compressed layers of a BEAT_MODES mode until the last segments of their parts end
+    at every word 0..7 of the padding unit; returns [(layer, {end word of each part})]."""
+    sh = BEAT_MODES[mode]
+    bw = cfg["AXI_DW"] // 16
+    got, out = set(), []
+    for _ in range(tries):
+        kh, kw = int(rng.integers(1, 4)), int(rng.integers(1, 4))
+        nin = int(rng.integers(1, 4))
+        dens = float(rng.choice([0.1, 0.3, 0.6, 0.9]))
+        lay = KLayer(rng, cfg, nin=nin, kh=kh, kw=kw, clog2=0, np_=sh["np_"],
+                     nout=3 * sh["np_"], int8=sh["int8"], wcomp=True, density=dens,
+                     junk_pad=bool(rng.random() < 0.5))
+        ends = {part_end(lay, k) % 8 for k in range(lay.npass)}
+        if ends - got:
+            out.append((lay, ends))
+            got |= ends
+        if len(got) >= want:
+            break
+    st.beat_bins.setdefault(mode, set()).update(got)
+    st.beat_bins.setdefault(mode + " beat", set()).update(
+        {part_end(lay, k) % bw for lay, _ in out for k in range(lay.npass)})
+    return out
+
+
+def gen_beat(st, cfg, rng):
+    """The cases the loader's beat decision (kernel memory page, Beat decision timing: stored
+    step lengths, the starved test without the pair's chain, the part offset one step
+    behind, MR's next value from flops, SHORT compared for both beat offsets) must decide
+    as the page's rules do: (1) compressed parts ending at every word of the padding unit
+    and of the beat, part after part with kd_stop, no gap and random gaps, with stale beats;
+    (2) SHORT of such a last part, with a stall before each of the region's last four beats
+    and with none; (3) the beat after a stop: kernel pass k+1 issued in the cycle after
+    kl_pass_done (d = 0) and one cycle later, a = 0..2 beats of the stopped region offered
+    after the part's end, b = 0 or 1 stale beats before the new region; (4) dense INT16 and
+    INT8 layers back to back (no gap) and SHORT of a dense last part with a stall before
+    each of its last beats. Expected writes, CRC, kl_kend, done levels and the error's
+    address and cycle rules from this model (check_kload)."""
+    st.beat_bins = {}
+    bpb = st.bpb
+    for mode in BEAT_MODES:
+        lays = end_layers(st, cfg, rng, mode)
+        for lay, _ in lays:
+            for gp in (0.0, 0.3):
+                plain_layer(st, lay, gap_pct=gp, stale_max=2)
+        # SHORT of the last part, its end at each word found above
+        for lay0, _ in lays:
+            lay = copy.copy(lay0)
+            total = len(lay.blob)
+            lay.kbytes = total + 16
+            info = {"kind": "SHORT_W", "pass": lay.npass - 1, "off": total}
+            p = lay.npass - 1
+            koff, kb = lay.region(p)
+            nb = ceil_div(koff + kb, bpb) - koff // bpb
+            npart = len(lay.parts[p]) // bpb
+            for i in [None] + list(range(max(0, npart - 4), min(nb, npart + 1))):
+                st.layer(lay, err=dict(info, errstall="SHORT_W"))
+                st.lines.append("TR 1")
+                for q in range(p + 1):
+                    st.cmd(1, 1, lay, q, q, 0, 0)
+                    st.kpass(lay, q, 0)
+                    st.stream(lay, q, gaps={i: 1} if (q == p and i is not None) else {})
+                    st.lines.append("WD")
+                st.lines.append("TR 0")
+                st.lines.append("FL")
+                st.plan[-1]["flushed"] = True
+        # the beat after a stop
+        lay = lays[0][0]
+        for a in range(3):
+            for d in (0, 1):
+                for b in (0, 1):
+                    st.layer(lay)
+                    st.cmd(1, 1, lay, 0, 0, 0, 0)
+                    for k in range(lay.npass):
+                        st.kpass(lay, k, 0)
+                        last = k == lay.npass - 1
+                        st.stream(lay, k, stop_tail=None if last else (a, d, b, k + 1))
+                    st.lines.append("WD")
+    # dense layers back to back and SHORT of a dense last part
+    for int8 in (False, True):
+        for np_ in ((24, 40) if int8 else (8, 20)):
+            lay = KLayer(rng, cfg, nin=int(rng.integers(1, 4)), kh=3, kw=3, clog2=0, np_=np_,
+                         nout=2 * np_, int8=int8, wcomp=False, density=0.5)
+            plain_layer(st, lay, gap_pct=0.0)
+            lay = copy.copy(lay)
+            total = len(lay.blob)
+            lay.kbytes = total + 16
+            info = {"kind": "SHORT_D8" if int8 else "SHORT_D16", "pass": lay.npass - 1,
+                    "off": total}
+            p = lay.npass - 1
+            npart = len(lay.parts[p]) // bpb
+            for i in [None] + list(range(max(0, npart - 3), npart)):
+                st.layer(lay, err=dict(info))
+                for q in range(p + 1):
+                    st.cmd(1, 1, lay, q, q, 0, 0)
+                    st.kpass(lay, q, 0)
+                    st.stream(lay, q, gaps={i: 1} if (q == p and i is not None) else {})
+                    st.lines.append("WD")
+                st.lines.append("FL")
+                st.plan[-1]["flushed"] = True
+
+
+def gen_beatstall(st, cfg, rng):
+    """A stall of g = 1 or 2 cycles before every beat of a part (kernel memory page, Beat
+    decision timing): with the stream stalled H is starved and issues its step in the
+    cycle after the beat that completes it, from the lengths stored with the words written
+    in that beat. Shapes whose steps chain those lengths: INT8 pairs at 75% and 100%,
+    INT16 halves (one chunk per tap, an odd chunk count) at 25% and 100%, INT16 pairs at
+    75%. Every run is checked as a normal load and its cycles against the rate bound plus
+    the stall (gen_stall's rule)."""
+    shapes = [
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=32, nout=32, int8=True, wcomp=True,
+             density=0.75),
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=32, nout=32, int8=True, wcomp=True,
+             density=1.0),
+        dict(nin=3, kh=1, kw=3, clog2=0, np_=6, nout=6, int8=False, wcomp=True,
+             density=0.25),
+        dict(nin=3, kh=1, kw=3, clog2=0, np_=6, nout=6, int8=False, wcomp=True,
+             density=1.0),
+        dict(nin=2, kh=3, kw=3, clog2=0, np_=16, nout=16, int8=False, wcomp=True,
+             density=0.75),
+    ]
+    for sh in shapes:
+        lay = KLayer(rng, cfg, **sh, junk_pad=bool(rng.random() < 0.5))
+        nbeats = len(lay.parts[0]) // st.bpb
+        for g in (1, 2):
+            for i in range(nbeats):
+                st.layer(lay)
+                st.cmd(1, 1, lay, 0, 0, 0, 0)
+                st.kpass(lay, 0, 0)
+                st.stream(lay, 0, gaps={i: g})
+                st.lines.append("WD")
+                st.plan[-1]["rate"] = True
+                st.plan[-1]["rate_extra"] = g
 
 
 def walk_blob(lay):
@@ -957,6 +1127,14 @@ def check_kload(log_path, st, cfg, case, part=False):
             if miss:
                 errs.append(f"INT{mode}: structure bins not reached by the generated parts: "
                             f"{miss[:8]}")
+    if case == "beat":
+        # every end word of the padding unit reached in each mode, and every word of the beat
+        bw = cfg["AXI_DW"] // 16
+        for key, got in sorted(st.beat_bins.items()):
+            n = bw if key.endswith(" beat") else 8
+            stats.append(f"part ends {key}: {sorted(got)}")
+            if set(range(n)) - got:
+                errs.append(f"{key}: no part ends at words {sorted(set(range(n)) - got)}")
     if case in ("errstall", "shortstall"):
         # what the stream does in the failing cycle n across the runs of each check:
         # the padding checks and SHORT of a compressed part (beats of the region follow
@@ -1138,8 +1316,9 @@ def check_layer(tag, lay, plan, lrecs, bpb, case):
                 my_ks[0] <= cur[nbeats - 1][0]:
             errs.append(f"{ktag}: kd_stop in cycle {my_ks[0]}, not after the part's last beat "
                         f"({cur[nbeats - 1][0]})")
-        # kl_kend once the pass is loaded
-        after = [v for c, v in kes if c <= (load_end[-1][1] if mine else t0) + 2]
+        # kl_kend once the pass is loaded, before the next kernel pass takes a beat (from
+        # t1 + 1 on, its BIAS state; the offset flop shows the beat a cycle later)
+        after = [v for c, v in kes if c <= min((load_end[-1][1] if mine else t0) + 2, t1 + 1)]
         kv = after[-1] if after else 0
         if kv != kend:
             errs.append(f"{ktag}: kl_kend {kv:#x} after the pass, the part ends at {kend:#x}")

@@ -676,7 +676,7 @@ def check_image(tag, lay, P, got, C):
 
 
 KLOAD_CASES = ["int8", "wcomp", "pf", "err", "rate", "nopf", "ovr", "abort", "stall",
-               "errstall", "shortstall", "stop", "struct", "bias"]
+               "errstall", "shortstall", "stop", "struct", "bias", "beat", "beatstall"]
 
 
 # the partition bench (--part): lsn_part_kload with its boundary cells and the bias file, the

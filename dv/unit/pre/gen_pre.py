@@ -4,7 +4,7 @@
     gen_pre.py --case <name> --config fc|dm --out <folder> [--seed N]
 
 Cases: k1 k2 k4 k8 shift relu sat wrap pool_floor pool_ceil zero wo1 multipass
-nstr flush reset parity bias_range backpressure dense rate ecc rand rand_abort
+nstr flush flush_sweep reset parity bias_range backpressure dense rate ecc rand rand_abort
 pool_ecc pool_fwd (pool state: its SEC-DED cases, forwarding at full rate);
 INT8 mode (the PRE page, section INT8 mode): i8_k1 i8_k2 i8_k4 i8_k8 i8_shift
 i8_relu i8_sat i8_pool_floor i8_pool_ceil i8_zero i8_dense i8_backpressure
@@ -48,6 +48,9 @@ CFG = {"fc": dict(C=8), "dm": dict(C=2)}
 FIELDS = ("clog2 np shift relu pool poolc hcv wcv ho wo nstr ncols nact nwords nbias npar "
           "hand_pct ready_pct abort_kind abort_at new_layer rate ninj int8 khalf").split()
 ABORT = {None: 0, "flush": 1, "reset": 2}
+# abort_at from this value on: abort d = abort_at - FLUSH_AT_DELAY cycles after the pass's
+# last hand-off (tb_pre.sv); below it, at that hand-off count
+FLUSH_AT_DELAY = 2000000
 
 
 def s32(v):
@@ -621,6 +624,23 @@ def case_passes(name, C, rng):
                 # G = 1 with hand-off gaps: the next column one or more cycles late
                 P(K=1, np=16, hcv=4, wcv=10, pool=1, ceil=0, shift=2, hand=30, ready=100),
                 P(K=2, np=16, hcv=5, wcv=8, pool=1, ceil=1, shift=1, hand=40, ready=100)]
+    if name == "flush_sweep":
+        # a flush in every cycle from the last hand-off of the pass to past its last unit's
+        # way through the reduction and activation partitions (partitions page, PRE side:
+        # unit link, receiving register, pool stage, chunk FIFO, chunk register, sender),
+        # delay d = abort_at - FLUSH_AT_DELAY; single rows at full rate (G = 1), row pairs
+        # with G = 2 and the encoder refusing; each flushed pass followed by a pass that
+        # must be exact
+        out = []
+        for d in range(24):
+            out += [P(K=1, np=16, hcv=2, wcv=6, hand=100, ready=100, abort="flush",
+                      abort_at=FLUSH_AT_DELAY + d),
+                    P(K=1, np=16, hcv=2, wcv=3, hand=100, ready=100)]
+        for d in range(24):
+            out += [P(K=1, np=32, hcv=2, wcv=4, pool=1, ceil=0, shift=2, hand=100, ready=40,
+                      abort="flush", abort_at=FLUSH_AT_DELAY + d),
+                    P(K=1, np=32, hcv=2, wcv=4, pool=1, ceil=0, shift=2, hand=100, ready=100)]
+        return out
     if name == "rand":
         return [rand_pass(rng, C, M) for _ in range(6)]
     if name == "rand_abort":

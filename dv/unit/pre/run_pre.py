@@ -5,7 +5,10 @@ Called by dv/run_tests.py (test type 'python'):
     run_pre.py --config fc|dm --build <folder> --case <name> [--seed N] [--ecc <scenario>]
 
 The case "side" builds and runs tb_pre_side.sv instead (lsn_part_preside, its
-ONCE injection across the PRE-side partitions; no case files).
+ONCE injection across the PRE-side partitions; no case files). With --side a
+gen_pre.py case runs on tb_pre.sv built with LSN_TB_SIDE: the same passes
+through lsn_part_preside (the PRE-side partitions and their links), biases
+written into the bias file by MBIST, with the PRE-side bound checkers.
 
 The case files (gen_pre.py) go to <build>/case. The bench (rtl/pre/pre.f, the
 bound checkers, tb_pre.sv) is built by dv/lib/vbuild.py with the runner's
@@ -31,6 +34,9 @@ BENCH_SIDE = ["rtl/pre/pre.f", "rtl/kmem/kmem.f", "rtl/top/lsn_bnd_clr.v", "rtl/
               "rtl/top/lsn_part_pred.v", "rtl/top/lsn_part_penc.v", "rtl/top/lsn_part_preside.v",
               "dv/unit/pre/tb_pre_side.sv"]
 
+# bound checkers of the PRE-side partitions (the column buffers' RAM rules stay with lsn_pre)
+SIDE_CHK = ["dv/sva/lsn_sync_fifo_chk.sv"]
+
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
@@ -40,10 +46,16 @@ def main():
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--timeout", type=int, default=800)
     ap.add_argument("--ecc", default="", help="tb_pre_ecc.svh scenario (+ecc=<name>)")
+    ap.add_argument("--side", action="store_true",
+                    help="the case through lsn_part_preside (tb_pre.sv with LSN_TB_SIDE)")
     a = ap.parse_args()
+    if a.side and a.ecc:
+        ap.error("--side runs no ECC scenario")
     name = f"pre_{a.case}_s{a.seed}_{a.config}"
     if a.ecc:
         name = f"pre_{a.case}_{a.ecc}_{a.config}"
+    if a.side:
+        name = f"pre_side_{a.case}_s{a.seed}_{a.config}"
     if a.case == "side":
         ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre_side", BENCH_SIDE,
                                   [f"+name={name}"],
@@ -58,9 +70,12 @@ def main():
         print(f"TEST FAILED {name}: case generation failed")
         return 1
     plus = [f"+case_dir={case_dir}", f"+name={name}"] + ([f"+ecc={a.ecc}"] if a.ecc else [])
-    ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre", BENCH, plus,
-                              vargs=["-Idv/unit/pre", "-Idv/unit/common"], seed=a.seed,
-                              timeout=a.timeout)
+    files, vargs = BENCH, ["-Idv/unit/pre", "-Idv/unit/common"]
+    if a.side:
+        files = BENCH_SIDE[:-1] + SIDE_CHK + ["dv/unit/pre/tb_pre.sv"]
+        vargs = vargs + ["+define+LSN_TB_SIDE"]
+    ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre", files, plus, vargs=vargs,
+                              seed=a.seed, timeout=a.timeout)
     return 0 if ok else 1
 
 

@@ -20,13 +20,32 @@
 // hand both accumulator sets of every block (128 bits per block; in INT16
 // passes set 1 carries random data, which PRE ignores); a slice is active iff
 // 32q < Np'. Field khalf sets PC_KHALF; the bias beats name their bank.
+// PRE-side bench (+define+LSN_TB_SIDE): the same cases through
+// lsn_part_preside (the partitions page, PRE side: column, reduction,
+// rescale and encoder partitions with their links). The kernel loader stays
+// idle, so the biases of each pass are written before its pass_start by
+// MBIST raw writes into the bias file (identifier LSN_MB_ID_PRE + 9; entry e
+// of bank k in RAM e mod 16 at word {k, e >> 4}, {parity, value} with even
+// parity, inverted for the entries of a beat marked inj_par), in beat order;
+// par_ev is the partition's bias_par_ev. Side timing (the partitions page,
+// PRE side, Status): pre_pass_done rises SIDE_DONE_CR or more cycles after
+// the last credit_ret and at most SIDE_DONE_LAST after the wd_last handshake
+// or SIDE_DONE_CR after the last credit_ret, whichever is later (the encoder
+// partition reports the wd_last bundle when its sending skid buffer takes
+// it, so under back-pressure the rise may precede the port's handshake; a
+// pass ends with both); pre_pass_done clears in the second cycle after
+// pass_start;
+// pre_idle is high within SIDE_IDLE cycles of a flush and may stay high for
+// SIDE_IDLE cycles after the first hand-off. stall_output is not checked
+// here (its penc term is the encoder's own stall behind the skid buffer, not
+// the port's refusal). No ECC scenario runs here.
 module tb_pre;
   `include "lsn_defs.vh"
 
   localparam int C = LSN_C;
   localparam int M = LSN_M;
   localparam int NF = 25;  // fields per pass line (gen_pre.py FIELDS)
-  localparam int MAXP = 64;
+  localparam int MAXP = 128;
   localparam int MAXB = 4096;
   localparam int MAXH = 8192;
   localparam int MAXW = 65536;
@@ -36,6 +55,7 @@ module tb_pre;
   // 16-bit values per 400 MHz bus cycle), which the PRE page's INT8 rates exceed
   localparam real RATE_MIN8 = 6.4;
   localparam int HW = 16 * LSN_HAND_W;  // hand-off bits per slice
+  localparam int FLUSH_AT_DELAY = 2000000;  // gen_pre.py: abort_at from here is a delay
 
   // ---------------------------------------------------------------- clock, reset
   logic clk = 1'b0;
@@ -82,6 +102,134 @@ module tb_pre;
   logic [   143:0] mbist_wdata = '0;
   logic [   143:0] mbist_rdata;
 
+`ifdef LSN_TB_SIDE
+  // skid take (a cycle or more before the port's handshake) -> penc flop -> pass-done flop
+  // -> port
+  localparam int SIDE_DONE_LAST = 2;
+  localparam int SIDE_DONE_CR = 1;  // credit flop -> pass-done flop -> port (credit_ret sampled)
+  localparam int SIDE_IDLE = 4;  // flop chain of pre_idle (pred, penc, kload) and clear windows
+  localparam int BIAS_GW = $clog2(2 * M / 16);  // bias-file word bits below the bank bit
+  logic         kd_ready_s;
+  logic         kd_stop_s;
+  logic         kl_pass_done_s;
+  logic [ 31:0] kl_kernel_crc_s;
+  logic [ 31:0] kl_kend_s;
+  logic         kf_ev_s;
+  logic [ 39:0] kf_addr_s;
+  logic [C-1:0] slc_kw_valid_s;
+  logic [C-1:0] slc_kwr_half_s;
+  logic [C-1:0] slc_kl_pass_done_s;
+  logic [C*LSN_C_W-1:0] slc_kw_slice_s;
+  logic [C*16-1:0] slc_kw_be_s;
+  logic [C*LSN_KB_AW-1:0] slc_kw_addr_s;
+  logic [C*256-1:0] slc_kw_data_s;
+  logic [LSN_C_W+5-1:0] par_addr_s;
+  logic [LSN_C_W+9-1:0] ce_addr_s;
+  logic [LSN_C_W+9-1:0] ue_addr_s;
+  logic stall_kernel_s;
+  logic pre_progress_s;
+  logic layer_start = 1'b0;
+  assign par_addr    = 40'(par_addr_s);
+  assign ecc_ce_addr = 40'(ce_addr_s);
+  assign ecc_ue_addr = 40'(ue_addr_s);
+  assign inj_par_done = 1'b0;
+
+  lsn_part_preside #(
+      .LCW(LC_W),
+      .PCW(PC_W)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .layer_cfg        (layer_cfg),
+      .pass_cfg         (pass_cfg),
+      .layer_start      (layer_start),
+      .pass_start       (pass_start),
+      .flush            (flush),
+      .kp_start         (1'b0),
+      .kp_np_m1         (8'd0),
+      .kp_half          (1'b0),
+      .kp_last          (1'b0),
+      .kd_valid         (1'b0),
+      .kd_ready         (kd_ready_s),
+      .kd_data          ('0),
+      .kd_last          (1'b0),
+      .kd_gen           (1'b0),
+      .kd_clr           (1'b0),
+      .kd_stop          (kd_stop_s),
+      .wd_valid         (wd_valid),
+      .wd_ready         (wd_ready),
+      .wd_words         (wd_words),
+      .wd_count         (wd_count),
+      .wd_last          (wd_last),
+      .slc_kw_valid     (slc_kw_valid_s),
+      .slc_kw_slice     (slc_kw_slice_s),
+      .slc_kw_be        (slc_kw_be_s),
+      .slc_kw_addr      (slc_kw_addr_s),
+      .slc_kwr_half     (slc_kwr_half_s),
+      .slc_kw_data      (slc_kw_data_s),
+      .slc_kl_pass_done (slc_kl_pass_done_s),
+      .slc_hand_valid   (hand_valid),
+      .slc_hand_data    (hand_data),
+      .slc_credit_ret   (credit_ret),
+      .kl_pass_done     (kl_pass_done_s),
+      .pre_pass_done    (pre_pass_done),
+      .kl_kernel_crc    (kl_kernel_crc_s),
+      .kl_kend          (kl_kend_s),
+      .pre_idle         (pre_idle),
+      .kf_ev            (kf_ev_s),
+      .kf_addr          (kf_addr_s),
+      .bias_par_ev      (par_ev),
+      .bias_par_addr    (par_addr_s),
+      .inj_par_bias     (1'b0),
+      .inj_par_done_bias(),
+      .par_once         (1'b0),
+      .pre_ce_ev        (ecc_ce_ev),
+      .pre_ce_addr      (ce_addr_s),
+      .pre_ue_ev        (ecc_ue_ev),
+      .pre_ue_addr      (ue_addr_s),
+      .inj_ecc_pre      (inj_ecc),
+      .inj_done_pre     (inj_ecc_done),
+      .inj_once         (1'b0),
+      .scan_en          (1'b0),
+      // the block's MBIST port and the host side's copy carry the same request
+      .mb_port          ({mbist_wdata, mbist_we, mbist_addr, mbist_id, mbist_en}),
+      .mb_port_enable   (1'b1),
+      .mbist_en         (mbist_en),
+      .mbist_id         (mbist_id),
+      .mbist_addr       (mbist_addr),
+      .mbist_we         (mbist_we),
+      .mbist_wdata      (mbist_wdata),
+      .mbist_rdata      (mbist_rdata),
+      .stall_output     (stall_output),
+      .stall_kernel     (stall_kernel_s),
+      .pre_progress     (pre_progress_s)
+  );
+
+  // the biases of a pass as MBIST raw writes into the bias file, in beat order
+  task automatic side_bias_writes(input int first, input int nb);
+    for (int b = first; b < first + nb; b++)
+      for (int j = 0; j < 4; j++) begin
+        int e;
+        logic [31:0] v;
+        logic par;
+        e = int'(b_base[b]) + j;
+        if (!b_be[b][j] || e >= 2 * M) continue;
+        v = b_data[b][32*j+:32];
+        par = (^v) ^ b_inj[b];
+        @(negedge clk);
+        mbist_en = 1'b1;
+        mbist_we = 1'b1;
+        mbist_id = 8'(LSN_MB_ID_PRE + 9);
+        mbist_addr = 16'(((e % 16) << 7) | (int'(b_bank[b]) << BIAS_GW) | (e >> 4));
+        mbist_wdata = 144'({par, v});
+        @(negedge clk);
+        mbist_en = 1'b0;
+        mbist_we = 1'b0;
+        mbist_wdata = '0;
+      end
+    repeat (LSN_MBIST_RD_LAT + 2) @(negedge clk);
+  endtask
+`else
   lsn_pre #(
       .LCW(LC_W),
       .PCW(PC_W),
@@ -127,6 +275,7 @@ module tb_pre;
       .mbist_wdata  (mbist_wdata),
       .mbist_rdata  (mbist_rdata)
   );
+`endif
 
   // ---------------------------------------------------------------- case data
   int             npass;
@@ -227,6 +376,10 @@ module tb_pre;
   int   first_hand;
   logic stall_expect = 1'b0;
   logic done_q = 1'b0;
+`ifdef LSN_TB_SIDE
+  logic pass_start_q = 1'b0;  // pass_start a cycle ago (pred's pass-done flop clears in T+1)
+  always @(posedge clk) pass_start_q <= pass_start;
+`endif
   logic started = 1'b0;  // pass_start of the pass seen
   logic idle_check = 1'b0;
   bit   trace = 1'b0;
@@ -239,8 +392,10 @@ module tb_pre;
 
   always @(posedge clk) begin
     if (rst_n && mon_on) begin
+`ifndef LSN_TB_SIDE
       if (stall_expect && !stall_output)
         err("stall_output low after a cycle with wd_valid and not wd_ready");
+`endif
       stall_expect <= wd_valid && !wd_ready;
       if (trace && hand_valid != '0) $display("trace %0d: hand_valid %b", cyc, hand_valid);
       if (trace && bias_valid)
@@ -301,12 +456,22 @@ module tb_pre;
       end
       if (hand_valid != '0 && first_hand < 0) first_hand = cyc;
       // pre_idle low while a handed column or an unsent word is held
+`ifdef LSN_TB_SIDE
+      if (first_hand >= 0 && got_last == 0 && pre_idle && cyc > first_hand + SIDE_IDLE)
+`else
       if (first_hand >= 0 && got_last == 0 && pre_idle && cyc > first_hand)
+`endif
         err("pre_idle high while the pass holds work");
       if (pass_start) started = 1'b1;
+`ifdef LSN_TB_SIDE
+      if (started && !pass_start && !pass_start_q && pre_pass_done && !done_q) t_done = cyc;
+`else
       if (started && !pass_start && pre_pass_done && !done_q) t_done = cyc;
+`endif
+`ifndef LSN_TB_SIDE
       if (started && !pass_start && pre_pass_done && got_last == 0)
         err("pre_pass_done before the wd_last bundle");
+`endif
     end
     if (rst_n) begin
       // inj_par_done: exactly in the bias write beats that carried inj_par
@@ -439,14 +604,25 @@ module tb_pre;
       @(negedge clk);
       set_cfg(p, pidx);
       repeat (1 + $urandom % 4) @(negedge clk);
+`ifdef LSN_TB_SIDE
+      side_bias_writes(boff, pv[p][14]);
+      layer_start <= (pidx == 0);
+`endif
       pass_start <= 1'b1;
       @(negedge clk);
       pass_start <= 1'b0;
+`ifdef LSN_TB_SIDE
+      layer_start <= 1'b0;
+`endif
       t0 = cyc;
+`ifdef LSN_TB_SIDE
+      @(negedge clk);
+`endif
       if (pre_pass_done) err("pre_pass_done not cleared by pass_start");
       // loader model: the bias beats of the pass
       // one assignment per signal and step (two non-blocking assignments to one
       // signal in one step are avoided on purpose)
+`ifndef LSN_TB_SIDE
       begin
         int b, gap;
         b   = 0;
@@ -474,6 +650,7 @@ module tb_pre;
         bias_valid <= 1'b0;
         inj_par <= 1'b0;
       end
+`endif
       repeat (1 + $urandom % 3) @(negedge clk);
       ecc_before_hand(p);
       hand_go <= 1'b1;
@@ -485,7 +662,9 @@ module tb_pre;
         // abort at the given hand-off count, or once everything is handed
         while (handed_total < abort_at && handed_total < cur_ncols * cur_nact && cyc - t0 < limit)
         @(negedge clk);
-        if (abort_at >= cur_ncols * cur_nact) repeat (3 + $urandom % 8) @(negedge clk);
+        // from FLUSH_AT_DELAY on (gen_pre.py), a fixed delay after the last hand-off
+        if (abort_at >= FLUSH_AT_DELAY) repeat (abort_at - FLUSH_AT_DELAY) @(negedge clk);
+        else if (abort_at >= cur_ncols * cur_nact) repeat (3 + $urandom % 8) @(negedge clk);
         if (got_last != 0) err("the pass ended before its abort point (case does not abort)");
         hand_go <= 1'b0;
         @(negedge clk);
@@ -498,8 +677,15 @@ module tb_pre;
           mon_on <= 1'b0;
           after_flush <= 1'b1;
           #0;  // the DUT took flush at the edge before: this is the cycle after it
+`ifdef LSN_TB_SIDE
+          if (wd_valid) err("wd_valid in the cycle after flush");
+          repeat (SIDE_IDLE - 1) @(negedge clk);
+          if (!pre_idle) err($sformatf("pre_idle low %0d cycles after flush", SIDE_IDLE));
+          if (wd_valid) err("wd_valid after flush");
+`else
           if (!pre_idle) err("pre_idle low in the cycle after flush");
           if (wd_valid) err("wd_valid in the cycle after flush");
+`endif
           repeat (20) @(negedge clk);
           if (pre_pass_done) err("pre_pass_done after flush");
         end else begin
@@ -513,7 +699,13 @@ module tb_pre;
         end
         aborted = 1'b1;
       end else begin
+`ifdef LSN_TB_SIDE
+        // the wd_last bundle may still be in the encoder partition's skid buffer when
+        // pre_pass_done rises: the pass ends with both
+        while ((t_done < 0 || got_last == 0) && cyc - t0 < limit) @(negedge clk);
+`else
         while (t_done < 0 && cyc - t0 < limit) @(negedge clk);
+`endif
         if (t_done < 0) begin
           err($sformatf("time-out: no pre_pass_done after %0d cycles", limit));
           err($sformatf(
@@ -525,8 +717,14 @@ module tb_pre;
               got_last
               ));
         end
+`ifdef LSN_TB_SIDE
+        repeat (SIDE_IDLE) @(negedge clk);
+        if (t_done >= 0 && got_last != 0 && !pre_idle)
+          err("pre_idle low after pre_pass_done and the wd_last handshake");
+`else
         repeat (2) @(negedge clk);
         if (t_done >= 0 && !pre_idle) err("pre_idle low after pre_pass_done");
+`endif
         repeat (4 + $urandom % 10) @(negedge clk);
         if (!pre_pass_done && t_done >= 0) err("pre_pass_done dropped before pass_start");
         hand_go <= 1'b0;
@@ -541,8 +739,10 @@ module tb_pre;
         if (widx != cur_nwords) err($sformatf("%0d of %0d words received", widx, cur_nwords));
         if (got_last != 1) err($sformatf("%0d wd_last bundles", got_last));
         if (npar_seen != cur_npar) err($sformatf("%0d par_ev, expected %0d", npar_seen, cur_npar));
+`ifndef LSN_TB_SIDE
         if (ninj_done != pv[p][22])
           err($sformatf("%0d inj_par_done, expected %0d", ninj_done, pv[p][22]));
+`endif
         for (int s = 0; s < C; s++) begin
           if (cur_act[s] && cr_count[s] != cur_ncols)
             err($sformatf("slice %0d got %0d credit_ret for %0d columns", s, cr_count[s], cur_ncols
@@ -552,7 +752,27 @@ module tb_pre;
         end
         if (t_done >= 0 && t_last >= 0) begin
           int exp_done;
+`ifdef LSN_TB_SIDE
+          // the encoder partition reports the wd_last bundle when its sending skid buffer
+          // takes it (a cycle or more before the port's handshake), so the rise may come
+          // before the handshake; it comes SIDE_DONE_CR or more after the last credit_ret
+          // and at most SIDE_DONE_LAST after the handshake or SIDE_DONE_CR after the credit
+          exp_done = (t_last + SIDE_DONE_LAST > t_cr + SIDE_DONE_CR) ? t_last + SIDE_DONE_LAST :
+              t_cr + SIDE_DONE_CR;
+          if (t_done < t_cr + SIDE_DONE_CR || t_done > exp_done)
+            err($sformatf(
+                "pre_pass_done rose at sample %0d, expected %0d..%0d (wd_last %0d, %s %0d)",
+                t_done,
+                t_cr + SIDE_DONE_CR,
+                exp_done,
+                t_last,
+                "last credit_ret",
+                t_cr
+                ));
+`else
           exp_done = (t_last + 1 > t_cr) ? t_last + 1 : t_cr;
+`endif
+`ifndef LSN_TB_SIDE
           if (t_done != exp_done)
             err($sformatf(
                 "pre_pass_done rose at sample %0d, expected %0d (wd_last %0d, last credit_ret %0d)",
@@ -561,6 +781,7 @@ module tb_pre;
                 t_last,
                 t_cr
                 ));
+`endif
         end
         if (pv[p][21] != 0 && t_first >= 0) begin
           real rate;
