@@ -25,8 +25,9 @@
 // exactly the registered PRE write-cycle term of pact's filter with the
 // ONCE mask (a done masks the request while once is high until it is seen
 // low), and every column partition's filter passes the request that model
-// passes in every cycle (lsn_part_pcol_inj_chk below); flush: no unit on the link, no chunk offered, no slot return,
-// no wr_cycle and no activation event in the next cycle, pact idle two
+// passes in every cycle (lsn_part_pcol_inj_chk below); flush: no unit on
+// the link, no chunk offered, no slot return, no wr_cycle and no activation
+// event in the next cycle, pact idle two
 // cycles after it; pre_idle low in the cycle after a unit on the link and
 // in the two cycles after a slot return. Cover points: the corner cases the
 // section names (flush with a unit on the link, in the sender, with a slot

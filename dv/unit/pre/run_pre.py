@@ -35,8 +35,12 @@ BENCH_SIDE = ["rtl/pre/pre.f", "rtl/kmem/kmem.f", "rtl/top/lsn_bnd_clr.v", "rtl/
               "rtl/top/lsn_part_preside.v",
               "dv/unit/pre/tb_pre_side.sv"]
 
-# bound checkers of the PRE-side partitions (the column buffers' RAM rules stay with lsn_pre)
-SIDE_CHK = ["dv/sva/lsn_sync_fifo_chk.sv"]
+# bound checkers of the PRE-side partitions: the cut between the reduction and activation
+# partitions (lsn_part_pact_chk, with the column partitions' injection filters), the skid
+# buffers of the chunk and word links, the kernel-loader partition and its loader
+SIDE_CHK = ["dv/sva/lsn_sync_fifo_chk.sv", "dv/sva/lsn_skid_buf_chk.sv",
+            "dv/sva/lsn_part_pact_chk.sv", "dv/sva/lsn_part_kload_chk.sv",
+            "dv/sva/lsn_kmem_loader_chk.sv", "dv/sva/lsn_kmem_wexp_chk.sv"]
 
 
 def main():
@@ -58,7 +62,8 @@ def main():
     if a.side:
         name = f"pre_side_{a.case}_s{a.seed}_{a.config}"
     if a.case == "side":
-        ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre_side", BENCH_SIDE,
+        ok, _ = vbuild.bench_test(name, a.config, a.build, "tb_pre_side",
+                                  BENCH_SIDE[:-1] + SIDE_CHK + BENCH_SIDE[-1:],
                                   [f"+name={name}"],
                                   vargs=["-Idv/unit/pre", "-Idv/unit/common"], seed=a.seed,
                                   timeout=a.timeout)

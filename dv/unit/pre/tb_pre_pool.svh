@@ -10,7 +10,7 @@
 // hand column 0 only (even: its units start windows and write the state, no
 // chunk), then:
 //   pool_mb_ce, pool_mb_ue  20 cycles after column 0's credit_ret (its last
-//       pool-state write is LV+8 cycles after its last unit), MBIST reads
+//       pool-state write is LV+9 cycles after its last unit), MBIST reads
 //       both halves of every group g < G (each a clean SEC-DED codeword
 //       {p, c[7:0], data}) and writes back, for every g, half 0, half 1 or
 //       both (random) with one random bit (ce) or two (ue) inverted in each;
@@ -41,9 +41,10 @@
 //       the state forwarded and writes word 0 again: no event in the pass,
 //       every word g < G clean after column 0, words exact in both classes.
 // Event timing in every scenario: a read by a unit issued in cycle t is
-// decoded in s7+LV and gives its event 2 cycles later, t+LV+9; column 1's
-// units are issued in the GR cycles before its credit_ret t1, so each event
-// lies in t1 - GR + LV + 9 .. t1 + LV + 8.
+// decoded in s8+LV (the PRE page, Pipeline, with the activation partition's
+// receiving register) and gives its event 2 cycles later, t+LV+10; column
+// 1's units are issued in the GR cycles before its credit_ret t1, so each
+// event lies in t1 - GR + LV + 10 .. t1 + LV + 9.
 // --------------------------------------------------------------------------
 localparam int LV = $clog2(C);
 localparam logic [39:0] PS_ADDR = 40'h140;  // pool-state class: bit 8, RAM 2 + half
@@ -251,13 +252,13 @@ task automatic pool_after_pass(input int p);
   gr = ps_g(p) * 2;
   if (ps_t_cr1 < 0 && tq.size() != 0) err("events, but no credit_ret of column 1");
   foreach (tq[i])
-    if (tq[i] < ps_t_cr1 - gr + LV + 9 || tq[i] > ps_t_cr1 + LV + 8)
+    if (tq[i] < ps_t_cr1 - gr + LV + 10 || tq[i] > ps_t_cr1 + LV + 9)
       err($sformatf(
           "pool-state event in cycle %0d: column 1 freed in %0d, window %0d..%0d",
           tq[i],
           ps_t_cr1,
-          ps_t_cr1 - gr + LV + 9,
-          ps_t_cr1 + LV + 8
+          ps_t_cr1 - gr + LV + 10,
+          ps_t_cr1 + LV + 9
           ));
   $display("%s: pass %0d: G=%0d, %0d PRE_CE, %0d PRE_UE events checked (%0d expected)", name, p,
            ps_g(p), ce_q.size(), ue_q.size(), ps_exp_addr.size());
@@ -320,18 +321,19 @@ endtask
 // (the PRE page, Error behaviour: one event per class, the address of the
 // first in the order column buffers, chunk FIFO, pool state). The slices hand
 // column 0 only; 20 cycles after its credit_ret MBIST inverts one bit of half
-// 0 of pool-state word 0; then columns 1 .. c (c = 1 + (LV+4)/2) are handed
-// one per cycle and inj_ecc = 01 is raised in the hand-off cycle of column c
-// only (its 8 words). Column 1's unit (0, 0), issued in t, reads the pool word
-// (decode t+LV+7); column c's unit (0, (LV+4) mod 2), issued in t+LV+4, reads
-// the corrupted row-1 word (decode t+LV+7): expected, with w = c mod 4, one
-// PRE_CE {0, RAM 0, word w} from column c's row-0 unit when that unit reads
-// row 0, and one PRE_CE {0, RAM 4, word w} in t+LV+9 for the merged cycle, no
-// pool-state event, no PRE_UE, words exact. The issue cycles come from the
-// columns' credit_ret; a stimulus that misses the common cycle fails.
+// 0 of pool-state word 0; then columns 1 .. c (c = 1 + (LV+5)/2) are handed
+// as credits allow and inj_ecc = 01 is raised in the hand-off cycle of column
+// c only (its 8 words). Column 1's unit (0, 0), issued in t, reads the pool
+// word (decode in s8+LV, t+LV+8); column c's unit (0, u), u = (LV+5) mod 2,
+// issued in t+LV+5, reads the corrupted words of its row u (decode in s3,
+// t+LV+8): expected, with w = c mod 4, one PRE_CE {0, RAM 4r, word w} from
+// each unit (0, r) of column c, the one of unit (0, u) in t+LV+10 for the
+// merged cycle, no pool-state event, no PRE_UE, words exact. The issue
+// cycles come from the columns' credit_ret; a stimulus that misses the
+// common cycle fails.
 // --------------------------------------------------------------------------
-localparam int ORD_C = 1 + (LV + 4) / 2;
-localparam int ORD_U = (LV + 4) % 2;
+localparam int ORD_C = 1 + (LV + 5) / 2;
+localparam int ORD_U = (LV + 5) % 2;
 
 function automatic bit ord_applies(input int p);
   return ecc_scn == "ord_cb_ps" && p == 0;
@@ -378,12 +380,12 @@ task automatic ord_after_pass(input int p);
   end
   t_b = fw_tcr[1] - 2;  // column 1's first unit (two units per column)
   t_a = fw_tcr[ORD_C] - 2 + ORD_U;
-  if (t_a - t_b != LV + 4)
+  if (t_a - t_b != LV + 5)
     err($sformatf(
         "ord_cb_ps: stimulus: column %0d's unit issued %0d cycles after column 1's, needs %0d",
         ORD_C,
         t_a - t_b,
-        LV + 4
+        LV + 5
         ));
   w = ORD_C % 4;
   exp.push_back(longint'(w));
@@ -392,10 +394,12 @@ task automatic ord_after_pass(input int p);
   if (ue_q.size() != 0) err($sformatf("%0d PRE_UE events for single errors", ue_q.size()));
   if (n_ecc_done != n_done0 + 1) err($sformatf("%0d inj_ecc_done", n_ecc_done - n_done0));
   hit = 0;
-  foreach (ce_q[i]) if (ce_q[i] == (32'h80 | w) && ce_t[i] == t_a + 5) hit = 1;
+  foreach (ce_q[i]) if (ce_q[i] == ((ORD_U << 7) | w) && ce_t[i] == t_a + 5) hit = 1;
   if (!hit)
     err($sformatf(
-        "ord_cb_ps: no PRE_CE %03h in cycle %0d (the merged decode cycle + 2)", 32'h80 | w, t_a + 5
+        "ord_cb_ps: no PRE_CE %03h in cycle %0d (the merged decode cycle + 2)",
+        (ORD_U << 7) | w,
+        t_a + 5
         ));
   $display("%s: pass %0d: %0d PRE_CE events checked (merged cycle %0d)", name, p, ce_q.size(),
            t_a + 5);
