@@ -8,18 +8,11 @@ as known; every other failure fails the run.
 Failing tests
 -------------
 
-* ``test: pre_ecc_order@dm`` -- the case aims a column-buffer word and a
-  pool-state word at one decode cycle from the PRE pipeline before the
-  activation partition's cut (pool-state decode in s7+LV); with the cut's
-  receiving register the pool-state word is decoded in s8+LV (PRE page,
-  Pipeline), one cycle after the column-buffer word, so the bench sees
-  three PRE_CE events where it expects two (one merged). The RTL follows
-  the page; the case's stimulus is to be derived again from the page by
-  the PRE tests' author (run on commit 34ae796).
-* ``test: pre_ecc_order@fc`` -- the same case at front-camera, the same
-  reason.
-
-No other test is listed as failing. The four listed before pass on the tree of
+No test is listed as failing. pre_ecc_order (fc, dm), listed as failing on
+commit 1d8fffd (its stimulus aimed at the pool-state decode stage before
+the activation partition's cut), passes with the stimulus aimed at the
+decode in s8+LV (commit 5d81e01, test plan, Tests of the PRE activation
+cut). The four listed before that pass on the tree of
 this list: top_kpath_nopf@fc (the bench's memory builder laid the dense
 layer's 1,180,672-byte kernel blob over its own map regions, so pass 1 read
 pass 0's output as kernels; the RTL read what memory held), top_cnt_write@fc
@@ -302,6 +295,39 @@ Weaknesses found by tests, probes and review
   expander were compared on the bench's stimuli cycle for cycle (13 loader
   cases, both configurations, identical logs) and by a co-simulation of the
   designer's outside the suite; no equivalence proof was run.
+* PRE side, lsn_part_preside (the PRE-side bench, tb_pre.sv with
+  LSN_TB_SIDE, on commit 5d81e01): ``pre_pass_done`` can rise while the
+  pass's ``wd_last`` bundle still waits in the encoder partition's sending
+  skid buffer, before the word-stream handshake at the PRE side's port
+  (lsn_part_penc reports the bundle when its skid buffer takes it); the
+  order at the block holds because the write DMA reports its pass done
+  only after it took ``wd_last`` (partitions page, Kernel stream and word
+  stream). The PRE page's port rule (``pre_pass_done`` after the wd_last
+  handshake) holds for ``lsn_pre`` only; the side bench waits for both.
+* PRE activation cut, not tested through lsn_part_preside: SEC-DED events
+  of a column-buffer, a chunk and a pool-state word decoded in one cycle at
+  D+3 (the partitions page's test item; ``pre_ecc_order`` checks the
+  column-buffer and pool-state pair on ``lsn_pre`` at D+2), the alignment of
+  ``stall_output``, and the other SEC-DED scenarios of ``tb_pre_ecc.svh``
+  (``lsn_pre`` only). The cover points of lsn_part_pact_chk were not
+  counted (no coverage run with them). The side bench writes each pass's
+  biases by MBIST, so it reads the bias file through the reduction
+  partition's requests but never while the loader writes it (that is run by
+  ``kmem_part_kload_bias`` and the top level). Since commit 5d81e01 two
+  lines of this list are narrower than written: the side bench does send
+  bias requests into the kernel-loader partition, and ``pre_side_once``
+  reads lsn_part_pact's pool-state and chunk-FIFO MBIST copies.
+* lsn_part_pact_chk models pact's injection filter with no pact write in a
+  flush cycle (``wr_cycle`` and pact's stages are cleared by flush, as the
+  column partitions' filter term has it); the partitions page does not say
+  whether a write cycle that coincides with a flush counts.
+* The loader's beat decision (kernel memory page, Beat decision timing)
+  claims the same beats, steps and writes in the same cycles as before: the
+  bench logs of the 15 kload cases of ``tb_kmem_loader.sv`` on the loader of
+  ca6d732 and on that of b1fe09c are identical cycle for cycle on both
+  configurations (a comparison on these stimuli, not an equivalence
+  proof); the SHORT compare for both beat offsets has no assertion of its
+  own (a swapped select is found by ``kmem_kload_beat`` through its events).
 * MBIST bus copies: no test reaches copies 2 and 3 of a column partition
   (the set-1 RAMs), lsn_part_pact's pool-state copy or lsn_bnd_mbcp alone;
   they are run only where top_mbist and the unit MBIST tests reach them.

@@ -1091,6 +1091,243 @@ What was run (``dv/run_tests.py -j 2``, both configurations):
   passed), and the bias file's LEAD one cycle longer (found by
   ``kmem_part_kload_bias`` only).
 
+Tests of the PRE activation cut and of the loader's beat decision
+-----------------------------------------------------------------
+
+Written from the partitions page (section PRE side: the reduction
+partition ``lsn_part_pred`` cut at the bias-add register from the
+activation partition ``lsn_part_pact``: unit link, chunk-slot return,
+activation events, ``pact_idle``, ``wr_cycle``, chunk link, injection with
+ONCE, clear windows, status), the PRE page (Rescale arithmetic, Pool state,
+Injection) and the kernel memory page (section Beat decision timing), not
+from the RTL: the RTL was read for port and instance names only, to bind
+the checkers. Expected values: ``dv/unit/pre/pre_model.py`` (cross-checked
+by ``gen_pre.py`` with ``dv/model/pre_ref.py`` and
+``tests/cases/lsn_case.py``), ``dv/unit/kmem/kload_ref.py``, and the
+checkers' own models of the pages.
+
+================================================  ===================================  =======
+feature or corner case                            test(s)                              status
+================================================  ===================================  =======
+the gen_pre.py cases through lsn_part_preside     pre_side_flush, _backpressure,       runs
+(all five PRE-side partition kinds and their      _rand1, _rand_abort1, _pool_fwd,
+links; biases written by MBIST into the bias      _parity, _i8_rand_abort1,
+file): every word, one ``wd_last``, credits,      _i8_backpressure (fc, dm)
+bias parity addresses, ``pre_idle``, flush and
+reset under traffic, encoder back-pressure
+a flush in every cycle (0..23 after the last      pre_side_flush_sweep (fc, dm)        runs
+hand-off) of a unit's way from pred's bias-add
+register to pact's chunk register and sender,
+single rows (G = 1) and row pairs (G = 2) with
+the encoder refusing; the next pass exact
+the unit link and chunk-slot loop at one unit     pre_side_rate, pre_side_i8_rate      runs
+per cycle through the partitions: 8 words per     (fc)
+cycle (dense 16 maps, K = C; INT8 32 maps)
+ONCE injection at a chosen write cycle: a         pre_side_once (fc, dm;               runs
+hand-off and a pact write (a chunk) in one        tb_pre_side.sv)
+cycle, a hand-off followed by a pact write, a
+pact write followed by a hand-off: one
+``inj_done_pre`` in the cycle after, the words
+of that cycle only corrupted (events, MBIST of
+the column buffers)
+MBIST of the chunk FIFO and the pool state        pre_side_once (fc, dm)               runs
+through pact's bus copies, read latency exact
+a column-buffer and a pool-state word decoded     pre_ecc_order (fc, dm)               runs
+in one cycle, aimed at s8+LV
+bound checker of the cut (lsn_part_pact_chk,      every test that builds               runs
+lsn_part_pcol_inj_chk), below                     lsn_part_preside (pre_side_*,
+                                                  top_*)
+the loader's parts ending at every word of the    kmem_kload_beat,                     runs
+padding unit and of the beat (INT16 pairs,        kmem_part_kload_beat (fc, dm)
+INT16 halves, INT8), part after part with
+``kd_stop``; SHORT of such a part with a stall
+before each of its last beats; the next kernel
+pass in the cycle after the done level and one
+later, with 0..2 beats of the stopped region
+and stale beats; dense INT16 and INT8 passes
+back to back, dense SHORT with stalls
+a stall of 1 or 2 cycles before every beat of     kmem_kload_beatstall (fc, dm)        runs
+parts that chain the stored lengths (INT8
+pairs at 75% and 100%, INT16 halves, INT16
+pairs at 75%)
+the expander's stored lengths and part offset     lsn_kmem_loader_chk (every kmem_*    runs
+(lsn_kmem_loader_chk)                             and top_* test)
+================================================  ===================================  =======
+
+The PRE-side bench. ``tb_pre.sv`` built with ``LSN_TB_SIDE``
+(``run_pre.py --side``) runs the gen_pre.py cases on ``lsn_part_preside``
+with the kernel loader idle: before each ``pass_start`` the pass's bias
+beats are written into the bias file as MBIST raw words (entry e of bank k
+in RAM e mod 16 at word {k, e >> 4}, even parity, inverted for the entries
+of a beat marked ``inj_par``). The words, ``wd_last``, credits, parity
+addresses and the abort rules are those of the unit bench. What the
+partition boundaries change, from the partitions page: ``pre_pass_done``
+clears in the second cycle after ``pass_start``; it rises one or more
+cycles after the last ``credit_ret`` and at most two after the wd_last
+handshake (the encoder partition reports the bundle when its sending skid
+buffer takes it, so under back-pressure the rise comes before the port's
+handshake: the order at the block is kept by the write DMA, partitions page,
+Kernel stream and word stream); ``pre_idle`` is checked 4 cycles after a
+flush and from 4 cycles after the first hand-off. Not checked there:
+``stall_output`` (its encoder term is the stall behind the skid buffer,
+not the port's refusal) and the SEC-DED scenarios of ``tb_pre_ecc.svh``
+(``lsn_pre`` only). gen_pre.py's ``flush_sweep`` case gives the flush as a
+delay after the last hand-off (``abort_at`` from 2,000,000).
+
+ONCE at a chosen cycle (``tb_pre_side.sv``, passes after the four of
+before): probe passes of 16 columns (K = 2, Np' = 16, row pairs; each
+slice idle 0 to 5 cycles after each hand-off, and once for the first
+hand-off's distance to the first pact write plus one cycle, which moves
+the hand-offs against pact's writes) record, per cycle after the start,
+the hand-offs, ``wr_cycle`` (pact's crossing to the column partitions) and
+whether the write is a chunk (a unit with *last* on the unit link three
+cycles before; a chunk is taken where one fits). The next identical pass (its write cycles compared with the
+probe's) raises the ONCE request between the edges that end the cycle
+before the chosen one and the chosen one. Expected: ``inj_done_pre`` once,
+in the cycle after; a corrupted hand-off of column n gives one event per
+unit of the column at {slice 0, RAM 4r, word n mod 4} and leaves buffer n
+mod 4 of both slices corrupted unless a later column rewrote it; a
+corrupted chunk gives one chunk-FIFO event; nothing written later is
+corrupted. The test fails when no probe has a cycle of a kind. The bench
+ends with MBIST of the chunk FIFO (``LSN_MB_ID_PRE + 8``) and the pool
+state (``+ 10``) through pact's bus copies: 16 raw words written at the
+block's port and read back, each on ``mbist_rdata`` of the PRE side
+exactly three cycles after its read (pact's register; the host side's
+makes the block's ``LSN_MBIST_RD_LAT``) and zero in the cycles around.
+
+``pre_ecc_order`` (``tb_pre_pool.svh``, ``lsn_pre``) is aimed again at the
+pipeline with pact's receiving register (PRE page, Pipeline: the
+pool-state word decoded in s8+LV, one stage later than before the cut):
+column c = 1 + (LV+5)/2, its unit (0, (LV+5) mod 2) issued LV+5 cycles
+after column 1's, whose pool-state read it meets in one decode cycle; the
+pool-state event window of the other pool cases is t1 - GR + LV + 10 ..
+t1 + LV + 9.
+
+``lsn_part_pact_chk`` (bound to ``lsn_part_preside``; ``dv/sva``):
+
+* unit link: the tag's cnt is min(16, Np' - 16g), g below the pass's unit
+  groups, pass end only with *last* and no unit after it in the pass;
+* latency: every unit kept by pact (no flush in its cycle or the two after)
+  gives ``wr_cycle`` three cycles after it crossed, and ``wr_cycle`` comes
+  only so;
+* chunk order and value: each chunk on the chunk link is the next of the
+  units with *last*, in order, equal in {pass end, row end, cnt} and in its
+  pixels below cnt to the checker's model of pact (rounding, shift,
+  saturation to INT16 or INT8, ReLU, the pool state of its group: PRE
+  page, Rescale arithmetic and Pool state), until an uncorrectable word of
+  pact's RAMs may be in the pass (an uncorrectable request or an
+  uncorrectable activation event);
+* chunk slots: slot returns never more than the chunks that crossed as
+  units, at most two ahead of the chunks out (the sender's two entries), a
+  return only with a chunk in the sender; pred's slot counter equals 32
+  minus the window-ending units issued and not yet returned (a return in
+  cycle n counted in the counter seen in n+1), never above 32, full two
+  cycles after a flush;
+* events: an activation event gives the PRE-side event in the next cycle
+  (also across a flush), its address carries bit 8, and a chunk or
+  pool-state address at the output is pact's of the cycle before;
+* injection: ``inj_done_pre`` equals the registered write-cycle term
+  (``|hand_valid`` or ``wr_cycle`` outside a flush cycle, AND the request
+  the filter passes, AND not ``scan_en``) with the ONCE mask (a done masks
+  while ``once`` is high until the request is seen all-zero in a later
+  cycle); ``lsn_part_pcol_inj_chk``, bound to each column partition, checks
+  that its filter passes the request of that model in every cycle;
+* flush: no unit on the link, no chunk offered, no slot return, no
+  ``wr_cycle`` and no activation event in the next cycle; ``pact_idle``
+  two cycles after;
+* status: ``pre_idle`` and ``pact_idle`` low in the cycle after a unit on
+  the link, ``pre_idle`` low in the two cycles after a slot return;
+* cover points: flush with a unit on the link, with a unit in pact's
+  receiving register, with a chunk refused by the encoder, with a slot
+  return; a slot return while the chunk link is refused; an injecting write
+  cycle with a hand-off and a pact write; adjacent write cycles under ONCE;
+  a column-buffer and an activation event in one cycle; back-to-back units
+  of one group; the slot counter below 24.
+
+``lsn_kmem_loader_chk`` gains, from the kernel memory page (Beat decision
+timing): in the cycle after a beat is written into the expander's buffer,
+the stored ``seglen`` of each of its words is that of a whole segment
+starting there (INT8 1 + ceil(popcount/2), INT16 1 + popcount) and
+``lenlo`` that of an INT16 half 0 (1 + popcount of bits 7:0); the part
+offset of ``hp`` kept one step behind has ``hp`` as its low six bits.
+
+Faults planted to show that each new check can fail (one line each, in a
+scratch copy of the tree outside the repository, never committed;
+driver-monitor; the tests named were run on each copy):
+
+=====  ===========================================  ====================================
+fault  one-line change                              found by
+=====  ===========================================  ====================================
+L1     expander: the INT8 stored segment length     ``a_seglen`` (lsn_kmem_loader_chk) in
+       without the ceil (1 + floor(popcount/2))     kmem_kload_beat and _beatstall
+L2     expander: the stored half-0 length from the  ``a_lenlo`` in kmem_kload_beat and
+       count of the whole map                       _beatstall
+L3     loader: SHORT compared with the other beat   kmem_kload_beat and _beatstall
+       offset (with and without the cycle's beat    (``kf_ev`` on valid blobs, done
+       swapped)                                     levels); no assertion
+L4     expander: the part offset of hp one word     ``a_hp_offset`` in kmem_kload_beat
+       ahead after each step                        and _beatstall
+P1     pact: ``wr_cycle`` from the rounding stage   ``a_wr_ux`` (lsn_part_pact_chk) in
+       (one cycle early)                            pre_side_flush_sweep and
+                                                    _backpressure
+P2     rescale: rounding constant 2^(SHIFT-2)       ``a_cx_pixel`` in
+                                                    pre_side_flush_sweep (its pooled
+                                                    passes shift by 2);
+                                                    pre_side_backpressure passed (its
+                                                    passes shift by 0)
+P3     pact: the slot-return flop not cleared by    ``a_flush_clear`` in
+       flush                                        pre_side_flush_sweep
+P4     pact: its filter's write cycle without the   ``a_inj_done`` in pre_side_once
+       hand-offs
+P5     pact: its idle without the unit link         ``a_idle_ux`` in pre_side_flush_sweep
+P6     column partition: its filter's write cycle   ``a_pcol_req``
+       without ``wr_cycle``                         (lsn_part_pcol_inj_chk) in
+                                                    pre_side_once
+P7     rescale: the receiving register not cleared  ``a_flush_idle`` in
+       by flush                                     pre_side_flush_sweep
+=====  ===========================================  ====================================
+
+A failing assertion ends the simulation, so the table names the first one
+that fired. The benches' own checks, with lsn_part_pact_chk left out of the
+build: P7 fails pre_side_flush_sweep (``pre_idle`` low 4 cycles after a
+flush, then words), P2 fails it on the words (0x0529 expected, 0x0528
+read) and P4 fails pre_side_once (8 ``inj_done_pre`` in a pass without
+ONCE where its 12 write cycles give 12). L3 has no assertion and is found
+by the tests' model.
+
+What was run (``python3 dv/run_tests.py -j 2``, in a copy of commit
+5d81e01 outside the repository, which holds klt's and prc's branches at
+26f7e53 and 1d8fffd):
+
+* ``-k '^(pre_|tb_pre|kmem_)'``, both configurations: 219 of 219 passed,
+  among them every test of this section, the 133 other PRE unit tests on
+  ``lsn_pre`` with its pipeline of the cut (``pre_ecc_order`` included) and
+  every ``kmem_*`` test. ``pre_side_rate@fc`` and ``pre_side_i8_rate@fc``
+  8.000 words per cycle (as ``pre_rate@fc`` on ``lsn_pre``);
+  ``pre_side_flush_sweep`` 48 flushed passes per configuration, each
+  followed by an exact pass; ``pre_side_once`` reached all three kinds on
+  both configurations with a chunk write in kinds 0 and 2 (kind 2 at
+  hand-off gap 12 on driver-monitor, 2 on front-camera);
+  ``kmem_kload_beat`` 224 layers on driver-monitor, 199 on front-camera,
+  part ends at every word of the padding unit in each mode and at every
+  word of the beat (4 and 8).
+* Before, on the tree before the cut (ca6d732 with these benches): the
+  side-mode cases passed (24 cases on driver-monitor, 15 on front-camera);
+  ``kmem_kload_beat`` and ``_beatstall`` passed on the loader before the
+  beat-decision change. ``kmem_*`` passed, 64 of 64, with klt's b1fe09c
+  merged (3f54a72).
+* The 15 loader cases ``kload_int8`` .. ``kload_beatstall`` on the loader of
+  ca6d732 and on those of b1fe09c and 26f7e53, both configurations: the
+  bench logs (every write with its data, every beat handshake, the done
+  level, ``kd_stop``, ``kf_ev``, ``kl_kend``, the CRC, the traces) are
+  identical cycle for cycle (a comparison on these stimuli, not an
+  equivalence proof).
+* Top level (``/work/bin/topslot``, the set
+  ``'^top_(3x3_directed|random_s[12]|i8_3x3|kpath_.*|err_.*|inj_.*)@(dm|fc)$'``
+  with every checker of ``dv/sva`` bound, lsn_part_pact_chk and the loader
+  checker's new terms among them): not run when this was written (queued
+  for a top-level slot).
+
 Unit tests of INT8 mode
 -----------------------
 
