@@ -21,8 +21,9 @@
 // passes set 1 carries random data, which PRE ignores); a slice is active iff
 // 32q < Np'. Field khalf sets PC_KHALF; the bias beats name their bank.
 // PRE-side bench (+define+LSN_TB_SIDE): the same cases through
-// lsn_part_preside (the partitions page, PRE side: column, reduction,
-// rescale and encoder partitions with their links). The kernel loader stays
+// lsn_part_preside (the partitions page, PRE side: kernel-loader, column,
+// reduction, activation and encoder partitions with their links, and the
+// bound checkers of run_pre.py's SIDE_CHK). The kernel loader stays
 // idle, so the biases of each pass are written before its pass_start by
 // MBIST raw writes into the bias file (identifier LSN_MB_ID_PRE + 9; entry e
 // of bank k in RAM e mod 16 at word {k, e >> 4}, {parity, value} with even
@@ -34,9 +35,8 @@
 // partition reports the wd_last bundle when its sending skid buffer takes
 // it, so under back-pressure the rise may precede the port's handshake; a
 // pass ends with both); pre_pass_done clears in the second cycle after
-// pass_start;
-// pre_idle is high within SIDE_IDLE cycles of a flush and may stay high for
-// SIDE_IDLE cycles after the first hand-off. stall_output is not checked
+// pass_start; pre_idle is high within SIDE_IDLE cycles of a flush and may
+// stay high for IDLE_LAG cycles after the first hand-off. stall_output is not checked
 // here (its penc term is the encoder's own stall behind the skid buffer, not
 // the port's refusal). No ECC scenario runs here.
 module tb_pre;
@@ -56,6 +56,13 @@ module tb_pre;
   localparam real RATE_MIN8 = 6.4;
   localparam int HW = 16 * LSN_HAND_W;  // hand-off bits per slice
   localparam int FLUSH_AT_DELAY = 2000000;  // gen_pre.py: abort_at from here is a delay
+`ifdef LSN_TB_SIDE
+  localparam bit SIDE_MODE = 1'b1;
+  localparam int IDLE_LAG = 4;  // cycles pre_idle may stay high after the first hand-off
+`else
+  localparam bit SIDE_MODE = 1'b0;
+  localparam int IDLE_LAG = 0;
+`endif
 
   // ---------------------------------------------------------------- clock, reset
   logic clk = 1'b0;
@@ -109,26 +116,26 @@ module tb_pre;
   localparam int SIDE_DONE_CR = 1;  // credit flop -> pass-done flop -> port (credit_ret sampled)
   localparam int SIDE_IDLE = 4;  // flop chain of pre_idle (pred, penc, kload) and clear windows
   localparam int BIAS_GW = $clog2(2 * M / 16);  // bias-file word bits below the bank bit
-  logic         kd_ready_s;
-  logic         kd_stop_s;
-  logic         kl_pass_done_s;
-  logic [ 31:0] kl_kernel_crc_s;
-  logic [ 31:0] kl_kend_s;
-  logic         kf_ev_s;
-  logic [ 39:0] kf_addr_s;
-  logic [C-1:0] slc_kw_valid_s;
-  logic [C-1:0] slc_kwr_half_s;
-  logic [C-1:0] slc_kl_pass_done_s;
-  logic [C*LSN_C_W-1:0] slc_kw_slice_s;
-  logic [C*16-1:0] slc_kw_be_s;
+  logic                   kd_ready_s;
+  logic                   kd_stop_s;
+  logic                   kl_pass_done_s;
+  logic [           31:0] kl_kernel_crc_s;
+  logic [           31:0] kl_kend_s;
+  logic                   kf_ev_s;
+  logic [           39:0] kf_addr_s;
+  logic [          C-1:0] slc_kw_valid_s;
+  logic [          C-1:0] slc_kwr_half_s;
+  logic [          C-1:0] slc_kl_pass_done_s;
+  logic [  C*LSN_C_W-1:0] slc_kw_slice_s;
+  logic [       C*16-1:0] slc_kw_be_s;
   logic [C*LSN_KB_AW-1:0] slc_kw_addr_s;
-  logic [C*256-1:0] slc_kw_data_s;
-  logic [LSN_C_W+5-1:0] par_addr_s;
-  logic [LSN_C_W+9-1:0] ce_addr_s;
-  logic [LSN_C_W+9-1:0] ue_addr_s;
-  logic stall_kernel_s;
-  logic pre_progress_s;
-  logic layer_start = 1'b0;
+  logic [      C*256-1:0] slc_kw_data_s;
+  logic [  LSN_C_W+5-1:0] par_addr_s;
+  logic [  LSN_C_W+9-1:0] ce_addr_s;
+  logic [  LSN_C_W+9-1:0] ue_addr_s;
+  logic                   stall_kernel_s;
+  logic                   pre_progress_s;
+  logic                   layer_start = 1'b0;
   assign par_addr    = 40'(par_addr_s);
   assign ecc_ce_addr = 40'(ce_addr_s);
   assign ecc_ue_addr = 40'(ue_addr_s);
@@ -214,7 +221,7 @@ module tb_pre;
         logic par;
         e = int'(b_base[b]) + j;
         if (!b_be[b][j] || e >= 2 * M) continue;
-        v = b_data[b][32*j+:32];
+        v   = b_data[b][32*j+:32];
         par = (^v) ^ b_inj[b];
         @(negedge clk);
         mbist_en = 1'b1;
@@ -376,10 +383,8 @@ module tb_pre;
   int   first_hand;
   logic stall_expect = 1'b0;
   logic done_q = 1'b0;
-`ifdef LSN_TB_SIDE
-  logic pass_start_q = 1'b0;  // pass_start a cycle ago (pred's pass-done flop clears in T+1)
+  logic pass_start_q = 1'b0;  // pass_start a cycle ago (side: pred's pass-done flop clears in T+1)
   always @(posedge clk) pass_start_q <= pass_start;
-`endif
   logic started = 1'b0;  // pass_start of the pass seen
   logic idle_check = 1'b0;
   bit   trace = 1'b0;
@@ -456,18 +461,11 @@ module tb_pre;
       end
       if (hand_valid != '0 && first_hand < 0) first_hand = cyc;
       // pre_idle low while a handed column or an unsent word is held
-`ifdef LSN_TB_SIDE
-      if (first_hand >= 0 && got_last == 0 && pre_idle && cyc > first_hand + SIDE_IDLE)
-`else
-      if (first_hand >= 0 && got_last == 0 && pre_idle && cyc > first_hand)
-`endif
+      if (first_hand >= 0 && got_last == 0 && pre_idle && cyc > first_hand + IDLE_LAG)
         err("pre_idle high while the pass holds work");
       if (pass_start) started = 1'b1;
-`ifdef LSN_TB_SIDE
-      if (started && !pass_start && !pass_start_q && pre_pass_done && !done_q) t_done = cyc;
-`else
-      if (started && !pass_start && pre_pass_done && !done_q) t_done = cyc;
-`endif
+      if (started && !pass_start && !(SIDE_MODE && pass_start_q) && pre_pass_done && !done_q)
+        t_done = cyc;
 `ifndef LSN_TB_SIDE
       if (started && !pass_start && pre_pass_done && got_last == 0)
         err("pre_pass_done before the wd_last bundle");
