@@ -309,8 +309,12 @@ Weaknesses found by tests, probes and review
   D+3 (the partitions page's test item; ``pre_ecc_order`` checks the
   column-buffer and pool-state pair on ``lsn_pre`` at D+2), the alignment of
   ``stall_output``, and the other SEC-DED scenarios of ``tb_pre_ecc.svh``
-  (``lsn_pre`` only). The cover points of lsn_part_pact_chk were not
-  counted (no coverage run with them). The side bench writes each pass's
+  (``lsn_pre`` only). Of lsn_part_pact_chk's ten cover points, counted
+  in one coverage build of pre_side_flush_sweep, _backpressure, _pool_fwd
+  and _once on driver-monitor (commit 5d81e01), nine were hit and
+  ``c_ev_cb_act`` (a column-buffer and an activation event in one cycle)
+  was not; ``c_flush_cx`` (a flush with a chunk refused by the encoder) was
+  hit once. The side bench writes each pass's
   biases by MBIST, so it reads the bias file through the reduction
   partition's requests but never while the loader writes it (that is run by
   ``kmem_part_kload_bias`` and the top level). Since commit 5d81e01 two

@@ -1316,6 +1316,13 @@ What was run (``python3 dv/run_tests.py -j 2``, in a copy of commit
   ``kmem_kload_beat`` and ``_beatstall`` passed on the loader before the
   beat-decision change. ``kmem_*`` passed, 64 of 64, with klt's b1fe09c
   merged (3f54a72).
+* Cover points of lsn_part_pact_chk (one coverage build, ``LSN_COVERAGE``,
+  of pre_side_flush_sweep, _backpressure, _pool_fwd and _once on
+  driver-monitor, commit 5d81e01): c_flush_ux 24, c_flush_recv 25,
+  c_flush_cx 1, c_flush_ret 15, c_ret_refused 25, c_inj_hand_wr 2,
+  c_inj_once_adjacent 6, c_ux_same_g 829, c_slots_low 328; c_ev_cb_act 0
+  (no test of this section decodes a column-buffer and an activation word
+  in one cycle; known-issues page).
 * The 15 loader cases ``kload_int8`` .. ``kload_beatstall`` on the loader of
   ca6d732 and on those of b1fe09c and 26f7e53, both configurations: the
   bench logs (every write with its data, every beat handshake, the done
