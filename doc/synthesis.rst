@@ -1001,6 +1001,7 @@ outputs are not changed (their layout budget is ``syn/lsn_part.sdc``'s,
 which gives the MBIST class of budgets to lsn_part_macgrp and
 lsn_part_sctl only; that file is frozen for the layouts of this tree).
 
+
 Layout (make pnr)
 -----------------
 
