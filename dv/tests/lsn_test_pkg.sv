@@ -5,7 +5,8 @@
 // of these two and of watchdog), errors, inj_kbank, inj_par, resident,
 // watchdog, qch; INT8: random_i8, cover_i8, err_i8, perf_i8; kernel path:
 // kpath, kfmt and perf_kernel (lsn_test_kpath_base holds the kernel-pass
-// probe and the common part of these three).
+// probe and the common part of these three); the input side's pixel-FIFO
+// boundary: px_flush (with the pixel-FIFO probe).
 // ----------------------------------------------------------------------------
 package lsn_test_pkg;
   import lsn_ref_pkg::*;
@@ -38,4 +39,5 @@ package lsn_test_pkg;
   `include "lsn_test_kpath.svh"
   `include "lsn_test_kfmt.svh"
   `include "lsn_test_perf_kernel.svh"
+  `include "lsn_test_px_flush.svh"
 endpackage

@@ -12,13 +12,14 @@
 // lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|reset|perf|mbist|drain_tmo|
 // drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch|random_i8|cover_i8|
-// err_i8|perf_i8|kpath|kfmt|perf_kernel>,
+// err_i8|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
 // +dump=<file> (lsn_test_directed lists its memory-model plusargs).
 // The simulation ends with TEST PASSED <name> or TEST FAILED <name>: <why>.
 // ----------------------------------------------------------------------------
 `include "lsn_inj_probe.sv"  // slice-partition event counts of the injection tests
 `include "lsn_kload_probe.sv"  // kernel passes at the loader, for the kernel-path tests
+`include "lsn_px_probe.sv"  // pixel-FIFO boundary traffic, for the px_flush test
 module tb_top;
   import lsn_env_pkg::*;
   import lsn_test_pkg::*;
@@ -193,6 +194,7 @@ module tb_top;
       "kpath": begin lsn_test_kpath x; x = new(env, name); t = x; end  // scenario from +name
       "kfmt": begin lsn_test_kfmt x; x = new(env, name); t = x; end  // scenario from +name
       "perf_kernel": begin lsn_test_perf_kernel x; x = new(env, name); t = x; end
+      "px_flush": begin lsn_test_px_flush x; x = new(env, name); t = x; end
       default: begin
         $display("TEST FAILED %s: unknown +test=%s", name, tname);
         $finish;

@@ -324,6 +324,15 @@ except ModuleNotFoundError as e:
 else:
     CASES.update(kcases.CASES)
 
+# The cases that stress the input side's pixel-FIFO boundary, likewise.
+try:
+    import pxcases  # noqa: E402
+except ModuleNotFoundError as e:
+    if e.name != "pxcases":
+        raise
+else:
+    CASES.update(pxcases.CASES)
+
 
 def main():
     ap = argparse.ArgumentParser(description=__doc__.splitlines()[0])
