@@ -34,10 +34,16 @@ longest path of expected work that a test begins: for an opener its bench build,
 own run and the longest run of its family, for any other test its own run, from the
 table of an earlier run (--times, by default the committed dv/test_times.txt; each run
 writes <build>/test_times.txt: every test's seconds and the part of them spent
-building a bench). A test the table does not name is estimated from its family, a
+building a bench, and the CPU seconds of both). A test the table does not name is estimated from its family, a
 family it does not name by fixed figures (a top-level bench build counts as the
 longest step). An opener takes up to two free slots (the top-level bench four) and
 compiles that many files at a time.
+
+CPU time: every command's user and system seconds, its waited-for descendants included
+(os.wait4), are added to its test; a bench build's (the runner's own, or the "(N CPU s)"
+that a driver prints with "bench built in") is counted apart too. The run prints them
+as one "CPU seconds:" line before the last: what a machine must absorb, about CPU / N
+seconds of wall time on N cores kept busy (test plan, Run time of CI).
 """
 import argparse
 import fcntl
@@ -68,8 +74,9 @@ TOP_BUILD_SLOTS = 4
 # longest single step, about 500 s on four cores) and the run of one test
 NEW_BUILD_SECS = {True: 1200.0, False: 120.0}
 NEW_RUN_SECS = {True: 60.0, False: 10.0}
-# a bench build's duration as the drivers print it (dv/lib/vbuild.py, dv/tests/run_top.py)
-BUILT_RX = re.compile(r"^bench built in ([0-9.]+) s", re.M)
+# a bench build's duration as the drivers print it (dv/lib/vbuild.py, dv/tests/run_top.py),
+# with its CPU seconds (user + sys of the Verilator and compiler processes)
+BUILT_RX = re.compile(r"^bench built in ([0-9.]+) s(?: \(([0-9.]+) CPU s\))?", re.M)
 
 
 def parse_manifests(pattern):
@@ -144,9 +151,21 @@ def stop_all(signum, frame):
     os._exit(128 + signum)
 
 
-def run(cmd, cwd, log, timeout, env=None):
+_cpu = {}             # test id -> CPU seconds (user + sys) of its commands (write_times)
+_built_cpu = {}       # test id -> CPU seconds of the bench build among them
+_cpu_guard = threading.Lock()
+
+
+def add_cpu(table, tid, secs):
+    with _cpu_guard:
+        table[tid] = table.get(tid, 0.0) + secs
+
+
+def run(cmd, cwd, log, timeout, env=None, cpu_of=None):
     """Run cmd with its output appended to log; return its exit code or "timeout". On a
-    time-out the whole process group is killed (a driver's bench build or run too)."""
+    time-out the whole process group is killed (a driver's bench build or run too).
+    cpu_of: a test id whose CPU seconds (_cpu) get the command's user and system time,
+    its waited-for descendants included (os.wait4: a driver's bench build and runs)."""
     with open(log, "a") as fh:
         fh.write("$ " + " ".join(cmd) + "\n")
         fh.flush()
@@ -154,17 +173,35 @@ def run(cmd, cwd, log, timeout, env=None):
             p = subprocess.Popen(cmd, cwd=cwd, stdout=fh, stderr=subprocess.STDOUT,
                                  stdin=subprocess.DEVNULL, env=env, start_new_session=True)
             _live.add(p.pid)
+        # the time limit kills the group from a timer while this thread waits in wait4;
+        # the child is reaped only by wait4, so its group id is not reused before that
+        guard = threading.Lock()
+        state = dict(waiting=True, timed_out=False)
+
+        def expire():
+            with guard:
+                if state["waiting"]:
+                    state["timed_out"] = True
+                    try:
+                        os.killpg(p.pid, signal.SIGKILL)
+                    except OSError:
+                        pass
+        timer = threading.Timer(timeout, expire)
+        timer.daemon = True
+        timer.start()
         try:
-            return p.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            try:
-                os.killpg(p.pid, signal.SIGKILL)
-            except OSError:
-                pass
-            p.wait()
-            fh.write(f"\nTIME-OUT after {timeout} s\n")
-            return "timeout"
+            _, status, ru = os.wait4(p.pid, 0)
+            with guard:
+                state["waiting"] = False
+            p.returncode = os.waitstatus_to_exitcode(status)
+            if cpu_of is not None:
+                add_cpu(_cpu, cpu_of, ru.ru_utime + ru.ru_stime)
+            if state["timed_out"]:
+                fh.write(f"\nTIME-OUT after {timeout} s\n")
+                return "timeout"
+            return p.returncode
         finally:
+            timer.cancel()
             with _live_guard:
                 _live.discard(p.pid)
 
@@ -221,8 +258,10 @@ def build_sim(t, build_root, build_jobs, timeout, coverage=False):
                 os.remove(sp)
             open(log, "w").close()
             tb = time.time()
-            rc = run(cmd, ROOT, log, timeout)
+            cpu0 = _cpu.get(t["id"], 0.0)
+            rc = run(cmd, ROOT, log, timeout, cpu_of=t["id"])
             _built_secs[t["id"]] = time.time() - tb
+            add_cpu(_built_cpu, t["id"], _cpu.get(t["id"], 0.0) - cpu0)
             ok = rc == 0 and os.path.exists(sim)
             vbuild.prune(mdir, keep=("sim",) if ok else ())
             if ok:
@@ -271,11 +310,12 @@ def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build
             env[vbuild.COVERAGE_ENV] = bdir
         if build_env:
             env[vbuild.JOBS_ENV] = str(build_env)
-        rc = run(cmd, ROOT, log, driver_timeout or timeout, env=env)
+        rc = run(cmd, ROOT, log, driver_timeout or timeout, env=env, cpu_of=t["id"])
         with open(log, errors="replace") as fh:
-            built = [float(x) for x in BUILT_RX.findall(fh.read())]
+            built = BUILT_RX.findall(fh.read())
         if built:
-            _built_secs[t["id"]] = sum(built)
+            _built_secs[t["id"]] = sum(float(w) for w, _ in built)
+            add_cpu(_built_cpu, t["id"], sum(float(c) for _, c in built if c))
         ok = rc == 0
         why = "time-out" if rc == "timeout" else f"exit {rc}"
         return t, ok, "" if ok else f"{why} (log {os.path.relpath(log, ROOT)})", time.time() - t0
@@ -284,7 +324,7 @@ def _run_one(t, build_root, build_jobs, timeout, coverage, driver_timeout, build
         return t, False, f"build failed (log {os.path.relpath(blog, ROOT)})", time.time() - t0
     cov = [f"+verilator+coverage+file+{os.path.join(bdir, 'coverage.dat')}"] if coverage else []
     rc = run([sim, "+verilator+seed+1", "+verilator+rand+reset+2",
-              f"+build_dir={bdir}"] + cov + t["plus"], ROOT, log, timeout)
+              f"+build_dir={bdir}"] + cov + t["plus"], ROOT, log, timeout, cpu_of=t["id"])
     with open(log, errors="replace") as fh:
         text = fh.read()
     passed = re.search(r"^TEST PASSED\b", text, re.M) is not None
@@ -331,11 +371,12 @@ def read_times(path):
         if not w:
             continue
         try:
-            if len(w) not in (2, 3):
+            if len(w) not in (2, 3, 5):
                 raise ValueError
             times[w[0]] = float(w[1])
-            if len(w) == 3 and float(w[2]) > 0:
+            if len(w) >= 3 and float(w[2]) > 0:
                 builds[w[0]] = float(w[2])
+            [float(x) for x in w[3:]]  # CPU seconds: checked, not used for the order
         except ValueError:
             sys.exit(f"{path}: unparsed line: {ln}")
     return times, builds
@@ -466,7 +507,8 @@ def run_all(tests, openers, args, on_result):
 
 def write_times(build_root, results, jobs):
     """<build>/test_times.txt: each test's seconds in this run, the --times table of a
-    later run (dv/test_times.txt is such a file of a full run, committed)."""
+    later run (dv/test_times.txt is such a file of a full run, committed), with the CPU
+    seconds (user + sys) of the test and of the bench build among them."""
     path = os.path.join(build_root, "test_times.txt")
     commit = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, text=True,
                             stdout=subprocess.PIPE, stderr=subprocess.DEVNULL).stdout.strip()
@@ -474,10 +516,25 @@ def write_times(build_root, results, jobs):
         fh.write("# Generated by dv/run_tests.py (<build>/test_times.txt): seconds of each test "
                  f"in a run of commit {commit or 'unknown'}\n# with {jobs} jobs on "
                  f"{vbuild.cpus()} cores, and the seconds of a bench build among them; read by "
-                 "dv/run_tests.py --times\n# for the start order only.\n")
+                 "dv/run_tests.py --times\n# for the start order only. Columns: test, seconds, "
+                 "build seconds, CPU seconds (user + sys),\n# build CPU seconds.\n")
         for t, _, _, secs in sorted(results, key=lambda r: r[0]["id"]):
-            fh.write(f"{t['id']} {secs:.1f} {_built_secs.get(t['id'], 0.0):.1f}\n")
+            fh.write(f"{t['id']} {secs:.1f} {_built_secs.get(t['id'], 0.0):.1f} "
+                     f"{_cpu.get(t['id'], 0.0):.1f} {_built_cpu.get(t['id'], 0.0):.1f}\n")
     os.replace(path + ".tmp", path)
+
+
+def cpu_summary(results, wall, jobs):
+    """One line of CPU seconds (user + sys of every command, bench builds apart): what a
+    machine of N cores must absorb, about CPU / N seconds of wall time when every core is
+    kept busy."""
+    ids = [t["id"] for t, _, _, _ in results]
+    cpu = sum(_cpu.get(i, 0.0) for i in ids)
+    bld = sum(_built_cpu.get(i, 0.0) for i in ids)
+    top = sum(_cpu.get(t["id"], 0.0) for t, _, _, _ in results if is_top(t))
+    print(f"CPU seconds: {cpu:.0f} (bench builds {bld:.0f}, the rest {cpu - bld:.0f}; "
+          f"top-level tests {top:.0f}) in {wall:.0f} s with {jobs} jobs on {vbuild.cpus()} "
+          f"cores; {cpu / 2:.0f} s of CPU per core on two cores", flush=True)
 
 
 def write_manifest(build_root, results, secs, tree, complete):
@@ -489,6 +546,8 @@ def write_manifest(build_root, results, secs, tree, complete):
         rows.append(dict(id=t["id"], name=t["name"], cfg=t["cfg"], top=t["top"], src=t["src"],
                          verdict=tag, seconds=round(tsecs, 1),
                          build_seconds=round(_built_secs.get(t["id"], 0.0), 1),
+                         cpu_seconds=round(_cpu.get(t["id"], 0.0), 1),
+                         build_cpu_seconds=round(_built_cpu.get(t["id"], 0.0), 1),
                          data=coverage_files(bdir)))
     path = os.path.join(build_root, "coverage_manifest.json")
     with open(path + ".tmp", "w") as fh:
@@ -580,6 +639,7 @@ def main():
         write_manifest(args.build, results, time.time() - t_start, tree,
                        not args.filter and len(results) == len(tests))
     write_times(args.build, results, args.jobs)
+    cpu_summary(results, time.time() - t_start, args.jobs)
     print(f"{n_pass} passed, {n_fail} failed")
     unexpected = n_fail - n_known
     return 1 if (unexpected or not results) else 0

@@ -10,8 +10,9 @@ lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
 <test build folder>/../_bin/<top>_<cfg>_<key>, so every test of a run that
 compiles the same bench shares it. A file lock serializes parallel tests on
-one folder; a build prints "bench built in <seconds> s" (the runner's times table
-counts it apart from the test's run); a stamp (hash of the command, the Verilator version and the
+one folder; a build prints "bench built in <seconds> s (<seconds> CPU s)" (the runner's
+times table counts it apart from the test's run; the CPU seconds are the user and system
+time of the Verilator and compiler processes, children_cpu()); a stamp (hash of the command, the Verilator version and the
 contents of every source: the named files, the .f lists and the files they
 name, and the HDL files of the -I folders and of the working folder, where
 Verilator looks for `include files) makes a changed source rebuild the binary.
@@ -44,6 +45,7 @@ import hashlib
 import itertools
 import os
 import re
+import resource
 import shutil
 import subprocess
 import threading
@@ -83,6 +85,13 @@ FINGERPRINT_FILES = ("doc/known_issues.rst",)
 # or read for the start order only (the runner's times table)
 FINGERPRINT_SKIP = ("dv/mutants", "dv/coverage_report.py", "dv/coverage_waivers.txt",
                     "dv/test_times.txt")
+
+
+def children_cpu():
+    """User + system seconds of this process's waited-for child processes so far: the
+    difference across a build is its CPU time (the drivers build one bench at a time)."""
+    ru = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return ru.ru_utime + ru.ru_stime
 
 
 def cpus():
@@ -285,6 +294,7 @@ def build(cfg, build_dir, top, files, vargs=(), timeout=BUILD_TIMEOUT):
             os.remove(sp)
         print("$ " + " ".join(cmd), flush=True)
         t0 = time.time()
+        c0 = children_cpu()
         with open(blog, "w") as log:
             log.write("$ " + " ".join(cmd) + "\n")
             log.flush()
@@ -305,7 +315,8 @@ def build(cfg, build_dir, top, files, vargs=(), timeout=BUILD_TIMEOUT):
         with open(sp, "w") as fh:
             fh.write(stamp)
         # read by dv/run_tests.py for its times table (BUILT_RX)
-        print(f"bench built in {time.time() - t0:.1f} s: {sim}", flush=True)
+        print(f"bench built in {time.time() - t0:.1f} s ({children_cpu() - c0:.1f} CPU s): "
+              f"{sim}", flush=True)
     return sim
 
 

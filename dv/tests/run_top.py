@@ -187,6 +187,7 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
             os.remove(sp)
         print("$ " + " ".join(cmd), flush=True)
         t0 = time.time()
+        c0 = vbuild.children_cpu()
         with open(os.path.join(sim_dir, "build.log"), "w") as log:
             rc = subprocess.run(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
         vbuild.prune(os.path.join(sim_dir, "obj"), keep=("sim",) if rc == 0 else ())
@@ -198,7 +199,8 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
         with open(sp, "w") as fh:
             fh.write(stamp)
         # read by dv/run_tests.py for its times table
-        print(f"bench built in {time.time() - t0:.1f} s: {sim}", flush=True)
+        print(f"bench built in {time.time() - t0:.1f} s ({vbuild.children_cpu() - c0:.1f} "
+              f"CPU s): {sim}", flush=True)
     return sim
 
 
