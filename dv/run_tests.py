@@ -236,7 +236,7 @@ def build_sim(t, build_root, build_jobs, timeout, coverage=False):
         sim = os.path.join(mdir, "sim")
         cmd = vbuild.verilator_cmd(t["cfg"], t["top"], t["files"], t["vargs"], mdir,
                                    jobs=build_jobs, coverage=coverage,
-                                   opt_fast=vbuild.OPT_FAST_RUNNER)
+                                   opt_fast=vbuild.OPT_FAST_RUNNER, one_file=True)
         with open(os.path.join(bdir, "lock"), "w") as lk:
             fcntl.flock(lk, fcntl.LOCK_EX)
             try:

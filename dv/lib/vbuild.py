@@ -4,7 +4,7 @@ build() compiles a bench with the Verilator command of dv/run_tests.py
 (build_sim): --binary --timing --assert, -Wno-fatal with user errors fatal,
 -O1, the model's C++ in OUTPUT_GROUPS files compiled LSN_BUILD_JOBS (default
 BUILD_JOBS) at a time, its fast path with OPT_FAST (the runner's own Verilator tests:
-OPT_FAST_RUNNER), the configuration define,
+OPT_FAST_RUNNER, and their model in one file, ONE_FILE_ARGS), the configuration define,
 rtl/include/lsn_config.vh and rtl/common/common.f, then the given files (.f
 lists with -f) and arguments.
 The binary is built once per (configuration, top, files, arguments) in
@@ -68,6 +68,20 @@ OUTPUT_GROUPS = 2
 # for byte the same). The drivers' benches, some of which run for minutes, keep -O1.
 OPT_FAST = "-O1"
 OPT_FAST_RUNNER = "-O0"
+# The runner's own benches (fast path at -O0, so their slow path's -O0 too) have their model
+# in one file, Verilator's <prefix>__ALL.cpp (no output split): one compile at -O0 instead
+# of the split files, each taking the headers, and the two precompiled headers (fast and
+# slow) that only the split build makes. tb_rdma, driver-monitor, coverage on, no ccache:
+# 115.3 -> 84.6 CPU s of build (the model's files 88 -> 57 s; the runtime library's 27 s,
+# which ccache serves in CI, alike), its stream and restream runs 2.08 / 0.57 against
+# 1.60 / 0.62 CPU s, each run's coverage data and output byte for byte the same. The 41
+# driver-monitor tests of tb_bnd_grp, tb_safety, tb_seq and tb_wdma (dv/run_tests.py -j 2
+# --coverage, no ccache): builds 229.8 -> 157.7 CPU s, runs 30 -> 31 CPU s, all 41
+# coverage files byte for byte the same. The
+# drivers' benches keep OUTPUT_GROUPS files: with their fast path at -O1 the one file
+# compiles its slow path at -O1 too (tb_pre, driver-monitor: 121.6 against 119.0 CPU s,
+# no gain).
+ONE_FILE_ARGS = ["--output-split", "0"]
 # a bench build's time limit: generous, as a build on a machine loaded by other jobs has
 # taken over 15 minutes (LSN_BUILD_TIMEOUT overrides; dv/run_tests.py --build-timeout sets it)
 BUILD_TIMEOUT = int(os.environ.get("LSN_BUILD_TIMEOUT", "3600"))
@@ -136,15 +150,18 @@ def build_jobs(default=BUILD_JOBS):
     return int(v) if v.isdigit() and int(v) > 0 else default
 
 
-def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None, opt_fast=OPT_FAST):
+def verilator_cmd(cfg, top, files, vargs, mdir, jobs=None, coverage=None, opt_fast=OPT_FAST,
+                  one_file=False):
     """The runner's Verilator command for one bench, output binary <mdir>/sim. jobs None
     follows LSN_BUILD_JOBS (default BUILD_JOBS); coverage None follows LSN_COVERAGE; True
-    or False adds COVERAGE_ARGS or not; opt_fast: the fast path's C++ optimization."""
+    or False adds COVERAGE_ARGS or not; opt_fast: the fast path's C++ optimization;
+    one_file: the model's C++ in one file (ONE_FILE_ARGS) instead of OUTPUT_GROUPS."""
     if jobs is None:
         jobs = build_jobs()
+    split = ONE_FILE_ARGS if one_file else ["--output-groups", str(OUTPUT_GROUPS)]
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
            "-Werror-USERERROR", "-Werror-USERFATAL", "-O1",
-           "-j", str(jobs), "--output-groups", str(OUTPUT_GROUPS), "--Mdir", mdir,
+           "-j", str(jobs)] + split + ["--Mdir", mdir,
            "-Irtl/include", "+define+" + CFG_DEFINE[cfg],
            "rtl/include/lsn_config.vh", "-f", "rtl/common/common.f"]
     for f in files:
