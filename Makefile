@@ -101,25 +101,30 @@ test:
 	python3 dv/run_tests.py -j $(JOBS) --build $(TEST_BUILD) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 # elab also checks the registered partition boundaries of each configuration
-# (synthesis page, Registered partition boundaries): the pair <cfg>:bnd. The checks start
-# longest first: those of ELAB_LONG (the longest in the full run of commit d3669c2, in
-# seconds at front-camera / driver-monitor: lsn_npu 375 / 134, bnd 343 / 160,
+# (synthesis page, Registered partition boundaries): syn/elab.tcl checks a top that is a
+# wrapper of syn/bnd_check.tcl's list right after its elaboration checks, on the design it
+# read (read_slang is most of each check: 108 of 124 CPU s for lsn_npu, 69 of 74 for
+# lsn_part_preside, driver-monitor), and the pair <cfg>:bnd checks the wrappers that are not
+# tops here (none while lint/tops.txt names them all), so no wrapper is read twice. The
+# checks start longest first: those of ELAB_LONG (the longest in the full run of commit
+# d3669c2, in seconds at front-camera / driver-monitor: lsn_npu 375 / 134,
 # lsn_part_preside 250 / 74, lsn_part_input 38 / 27, lsn_part_pcol 29 / 29, lsn_part_pmem
-# 26 / 13; read_slang is most of each), the configurations interleaved, then the others in
-# the order of lint/tops.txt. One read_slang of a configuration with every top as a --top
-# takes as long as the reads of the tops one by one (it elaborates each top's hierarchy
-# apart), so each check keeps a process of its own.
-ELAB_LONG  := lsn_npu bnd lsn_part_preside lsn_part_input lsn_part_pcol lsn_part_pmem
+# 26 / 13), the configurations interleaved, then the others in the order of lint/tops.txt.
+# One read_slang of a configuration with every top as a --top takes as long as the reads
+# one by one (it elaborates each top's hierarchy apart), so each check keeps a process of
+# its own.
+ELAB_LONG  := lsn_npu lsn_part_preside lsn_part_input lsn_part_pcol lsn_part_pmem bnd
 ELAB_ITEMS := $(foreach t,$(filter $(TOPS) bnd,$(ELAB_LONG)),$(foreach c,$(CONFIGS),$(c):$(t))) \
   $(filter-out $(foreach t,$(ELAB_LONG),$(foreach c,$(CONFIGS),$(c):$(t))),$(PAIRS))
 
 elab:
 	@mkdir -p $(BUILD)/elab; printf '%s\n' $(ELAB_ITEMS) | \
 	  xargs -P $(ELAB_JOBS) -n 1 $(call run_pair,yosys elab,\
-	  if [ $$top = bnd ]; then mkdir -p $(BUILD)/elab/bnd-$$cfg && \
-	  LSN_CFG=$$cfg LSN_BND_DIR=$(BUILD)/elab/bnd-$$cfg \
+	  mkdir -p $(BUILD)/elab/bnd-$$cfg && if [ $$top = bnd ]; then \
+	  LSN_CFG=$$cfg LSN_BND_DIR=$(BUILD)/elab/bnd-$$cfg LSN_BND_SKIP="$(TOPS)" \
 	  yosys -q -l $(BUILD)/elab/$$cfg-bnd.log -c syn/bnd_check.tcl; \
-	  else LSN_CFG=$$cfg LSN_TOP=$$top yosys -q -l $(BUILD)/elab/$$cfg-$$top.log -c syn/elab.tcl; fi)
+	  else LSN_CFG=$$cfg LSN_TOP=$$top LSN_BND_DIR=$(BUILD)/elab/bnd-$$cfg \
+	  yosys -q -l $(BUILD)/elab/$$cfg-$$top.log -c syn/elab.tcl; fi)
 
 run:
 	python3 dv/tests/run_top.py --config fc --build $(BUILD)/run --test directed --case dir3x3

@@ -2,7 +2,16 @@
 # is the output of a flip-flop, with wires only between the flop and the port
 # (partitions page, Rule). The exempt ports are listed below with their reason.
 # Environment: LSN_CFG (fc or dm); LSN_BND_DIR (folder for the selection lists
-# written on the way); LSN_BND_TOPS (optional, the wrappers to check).
+# written on the way); LSN_BND_TOPS (optional, the wrappers to check);
+# LSN_BND_SKIP (optional, wrappers left to syn/elab.tcl, below).
+# syn/elab.tcl sources this file after its own checks, with the design it read
+# (read_slang of one top) loaded again and lsn_bnd_read_top set to that top: a
+# wrapper of the list is then checked without a read of its own, as read_slang
+# elaborates each --top apart (a read of the list with every wrapper as a --top
+# gives each wrapper the same module as a read of that wrapper alone). make elab
+# runs it so for every wrapper that is one of its tops and gives this file the
+# others alone (LSN_BND_SKIP: the tops that syn/elab.tcl checks); with
+# lsn_bnd_list_only set, it only sets bnd_wrappers, the list.
 # Prints per wrapper the number of checked output bits and PASS, or each failing
 # bit with its driver and FAIL; select -assert-none then fails the run. A tie,
 # an input fed through, an undriven bit and any logic cell fail alike.
@@ -17,6 +26,25 @@ lappend tops lsn_part_rdma_req lsn_part_rdma_rsp lsn_part_rdma_stg
 lappend tops lsn_part_preside lsn_part_kload lsn_part_pcol lsn_part_pred lsn_part_penc
 if {[info exists ::env(LSN_BND_TOPS)]} {
   set tops $::env(LSN_BND_TOPS)
+}
+set bnd_wrappers $tops
+if {[info exists lsn_bnd_list_only]} {
+  return
+}
+if {[info exists lsn_bnd_read_top]} {
+  set tops [list $lsn_bnd_read_top]
+} elseif {[info exists ::env(LSN_BND_SKIP)]} {
+  set rest {}
+  foreach top $tops {
+    if {[lsearch -exact $::env(LSN_BND_SKIP) $top] < 0} {
+      lappend rest $top
+    }
+  }
+  set tops $rest
+  if {[llength $tops] == 0} {
+    puts "bnd_check $cfg: every wrapper is checked with its elaboration check"
+    return
+  }
 }
 # Wrapper, output port pattern, reason. Each entry must match a port.
 set exempt {
@@ -67,7 +95,9 @@ set top_args {}
 foreach top $tops {
   lappend top_args --top $top
 }
-yosys read_slang --single-unit -f rtl/lsn_${cfg}.f {*}$top_args
+if {![info exists lsn_bnd_read_top]} {
+  yosys read_slang --single-unit -f rtl/lsn_${cfg}.f {*}$top_args
+}
 # Without a top attribute, flatten keeps every wrapper.
 yosys setattr -mod -unset top *
 yosys proc
