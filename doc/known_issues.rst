@@ -372,3 +372,17 @@ Weaknesses found by tests, probes and review
   tests are about 64% of the test step's work (60% of a top run is RTL and
   bench evaluation in a profile of top_random_s1@dm); no test is dropped
   or shortened to fit.
+* Two-core CI, by CPU seconds: the runner and ``bash .ci/run`` now count
+  the CPU seconds of every test, bench build and step (test plan, Where
+  the CPU time goes, and two cores). The runner's own benches in one C++
+  file (their builds 31% fewer CPU seconds on the measured families, every
+  coverage file the same) and the boundary check without a read of its own
+  (make elab at driver-monitor 479.7 against 340.5 CPU seconds, the same
+  boundary lines; front-camera not run) take about 1,100 CPU
+  seconds off a run; the projection from the last two-core run's step
+  times is 115 to 132 minutes on two cores kept busy (an estimate, not a
+  run): CI's 120-minute limit is not reliably met. No full two-core run
+  was made on this tree. Not done: a lazy import of ``scipy.signal`` in
+  ``tests/cases/lsn_case.py`` (about 2.4 CPU seconds per process on the
+  loaded machine, about 450 processes a run; not this change's file);
+  Verilator ``-O3`` for the top-level bench (not measured).

@@ -177,6 +177,20 @@ configuration alone::
 
 ``LSN_BND_TOPS`` replaces the list of modules to check.
 
+In ``make elab`` no wrapper is read twice: ``syn/elab.tcl``, the
+elaboration check of one top, saves the design that ``read_slang`` gave it
+and, when the top is a wrapper of the list, loads it again after its own
+checks and runs the steps above on it (``syn/bnd_check.tcl`` without its
+read), with the same lines and the same failure; the pair ``<cfg>:bnd``
+checks the wrappers of the list that are not tops of ``lint/tops.txt``
+(``LSN_BND_SKIP``; none while that file names them all). ``read_slang``
+elaborates each ``--top`` apart, so a wrapper read alone is the module that
+the read of the whole list gives it. ``read_slang`` was 135 of the 174 CPU
+seconds of the driver-monitor boundary check on its own (``yosys -t`` log;
+this machine, loaded; the tree of commit b46ee24); ``make elab CONFIGS=dm
+JOBS=2`` took 479.7 CPU seconds on that tree and 340.5 on ebcaa85's,
+with the same 21 boundary lines. Front-camera was not run with it.
+
 Runs: ``make elab`` on commit 08011e6 with the partition wrappers as
 uncommitted changes of the working tree (02:41 UTC) passed, every wrapper
 PASS in both configurations. Driver-monitor: lsn_part_host 1,323 output bits

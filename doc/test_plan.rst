@@ -1752,6 +1752,19 @@ builds and into keeping every job slot busy:
   as long as the reads one by one (about 255 CPU seconds for the 25 tops
   of driver-monitor, against 256 s for the tops one by one), so each check
   keeps a process of its own.
+- The boundary check (synthesis page, Registered partition boundaries)
+  reads no wrapper of its own any more: each wrapper's elaboration check
+  runs it on the design its ``read_slang`` gave (saved before the checks,
+  loaded again after them), and the pair ``<cfg>:bnd`` only checks the
+  wrappers that are not tops of ``lint/tops.txt`` (none today), so it now
+  comes last in ``ELAB_LONG``. Its read was 135 of its 174 CPU seconds at
+  driver-monitor (``yosys -t`` log, commit b46ee24's tree, this machine
+  loaded); ``read_slang`` is 108 of 124 CPU seconds of the driver-monitor
+  ``lsn_npu`` check and 69 of 74 of ``lsn_part_preside``'s. ``make elab
+  CONFIGS=dm JOBS=2``, b46ee24's tree against ebcaa85's, side by side:
+  479.7 against 340.5 CPU seconds (1,789 against 1,587 s), every check ok,
+  the 21 wrappers' boundary lines (bits checked, exempt, PASS) the same as
+  those of ``syn/bnd_check.tcl`` alone. Front-camera was not run.
 - In ``bash .ci/run``, ``make lint`` and then ``make elab`` run beside
   ``make test`` at nice 10: they read no test result and the tests none of
   theirs, they take the cores that the tests leave idle (the
@@ -1777,9 +1790,10 @@ builds and into keeping every job slot busy:
   at a time, so builds count against the job limit. The start order changes
   no test command, bench or seed.
 - The model's C++ goes into a fixed number of files (``--output-groups``: 2
-  for a unit bench, 8 for the top-level bench), so the generated files do
-  not depend on the job count; the job count is left out of the bench
-  stamps. Every bench compiles its fast-path code with ``-O1`` instead of
+  for a unit bench of a Python driver, 8 for the top-level bench; one file
+  for the benches of the runner's own Verilator tests, below), so the
+  generated files do not depend on the job count; the job count is left out
+  of the bench stamps. Every bench compiles its fast-path code with ``-O1`` instead of
   Verilator's ``-Os``: a third of the compile time, the same run time (the
   top-level bench of driver-monitor: 446 against 1,104 CPU seconds of
   compile; top_random_s1 62.3 against 64.3 s, top_cover 37.6 against
@@ -1795,6 +1809,23 @@ builds and into keeping every job slot busy:
   ``tb_rdma`` (front-camera, coverage on, no ccache): 156 against 90 CPU
   seconds of build, its 14 runs 3.1 against 15.2 CPU seconds, every run's
   coverage data byte for byte the same.
+- Those benches of the runner's own tests have their model in one C++ file
+  (``--output-split 0``, Verilator's ``__ALL.cpp``; ``dv/lib/vbuild.py``,
+  ``ONE_FILE_ARGS``): with the fast path at ``-O0`` the slow path is at
+  ``-O0`` as well, so one compile replaces the split files, which each take
+  the headers, and the two precompiled headers that only a split build
+  makes. Measured on commit 14de1c4's tree against b46ee24's (this
+  machine, loaded, no ccache, coverage on, ``dv/run_tests.py -j 2``): the
+  41 driver-monitor tests of ``tb_bnd_grp``, ``tb_safety``, ``tb_seq`` and
+  ``tb_wdma`` built their four benches in 229.8 against 157.7 CPU seconds
+  (each bench's figure includes about 27 s for the runtime library, which
+  ccache serves in CI), their runs took 30 against 31 CPU seconds, and all
+  41 coverage files are byte for byte the same; ``tb_rdma`` of
+  driver-monitor: 115.3 against 84.6 CPU seconds of build, its stream and
+  restream runs' coverage data and output the same. The Python drivers'
+  benches keep two groups: at ``-O1`` the one file compiles the slow path
+  at ``-O1`` too (``tb_pre``, driver-monitor: 121.6 against 119.0 CPU
+  seconds, no gain).
 - ccache (``bash .ci/run``) serves the runtime objects that every bench
   compiles alike and, in ``make mutants``, every file of a mutant's bench
   that the mutation leaves unchanged: the mutants build their benches as
@@ -1802,3 +1833,100 @@ builds and into keeping every job slot busy:
 - A mutant stops at its first failing test; its tests start with the one
   that killed it in an earlier run (``dv/mutants/killers.txt``, when
   present), then by the unmutated run's coverage of the mutated line.
+
+Where the CPU time goes, and two cores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A machine of N cores kept busy takes about CPU / N seconds of wall time, so
+the two-core question is one of CPU seconds (user + system). The runner
+counts them: every command's CPU seconds, its waited-for descendants
+included, go to its test, a bench build's apart (``<build>/test_times.txt``,
+columns four and five; the manifest's ``cpu_seconds`` and
+``build_cpu_seconds``; one ``CPU seconds:`` line before the last). ``bash
+.ci/run`` gives each step's CPU seconds and their sum over two as the
+two-core lower bound in its summary. The figures below were measured on the
+tree of commit ca6d732 (b46ee24 and ebcaa85 for the changed runner and
+elaboration; their RTL and benches are ca6d732's) on this machine while a layout, other
+syntheses and other simulations ran (load average 17 to 33 on eight
+cores): a CPU second there does somewhat less work than on an idle machine,
+so before/after pairs ran side by side. No ccache unless stated.
+
+- Top-level bench, driver-monitor, coverage on (``dv/run_tests.py -k
+  '^top_3x3_directed@dm$' -j 2 --coverage``, ``/usr/bin/time -v``): 510 CPU
+  seconds with the test's run; Verilator 82 s (its own report), the C++
+  443 s, of which the runtime library 30 s (served by ccache in CI) and
+  the two precompiled headers 18 s. The model is 70.6 MB of C++ in 234
+  files; 78,446 line and branch counters.
+- top_random_s1@dm: 63 CPU seconds. In a ``perf record`` profile of it
+  the model's evaluation functions are 72% of the simulator's samples,
+  ``_eval_sample`` (the sampled values of the concurrent assertions) 7%,
+  the assertion-control calls into the runtime library
+  (``VerilatedContext::assertCtlGet``, ``assertOnMask``) 5%, the maps of
+  the timing queue and of the AXI memory model and ``malloc`` about 6%, the
+  bench's classes 2%; z3, the solver behind ``randomize()``, takes another
+  9% of the test's samples. The coverage counters cannot be told apart in
+  it; by count they are 3.7e9 increments in this run, 90% of them in
+  ``rtl/``.
+- Top-level tests have almost no fixed cost per run (top_mbist@dm: 0.9 s
+  in the committed times table): their CPU is the simulated cycles.
+- A unit bench of a Python driver (``tb_pre``, driver-monitor, coverage
+  on): 121.6 CPU seconds, Verilator 27 s, the runtime library 27 s, the
+  precompiled headers 12 s, the model's files 55 s.
+- A Python generator: ``import scipy.signal`` alone takes 2.4 CPU seconds
+  on this machine (NumPy alone 0.5 s); ``tests/cases/lsn_case.py`` imports
+  it at module level, and every top-level directed test (``gen_case.py``
+  and ``check_case.py``) and every test of the PRE, IDP, unpacker and
+  controller drivers (their generators import ``lsn_case``) pay it once or
+  twice, about 450 imports in a run.
+- ``make elab``: see ``make elab`` above (``read_slang`` most of each
+  check).
+
+Measured and not taken:
+
+- ``OPT_GLOBAL=-O2`` for the runtime library (the assertion-control
+  calls): top_random_s1@dm 62.09 against 62.25 CPU seconds at ``-Os``, the
+  coverage data the same; no gain.
+- ``OPT_FAST=-O2`` for the top-level bench: its C++ had taken 847 CPU
+  seconds on 15 of its 27 files (443 s for all of them at ``-O1``) when the
+  compile was stopped; two such builds a run cost more than a plausible
+  gain on the top-level runs, and its run speed was not measured.
+- One C++ file for the drivers' ``-O1`` benches (above): no gain.
+- Verilator's own ``-O0`` (no model optimization) for the runner's benches
+  with one file: ``tb_rdma`` of driver-monitor 103.2 against 84.6 CPU
+  seconds of build (Verilator 11.5 against 16.6 s, the larger C++ more than
+  that).
+
+Not measured: Verilator's own ``-O3`` for the top-level bench (its run speed)
+and hierarchical verilation of the MAC group.
+
+On two cores: ``bash .ci/run`` takes JOBS from ``nproc`` (2), so the
+runner runs two tests at a time and a family's opener takes both slots for
+its bench build (``min(JOBS, 4)``); the single-threaded Verilator phase of
+a build leaves a core to lint and elab, which run beside the other steps
+at nice 10, and coverage, formal and mutants start as soon as the test step
+ends, beside whatever lint and elab still have to do. The limits fit two
+cores with room: a bench build 3,600 s (the front-camera top-level bench
+built in 602 s on two cores of the loaded machine), a Python test 3,600 s
+plus the build's for an opener, a top-level run 1,500 s or, for the
+``make perf`` tests, 3,000 s (the longest, top_perf_dens32, took 838 s in
+the committed times table).
+
+Two-core projection (an estimate, not a run): the two-core run of commit
+3bccac0 (lint 291, test 6,593, elab 770, coverage 24, formal 4 s, pinned
+to two cores) bounds its steps at 15,364 CPU seconds (two cores times each
+step's wall time), the test step's at 13,186; the replay of its test times
+in today's start order, 5,587 s, puts the test step's CPU nearer 11,200 s,
+and the steps' near 14,900 s. make mutants took 199 s on eight cores (at
+most 1,592 CPU s). The changes of this section take about 1,100 CPU
+seconds off a run: the runner's benches in one file, about 18 s of build
+on each of some 25 benches big enough to be split and on the mutants'
+rebuilds of them (about 680 s); the boundary check's reads, 139 s of make
+elab at driver-monitor, measured, and by the ratio of the earlier wall
+times about twice that at front-camera (about 420 s). That leaves between
+about 13,800 and 15,900 CPU seconds with mutants: 115 to 132 minutes on two
+cores kept busy. CI's 120 minutes are not reliably met; the largest parts
+left are the top-level runs (about 6,000 CPU s) and the bench builds (about
+5,000 CPU s). A lazy import of ``scipy.signal`` in
+``tests/cases/lsn_case.py`` (only the two functions that call
+``correlate`` need it) would take about another 700 to 900 CPU seconds off
+without changing a result; that file is not changed here.

@@ -160,6 +160,7 @@ simulation unless stated otherwise.
 | mutants (seed 7411; five rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit bb4cecf, in the CI run above) |
 | CI, eight cores (JOBS=8, loaded machine): lint / test / elab / coverage / formal / mutants, total | 139 (beside test) / 2,340 / 542 (beside test) / 25 / 2 / 199 s, 2,569 s; 730 passed, 0 failed; mutants 29 killed, 1 waived (C03), 0 TIMEOUT | passes; 30 min aim: missed (43 min) | `bash .ci/run` (commit bb4cecf; 3,207 s on 0987f48) |
 | CI on two cores (JOBS=2, pinned to two cores of this machine, the other six loaded): lint / test / elab / coverage / formal | 291 / 6,593 / 770 / 24 / 4 s (686 passed, 0 failed); mutants stopped unfinished | whole run <= 120 min: missed (128 min before mutants) | `bash .ci/run` (commit 3bccac0) |
+| CI on two cores, projected from measured CPU seconds (that run's steps, make mutants' eight-core run, and the CPU seconds this tree takes off: the runner's benches in one C++ file, no second read in the boundary check) | 115 to 132 min (an estimate, not a run) | whole run <= 120 min: not reliably met | `bash .ci/run` prints each step's CPU seconds and CPU / 2 (test plan, Where the CPU time goes; savings measured on commits b46ee24 and ebcaa85, step times of 3bccac0) |
 
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
