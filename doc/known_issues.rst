@@ -383,6 +383,7 @@ Weaknesses found by tests, probes and review
   times is 115 to 132 minutes on two cores kept busy (an estimate, not a
   run): CI's 120-minute limit is not reliably met. No full two-core run
   was made on this tree. Not done: a lazy import of ``scipy.signal`` in
-  ``tests/cases/lsn_case.py`` (about 2.4 CPU seconds per process on the
-  loaded machine, about 450 processes a run; not this change's file);
+  ``tests/cases/lsn_case.py`` (1.8 CPU seconds a test on 16 PRE tests,
+  measured on a copy, coverage files the same; about 450 processes a run,
+  about 800 CPU seconds; not this change's file);
   Verilator ``-O3`` for the top-level bench (not measured).

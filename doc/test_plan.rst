@@ -1825,7 +1825,10 @@ builds and into keeping every job slot busy:
   restream runs' coverage data and output the same. The Python drivers'
   benches keep two groups: at ``-O1`` the one file compiles the slow path
   at ``-O1`` too (``tb_pre``, driver-monitor: 121.6 against 119.0 CPU
-  seconds, no gain).
+  seconds, no gain). Mutants C15 and D10, whose tests use such benches,
+  were run with it (``dv/mutants/run.py --only C15,D10 --lazy-baseline -j
+  2``, commit 9c6c5bb): both killed by their killers, the unmutated tests
+  passing.
 - ccache (``bash .ci/run``) serves the runtime objects that every bench
   compiles alike and, in ``make mutants``, every file of a mutant's bench
   that the mutation leaves unchanged: the mutants build their benches as
@@ -1928,5 +1931,10 @@ cores kept busy. CI's 120 minutes are not reliably met; the largest parts
 left are the top-level runs (about 6,000 CPU s) and the bench builds (about
 5,000 CPU s). A lazy import of ``scipy.signal`` in
 ``tests/cases/lsn_case.py`` (only the two functions that call
-``correlate`` need it) would take about another 700 to 900 CPU seconds off
-without changing a result; that file is not changed here.
+``correlate`` need it) would take about another 800 CPU seconds off without
+changing a result; that file is not changed here. Measured on a copy of
+the tree with that import moved into a function (not committed): 16 PRE
+tests of driver-monitor (``dv/run_tests.py -j 2 --coverage``, the bench
+built before) took 46.3 CPU seconds with the import at module level and
+17.4 with it deferred, 1.8 s a test, every coverage file byte for byte the
+same; ``import lsn_case`` alone 2.4 against 0.5 CPU seconds.
