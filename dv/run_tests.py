@@ -34,9 +34,9 @@ longest path of expected work that a test begins: for an opener its bench build,
 own run and the longest run of its family, for any other test its own run, from the
 table of an earlier run (--times, by default the committed dv/test_times.txt; each run
 writes <build>/test_times.txt: every test's seconds and the part of them spent
-building a bench, and the CPU seconds of both). A test the table does not name is estimated from its family, a
-family it does not name by fixed figures (a top-level bench build counts as the
-longest step). An opener takes up to two free slots (the top-level bench four) and
+building a bench, and the CPU seconds of both). A test the table does not name is
+estimated from its family, a family it does not name by fixed figures (a top-level
+bench build counts as the longest step). An opener takes up to two free slots (the top-level bench four) and
 compiles that many files at a time.
 
 CPU time: every command's user and system seconds, its waited-for descendants included

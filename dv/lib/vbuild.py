@@ -12,10 +12,11 @@ The binary is built once per (configuration, top, files, arguments) in
 compiles the same bench shares it. A file lock serializes parallel tests on
 one folder; a build prints "bench built in <seconds> s (<seconds> CPU s)" (the runner's
 times table counts it apart from the test's run; the CPU seconds are the user and system
-time of the Verilator and compiler processes, children_cpu()); a stamp (hash of the command, the Verilator version and the
-contents of every source: the named files, the .f lists and the files they
-name, and the HDL files of the -I folders and of the working folder, where
-Verilator looks for `include files) makes a changed source rebuild the binary.
+time of the Verilator and compiler processes, children_cpu()); a stamp (hash of the
+command, the Verilator version and the contents of every source: the named files, the
+.f lists and the files they name, and the HDL files of the -I folders and of the working
+folder, where Verilator looks for `include files) makes a changed source rebuild the
+binary.
 
 run() starts a binary from the repository root with the runner's seed
 plusargs (+verilator+seed+<seed>, +verilator+rand+reset+2) and a time-out.
