@@ -36,8 +36,8 @@ table of an earlier run (--times, by default the committed dv/test_times.txt; ea
 writes <build>/test_times.txt: every test's seconds and the part of them spent
 building a bench, and the CPU seconds of both). A test the table does not name is
 estimated from its family, a family it does not name by fixed figures (a top-level
-bench build counts as the longest step). An opener takes up to two free slots (the top-level bench four) and
-compiles that many files at a time.
+bench build counts as the longest step). An opener takes up to two free slots (the
+top-level bench four) and compiles that many files at a time.
 
 CPU time: every command's user and system seconds, its waited-for descendants included
 (os.wait4), are added to its test; a bench build's (the runner's own, or the "(N CPU s)"
