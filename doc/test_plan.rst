@@ -1893,7 +1893,11 @@ Measured and not taken:
   seconds on 15 of its 27 files (443 s for all of them at ``-O1``) when the
   compile was stopped; two such builds a run cost more than a plausible
   gain on the top-level runs, and its run speed was not measured.
-- One C++ file for the drivers' ``-O1`` benches (above): no gain.
+- One C++ file for the drivers' ``-O1`` benches (above): no gain. One
+  output group instead of two for them: ``tb_pre`` of driver-monitor built
+  in 100.0 against 103.2 CPU seconds side by side, 3%, left as it is (a
+  changed group count rebuilds every driver bench and changes what ccache
+  can serve a mutant).
 - Verilator's own ``-O0`` (no model optimization) for the runner's benches
   with one file: ``tb_rdma`` of driver-monitor 103.2 against 84.6 CPU
   seconds of build (Verilator 11.5 against 16.6 s, the larger C++ more than
