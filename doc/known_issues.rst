@@ -491,8 +491,18 @@ Weaknesses found by tests, probes and review
   partition's worst, with the unit constraints' 30% input delay). ``inp_idle`` rises up to one cycle later
   after the write queue's last write (the registered ``wq_busy``), inside
   the drain's 32-cycle wait.
-* ``make synth-unit ... BUILD=<folder outside the repository>`` ends with
-  exit status 2 after a complete synthesis and timing step: syn/config.mk
-  puts the flow's results under the repository's ``build/synth-unit``
-  (``WORK_HOME``) whatever ``BUILD`` says, and the target's last command
-  prints the report from ``$(BUILD)/synth-unit``.
+* Two-core CI, by CPU seconds: the runner and ``bash .ci/run`` now count
+  the CPU seconds of every test, bench build and step (test plan, Where
+  the CPU time goes, and two cores). The runner's own benches in one C++
+  file (their builds 31% fewer CPU seconds on the measured families, every
+  coverage file the same) and the boundary check without a read of its own
+  (make elab at driver-monitor 479.7 against 340.5 CPU seconds, the same
+  boundary lines; front-camera not run) take about 1,100 CPU
+  seconds off a run; the projection from the last two-core run's step
+  times is 115 to 132 minutes on two cores kept busy (an estimate, not a
+  run): CI's 120-minute limit is not reliably met. No full two-core run
+  was made on this tree. Not done: a lazy import of ``scipy.signal`` in
+  ``tests/cases/lsn_case.py`` (1.8 CPU seconds a test on 16 PRE tests,
+  measured on a copy, coverage files the same; about 450 processes a run,
+  about 800 CPU seconds; not this change's file);
+  Verilator ``-O3`` for the top-level bench (not measured).
