@@ -340,7 +340,8 @@ Weaknesses found by tests, probes and review
   ``dv/mutants/run.py --check`` reports 29 of 30 rows applying and fails;
   make mutants fails on D09 (ERROR) until the row is drawn again
   (``draw.py --redraw D09``), which has not been done. C07 and C08 (PRE
-  rows) still apply.
+  rows) still apply and were run on commit bbaca2a (``run.py --only
+  C07,C08 --lazy-baseline -j 2``, 579 s): both killed by pre_i8_bias@dm.
 * Mutation testing (the table, seed 7411, 30 faults, 15 in control logic,
   drawn at commit d482e52; C04, D07, D08, D09 drawn again after the
   partition cuts at commit 31daf3e and C09 after the read DMA's cut at

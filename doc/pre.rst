@@ -944,4 +944,5 @@ driver-monitor). ``make synth-unit`` of both partitions: synthesis page, PRE
 reduction and activation partitions alone. ``python3 dv/mutants/run.py
 --check``: 29 of 30 rows apply; D09 (``lsn_pre.v``, the OR of the PRE RAM
 groups' MBIST read data, whose first operand is now the activation stage's)
-does not.
+does not; C07 and C08 (``lsn_pre_ckfifo.v``, ``lsn_pre_sched.v``) were run
+on commit bbaca2a (the same RTL) and killed by ``pre_i8_bias@dm``.
