@@ -939,8 +939,7 @@ passed, and top_mbist@dm; front-camera, the same 30 tests at ``@fc`` and
 (every target met; known-issues page, Missed targets). Not run:
 top_perf_groups, top_perf_dens32, top_perf_kernel, the other top-level
 tests, ``make elab`` as a whole (the elaboration check also passed on
-``lsn_part_preside`` in both configurations and ``lsn_npu`` on
-driver-monitor). ``make synth-unit`` of both partitions: synthesis page, PRE
+``lsn_part_preside`` and ``lsn_npu`` in both configurations). ``make synth-unit`` of both partitions: synthesis page, PRE
 reduction and activation partitions alone. ``python3 dv/mutants/run.py
 --check``: 29 of 30 rows apply; D09 (``lsn_pre.v``, the OR of the PRE RAM
 groups' MBIST read data, whose first operand is now the activation stage's)
