@@ -385,5 +385,6 @@ Weaknesses found by tests, probes and review
   was made on this tree. Not done: a lazy import of ``scipy.signal`` in
   ``tests/cases/lsn_case.py`` (1.8 CPU seconds a test on 16 PRE tests,
   measured on a copy, coverage files the same; about 450 processes a run,
-  about 800 CPU seconds; not this change's file);
-  Verilator ``-O3`` for the top-level bench (not measured).
+  about 800 CPU seconds; not this change's file). Verilator ``-O3`` for
+  the top-level bench was measured and not taken (3% of a run, coverage
+  counts of 46 points changed; test plan).

@@ -1903,8 +1903,15 @@ Measured and not taken:
   seconds of build (Verilator 11.5 against 16.6 s, the larger C++ more than
   that).
 
-Not measured: Verilator's own ``-O3`` for the top-level bench (its run speed)
-and hierarchical verilation of the MAC group.
+- Verilator's own ``-O3`` for the top-level bench of driver-monitor: build
+  527.4 CPU seconds (Verilator 83 s, 80.3 MB of C++) against about 525 at
+  ``-O1``; top_random_s1@dm 61.9 against 63.6 CPU seconds side by side, the
+  same output, the same coverage points hit, but 46 of the 7,455 points of
+  its coverage file with other counts (a branch of ``lsn_ram_1p`` in the
+  slices 12 against 16): 3% of a run, and the coverage data no longer byte
+  for byte the same, so not taken.
+
+Not measured: hierarchical verilation of the MAC group.
 
 On two cores: ``bash .ci/run`` takes JOBS from ``nproc`` (2), so the
 runner runs two tests at a time and a family's opener takes both slots for
