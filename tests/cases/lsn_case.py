@@ -20,7 +20,14 @@ import struct
 import zlib
 
 import numpy as np
-from scipy import signal
+
+
+def correlate_valid(x, k):
+    """scipy.signal.correlate(x, k) in 'valid' mode by the direct method. scipy is
+    imported at the first call: its import costs about two CPU seconds, and most
+    programs that import this module (the generators of unit cases) never correlate."""
+    from scipy import signal
+    return signal.correlate(x, k, mode="valid", method="direct")
 
 MAGIC = 0x4C53
 VERSION = 0x01
@@ -182,7 +189,7 @@ def conv_layer(fmap, weights, pads):
     out = np.zeros((hcv, wcv, nout), dtype=np.int64)
     for o in range(nout):
         k = np.transpose(weights[o].astype(np.int64), (1, 2, 0))   # [kh][kw][Nin]
-        out[:, :, o] = signal.correlate(x, k, mode="valid", method="direct")[:, :, 0]
+        out[:, :, o] = correlate_valid(x, k)[:, :, 0]
     return out
 
 
@@ -351,8 +358,7 @@ class Layer:
         pt, pb, pl, pr = self.pads
         cnt = (self.fmap != 0).sum(axis=2).astype(np.int64)
         x = np.pad(cnt, ((pt, pb), (pl, pr)))
-        taps = signal.correlate(x, np.ones((self.kh, self.kw), dtype=np.int64), mode="valid",
-                                method="direct")
+        taps = correlate_valid(x, np.ones((self.kh, self.kw), dtype=np.int64))
         return int(taps[:self.computed_rows(), :].sum())
 
     def lane_cycles(self):
@@ -364,8 +370,7 @@ class Layer:
         for j in range(k):
             cnt = (self.fmap[:, :, j::k] != 0).sum(axis=2).astype(np.int64)
             x = np.pad(cnt, ((pt, pb), (pl, pr)))
-            taps = signal.correlate(x, np.ones((self.kh, self.kw), dtype=np.int64),
-                                    mode="valid", method="direct")
+            taps = correlate_valid(x, np.ones((self.kh, self.kw), dtype=np.int64))
             worst = max(worst, int(taps[:self.computed_rows(), :].sum()))
         return worst * self.passes
 
