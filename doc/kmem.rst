@@ -538,8 +538,14 @@ for the change are the test plan's): ``python3 dv/run_tests.py -k
 (compressed kernel load 30.46% of the dense bytes and 42.85% of its cycles,
 11,558 against 26,974 core cycles; MAC-active with prefetch 99.93%);
 ``make lint``, 61 of 61 checks. ``make synth-unit UNIT=lsn_part_kload``:
-+477.1 ps before placement (synthesis page, Kernel loader timing). Not run
-on it: the rest of the suite, make synth-dm, make elab.
++477.1 ps before placement (synthesis page, Kernel loader timing). ``make
+elab TOPS="lsn_part_kload lsn_kmem_loader"`` on commit 401e8df (the RTL of
+7eb432d): both tops in both configurations and the boundary check of every
+partition wrapper passed (lsn_part_kload: 1,203 output bits checked, 144
+exempt, on driver-monitor; 2,953 and 144 on front-camera, as before).
+``dv/mutants/run.py --only C04,C05`` on d3d081b (the same RTL): both killed (kmem_loader1@fc,
+kmem_kload_ovr@dm). Not run on it: the rest of the suite, make synth-dm,
+the other tops' elaboration.
 
 Area of the expander (driver-monitor, BW = 4). Measured alone in the
 loader (``make synth-unit UNIT=lsn_kmem_loader``, commit 2f2af17, synthesis
