@@ -1397,7 +1397,10 @@ Runs on commit 8113096 (the cut), in the build folder, with the checkers:
   bits checked: lsn_part_input 367, lsn_part_unpack 286, lsn_part_pmem
   1,235, lsn_part_idp 465 with 144 exempt, lsn_part_rowfsm 74,
   lsn_part_alloc 88; front-camera 628, 292, 1,241, 474 with 144 exempt,
-  77, 346). ``make elab`` as a whole was not run.
+  77, 346). ``make elab`` (``JOBS=2``) on commit 1a86175 (the RTL of
+  8113096): all 62 checks ok (the elaboration of the 30 tops of
+  ``lint/tops.txt`` and the boundary check of every wrapper, in both
+  configurations).
 * Top level (``python3 dv/run_tests.py -k
   '^top_(3x3_directed|random_s[12]|i8_3x3|err_.*|abort_.*|resident|mbist)@dm$'``):
   29 of 29 passed; the same at front-camera: 29 of 29 passed.
