@@ -402,19 +402,21 @@ Weaknesses found by tests, probes and review
   top_perf_groups run alone on the cut (commit 1e2341d) give the figures of the uncut
   read DMA (read utilization 92.39%, 91.39%, 92.80%, 91.65% with 1, 2, 4
   and 8 groups).
-* Mutation table after the PRE activation cut (commit 34ae796): row D09
-  (``rtl/pre/lsn_pre.v``, ``mb_or = red_mbist_rdata | bias_mbist_rdata;``)
-  no longer applies: the chunk FIFO and pool state moved from lsn_pre_red
-  into lsn_pre_act, so that line reads ``act_mbist_rdata``.
-  ``dv/mutants/run.py --check`` reports 29 of 30 rows applying and fails;
-  make mutants fails on D09 (ERROR) until the row is drawn again
-  (``draw.py --redraw D09``), which has not been done. C07 and C08 (PRE
+* Mutation table after the PRE activation cut (commit 34ae796): row D09's
+  line (``rtl/pre/lsn_pre.v``, ``mb_or = red_mbist_rdata |
+  bias_mbist_rdata;``) no longer existed (the chunk FIFO and pool state
+  moved from lsn_pre_red into lsn_pre_act). D09 was drawn again at commit
+  72438e4 (``draw.py --redraw D09``): the same fault on the moved line
+  (``act_mbist_rdata | bias_mbist_rdata``, ``|`` to ``&``); ``run.py
+  --check`` applies all 30 rows; ``run.py --only D09 --lazy-baseline -j 2``
+  on commit b32de7d: KILLED by pre_mbist@dm (597 s). C07 and C08 (PRE
   rows) still apply and were run on commit bbaca2a (``run.py --only
   C07,C08 --lazy-baseline -j 2``, 579 s): both killed by pre_i8_bias@dm.
 * Mutation testing (the table, seed 7411, 30 faults, 15 in control logic,
   drawn at commit d482e52; C04, D07, D08, D09 drawn again after the
-  partition cuts at commit 31daf3e and C09 after the read DMA's cut at
-  commit cee1696, by draw.py --redraw; the table's header names the
+  partition cuts at commit 31daf3e, C09 after the read DMA's cut at
+  commit cee1696 and D09 after PRE's activation cut at commit 72438e4, by
+  draw.py --redraw; the table's header names the
   commits). A test that runs out of time is no kill: dv/mutants/run.py
   gives such a mutant TIMEOUT, which fails make mutants, and the tracker
   bench checks the tracker page's lookup and tail latencies in every cycle
