@@ -1772,7 +1772,13 @@ How the table was drawn
   ``!`` on ``layer_start``, D07 the PRE aligner's held-plus-incoming count,
   D08 the PRE encoder's word count of a group, D09 the OR of two MBIST read-data
   buses in ``lsn_pre``. By review, D07 and D08 are counts that feed control
-  decisions, drawn as datapath by the script's rule.
+  decisions, drawn as datapath by the script's rule. PRE's activation cut
+  renamed one of D09's two buses (the chunk FIFO and pool state moved into
+  ``lsn_pre_act``); D09 was redrawn at commit 72438e4 (``draw.py --redraw
+  D09 -j 3``, 9 min 16 s on the loaded machine) and is the same fault on the
+  moved line (``act_mbist_rdata | bias_mbist_rdata``, ``|`` to ``&``),
+  killed by pre_mbist@dm on commit b32de7d (``run.py --only D09
+  --lazy-baseline -j 2``, 597 s).
 
 Table
   ``dv/mutants/mutants.tsv``, written by ``draw.py`` and not edited by hand:
