@@ -342,7 +342,8 @@ Weaknesses found by tests, probes and review
 * The loader's beat decision (kernel memory page, Beat decision timing)
   claims the same beats, steps and writes in the same cycles as before: the
   bench logs of the 15 kload cases of ``tb_kmem_loader.sv`` on the loader of
-  ca6d732 and on that of b1fe09c are identical cycle for cycle on both
+  ca6d732 and on those of b1fe09c, 26f7e53 and 7eb432d are identical cycle
+  for cycle on both
   configurations (a comparison on these stimuli, not an equivalence
   proof); the SHORT compare for both beat offsets has no assertion of its
   own (a swapped select is found by ``kmem_kload_beat`` through its events).

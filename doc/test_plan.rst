@@ -1311,6 +1311,10 @@ What was run (``python3 dv/run_tests.py -j 2``, in a copy of commit
   ``kmem_kload_beat`` 224 layers on driver-monitor, 199 on front-camera,
   part ends at every word of the padding unit in each mode and at every
   word of the beat (4 and 8).
+* Again in a copy of commit 5f83525 (klt's 7eb432d, the word buffer
+  written for every beat offered into a free slot, and prc's 6276188
+  merged): ``-k '^(kmem_|pre_side)'``, both configurations, 86 of 86
+  passed.
 * Before, on the tree before the cut (ca6d732 with these benches): the
   side-mode cases passed (24 cases on driver-monitor, 15 on front-camera);
   ``kmem_kload_beat`` and ``_beatstall`` passed on the loader before the
@@ -1324,7 +1328,8 @@ What was run (``python3 dv/run_tests.py -j 2``, in a copy of commit
   (no test of this section decodes a column-buffer and an activation word
   in one cycle; known-issues page).
 * The 15 loader cases ``kload_int8`` .. ``kload_beatstall`` on the loader of
-  ca6d732 and on those of b1fe09c and 26f7e53, both configurations: the
+  ca6d732 and on those of b1fe09c, 26f7e53 and 7eb432d, both
+  configurations: the
   bench logs (every write with its data, every beat handshake, the done
   level, ``kd_stop``, ``kf_ev``, ``kl_kend``, the CRC, the traces) are
   identical cycle for cycle (a comparison on these stimuli, not an
