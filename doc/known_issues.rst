@@ -334,7 +334,9 @@ Weaknesses found by tests, probes and review
   ``kmem_part_kload_bias`` and the top level). Since commit 5d81e01 two
   lines of this list are narrower than written: the side bench does send
   bias requests into the kernel-loader partition, and ``pre_side_once``
-  reads lsn_part_pact's pool-state and chunk-FIFO MBIST copies.
+  reads lsn_part_pact's pool-state and chunk-FIFO MBIST copies. The
+  checkers of the cut ran at the top level in 66 tests only (the set of
+  the test plan's section, both configurations, commit 5f83525).
 * lsn_part_pact_chk models pact's injection filter with no pact write in a
   flush cycle (``wr_cycle`` and pact's stages are cleared by flush, as the
   column partitions' filter term has it); the partitions page does not say

@@ -1334,11 +1334,13 @@ What was run (``python3 dv/run_tests.py -j 2``, in a copy of commit
   level, ``kd_stop``, ``kf_ev``, ``kl_kend``, the CRC, the traces) are
   identical cycle for cycle (a comparison on these stimuli, not an
   equivalence proof).
-* Top level (``/work/bin/topslot``, the set
-  ``'^top_(3x3_directed|random_s[12]|i8_3x3|kpath_.*|err_.*|inj_.*)@(dm|fc)$'``
-  with every checker of ``dv/sva`` bound, lsn_part_pact_chk and the loader
-  checker's new terms among them): not run when this was written (queued
-  for a top-level slot).
+* Top level, in a copy of commit 5f83525 (``/work/bin/topslot python3
+  dv/run_tests.py -k
+  '^top_(3x3_directed|random_s[12]|i8_3x3|kpath_.*|err_.*|inj_.*)@(dm|fc)$'
+  -j 2``, every checker of ``dv/sva`` compiled into both benches,
+  lsn_part_pact_chk, lsn_part_pcol_inj_chk and the loader checker's new
+  terms among them): 66 of 66 passed (33 per configuration). The other
+  top-level tests were not run with these checkers.
 
 Unit tests of INT8 mode
 -----------------------
