@@ -367,7 +367,9 @@ Weaknesses found by tests, probes and review
   ``kmem_part_kload_bias`` and the top level). Since commit 5d81e01 two
   lines of this list are narrower than written: the side bench does send
   bias requests into the kernel-loader partition, and ``pre_side_once``
-  reads lsn_part_pact's pool-state and chunk-FIFO MBIST copies.
+  reads lsn_part_pact's pool-state and chunk-FIFO MBIST copies. The
+  checkers of the cut ran at the top level in 66 tests only (the set of
+  the test plan's section, both configurations, commit 5f83525).
 * lsn_part_pact_chk models pact's injection filter with no pact write in a
   flush cycle (``wr_cycle`` and pact's stages are cleared by flush, as the
   column partitions' filter term has it); the partitions page does not say
@@ -375,7 +377,8 @@ Weaknesses found by tests, probes and review
 * The loader's beat decision (kernel memory page, Beat decision timing)
   claims the same beats, steps and writes in the same cycles as before: the
   bench logs of the 15 kload cases of ``tb_kmem_loader.sv`` on the loader of
-  ca6d732 and on that of b1fe09c are identical cycle for cycle on both
+  ca6d732 and on those of b1fe09c, 26f7e53 and 7eb432d are identical cycle
+  for cycle on both
   configurations (a comparison on these stimuli, not an equivalence
   proof); the SHORT compare for both beat offsets has no assertion of its
   own (a swapped select is found by ``kmem_kload_beat`` through its events).
