@@ -12,7 +12,7 @@
 // -> slice one cycle; bias request -> bias words LEAD = LV + 4 cycles (the
 // bias file's register); status levels, events and performance bits one
 // output flop. mbist_rdata is the bias file's raw MBIST read data,
-// unregistered (lsn_part_pred registers it; exempt from the
+// unregistered (lsn_part_pact registers it; exempt from the
 // registered-boundary rule).
 // Handshakes: kd_* valid/ready, every link output from a flop (lsn_skid_buf);
 // the bias request is a pipelined valid.
