@@ -306,6 +306,27 @@ Weaknesses found by tests, probes and review
   top_perf_groups run alone on the cut (commit 1e2341d) give the figures of the uncut
   read DMA (read utilization 92.39%, 91.39%, 92.80%, 91.65% with 1, 2, 4
   and 8 groups).
+* IDP-control cut, tests (test plan, Tests of the IDP-control cut): no test
+  reaches a line in the unpacker's write queue while ``unp_idle`` is high,
+  the case the ``wq_busy`` flop exists for (``lsn_bnd_idp_chk`` counted none
+  in the 66 top-level runs of the test plan's section), so the rule that
+  ``inp_idle`` stays low then is only checked where the other idle levels
+  hold it low already; a flush with lines queued came once
+  (top_abort_restart@fc). Cycle counts before and after the cut were
+  compared for top_3x3_directed@dm only (the same: 18,843 busy cycles).
+* ``lsn_bnd_px_chk`` decodes the pixel-FIFO entries by the field layout of
+  the row FSM's write port ({eor, eoc, pix[1:0], chan1, chan0, value1,
+  value0}): neither the IDP page nor the partitions page gives it.
+* top_px_flush flushes with every pixel FIFO full (25 entries in flight), so
+  no row FSM sends an entry in the second cycle of the pixel FIFOs' clear
+  window; a scratch fault that shortens that window to one cycle passed
+  top_px_flush and top_abort_restart, top_err_pm_ue, top_err_trk_ue,
+  top_err_fmt_pad and top_err_pm_ovf (driver-monitor): the clear of an entry
+  sent in that cycle is not tested. Two more scratch faults passed the
+  tests they ran with: ``inp_idle`` without ``wq_busy`` (the corner above is
+  never reached) and ``idp_pass_done`` without ``unp_pass_done``
+  (top_px_grp8_zero: the unpacker always wrote the undecoded last row before
+  the IDP control finished the pass; no test makes the input end late).
 * Mutation testing (the table, seed 7411, 30 faults, 15 in control logic,
   drawn at commit d482e52; C04, D07, D08, D09 drawn again after the
   partition cuts at commit 31daf3e and C09 after the read DMA's cut at

@@ -921,6 +921,206 @@ What was run (``dv/run_tests.py -j 2 -k '^tb_rdma'``, both configurations):
   that tree in the build folder, ``dv/run_tests.py`` through the top-level
   slot). No other top-level test was run with them.
 
+Tests of the IDP-control cut
+----------------------------
+
+The input side's pixel-memory partition is cut into ``lsn_part_pmem`` and
+``lsn_part_idp`` (partitions page, section Input side, IDP-control
+partition). The checkers and tests below are written from that subsection,
+the Row FSM and Unpacker boundaries of the same section, the IDP page
+(Pipeline, stage MG; Row FSM; Errors) and the unpacker page (Interfaces:
+``trk_wr_valid``, writer position); of the RTL only the port lists of
+``lsn_part_idp`` and ``lsn_part_input`` and the field layout of the pixel
+FIFO's write port (``{eor, eoc, pix[1:0], chan1, chan0, value1, value0}``)
+were read, to bind them.
+
+Bound checkers (in every top-level build, ``dv/tests/run_top.py`` takes
+every ``dv/sva/lsn_*_chk.sv``):
+
+* ``lsn_bnd_px_chk``, bound to ``lsn_part_idp``: the row FSMs' entry links
+  into the pixel FIFOs, the pops returned to the row FSMs and the pixel bus
+  to the allocator. A shadow occupancy per FIFO (entries written, the
+  merge's pops) never reaches past ``LSN_BND_PX_DEPTH`` on a write and a pop
+  takes only an entry written before; a shadow of each row FSM's credit
+  count (entries sent, pops not yet returned) never passes the FIFO's depth;
+  a returned pop only for an entry sent; every returned pop is the merge's
+  pop of the cycle before. Clear: the window of two cycles from the
+  partition's flush or pass start drops entries sent in it; no bundle on the
+  bus in the two cycles after it; a pass start with an entry of the last
+  pass not yet on the bus fails. Bus: payload held until ready, every bundle
+  with pixels or ``px_eoc``, ``px_eos`` only with ``px_eoc``. Scoreboard:
+  each row FSM's entries are queued in send order with the stripe and
+  column they belong to (counted from the FSM's own ``eoc`` and ``eor``
+  markers); every pixel on the bus must be the next entry of the row FSM
+  its ``px_row`` names, of the stripe and column on the bus, all of that
+  entry's pixels in the same bundle (in either slot order), at most two row
+  FSMs and one entry per FSM in a bundle; a bundle with ``px_eoc`` only when
+  every used row FSM has ended the column (``eoc``, or ``eor`` for it and
+  every later column; the last column only by ``eor``) and none of its
+  pixels of the column is left; ``px_eos`` exactly on the last column;
+  ``eoc`` without ``eor`` on the last column is an error. Cover properties:
+  a FIFO full (``LSN_BND_PX_DEPTH`` entries), a row FSM without credit, a
+  push and a pop of one non-empty FIFO in one cycle, bus back-pressure, a
+  flush with entries in flight.
+* ``lsn_bnd_idp_chk``, bound to ``lsn_part_input`` (it sees both ends of
+  every link of the cut; the control copies and tracker writes at both
+  partitions through their instances' ports): both partitions see flush, pass start and
+  ``layer_cfg`` in the same cycle and every tracker write; a shadow of the
+  write queue (entries pushed, lines written seen as ``wq_credit`` one cycle
+  later, cleared by flush, a streamed pass start and ``wq_err``) holds at
+  most ``LSN_BND_WQ_DEPTH`` lines and returns no credit without a line;
+  ``wq_busy`` is high in every cycle in which the queue holds a line and is
+  exactly the queue's not-empty level or push of the cycle before (not in
+  the cycle after a clear); ``inp_idle`` is never high while the queue holds
+  a line or held one in the cycle before; the writer position moves to a
+  pair (y, g) with y < H only after the tracker write of (y, g) reached
+  ``lsn_part_idp`` in an earlier cycle since the last restart;
+  ``idp_pass_done`` only after ``unp_pass_done`` was high in the cycle
+  before, and low two and three cycles after the partition's pass start or
+  flush. It counts, and reports at the end of a run, the cycles in which the
+  queue holds a line while ``unp_idle`` is high (the case the ``wq_busy``
+  flop is for) and the flushes that come with lines queued; these are not
+  cover properties, since the runs below reach the first never and the
+  second once (known-issues page).
+
+Not checked by simulation: that each crossing leaves a flop (``make elab``'s
+boundary check does that); the fixed priority of the merge between row FSMs
+(the IDP page leaves the order within a column free, so the scoreboard
+accepts any order of row FSMs within a column and any slot order within an
+entry).
+
+================================================  ===================================  =======
+feature or corner case                            test(s)                              status
+================================================  ===================================  =======
+pixel FIFO credits, occupancy, pops, pop return,  top_* benches (lsn_bnd_px_chk)       runs
+clear window, merge order against the row FSMs'
+entries
+write-queue busy and idle, writer position after  top_* benches (lsn_bnd_idp_chk)      runs
+its tracker write, pass done across the cut
+back-pressure at the allocator from slow slices   top_px_backpressure (fc, dm)         runs
+(dense 7x7, K = 1) and a slow write channel
+(WREADY 25%): FIFOs full, bus held
+zero rows and column runs of single groups at     top_px_grp_zero (fc, dm),            runs
+the group switch (3 groups of 16; 8 groups of 2   top_px_grp8_zero (fc, dm)
+with row pairs and an undecoded last row)
+flush mid-stripe with entries in flight across    top_px_flush (fc, dm)                runs
+the cut, then an immediate new layer; twice
+tracker and bank MBIST at LSN_MBIST_RD_LAT        top_mbist                            runs
+tracker and pixel-memory ECC injection, events    top_err_trk_ce, _trk_ue, _pm_ce,     runs
+and addresses                                     _pm_ue
+pass done and residency after an abort and an     top_abort_restart, top_resident,     runs
+immediate restart                                 top_px_flush
+================================================  ===================================  =======
+
+Existing tests and what they already covered (read in ``dv/tests/tests.txt``
+and the table above, then counted by the checkers in the runs below):
+back-pressure at the allocator occurs in every dense layer (top_3x3_directed
+on driver-monitor: 16,291 cycles with the pixel bus held and 17,420 with a
+pixel FIFO full, 1,926 bundles) and the slices are held by the write side in
+top_cnt_write (not run here); zero rows and column runs are in top_cnt_zero
+(one group) and several groups in top_wl_vgg256 and top_wl_vgg512 (random
+data, no zero rows), none with zero rows at a group switch, hence
+top_px_grp_zero and top_px_grp8_zero; flushes with entries in flight across
+the cut come in top_abort_restart (two in each configuration), in most
+top_err_* tests (one each) and in top_random_s2, but at no chosen point in a
+stripe and with no new layer checked right after each, hence top_px_flush
+(the probe ``lsn_px_probe`` sees the boundary's ports only and decides
+when to abort: in stripe 2 and stripe 9, four bundles in, 25 entries in
+flight, every pixel FIFO of the five row FSMs full).
+
+Run on the tree of commit 737eb0b (the cut, commit f16b659, with these
+checkers and tests), ``LSN_TOP_JOBS=2``; the rest of the top-level suite was
+not run with these checkers, and the status *runs* below means passed in
+these runs:
+
+* ``python3 dv/run_tests.py -k
+  '^top_(3x3_directed|random_s[12]|i8_3x3|err_.*|abort_.*|resident|mbist|px_.*)@dm$'
+  -j 2``: 33 of 33 passed (one step before 737eb0b: the two counters of
+  ``lsn_bnd_idp_chk`` were cover properties then and the push-and-pop count
+  of ``lsn_bnd_px_chk`` did not exist; no assertion differs).
+* The same filter with ``@fc$``: 33 of 33 passed on 737eb0b itself.
+* Counts of the checkers over these runs: a pixel FIFO full (so a row FSM
+  without credit) in every run with pixels; pixel bus held (top_px_backpressure:
+  81,289 of 86,148 busy cycles on driver-monitor, 78,558 of 83,387 on
+  front-camera); push and pop of one non-empty FIFO in one cycle (counted on
+  front-camera: 89 in top_3x3_directed, 6,616 in top_px_flush); flushes with
+  entries in flight: 2 in top_px_flush, top_abort_restart; a queued line
+  while ``unp_idle`` is high: none; a flush with lines queued: one
+  (top_abort_restart@fc).
+* Cycle counts across the cut: top_3x3_directed@dm took 18,843 busy core
+  cycles (15,084 bus cycles from the doorbell to the interrupt) on the
+  tree before the cut (commit ca6d732 with ``lsn_bnd_px_chk`` bound to the
+  former ``lsn_part_pmem``, which also passed) and after it: the same. No
+  other test was run on the tree before the cut.
+* top_px_backpressure: 86,148 busy core cycles on driver-monitor (83,387 on
+  front-camera); top_px_grp_zero 14,023 (6,358); top_px_grp8_zero 3,798
+  (3,032; on front-camera the pixel bus was never held in this layer).
+
+Planted faults. Each fault was planted in a scratch copy of the tree of
+commit 737eb0b outside the repository (never committed), behind a plusarg of
+that copy (``+fault_fNN``), so that one driver-monitor build of the copy
+runs each fault alone; the copy's run without a plusarg passed
+top_3x3_directed. Each fault ran with the tests named, with
+``+verilator+error+limit+40`` so that every assertion that fires in the run
+is reported, not only the first:
+
+=====  ====================================  ======================  ==============================
+fault  planted (one line)                    test(s)                 checks that fired (count)
+=====  ====================================  ======================  ==============================
+F01    row FSM credit: ``committed <=``      top_px_backpressure     a_credit (12), a_fifo_depth
+       ``PXD`` instead of ``<`` (one entry                           (11) of lsn_bnd_px_chk;
+       more than the FIFO holds)                                     lsn_idp_rowfsm_chk a_px_credit
+                                                                     (13), a_wr_hold (4)
+F02    pops returned unregistered            top_3x3_directed        a_pop_lat (20),
+       (``f_ent_pop = ent_pop``)                                     a_pop_ret_nonempty (20)
+F03    merge also pops empty FIFOs of used   top_3x3_directed        a_pop_nonempty (22),
+       row FSMs                                                      a_pop_ret_nonempty (18)
+F04    pixel FIFO drops a fifth entry (acts  top_px_backpressure     a_bus_pixels (26),
+       as four deep)                                                 a_bus_order (10), a_bus_lost
+                                                                     (4)
+F05    pixel FIFO clear window one cycle     top_px_flush,           none (not caught)
+       (``fifo_clr = clr``)                  top_abort_restart,
+                                             top_err_pm_ue,
+                                             _trk_ue, _fmt_pad,
+                                             _pm_ovf
+F06    merge's skid buffer not cleared       top_px_flush            a_clr_bus_empty (4),
+                                                                     a_bus_sent (4)
+F07    column barrier removed (entries of    top_3x3_directed        a_bus_order (40, the limit)
+       FSMs that ended the column taken)
+F08    slot 3's channel from the other       top_3x3_directed        a_bus_pixels (40)
+       entry
+F09    column end without row FSM 0          top_3x3_directed        a_bus_pixels (27), a_bus_order
+                                                                     (6), a_bus_lost (5), a_bus_eoc
+                                                                     (2)
+F10    ``wq_busy`` without the push of the   top_3x3_directed        a_wq_busy_exact (20),
+       cycle before                                                  a_wq_busy_held (20)
+F11    ``inp_idle`` ignores ``wq_busy``      top_3x3_directed,       none (not caught)
+                                             top_px_grp8_zero
+F12    ``idp_pass_done`` without             top_px_grp8_zero        none (not caught)
+       ``unp_pass_done``
+F13    writer position moves without its     top_3x3_directed,       a_wpos_after_trk (2; 8)
+       tracker entry counted                 top_px_grp_zero
+F14    ``idp_pass_done`` held across a pass  top_px_flush            a_done_and (38), a_done_clr
+       start                                                         (2)
+=====  ====================================  ======================  ==============================
+
+Every assertion group of the two checkers fired on a fault: credits and
+occupancy (F01), pops and their return latency (F02, F03), the clear window
+on the bus (F06), the merge-order scoreboard (F04, F07, F08, F09), the write
+queue's busy level (F10), the writer position (F13) and pass done (F14).
+With the raised error limit a run goes on after an assertion and the bench
+still prints its pass line (F06, F13: the runner saw exit 0); in the
+suite's runs Verilator stops at the first assertion and the test fails, as
+F06 did in a first round with the default limit. Not caught, listed on the
+known-issues page: F05 (no test sends an entry in the second cycle of the
+clear window), F11 (no test has a line queued while the unpacker reports
+idle), F12 (in no test does the IDP control finish a pass before the
+unpacker's last line, so the AND with ``unp_pass_done`` is never needed). The
+first round of the same copy used one-digit names, and ``+fault_f1``
+also matched ``+fault_f10`` to ``+fault_f14`` (``$test$plusargs`` matches a
+prefix); its F01 to F09 results agree with the table, its F10 to F14 runs
+are not counted.
+
 Partition boundary cells
 ------------------------
 

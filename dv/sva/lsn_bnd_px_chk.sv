@@ -1,11 +1,12 @@
 // ----------------------------------------------------------------------------
-// lsn_bnd_px_chk: bound checker of the pixel-FIFO boundary of the input side:
-// the row FSMs' entry links into the pixel FIFOs, the pops returned to the
-// row FSMs, and the merge's pixel bus to the allocator.
+// lsn_bnd_px_chk: bound checker of the pixel-FIFO boundary of the input side,
+// bound to lsn_part_idp (the pixel FIFOs and the merge): the row FSMs' entry
+// links into the pixel FIFOs, the pops returned to the row FSMs, and the
+// merge's pixel bus to the allocator.
 //
 // Written from the partitions page (section Input side: Row FSM boundary,
-// Pixel FIFO; Clear windows) and the IDP page (Pipeline, stage MG; Row FSM;
-// Errors); it sees the crossing signals only. Entry fields {eor, eoc,
+// Pixel FIFO; IDP-control partition) and the IDP page (Pipeline, stage MG;
+// Row FSM; Errors); it sees the crossing signals only. Entry fields {eor, eoc,
 // pix[1:0], chan1, chan0, value1, value0} as the entry port carries them.
 // Clear: clr (flush or pass start as the partition sees it, cycle T) opens
 // a window of CLR_LEN cycles (T, T+1); an entry sent in the window is dropped
