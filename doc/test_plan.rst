@@ -1039,6 +1039,8 @@ these runs:
   ``lsn_bnd_idp_chk`` were cover properties then and the push-and-pop count
   of ``lsn_bnd_px_chk`` did not exist; no assertion differs).
 * The same filter with ``@fc$``: 33 of 33 passed on 737eb0b itself.
+* ``-k '^top_(3x3_directed|px_.*)@dm$'`` again on commit 4bc51b0 (the
+  checkers as committed): 5 of 5 passed.
 * Counts of the checkers over these runs: a pixel FIFO full (so a row FSM
   without credit) in every run with pixels; pixel bus held (top_px_backpressure:
   81,289 of 86,148 busy cycles on driver-monitor, 78,558 of 83,387 on
