@@ -79,7 +79,21 @@ Timing and size (before placement)
   for the layouts of this tree, gives every partition but the MAC group and
   the slice controller; not changed). The seven partitions that met the aim
   were not synthesized again on this tree: none of their files changed.
-  Front-camera partitions were not synthesized alone.
+  Front-camera partitions were not synthesized alone. Checks of these
+  changes: the read DMA unit tests (40 passed, commit a2441fe), the IDP unit
+  tests (94 passed, the RTL of af365d4), the unpacker unit tests (64
+  passed, the parser of bd6901b), the group-link boundary tests
+  (tb_bnd_grp*, 6 passed, on f1f9ec9, a sender change since reverted),
+  ``make lint`` (61 checks ok) and the top-level tests
+  '^top_(3x3_directed|random_s[12]|err_.*|abort_.*)@dm$' (26 passed) on
+  commit 69ada17, whose RTL is this tree's; ``make perf``'s top_perf and
+  top_perf_groups at front-camera on commit 37fbf67 (the staging side's
+  write stage and the unpacker's ``layer_cfg`` register only): every
+  figure unchanged (MAC-active 99.93% and 99.96%, density 31.39%, read
+  92.39% / 91.39% / 92.80% / 91.65%, write 95.56%). Not measured by make
+  perf: the row FSM's group order registers and the unpacker's free-space,
+  RESID and select registers (a run on 69ada17 did not finish before this
+  list was written). ``make elab`` was not run on these changes.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
