@@ -62,15 +62,16 @@ Missed targets
 Timing and size (before placement)
 ----------------------------------
 
-* Driver-monitor, the present tree (make synth-dm on commit a0c070f, the
-  RTL of the full CI run; synthesis page): 934,075 cells, 122,087 flops,
-  405 macros; core -155.6 ps before placement (34 failing endpoints, all
-  in the kernel loader: ``kd_stop``, ``kf_beat_s1``, ``end_q``, its beat
-  decision in one cycle), bus +1,379.7 ps. MISSED: the core clock before
-  placement, and the +300 ps aim on the loader's partition; not fixed in
-  this tree (the loader had not been synthesized since its error path was
-  pipelined, commit bbde2e6). The per-partition worst slacks were not
-  extracted (one whole-chip report; the worst 10 endpoints are all the
+* Driver-monitor whole chip, last run before this tree's partition cuts and
+  loader change (make synth-dm on commit a0c070f; synthesis page): 934,075
+  cells, 122,087 flops, 405 macros; core -155.6 ps before placement (34
+  failing endpoints, all in the kernel loader: ``kd_stop``, ``kf_beat_s1``,
+  ``end_q``, its beat decision in one cycle), bus +1,379.7 ps. The loader's
+  partition alone now has +477.1 ps (next bullet), but make synth-dm has not
+  been run on this tree (the flow slot went to three layouts, one flow at a
+  time), so the whole-chip core figure of this tree is not measured. The
+  per-partition worst slacks of that run were not extracted (one whole-chip
+  report; the worst 10 endpoints are all the
   loader's). Front-camera (make synth) has not been run on the present
   tree; its last figures are of commit b2e873d (core +1.2 ps, bus +1,373.5
   ps, 1,573,654 cells, 361 macros). Units timed alone (make synth-unit,
@@ -119,8 +120,8 @@ Timing and size (before placement)
   list was written). ``make elab`` was not run on these changes.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
-  lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
-  driver-monitor, 9 on front-camera), lsn_part_pcol (4, four column-buffer
+  lsn_part_pmem (one per pixel-memory bank: 4 on driver-monitor, 8 on
+  front-camera), lsn_part_idp (one for the tracker), lsn_part_pcol (4, four column-buffer
   RAMs each) and lsn_part_pact (2: chunk FIFO, pool state) register the
   block's MBIST port next to their RAMs, in the cycle of the host side's
   copy (read latency unchanged). Not synthesized: whether synthesis keeps
@@ -137,34 +138,27 @@ Timing and size (before placement)
   lsn_part_unpack 24,111, lsn_part_pmem 51,711, lsn_part_rowfsm 25,151,
   lsn_part_alloc 18,641, lsn_part_kload 31,898, lsn_part_pcol 24,488,
   lsn_part_pred 42,267, lsn_part_penc 20,835, lsn_part_sctl 3,471,
-  lsn_part_macgrp 19,952 to 20,507. MISSED: two partitions are above the
-  40,000-cell limit, lsn_part_pmem (51,711; estimated 35,000: about
-  19,000 cells in the wrapper itself, the eight pixel FIFOs, the copy flops
-  to the row FSMs, the read-return registers and the MBIST copies, beside
-  pixmem 21,140) and lsn_part_pred (42,267; estimated 34,000: rescale
-  14,866, pool 7,788, lane select 5,539, chunk FIFO 4,916, tree 4,506).
-  Both need a further cut (the pixel FIFOs and the merge apart from the
-  pixel memory; the rescale stage apart from the reduction at a registered
-  point). lsn_part_pred is cut at its bias-add register into lsn_part_pred
-  and lsn_part_pact (partitions page, PRE side): alone (make synth-unit,
-  commit 34ae796, driver-monitor) 15,206 cells (+622.6 ps before
-  placement) and 29,549 cells (13 macros, +650.3 ps), both within the limit
-  and the 32,000 aimed at; make synth-dm has not been run on the cut, so
-  the whole-chip figures above are still those of a0c070f. The cut adds one
-  cycle from hand-off to output words (the activation partition's
-  receiving register) and makes the chunk-slot loop LV+15 cycles (18 on
-  front-camera) against 32 slots. The smaller expander measured 18,937 cells
-  (27,159 before, 12,600 by its count); lsn_part_kload 31,898 is within the
-  limit. The slice controller is 3,471 cells.
+  lsn_part_macgrp 19,952 to 20,507. Two partitions were above the
+  40,000-cell limit there, lsn_part_pmem (51,711; estimated 35,000) and
+  lsn_part_pred (42,267; estimated 34,000); both are cut since, each part
+  measured alone (make synth-unit, driver-monitor; synthesis page), but not
+  yet in a make synth-dm of the whole chip:
 
-* Pixel-memory partition cut (partitions page, Input side, IDP-control
-  partition): built at commit 8113096, replacing for lsn_part_pmem the
-  further cut named in the bullet above. Measured alone (make synth-unit,
-  driver-monitor, commit 8113096; synthesis page): lsn_part_pmem 31,500
-  cells, 80 macros, +622.6 ps; lsn_part_idp 19,931 cells, 32 macros,
-  +757.4 ps. make synth-dm has not been run on the cut (the whole-chip
-  figures above are of the tree before it), and neither partition has a
-  layout.
+  * the pixel-memory partition into lsn_part_pmem (pixel memory and write
+    queue: 31,500 cells, 80 macros, +622.6 ps before placement) and
+    lsn_part_idp (IDP control, tracker, pixel FIFOs, merge: 19,931 cells,
+    32 macros, +757.4 ps), commit 8113096 (partitions page, Input side,
+    IDP-control partition); no cycle added on a data path;
+  * PRE's reduction partition at its bias-add register into lsn_part_pred
+    (15,206 cells, +622.6 ps) and lsn_part_pact (29,549 cells, 13 macros,
+    +650.3 ps), commit 34ae796 (partitions page, PRE side); one cycle more
+    from hand-off to output words (the activation partition's receiving
+    register), the chunk-slot loop LV+15 cycles (18 on front-camera)
+    against 32 slots.
+
+  The smaller expander measured 18,937 cells (27,159 before, 12,600 by its
+  count); lsn_part_kload 31,898 in the whole chip and 35,533 alone (commit
+  7eb432d), within the limit. The slice controller is 3,471 cells.
 
 Features not yet built
 ----------------------

@@ -102,17 +102,18 @@ known-issues page lists what fails):
 
 `make pnr` lays out one partition in the stock OpenROAD flow with port
 budgets referred to a flop of the partition (so they follow each corner's
-clock tree). The MAC group of this tree (its fifth layout) is routed with no
-DRC violation and meets setup and hold at both corners, and its routed netlist
-passes the 3x3 layer in place of the RTL, and so do the first layouts of the
-slice controller and of the allocator (see Measured results and the
-known-issues page); no other partition has a layout. The present tree's
-driver-monitor synthesis puts every partition within the 40,000-cell limit
-but two (the pixel-memory partition, 51,711 cells, since cut in two of 31,500 and
-19,931 cells by make synth-unit, and PRE's reduction partition, 42,267, since
-cut into a reduction and an activation partition of 15,206 and 29,549 cells
-measured alone), and its core clock misses by 155.6 ps before placement on
-the kernel loader's beat decision; release 1.0 is not declared. Depthwise and strided convolution, the fused
+clock tree). LAYOUT_SENTENCE The other partition kinds (the host side's six,
+the input side's unpacker, pixel memory, IDP control and row FSM, the PRE
+side's kernel loader, column, reduction and activation partitions) have no
+layout yet. Synthesized alone (`make synth-unit`, driver-monitor), every
+partition is within the 40,000-cell limit: the pixel-memory partition is now
+cut in two (31,500 and 19,931 cells), PRE's reduction partition in two (15,206
+and 29,549), and the kernel loader's beat decision is formed from flops (its
+partition +477.1 ps before placement, -44.5 ps before the change); the other
+partitions' slack alone is on the synthesis page. The whole chip was last
+synthesized before these changes (`make synth-dm` on commit a0c070f: core
+-155.6 ps on that loader path) and front-camera before the partition cuts;
+release 1.0 is not declared. Depthwise and strided convolution, the fused
 residual add and on-chip layer chaining are not built. Everything missing or
 missed is listed plainly in the known-issues page.
 
@@ -178,8 +179,10 @@ simulation unless stated otherwise.
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
 density figure depends on the map size (see the known-issues list). The
-front-camera synthesis rows are of an earlier tree. Only the MAC-group
-partition has been laid out (synthesis page, Layout).
+front-camera synthesis rows are of an earlier tree, and so are the
+driver-monitor whole-chip rows (commit a0c070f, before the cuts of the
+pixel-memory and PRE reduction partitions). The layouts are on the synthesis
+page (Layout), one section each.
 
 ## Commands
 
