@@ -102,7 +102,11 @@ known-issues page lists what fails):
 
 `make pnr` lays out one partition in the stock OpenROAD flow with port
 budgets referred to a flop of the partition (so they follow each corner's
-clock tree). LAYOUT_SENTENCE The other partition kinds (the host side's six,
+clock tree). Three partition kinds of this tree are laid out and meet every
+figure (every net routed, no router DRC violation, setup and hold slack >= 0
+at both corners), each with its routed netlist passing the 3x3 layer in place
+of its RTL: the MAC group (its fifth layout), the slice controller and the
+allocator (see Measured results). The other partition kinds (the host side's six,
 the input side's unpacker, pixel memory, IDP control and row FSM, the PRE
 side's kernel loader, column, reduction and activation partitions) have no
 layout yet. Synthesized alone (`make synth-unit`, driver-monitor), every
