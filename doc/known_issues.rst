@@ -90,10 +90,14 @@ Timing and size (before placement)
   top_perf_groups at front-camera on commit 37fbf67 (the staging side's
   write stage and the unpacker's ``layer_cfg`` register only): every
   figure unchanged (MAC-active 99.93% and 99.96%, density 31.39%, read
-  92.39% / 91.39% / 92.80% / 91.65%, write 95.56%). Not measured by make
-  perf: the row FSM's group order registers and the unpacker's free-space,
-  RESID and select registers (a run on 69ada17 did not finish before this
-  list was written). ``make elab`` was not run on these changes.
+  92.39% / 91.39% / 92.80% / 91.65%, write 95.56%); top_perf_groups again
+  on 69ada17 (this tree's RTL): passed, read 92.39% / 91.39% / 92.80% /
+  91.65%, unchanged. Not measured on this tree: top_perf (MAC-active,
+  density, write beats) with the row FSM's group order registers and the
+  unpacker's free-space, RESID and select registers (its run on 69ada17
+  had not finished when this list was written). ``make elab`` on 69ada17:
+  lsn_npu passed in both configurations; the other checks, the registered
+  boundary check among them, had not finished when this list was written.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank and one for the tracker: 5 on
