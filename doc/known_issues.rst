@@ -116,12 +116,16 @@ Timing and size (before placement)
   figure unchanged (MAC-active 99.93% and 99.96%, density 31.39%, read
   92.39% / 91.39% / 92.80% / 91.65%, write 95.56%); top_perf_groups again
   on 69ada17 (this tree's RTL): passed, read 92.39% / 91.39% / 92.80% /
-  91.65%, unchanged. Not measured on this tree: top_perf (MAC-active,
-  density, write beats) with the row FSM's group order registers and the
-  unpacker's free-space, RESID and select registers (its run on 69ada17
-  had not finished when this list was written). ``make elab`` on 69ada17:
-  lsn_npu passed in both configurations; the other checks, the registered
-  boundary check among them, had not finished when this list was written.
+  91.65%, unchanged; top_perf on 69ada17: passed, every figure unchanged.
+  ``make elab`` on 69ada17: lsn_npu elaborated in both configurations and
+  every wrapper's registered-boundary check passed in both; the remaining
+  per-top checks had not finished when this list was written (the landing
+  tree's make elab is in its CI run, README). The raw MBIST read-data
+  outputs of lsn_part_rdma_stg (+190.8 ps) and lsn_part_pcol (+240.5 ps in
+  the layout view) need the MBIST output budget that ``syn/lsn_part.sdc``
+  gives the MAC group and the slice controller; the file was not changed,
+  since it is in every partition's source hash and so in the four layouts
+  of this tree (to be changed before those two partitions are laid out).
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank: 4 on driver-monitor, 8 on
