@@ -176,7 +176,9 @@ Features not yet built
   synthesis page, Layout, with each run): the MAC group (fifth layout, commit
   3bccac0, source hash f01024505fe0), the slice controller (first layout,
   ca6d732, e42a880b140a, at 20% utilization for its 2,078 ports), the
-  allocator (first layout, ca6d732, 041e17e02114); each hash is the
+  allocator (first layout, ca6d732, 041e17e02114) and the encoder (first
+  layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2); each
+  hash is the
   landing tree's, and each routed netlist passes the netlist smoke test (the
   directed 3x3 layer through lsn_npu on driver-monitor with the netlist in
   place of the partition's RTL, checked by the scoreboard and the Python

@@ -1431,14 +1431,57 @@ metrics:
   path agreeing (4,634 bytes, output CRC 0x6caba7dd), busy 18,843 core
   cycles, as with the RTL.
 
+Runs: lsn_part_penc, driver-monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The encoder partition (``lsn_part_penc``: ``lsn_pre_out`` with the aligner,
+the 16-pixel encoder and the word packer, behind the chunk link's receiving
+skid buffer, and the word stream's sending skid buffer), first layout.
+``make pnr PART=lsn_part_penc PNR_CORES=5`` on a clone of commit 58d05b8
+with ``rtl/top/lsn_part_penc.v`` of commit 34ae796 (a comment naming the
+chunk link's new sender, lsn_part_pact; source hash ``f84cb3bcd3a2``, the
+landing tree's; no line in ``syn/pnr_parts.txt``), started at 11:07 UTC on
+2026-12-20 beside other jobs (load average 12 to 29 on 8 cores; the flow's
+scheduling group at nice -10). A first start on main's file (hash
+``d2c76ca877fd``) was stopped after about a minute, when the comment change was
+found in the branch to land. The partition alone before placement (``make
+synth-unit UNIT=lsn_part_penc``, commit 92030f6, section Partitions alone
+before placement): 21,007 cells, core +1,030.5 ps, +478.2 ps with the layout's
+budgets. Figures of the flow's logs and metrics:
+
+* Synthesis (flat) 1 min 15 s: 20,957 cells, no macro.
+* Floorplan: 20,991 standard cells, utilization 0.40, setup +487.5 ps at WC
+  before placement, hold -61.5 ps before any repair.
+* Global placement 3 min 7 s: setup +308.2 ps, hold -45.3 ps.
+* Clock tree and repair 1 min 59 s: 138 endpoints with hold violations (20
+  ps margin), 51 hold buffers, 21,720 standard cells; setup +304.6 ps, hold
+  +12.9 ps.
+* Global route and repair 6 min 35 s: 4 endpoints below the margin, 4 hold
+  buffers; 21,724 standard cells, setup +277.5 ps, hold +20.6 ps.
+* Detailed route 1 h 2 min (peak 7.6 GB), the violation count falling to
+  9,726, 2,201, 1,830, 58 and 0.
+* The make target ended at 12:31 with exit status 0::
+
+    pnr lsn_part_penc dm src f84cb3bcd3a2: cells 20957, macros 0, util 41.5%,
+    setup WC wns 283.3 ps tns 0.0 ps, hold BC ws 16.2 ps, setup BC wns 453.1 ps,
+    hold WC ws 75.7 ps, drc 0, unrouted 0, time 1:23:07, peak 7.8 GB: MET
+
+  ``pnr_signoff.rpt``: no setup or hold violator at either corner, 0
+  unrouted nets; 0 router DRC violations.
+* Netlist smoke test: ``make pnr-smoke PART=lsn_part_penc`` in the
+  layout's clone (the encoder the routed netlist with the ASAP7 cell
+  models, no delays): TEST PASSED, the scoreboard and the Python path
+  agreeing (4,634 bytes, output CRC 0x6caba7dd), busy 18,843 core cycles,
+  as with the RTL.
+
 Not run
 -------
 
 * Front-camera synthesis and timing of the present tree (the run above read
   the tree before the partition wrappers).
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
-* Layout of every partition other than the MAC group and the slice
-  controller (section Layout; each run below names its partition).
+* Layout of every partition other than the MAC group, the slice
+  controller, the allocator and the encoder (section Layout, one run each).
 * Timing with buffered reset and high-fanout nets: the OpenROAD
   ``repair_design`` on the unplaced netlist (tried once outside the make
   target) inserted no buffer, so no buffered pre-placement figure exists.
