@@ -378,7 +378,11 @@ Weaknesses found by tests, probes and review
   in one coverage build of pre_side_flush_sweep, _backpressure, _pool_fwd
   and _once on driver-monitor (commit 5d81e01), nine were hit and
   ``c_ev_cb_act`` (a column-buffer and an activation event in one cycle)
-  was not; ``c_flush_cx`` (a flush with a chunk refused by the encoder) was
+  was not, nor in the whole suite: coverage: cover/c_ev_cb_act missed
+  (make test coverage on commit b32de7d, 170 of 171 cover points; no test
+  decodes a column-buffer error and an activation partition's error in
+  adjacent cycles through lsn_part_preside, the test named above as not
+  built); ``c_flush_cx`` (a flush with a chunk refused by the encoder) was
   hit once. The side bench writes each pass's
   biases by MBIST, so it reads the bias file through the reduction
   partition's requests but never while the loader writes it (that is run by

@@ -24,8 +24,9 @@ Exclusions come from one file (default dv/coverage_waivers.txt, format in its
 header), each with a reason. A waiver that matches nothing, an RTL file with no
 point and no waiver, and a passing test without coverage data and without a waiver
 are errors. A missed figure is MISSED; when doc/known_issues.rst has a line
-``coverage: <figure>`` (figures: line, branch, line/<unit>, branch/<unit>, cover)
-the report names it and the miss does not fail, otherwise it fails. Exit 0 when
+``coverage: <figure>`` (figures: line, branch, line/<unit>, branch/<unit>, and
+cover/<point> for each cover point, named one by one) the report names it and the
+miss does not fail, otherwise it fails. Exit 0 when
 every figure is met or listed, 1 when one is missed and not listed, 2 when the
 report cannot run (a missing tool or file, an unparsed line, a tool error, or a
 partial run without --partial).
@@ -384,10 +385,17 @@ def report(args):
         miss = [n.rsplit(".", 1)[-1] if g != "cover property" else n for n, c in bins if c == 0]
         p(f"  {g:40} {sum(1 for _, c in bins if c > 0):4}/{len(bins):<4}"
           + ("  missed: " + " ".join(miss) if miss else ""))
-    if n_hit < len(cover) or not cover:
-        missed.append(("cover", f"{n_hit}/{len(cover)} hit", ""))
+    # each missed cover point is its own entry ("cover/<name>"), so that the known-issues list
+    # names the points it excuses one by one; the cover figure counts once below
+    if not cover:
+        missed.append(("cover", "0/0 hit", ""))
+    for n in sorted(n for n, _, c in cover.values() if c == 0):
+        point, _, where = n.partition(" (")
+        missed.append((f"cover/{point}", f"{n_hit}/{len(cover)} hit",
+                       f"({where}" if where else ""))
     p("")
-    met = 2 * (len(units) + 1) + 1 - len(missed)
+    code_missed = sum(1 for m in missed if not m[0].startswith("cover"))
+    met = 2 * (len(units) + 1) + 1 - code_missed - (1 if n_hit < len(cover) or not cover else 0)
     unlisted = 0
     for figname, val, frac in missed:
         if figname in known:
