@@ -508,8 +508,24 @@ Weaknesses found by tests, probes and review
   bench's three changed clear cases and documents; make synth-dm beside
   it): lint 139 s and elab 542 s (beside), test 2,340 s (730 passed, 0
   failed), coverage 25 s (the same figures), formal 2 s, mutants 199 s (29
-  killed, C03 waived): 2,569 s, passed; over the half-hour aim. The
-  commits after bb4cecf change documents only.
+  killed, C03 waived): 2,569 s, passed; over the half-hour aim.
+  Again on a fresh clone of commit b32de7d (the partition cuts, the loader
+  and timing changes and their tests; a layout and make synth-dm beside it,
+  load average 8 to 29): lint 528 s and elab 795 s (beside), test 3,501 s
+  (764 passed, 0 failed), coverage 25 s FAILED (99.66% of line points,
+  99.70% of branch points, 170 of 171 cover points: c_ev_cb_act, not yet
+  in this list), formal 3 s (all PASS), mutants 193 s (29 killed, C03
+  waived, no TIMEOUT, D09 redrawn): 3,727 s, failed on coverage alone.
+  The coverage report now takes known cover points one by one and this
+  list names c_ev_cb_act; the report run again on that run's data with
+  the two files of the landing tree: 32 figures met, 1 missed (known), exit
+  0. The commits after b32de7d change documents, that report, the case
+  generators' scipy import (generated cases of dir3x3, mixed, pool7x7 and
+  i8_3x3 byte for byte the same), a comment and the pixel-FIFO checker
+  (top_3x3_directed, top_px_flush, top_px_grp8_zero, pre_k1, pre_side_once,
+  idp_k1, unpack_zero, kmem_kload_beat at driver-monitor: 8 passed, 0
+  failed; make lint-format ok). A run on the landing tree was started at
+  the end of the session (README).
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and other simulations: lint
@@ -551,9 +567,14 @@ Weaknesses found by tests, probes and review
   seconds off a run; the projection from the last two-core run's step
   times is 115 to 132 minutes on two cores kept busy (an estimate, not a
   run): CI's 120-minute limit is not reliably met. No full two-core run
-  was made on this tree. Not done: a lazy import of ``scipy.signal`` in
-  ``tests/cases/lsn_case.py`` (1.8 CPU seconds a test on 16 PRE tests,
-  measured on a copy, coverage files the same; about 450 processes a run,
-  about 800 CPU seconds; not this change's file). Verilator ``-O3`` for
+  was made on this tree. The CI run of commit b32de7d counted 15,559 CPU
+  seconds in its steps (test 12,758, elab 1,031, mutants 1,186, lint 549):
+  at least 7,779 s on two cores, above CI's 7,200 s limit even with every
+  core busy (the suite has 764 tests, 34 more than at 3bccac0). MISSED:
+  a two-core machine would not land this suite. ``scipy.signal`` is now
+  imported at the first correlation only (``tests/cases/lsn_case.py``,
+  commit ed9c49f; 1.8 CPU seconds a test on 16 PRE tests, measured on a
+  copy; about 800 CPU seconds a run by the estimate, not measured in a
+  full run). Verilator ``-O3`` for
   the top-level bench was measured and not taken (3% of a run, coverage
   counts of 46 points changed; test plan).
