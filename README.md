@@ -181,7 +181,7 @@ simulation unless stated otherwise.
 | mutants (seed 7411; six rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit b32de7d, in the CI run below) |
 | CI, eight cores (JOBS=8, loaded machine, a synthesis and a layout beside it): lint / test / elab / coverage / formal / mutants, total | 528 (beside) / 3,501 / 795 (beside) / 25 / 3 / 193 s, 3,727 s; 764 passed, 0 failed; mutants 29 killed, 1 waived (C03), 0 TIMEOUT; 15,559 CPU seconds of the steps (at least 7,779 s on two cores) | passes: missed on that commit (coverage failed on the one cover point, which the known-issues list did not yet name; the report now names points one by one); 30 min aim: missed (62 min) | `bash .ci/run` (commit b32de7d; 2,569 s on bb4cecf) |
 | CI on two cores (JOBS=2, pinned to two cores of this machine, the other six loaded): lint / test / elab / coverage / formal | 291 / 6,593 / 770 / 24 / 4 s (686 passed, 0 failed); mutants stopped unfinished | whole run <= 120 min: missed (128 min before mutants) | `bash .ci/run` (commit 3bccac0) |
-| CI on two cores, projected from measured CPU seconds (that run's steps, make mutants' eight-core run, and the CPU seconds this tree takes off: the runner's benches in one C++ file, no second read in the boundary check) | 115 to 132 min (an estimate, not a run) | whole run <= 120 min: not reliably met | `bash .ci/run` prints each step's CPU seconds and CPU / 2 (test plan, Where the CPU time goes; savings measured on commits b46ee24 and ebcaa85, step times of 3bccac0) |
+| CI on two cores, projected from measured CPU seconds (that run's steps, make mutants' eight-core run, and the CPU seconds this tree takes off: the runner's benches in one C++ file, no second read in the boundary check) | 115 to 132 min (an estimate, not a run); the CPU seconds of the CI run of commit b32de7d give at least 130 min (7,779 s) with both cores always busy | whole run <= 120 min: missed | `bash .ci/run` prints each step's CPU seconds and CPU / 2 (test plan, Where the CPU time goes; savings measured on commits b46ee24 and ebcaa85, step times of 3bccac0) |
 
 The workload table (busy cycles and MAC-active fraction of each named
 workload) is printed by `make perf`; its figures are in the test plan. The
