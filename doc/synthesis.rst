@@ -784,7 +784,7 @@ lsn_part_pact  29,549   3,472  13      +650.3 ps    27,500     40,000 /
   the requirements' 40,000-cell partition limit and the 32,000 aimed at;
   lsn_part_pact is 2,049 cells above its estimate (the rescale, 13,323
   against about 11,600), 2,451 below 32,000.
-* Not run: make synth-dm with the cut (the lead's target), front-camera,
+* Not run: make synth-dm with the cut, front-camera,
   and any layout of the two partitions.
 
 Kernel loader timing (make synth-unit)

@@ -1498,8 +1498,8 @@ ONCE where its 12 write cycles give 12). L3 has no assertion and is found
 by the tests' model.
 
 What was run (``python3 dv/run_tests.py -j 2``, in a copy of commit
-5d81e01 outside the repository, which holds klt's and prc's branches at
-26f7e53 and 1d8fffd):
+5d81e01 outside the repository, which holds the loader change at 26f7e53
+and the PRE cut at 1d8fffd):
 
 * ``-k '^(pre_|tb_pre|kmem_)'``, both configurations: 219 of 219 passed,
   among them every test of this section, the 133 other PRE unit tests on
@@ -1513,14 +1513,14 @@ What was run (``python3 dv/run_tests.py -j 2``, in a copy of commit
   ``kmem_kload_beat`` 224 layers on driver-monitor, 199 on front-camera,
   part ends at every word of the padding unit in each mode and at every
   word of the beat (4 and 8).
-* Again in a copy of commit 5f83525 (klt's 7eb432d, the word buffer
-  written for every beat offered into a free slot, and prc's 6276188
-  merged): ``-k '^(kmem_|pre_side)'``, both configurations, 86 of 86
+* Again in a copy of commit 5f83525 (the loader's 7eb432d, the word buffer
+  written for every beat offered into a free slot, and the PRE cut's
+  6276188 merged): ``-k '^(kmem_|pre_side)'``, both configurations, 86 of 86
   passed.
 * Before, on the tree before the cut (ca6d732 with these benches): the
   side-mode cases passed (24 cases on driver-monitor, 15 on front-camera);
   ``kmem_kload_beat`` and ``_beatstall`` passed on the loader before the
-  beat-decision change. ``kmem_*`` passed, 64 of 64, with klt's b1fe09c
+  beat-decision change. ``kmem_*`` passed, 64 of 64, with the loader's b1fe09c
   merged (3f54a72).
 * Cover points of lsn_part_pact_chk (one coverage build, ``LSN_COVERAGE``,
   of pre_side_flush_sweep, _backpressure, _pool_fwd and _once on
