@@ -68,8 +68,11 @@ Timing and size (before placement)
   failing endpoints, all in the kernel loader: ``kd_stop``, ``kf_beat_s1``,
   ``end_q``, its beat decision in one cycle), bus +1,379.7 ps. The loader's
   partition alone now has +477.1 ps (next bullet), but make synth-dm has not
-  been run on this tree (the flow slot went to three layouts, one flow at a
-  time), so the whole-chip core figure of this tree is not measured. The
+  completed on this tree: the flow slot went to three layouts, one flow at a
+  time, and a run on the landing RTL (commit fefd538, SYNTH_HIERARCHICAL=1)
+  started at 12:35 beside the CI run was stopped at 13:12 with about 130 of
+  its about 380 kept modules mapped, since it would have run past the
+  session. The whole-chip core figure of this tree is not measured. The
   per-partition worst slacks of that run were not extracted (one whole-chip
   report; the worst 10 endpoints are all the
   loader's). Front-camera (make synth) has not been run on the present

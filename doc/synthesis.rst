@@ -1477,6 +1477,12 @@ budgets. Figures of the flow's logs and metrics:
 Not run
 -------
 
+* Driver-monitor whole-chip synthesis and timing (make synth-dm) of the
+  present tree: a run on commit fefd538 (``SYNTH_HIERARCHICAL=1``, the
+  landing RTL) started at 12:35 UTC on 2026-12-20 and was stopped at 13:12,
+  unfinished (about 130 of about 380 kept modules mapped by ABC), so that it
+  would not run past the session; the whole-chip figures are of commit
+  a0c070f, before the pixel-memory and PRE cuts and the loader change.
 * Front-camera synthesis and timing of the present tree (the run above read
   the tree before the partition wrappers).
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
