@@ -527,8 +527,14 @@ Weaknesses found by tests, probes and review
   i8_3x3 byte for byte the same), a comment and the pixel-FIFO checker
   (top_3x3_directed, top_px_flush, top_px_grp8_zero, pre_k1, pre_side_once,
   idp_k1, unpack_zero, kmem_kload_beat at driver-monitor: 8 passed, 0
-  failed; make lint-format ok). A run on the landing tree was started at
-  the end of the session (README).
+  failed; make lint-format ok). Again on a fresh clone of commit cf870d4
+  (the tree of this list but for documents; the machine lightly loaded,
+  load average about 9): lint 113 s and elab 327 s (beside), test 1,665 s
+  (764 passed, 0 failed), coverage 23 s (32 figures met, 1 missed and
+  listed: cover/c_ev_cb_act; 99.66% / 99.70%), formal 2 s, mutants 137 s
+  (29 killed, C03 waived, no TIMEOUT): 1,829 s, passed; the half-hour aim
+  missed by 29 s. Its steps took 13,756 CPU seconds: at least 6,878 s on
+  two cores with every core busy, below CI's 7,200 s by 322 s only.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and other simulations: lint
@@ -573,8 +579,10 @@ Weaknesses found by tests, probes and review
   was made on this tree. The CI run of commit b32de7d counted 15,559 CPU
   seconds in its steps (test 12,758, elab 1,031, mutants 1,186, lint 549):
   at least 7,779 s on two cores, above CI's 7,200 s limit even with every
-  core busy (the suite has 764 tests, 34 more than at 3bccac0). MISSED:
-  a two-core machine would not land this suite. ``scipy.signal`` is now
+  core busy (the suite has 764 tests, 34 more than at 3bccac0); the run of
+  commit cf870d4 on a lightly loaded machine counted 13,756 (at least
+  6,878 s). MISSED: a two-core machine would not reliably land this suite
+  (no two-core run made on this tree). ``scipy.signal`` is now
   imported at the first correlation only (``tests/cases/lsn_case.py``,
   commit ed9c49f; 1.8 CPU seconds a test on 16 PRE tests, measured on a
   copy; about 800 CPU seconds a run by the estimate, not measured in a
