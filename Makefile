@@ -143,11 +143,15 @@ perf:
 # Synthesis and timing in the stock OpenROAD flow, one configuration per target.
 # Results, reports and logs: build/synth/<cfg>/{results,reports,logs}/asap7/lsn_npu_<cfg>/base.
 # SYNTH_HIERARCHICAL=1 keeps the unit hierarchy (per-unit counts in synth_stat.txt).
+# The flow reads a copy of the SDC in its results folder, so syn/lsn_npu.sdc and
+# syn/lsn_unit.sdc find the crossing bounds through LSN_CDC_SDC (a command-line variable,
+# in the recipes' environment), an absolute path.
 FLOW_HOME          ?= /opt/orfs/flow
 SYNTH_CORES        ?= 4
 SYNTH_HIERARCHICAL ?= 1
 ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  NUM_CORES=$(SYNTH_CORES) SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL)
+  NUM_CORES=$(SYNTH_CORES) SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) \
+  LSN_CDC_SDC=$(CURDIR)/syn/lsn_cdc.sdc
 
 synth: synth-fc
 
@@ -175,18 +179,25 @@ synth-unit:
 	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_3_synth_sta
 	@head -5 $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt
+	@grep '^crossing' $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt || true
 	$(if $(filter lsn_part_%,$(UNIT)),$(synth_unit_part))
 
 # A partition wrapper (lsn_part_*) is timed a second time on the same netlist with the
-# layout's constraints, syn/lsn_part.sdc (its port budgets referred to a partition flop),
-# copied into the results folder: reports synth_sta_part*.rpt beside synth_sta*.rpt.
+# layout's constraints: the SDC_FILE of its line in syn/pnr_parts.txt (the bus partition:
+# syn/lsn_part_bus.sdc), else syn/lsn_part.sdc (its port budgets referred to a partition
+# flop), copied into the results folder, with the line's LSN_* variables (the files that
+# SDC reads) as make pnr passes them: reports synth_sta_part*.rpt beside synth_sta*.rpt.
 UNIT_RES = $(UNIT_WORK)/results/asap7/$(UNIT)_$(UNIT_CFG)/base
+UNIT_SET = $(if $(filter lsn_part_%,$(UNIT)),$(shell python3 syn/pnr_report.py --work - \
+  --part $(UNIT) --cfg $(UNIT_CFG) --settings))
+UNIT_PART_SDC = $(or $(patsubst SDC_FILE=%,%,$(filter SDC_FILE=%,$(UNIT_SET))),syn/lsn_part.sdc)
 define synth_unit_part
-cp syn/lsn_part.sdc $(UNIT_RES)/1_synth_part.sdc
+cp $(UNIT_PART_SDC) $(UNIT_RES)/1_synth_part.sdc
 	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) \
-	  LSN_STA_SDC=1_synth_part.sdc LSN_STA_SUFFIX=_part \
+	  $(filter LSN_%,$(UNIT_SET)) LSN_STA_SDC=1_synth_part.sdc LSN_STA_SUFFIX=_part \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_4_synth_sta_part
 	@head -5 $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta_part.rpt
+	@grep '^crossing' $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta_part.rpt || true
 endef
 
 # Layout of one partition in the stock flow (synthesis page, Layout), settings syn/pnr.mk,
@@ -194,14 +205,18 @@ endef
 # clock tree, global and detailed route, the flow's final report, then syn/pnr_sta.tcl
 # (setup and hold at both corners, unrouted nets) and one line of figures from
 # syn/pnr_report.py, which fails the target on a missing report or a missed figure. A
-# partition's own floorplan settings, with their reasons, are in syn/pnr_parts.txt.
+# partition's own settings, with their reasons, are in syn/pnr_parts.txt; where they name a
+# crossing report script (LSN_PNR_CDC: the bus partition, syn/pnr_cdc.tcl) it runs after
+# syn/pnr_sta.tcl and syn/pnr_report.py requires its reports/pnr_cdc.rpt.
 #   make pnr [PART=lsn_part_macgrp] [PNR_CFG=dm] [PNR_CORES=3]   work in build/pnr/<part>-<cfg>/
 PART      ?= lsn_part_macgrp
 PNR_CFG   ?= dm
 PNR_CORES ?= 3
 PNR_WORK   = $(CURDIR)/$(BUILD)/pnr/$(PART)-$(PNR_CFG)
-# PART's own settings from syn/pnr_parts.txt (each with its reason there; part of the hash)
+# PART's own settings from syn/pnr_parts.txt (each with its reason there; part of the hash),
+# values syn/<file> as absolute paths
 PNR_SET    = $(shell python3 syn/pnr_report.py --work - --part $(PART) --cfg $(PNR_CFG) --settings)
+PNR_CDC    = $(patsubst LSN_PNR_CDC=%,%,$(filter LSN_PNR_CDC=%,$(PNR_SET)))
 PNR_ORFS   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk NUM_CORES=$(PNR_CORES) LSN_CFG=$(PNR_CFG) \
   LSN_PART=$(PART) LSN_PNR_WORK=$(PNR_WORK) $(PNR_SET)
@@ -214,6 +229,7 @@ pnr:
 	@mkdir -p $(PNR_WORK)
 	cd $(PNR_WORK) && $(PNR_ORFS) finish
 	cd $(PNR_WORK) && $(PNR_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_pnr_sta
+	$(if $(PNR_CDC),cd $(PNR_WORK) && $(PNR_ORFS) run RUN_SCRIPT=$(PNR_CDC) RUN_LOG_NAME_STEM=7_pnr_cdc)
 	python3 syn/pnr_report.py --work $(PNR_WORK) --part $(PART) --cfg $(PNR_CFG)
 
 # Netlist smoke test: the directed 3x3 layer through lsn_npu with the routed netlist of

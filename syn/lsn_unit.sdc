@@ -6,9 +6,10 @@
 #
 # A unit with a clk_bus port as well (the host side's bus partition,
 # lsn_part_bus) has the bus clock on it at the bus period, asynchronous to
-# clk_core (every crossing is a common cell, as in syn/lsn_npu.sdc). Its bus
-# domain ports (the AXI and APB ports and irq: the same names as the bus class
-# of syn/lsn_part.sdc) take 30% of the bus period on clk_bus instead, and
+# clk_core, and the crossing bounds of syn/lsn_cdc.sdc (read as in
+# syn/lsn_npu.sdc: beside this file, or LSN_CDC_SDC for the flow's copy). Its
+# bus domain ports (the AXI and APB ports and irq: the same names as the bus
+# class of syn/lsn_part.sdc) take 30% of the bus period on clk_bus instead, and
 # rst_bus_n is a false path like rst_n. Without clk_bus the bus-domain logic
 # would be unclocked and its paths not timed at all.
 set core_period 2000
@@ -17,7 +18,11 @@ create_clock -name clk_core -period $core_period [get_ports clk]
 set lsn_bus_clk [llength [get_ports -quiet clk_bus]]
 if {$lsn_bus_clk} {
   create_clock -name clk_bus -period $bus_period [get_ports clk_bus]
-  set_clock_groups -asynchronous -group [get_clocks clk_core] -group [get_clocks clk_bus]
+  if {[info exists ::env(LSN_CDC_SDC)] && $::env(LSN_CDC_SDC) ne ""} {
+    source $::env(LSN_CDC_SDC)
+  } else {
+    source [file join [file dirname [info script]] lsn_cdc.sdc]
+  }
 }
 set lsn_bus_pat {m_axi_* s_apb_* irq}
 

@@ -10,11 +10,18 @@ time and peak memory) and reports/pnr_signoff.rpt (syn/pnr_sta.tcl), and prints
     pnr <part> <cfg> src <hash>: cells ..., macros ..., util ...%, setup WC wns/tns,
     hold BC ws, setup BC wns, hold WC ws, drc ..., unrouted ..., time ..., peak ... : MET
 
+A partition whose settings name a crossing report script (LSN_PNR_CDC, the bus
+partition: syn/pnr_cdc.tcl) also needs reports/pnr_cdc.rpt, and its line adds the
+bounded crossing endpoints and their worst slack ("crossings ... ws ..."); a crossing
+endpoint without the bound or with negative slack misses the gate.
+
 The source hash covers the partition's RTL (its module and every module below it,
 found by name in the configuration's file list, and the include files), the flow
 settings (syn/config.mk, syn/pnr.mk, syn/lsn_part.sdc, syn/pnr_sta.tcl) and the
 configuration name, and the partition's own settings in syn/pnr_parts.txt if it has a
-line there: a figure holds for every commit with the same hash.
+line there, with every repository file a setting names (a value syn/<file>): a figure
+holds for every commit with the same hash. --settings prints the settings with those
+values as absolute paths, as the flow needs them (it runs in its work folder).
 Exit 1 on a missing report or step log, an unparsed line, a step log without its
 time line, or figures that miss the release gate (NOT MET); 0 when met.
 """
@@ -115,13 +122,43 @@ def part_settings(part):
     return found
 
 
+def setting_files(settings):
+    """The repository files that settings name (values syn/<file>), in order."""
+    files = []
+    for w in settings:
+        value = w.partition("=")[2]
+        if not value.startswith("syn/"):
+            continue
+        if not os.path.isfile(os.path.join(ROOT, value)):
+            raise ReportError(f"{PART_SETTINGS}: setting {w} names no file of the repository")
+        files.append(value)
+    return files
+
+
+def absolute_settings(settings):
+    """The settings with each value syn/<file> as an absolute path."""
+    named = set(setting_files(settings))
+    out = []
+    for w in settings:
+        name, _, value = w.partition("=")
+        out.append(f"{name}={os.path.join(ROOT, value)}" if value in named else w)
+    return out
+
+
+def setting_value(settings, name):
+    for w in settings:
+        if w.partition("=")[0] == name:
+            return w.partition("=")[2]
+    return None
+
+
 def source_hash(part, cfg):
     h = hashlib.sha256()
     h.update(f"cfg={cfg} part={part}\n".encode())
     settings = part_settings(part)
     if settings:
         h.update(("settings " + " ".join(settings) + "\n").encode())
-    for f in source_files(part, cfg) + FLOW_FILES:
+    for f in source_files(part, cfg) + FLOW_FILES + setting_files(settings):
         with open(os.path.join(ROOT, f), "rb") as fh:
             data = fh.read()
         h.update(f"{f} {len(data)}\n".encode())
@@ -177,6 +214,27 @@ def signoff(path):
     return fig
 
 
+def crossings(path):
+    """Figures of reports/pnr_cdc.rpt (syn/pnr_cdc.tcl): both directions, both corners."""
+    fig = {}
+    for line in read(path).splitlines():
+        if not line.strip() or line.startswith("#"):
+            continue
+        m = re.fullmatch(r"crossing (clk_core|clk_bus) (clk_core|clk_bus) (WC|BC) endpoints (\d+) "
+                         r"bounded (\d+) ws (-?[\d.]+) violators (\d+)", line)
+        if not m or m.group(1) == m.group(2):
+            raise ReportError(f"{path}: unparsed line '{line}'")
+        n, nb, ws, nv = int(m.group(4)), int(m.group(5)), float(m.group(6)), int(m.group(7))
+        if n == 0:
+            raise ReportError(f"{path}: no crossing endpoint in '{line}'")
+        fig[(m.group(1), m.group(2), m.group(3))] = (n, nb, ws, nv)
+    for key in [(a, b, c) for a, b in (("clk_core", "clk_bus"), ("clk_bus", "clk_core"))
+                for c in ("WC", "BC")]:
+        if key not in fig:
+            raise ReportError(f"{path}: no figure for {key[0]} -> {key[1]} at {key[2]}")
+    return fig
+
+
 def step_times(log_dir):
     """Sum of the elapsed times and the largest peak memory over every flow log."""
     pat = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
@@ -213,7 +271,7 @@ def main():
     a = ap.parse_args()
     try:
         if a.settings:
-            print(" ".join(part_settings(a.part)))
+            print(" ".join(absolute_settings(part_settings(a.part))))
             return 0
         src = source_hash(a.part, a.cfg)
         if a.hash_only:
@@ -228,6 +286,9 @@ def main():
         util = float(metric(fin, "finish__design__instance__utilization")) * 100.0
         drc = int(metric(os.path.join(log, "5_2_route.json"), "detailedroute__route__drc_errors"))
         fig = signoff(os.path.join(rep, "pnr_signoff.rpt"))
+        cdc = None
+        if setting_value(part_settings(a.part), "LSN_PNR_CDC") is not None:
+            cdc = crossings(os.path.join(rep, "pnr_cdc.rpt"))
         secs, peak_kb = step_times(log)
     except (ReportError, ValueError, json.JSONDecodeError) as e:
         print(f"pnr {a.part} {a.cfg}: FAILED: {e}")
@@ -247,12 +308,23 @@ def main():
         miss.append("router DRC violations")
     if fig["unrouted"]:
         miss.append("unrouted nets")
+    cdc_text = ""
+    if cdc is not None:
+        if any(n != nb for n, nb, _, _ in cdc.values()):
+            miss.append("crossing endpoints without the bound")
+        if any(nv for _, _, _, nv in cdc.values()):
+            miss.append("crossing bound missed")
+        cdc_ws = min(ws for _, _, ws, _ in cdc.values())
+        cdc_n = {d: cdc[d + ("WC",)][1] for d in (("clk_core", "clk_bus"), ("clk_bus", "clk_core"))}
+        cdc_text = (f", crossings {cdc_n[('clk_core', 'clk_bus')]} core->bus "
+                    f"{cdc_n[('clk_bus', 'clk_core')]} bus->core ws {cdc_ws:.1f} ps")
     hms = f"{int(secs // 3600)}:{int(secs % 3600 // 60):02d}:{int(secs % 60):02d}"
     verdict = "MET" if not miss else "NOT MET (" + ", ".join(miss) + ")"
     print(f"pnr {a.part} {a.cfg} src {src}: cells {cells}, macros {macros}, util {util:.1f}%, "
           f"setup WC wns {sw:.1f} ps tns {st:.1f} ps, hold BC ws {hb:.1f} ps, "
           f"setup BC wns {sb:.1f} ps, hold WC ws {hw:.1f} ps, drc {drc}, "
-          f"unrouted {fig['unrouted']}, time {hms}, peak {peak_kb / 1048576:.1f} GB: {verdict}")
+          f"unrouted {fig['unrouted']}{cdc_text}, time {hms}, peak {peak_kb / 1048576:.1f} GB: "
+          f"{verdict}")
     return 0 if not miss else 1
 
 

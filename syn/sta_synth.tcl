@@ -9,9 +9,17 @@
 # Setup is reported at the slow corner (WC); hold is not meaningful before
 # clock-tree synthesis and is not reported.
 #
+# Where both clocks exist (lsn_npu, the bus partition) a crossing section
+# gives, per direction, the endpoints of the paths between the clocks, how many
+# carry the maximum delay of syn/lsn_cdc.sdc and the worst slack, then the
+# worst crossing paths in full; synth_sta<suffix>_cdc.rpt lists every crossing
+# endpoint. A direction without a bounded endpoint, or a crossing endpoint
+# without the bound, fails the script once the reports are written.
+#
 # A second set of constraints can be timed on the same netlist: with
 # LSN_STA_SDC=<file in the results folder> (make synth-unit of a partition
-# wrapper copies syn/lsn_part.sdc there as 1_synth_part.sdc) the design is
+# wrapper copies its layout constraints there as 1_synth_part.sdc:
+# syn/lsn_part.sdc, or the SDC_FILE of its line in syn/pnr_parts.txt) the design is
 # loaded with that file instead of the flow's 1_synth.sdc, and every report
 # below is named with LSN_STA_SUFFIX (synth_sta<suffix>.rpt and so on), so
 # that the layout's port budgets can be read before placement beside the
@@ -67,6 +75,47 @@ foreach group $lsn_groups {
   }
 }
 puts $out [format "setup endpoints violating: %d" [sta::endpoint_violation_count max]]
+
+# Crossings, where both clocks exist: the paths from one clock to the other,
+# which syn/lsn_cdc.sdc bounds with a maximum delay. Per direction: the
+# endpoints, how many of them carry the bound (a path-delay end; any other end
+# is a crossing path without it), and the worst slack; the worst paths in full
+# are appended below, every endpoint goes to synth_sta<suffix>_cdc.rpt. A
+# direction without a bounded endpoint (a clock group or false path left in
+# place hides them all) or a crossing endpoint without the bound fails the
+# script after the reports are written.
+set lsn_cdc_dirs {}
+if {[llength $lsn_groups] == 2} {
+  set lsn_cdc_dirs {{clk_core clk_bus} {clk_bus clk_core}}
+}
+set lsn_cdc_bad {}
+foreach dir $lsn_cdc_dirs {
+  lassign $dir from to
+  set n 0
+  set nb 0
+  set worst ""
+  foreach pe [find_timing_paths -path_delay max -corner $corner -from [get_clocks $from] \
+                -to [get_clocks $to] -group_path_count 1000000 -endpoint_path_count 1] {
+    incr n
+    if {[$pe is_path_delay]} {
+      incr nb
+    }
+    set s [sta::time_sta_ui [$pe slack]]
+    if {$worst eq "" || $s < $worst} {
+      set worst $s
+    }
+  }
+  if {$n == 0} {
+    puts $out [format "crossing %s -> %s: no path" $from $to]
+    lappend lsn_cdc_bad "$from -> $to: no path"
+    continue
+  }
+  puts $out [format "crossing %s -> %s: %d endpoints, %d bounded, worst slack %.1f ps" \
+    $from $to $n $nb $worst]
+  if {$nb != $n} {
+    lappend lsn_cdc_bad "$from -> $to: [expr {$n - $nb}] endpoints without the bound"
+  }
+}
 close $out
 
 puts "report: $rpt"
@@ -82,12 +131,29 @@ foreach group $lsn_groups {
   report_checks -path_delay max -corner $corner -path_group $group -group_path_count 10 \
     -endpoint_path_count 1 -fields $fmt_fields -digits 1
 }
+foreach dir $lsn_cdc_dirs {
+  lassign $dir from to
+  puts "Crossing paths $from -> $to, the 5 worst endpoints"
+  report_checks -path_delay max -corner $corner -from [get_clocks $from] -to [get_clocks $to] \
+    -group_path_count 5 -endpoint_path_count 1 -fields $fmt_fields -digits 1
+}
 sta::redirect_file_end
 # Endpoints with negative slack, one line each (for per-unit counts).
 sta::redirect_file_begin $::env(REPORTS_DIR)/synth_sta${sfx}_violators.rpt
 report_checks -path_delay max -corner $corner -group_path_count 100000 -endpoint_path_count 1 \
   -slack_max 0 -format end -digits 1
 sta::redirect_file_end
+# Every crossing endpoint, one line each, by direction.
+if {[llength $lsn_cdc_dirs]} {
+  sta::redirect_file_begin $::env(REPORTS_DIR)/synth_sta${sfx}_cdc.rpt
+  foreach dir $lsn_cdc_dirs {
+    lassign $dir from to
+    puts "Crossing endpoints $from -> $to"
+    report_checks -path_delay max -corner $corner -from [get_clocks $from] -to [get_clocks $to] \
+      -group_path_count 1000000 -endpoint_path_count 1 -format end -digits 1
+  }
+  sta::redirect_file_end
+}
 
 # Second view: the same checks without the paths that start on a reset
 # synchronizer and run through its output net. Before placement that net is
@@ -123,3 +189,6 @@ sta::redirect_file_begin $::env(REPORTS_DIR)/synth_sta${sfx}_norst_violators.rpt
 report_checks -path_delay max -corner $corner -group_path_count 100000 -endpoint_path_count 1 \
   -slack_max 0 -format end -digits 1
 sta::redirect_file_end
+if {[llength $lsn_cdc_bad]} {
+  error "sta_synth.tcl: crossing check failed: [join $lsn_cdc_bad {; }]"
+}
