@@ -6,9 +6,15 @@
 //           the core. Each FIFO word is the concatenation of the channel
 //           fields. AxSIZE is the full beat, AxBURST INCR, AxLOCK 0, AxCACHE
 //           4'b0010, AxPROT 3'b000, AxQOS 0 (constants).
+//           AR, AW and W leave through an lsn_skid_buf on clk_bus, so their
+//           payload ports come from bus flops: the FIFO storage is written on
+//           the core clock, and its read select would otherwise run from core
+//           flops to the ports, a crossing path with only the share of the
+//           crossing bound that the port's output budget leaves.
+// Latency:  AR, AW, W: one bus cycle more than the FIFO (the skid buffer).
 // Handshake: valid/ready on every channel; every valid the crossing drives
-//           comes from a FIFO flag flop and stays stable with its payload
-//           until ready.
+//           comes from a flop (a FIFO flag or the skid buffer's) and stays
+//           stable with its payload until ready.
 // Rate:     one beat per cycle of the slower clock on each channel.
 // Reset:    both domain resets are asserted together.
 // ----------------------------------------------------------------------------
@@ -111,6 +117,17 @@ module lsn_axi_cdc #(
   localparam [1:0] AXBURST_INCR = 2'b01;
   localparam [3:0] AXCACHE_MOD = 4'b0010;  // normal non-cacheable, modifiable
 
+  // bus side of the core-to-bus FIFOs, before the output skid buffers
+  wire            arf_valid;
+  wire            arf_ready;
+  wire [AX_W-1:0] arf_data;
+  wire            awf_valid;
+  wire            awf_ready;
+  wire [AX_W-1:0] awf_data;
+  wire            wf_valid;
+  wire            wf_ready;
+  wire [ W_W-1:0] wf_data;
+
   generate
     if (DW < 32 || DW > 1024 || (DW & (DW - 1)) != 0) begin : g_bad_dw
       $error("lsn_axi_cdc: DW must be a power of two from 32 to 1024");
@@ -135,9 +152,23 @@ module lsn_axi_cdc #(
       .wr_data ({ar_id, ar_addr, ar_len}),
       .rd_clk  (clk_bus),
       .rd_rst_n(rst_bus_n),
-      .rd_valid(m_axi_arvalid),
-      .rd_ready(m_axi_arready),
-      .rd_data ({m_axi_arid, m_axi_araddr, m_axi_arlen})
+      .rd_valid(arf_valid),
+      .rd_ready(arf_ready),
+      .rd_data (arf_data)
+  );
+
+  lsn_skid_buf #(
+      .WIDTH(AX_W)
+  ) u_ar_out (
+      .clk      (clk_bus),
+      .rst_n    (rst_bus_n),
+      .clr      (1'b0),
+      .in_valid (arf_valid),
+      .in_ready (arf_ready),
+      .in_data  (arf_data),
+      .out_valid(m_axi_arvalid),
+      .out_ready(m_axi_arready),
+      .out_data ({m_axi_arid, m_axi_araddr, m_axi_arlen})
   );
 
   assign m_axi_arsize  = AXSIZE_BEAT;
@@ -176,9 +207,23 @@ module lsn_axi_cdc #(
       .wr_data ({aw_id, aw_addr, aw_len}),
       .rd_clk  (clk_bus),
       .rd_rst_n(rst_bus_n),
-      .rd_valid(m_axi_awvalid),
-      .rd_ready(m_axi_awready),
-      .rd_data ({m_axi_awid, m_axi_awaddr, m_axi_awlen})
+      .rd_valid(awf_valid),
+      .rd_ready(awf_ready),
+      .rd_data (awf_data)
+  );
+
+  lsn_skid_buf #(
+      .WIDTH(AX_W)
+  ) u_aw_out (
+      .clk      (clk_bus),
+      .rst_n    (rst_bus_n),
+      .clr      (1'b0),
+      .in_valid (awf_valid),
+      .in_ready (awf_ready),
+      .in_data  (awf_data),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data ({m_axi_awid, m_axi_awaddr, m_axi_awlen})
   );
 
   assign m_axi_awsize  = AXSIZE_BEAT;
@@ -200,9 +245,23 @@ module lsn_axi_cdc #(
       .wr_data ({w_data, w_strb, w_last}),
       .rd_clk  (clk_bus),
       .rd_rst_n(rst_bus_n),
-      .rd_valid(m_axi_wvalid),
-      .rd_ready(m_axi_wready),
-      .rd_data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
+      .rd_valid(wf_valid),
+      .rd_ready(wf_ready),
+      .rd_data (wf_data)
+  );
+
+  lsn_skid_buf #(
+      .WIDTH(W_W)
+  ) u_w_out (
+      .clk      (clk_bus),
+      .rst_n    (rst_bus_n),
+      .clr      (1'b0),
+      .in_valid (wf_valid),
+      .in_ready (wf_ready),
+      .in_data  (wf_data),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data ({m_axi_wdata, m_axi_wstrb, m_axi_wlast})
   );
 
   // ---------------------------------------------------------------- B: bus to core
