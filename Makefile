@@ -178,7 +178,7 @@ synth-unit:
 	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) synth
 	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_3_synth_sta
-	@head -5 $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt
+	@grep -v '^crossing' $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt | head -5
 	@grep '^crossing' $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta.rpt || true
 	$(if $(filter lsn_part_%,$(UNIT)),$(synth_unit_part))
 
@@ -196,7 +196,8 @@ cp $(UNIT_PART_SDC) $(UNIT_RES)/1_synth_part.sdc
 	cd $(UNIT_WORK) && $(ORFS) LSN_CFG=$(UNIT_CFG) LSN_TOP=$(UNIT) WORK_HOME=$(UNIT_WORK) \
 	  $(filter LSN_%,$(UNIT_SET)) LSN_STA_SDC=1_synth_part.sdc LSN_STA_SUFFIX=_part \
 	  run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl RUN_LOG_NAME_STEM=1_4_synth_sta_part
-	@head -5 $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta_part.rpt
+	@grep -v '^crossing' $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta_part.rpt | \
+	  head -5
 	@grep '^crossing' $(UNIT_WORK)/reports/asap7/$(UNIT)_$(UNIT_CFG)/base/synth_sta_part.rpt || true
 endef
 

@@ -447,6 +447,13 @@ constants ``ARSIZE/AWSIZE = $clog2(DW/8)``, ``ARBURST/AWBURST = INCR``,
   ``wr_ready``/``rd_ready``; the payload is the concatenation of the
   channel fields. Every valid presented by the crossing comes from a flop
   and stays stable with its payload until ready (FIFO property).
+* AR, AW and W leave the bus side through an ``lsn_skid_buf`` on
+  ``clk_bus`` (never cleared), so their ``m_axi_*`` valid and payload come
+  from bus flops and one bus cycle is added to each of the three. The FIFO
+  storage is written on ``clk``; without the skid buffer its read select
+  would run from core flops to the ports, a crossing path that the crossing
+  bound (integration page, Clock-domain crossings) shares with the port's
+  output budget.
 * Sustained rate: one beat per cycle of the slower clock on each channel.
 
 How the cells are tested

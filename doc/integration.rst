@@ -168,9 +168,24 @@ APB activity (qactive)      bus to core      lsn_sync_2ff
 rst_bus_n, rst_core_n       async            lsn_rst_sync per domain
 ==========================  ===============  ======================================
 
-Nothing else crosses. The SDC (syn/) declares the clocks asynchronous and
-constrains the Gray-coded FIFO pointers and the held APB payload with a
-maximum delay of one destination period instead of a false path.
+Nothing else crosses. The AR, AW and W channels leave the crossing through a
+skid buffer on ``clk_bus`` (common cells page, lsn_axi_cdc), so every
+``m_axi_*`` and ``s_apb_*`` output other than the constant AXI attributes
+comes from a bus-domain flop.
+
+The SDC (syn/) sets no clock groups: ``syn/lsn_cdc.sdc``, which the block's,
+the bus unit's and the bus partition's constraints read, bounds every path
+from one clock to the other with ``set_max_delay -ignore_clock_latency 2000``
+in both directions (the smaller period: at most one period of the launching
+and of the capturing clock) and sets the hold checks between them false (they
+compare edges with no fixed relation; the synchronizers resolve the sampling).
+The bounded paths are the Gray pointers of the five FIFOs into their
+synchronizers, the FIFO storage read across the domain (AR, AW, W storage into
+the bus-side skid buffers; R, B storage into the core-side skid buffers of the
+bus partition), the APB hold flops into the core's copy and the core's
+response flops into the bus side, and the toggles and levels into their
+synchronizers. The clock trees are left out of the bound
+(``-ignore_clock_latency``): the two trees have no phase relation.
 
 Interrupt and faults
 --------------------
@@ -215,7 +230,31 @@ other in consecutive cycles.
 Timing constraints
 ------------------
 
-syn/ holds the SDC: ``clk_core`` at 2.0 ns, ``clk_bus`` at 2.5 ns, input and
-output delays on every port relative to its clock, the asynchronous clock
-groups and the crossing constraints above. Every timing exception there
-carries its reason.
+``syn/lsn_npu.sdc`` is the block's SDC: ``clk_core`` at 2.0 ns, ``clk_bus``
+at 2.5 ns, the crossing bounds above (it reads ``syn/lsn_cdc.sdc`` from beside
+itself, or from the path in the environment variable ``LSN_CDC_SDC`` where a
+tool reads a copy of it elsewhere), and port delays relative to each port's
+clock. The bus class is the AXI and APB ports and ``irq`` (``clk_bus``); the
+core class is the Q-channel, the faults and the MBIST port (``clk_core``;
+``qreq_n`` is asynchronous and enters a synchronizer, and takes the core
+budgets so that its wire stays short). Budgets, as fractions of the period:
+
+=======  ======  ======  ==================================================
+ports    max     min     what the SoC side must provide
+=======  ======  ======  ==================================================
+inputs   0.30    0.05    its flop and wire deliver within 0.30 of the edge;
+                         the input changes no earlier than 0.05 after it
+                         (the partition holding the port was laid out
+                         against the same 0.05)
+outputs  0.30    -0.05   its wire and flop setup take at most 0.30 (the
+                         output settles within 0.70); its flop may need the
+                         output held 0.05 after the edge (hold time and
+                         clock skew)
+=======  ======  ======  ==================================================
+
+Every input, the test ports and resets included, is driven as by a ``BUFx4``;
+every output drives 5 fF (a buffer input of 0.5 fF and about 25 um of wire at
+the platform's 0.17 fF/um: a register slice beside the block). ``scan_en``,
+``scan_mode`` and both resets are false paths: they change only in test mode
+or reset, and the reset synchronizers release the resets synchronously. Every
+timing exception carries its reason in the file.

@@ -1954,7 +1954,27 @@ lsn_part_sctl                     0.70     0.05     only an OR of eight into
 Inputs are driven as by a ``BUFx4`` cell. ``rst_n`` (the synchronized reset,
 released from a flop) has the input budget like any input, so recovery and
 removal are timed. There is no false path, multicycle path or other timing
-exception in the partition constraints.
+exception in ``syn/lsn_part.sdc``.
+
+The bus partition ``lsn_part_bus``, the only one with both clocks, is laid
+out with ``syn/lsn_part_bus.sdc`` (its line of ``syn/pnr_parts.txt`` names it
+as ``SDC_FILE``): ``syn/lsn_part.sdc`` with its asynchronous clock group
+removed (``unset_clock_groups -asynchronous -name group1``, the name OpenSTA
+gives the group; its ``-all`` form is not implemented) and the crossing
+bounds of ``syn/lsn_cdc.sdc`` (integration page, Clock-domain crossings):
+``set_max_delay -ignore_clock_latency 2000`` from each clock to the other and
+no hold check between them. OpenSTA ignores an unknown group name without a
+message, so the crossing reports check the removal: with the group in place
+no path between flops of the two clocks is found, and ``syn/sta_synth.tcl``
+and ``syn/pnr_cdc.tcl`` fail. A bounded path that ends at an output port
+subtracts the port's output delay from the 2,000 ps (OpenSTA's ``output
+external delay``); the AXI payload outputs therefore leave bus-domain flops
+(common cells page, lsn_axi_cdc), since the FIFO storage through the read
+select to a port would have only 250 ps under the 0.70 output budget. The
+flow reads a copy of ``SDC_FILE`` in its results folder, so the two files it
+reads are passed as absolute paths (``LSN_PART_SDC``, ``LSN_CDC_SDC``, from
+the same line through ``syn/pnr_report.py --settings``); each file a
+partition's line names is part of its source hash.
 
 The budgets count from the clock edge at the flops on either side of a
 port, not at the partition's clock port. Every port delay is given with

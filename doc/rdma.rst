@@ -477,14 +477,15 @@ Timeout, errors, flush
 Throughput
 ----------
 
-Memory latency 150 bus cycles plus the crossing (about 4 bus cycles each way)
-and the AR path (4 core cycles) gives a round trip of about 163 bus cycles;
-in the block the host-side partition boundary adds one core cycle on AR and
-two on R (partitions page, Host side), about 166 bus cycles.
-At one beat per bus cycle that needs 166 beats in flight; the ROB allows 16
+Memory latency 150 bus cycles plus the crossing (about 4 bus cycles each way,
+and one more on AR for the crossing's bus-side skid buffer) and the AR path
+(4 core cycles) gives a round trip of about 164 bus cycles; in the block the
+host-side partition boundary adds one core cycle on AR and two on R
+(partitions page, Host side), about 167 bus cycles.
+At one beat per bus cycle that needs 167 beats in flight; the ROB allows 16
 slots x 16 beats = 256. A slot is held for the round trip plus its 16 beats
-plus the read-out (about 6 core cycles), about 184 bus cycles, so 16 full
-slots sustain 256/184 = 1.4 beats per bus cycle: with the ROB emptied at
+plus the read-out (about 6 core cycles), about 185 bus cycles, so 16 full
+slots sustain 256/185 = 1.4 beats per bus cycle: with the ROB emptied at
 the R rate (staging for the groups, a draining kernel client), the R channel
 is the limit (100% while full-length bursts are requested). In the unit
 bench, with R one beat per core cycle and a 190-core-cycle latency, T (grant

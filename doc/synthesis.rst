@@ -36,7 +36,9 @@ in ``$(BUILD)/synth-unit/<module>-<cfg>/``: ``syn/config.mk`` sets the
 flow's ``WORK_HOME`` under the source tree's ``build/``, and the target
 gives ``WORK_HOME`` on the command line so that the work follows
 ``BUILD``. For a partition wrapper (``lsn_part_*``) a third step times the
-same netlist once more with the layout's constraints, ``syn/lsn_part.sdc``
+same netlist once more with the layout's constraints, ``syn/lsn_part.sdc``,
+or the ``SDC_FILE`` of the partition's line in ``syn/pnr_parts.txt`` with
+the line's ``LSN_*`` variables (the bus partition: ``syn/lsn_part_bus.sdc``)
 (copied into the results folder as ``1_synth_part.sdc``; port budgets 0.40
 in and 0.70 out of the period, referred to a partition flop, inputs driven
 by a ``BUFx4``; partitions page, Layout budgets), into
@@ -73,10 +75,14 @@ Flow settings (syn/config.mk)
 * ``CORNER = WC``, ``CORNERS = WC BC``, ``WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
   $(ADDITIONAL_LIBS)``, ``BC_LIB_FILES`` likewise; ``MACRO_PLACE_HALO = 2 2``
   (for the floorplan, not run by ``make synth``).
-* SDC: ``syn/lsn_npu.sdc``. OpenSTA has no ``remove_from_collection`` and its
-  port ``direction`` property is ``input`` / ``output``; the two port
-  selections were rewritten with ``get_ports -filter "direction == ..."``.
-  The exceptions and their reasons are unchanged. The flow read the file
+* SDC: ``syn/lsn_npu.sdc`` (integration page, Timing constraints), which
+  reads the crossing bounds of ``syn/lsn_cdc.sdc``. The flow reads a copy of
+  ``SDC_FILE`` in its results folder, so the Makefile passes
+  ``LSN_CDC_SDC`` (the absolute path of ``syn/lsn_cdc.sdc``) to every flow
+  call of ``make synth``, ``synth-dm`` and ``synth-unit``; ``syn/lsn_unit.sdc``
+  reads it the same way. OpenSTA has no ``remove_from_collection`` and its
+  port ``direction`` property is ``input`` / ``output``; the port
+  selections use ``get_ports -filter "direction == ..."``. The flow read the file
   with no SDC warning (``1_synth.log``; its only warnings are 28 of the
   platform's fast-corner Liberty files, STA-1111, whose ``HAxp5``, ``XOR2``
   and ``XNOR2`` arcs differ from the slow corner's, and STA-1140 for the
@@ -102,6 +108,15 @@ Two views are written:
   unbuffered delay says nothing about the logic behind them. The false path is
   set in the script for this report only; it is not a constraint.
   ``synth_sta_norst_violators.rpt`` lists the failing endpoints.
+
+Where both clocks exist (``lsn_npu``, ``lsn_part_bus``) ``synth_sta.rpt``
+also has one line per crossing direction (``crossing clk_core -> clk_bus: N
+endpoints, N bounded, worst slack ...``: the endpoints of the paths from one
+clock to the other, those whose check is the maximum delay of
+``syn/lsn_cdc.sdc``) and the 5 worst crossing paths of each direction in
+full; ``synth_sta_cdc.rpt`` lists every crossing endpoint. A direction
+without a bounded endpoint, or a crossing endpoint without the bound, fails
+the script (a clock group or false path left in place hides the crossings).
 
 Registered partition boundaries
 -------------------------------
@@ -1016,6 +1031,54 @@ which gives the MBIST class of budgets to lsn_part_macgrp and
 lsn_part_sctl only; that file is frozen for the layouts of this tree).
 
 
+Crossing bounds: the bus partition (make synth-unit)
+----------------------------------------------------
+
+``make synth-unit UNIT=lsn_part_bus SYNTH_CORES=2`` (driver-monitor, kept
+hierarchy) on the tree of commit ac395c7, 23:25 to 23:29 UTC on 2026-12-20,
+beside other syntheses and simulations: 33,265 cells, 6,575 flops, no macro
+(32,250 and 6,212 at commit 92030f6: the three output skid buffers of the AXI
+crossing, 354 flops, and their input selects); ``synth_check.txt`` 0
+problems. Both views find every crossing endpoint bounded (``synth_sta.rpt``
+with ``syn/lsn_unit.sdc``, ``synth_sta_part.rpt`` with
+``syn/lsn_part_bus.sdc``, WC, before placement; the paths are reported with
+the 2,000 ps ``max_delay`` as their requirement):
+
+===========  ===================  =======================  =========
+worst slack  ``lsn_unit.sdc``     ``lsn_part_bus.sdc``     endpoints
+===========  ===================  =======================  =========
+clk_core     +859.1 ps            +428.3 ps
+clk_bus      +1,459.1 ps          +636.3 ps
+core -> bus  +1,646.1 ps          +1,646.1 ps              411
+bus -> core  +1,648.0 ps          +1,648.0 ps              227
+===========  ===================  =======================  =========
+
+Every crossing path runs from flop to flop, so the port budgets do not
+change the crossing figures. Core to bus (``synth_sta_cdc.rpt``, worst slack
+per kind): the AR, AW and W storage through the bus-side read select into
+the output skid buffers (208 and 146 flops, +1,646.1 ps, the W storage
+``u_w_fifo/mem_q[12][10]`` to ``u_w_out.out_data[10]``, 334.5 ps against
+1,980.6 ps), the write and read Gray pointers of the five FIFOs into their
+synchronizers (22, +1,800.7 ps), the APB response flops into PRDATA and
+PSLVERR (33, +1,831.2 ps), the acknowledge toggle and ``irq`` into their
+synchronizers (+1,860.2 ps). Bus to core: the R and B storage through the
+core-side read select into the partition's R and B skid buffers (154,
++1,648.0 ps), the Gray pointers (22, +1,811.4 ps), the APB hold flops into
+the core's copy (49, +1,854.0 ps), the request toggle and the APB activity
+level into their synchronizers (+1,860.2 ps).
+
+Before the output skid buffers the AR, AW and W storage ran through the read
+select to the ``m_axi_ar*``, ``aw*`` and ``w*`` ports, and a bounded path to
+an output port has the 2,000 ps less the port's output delay. Measured on
+the netlist of the same target on the RTL of ea6b207, timed with the
+constraints of commit 60bc89c through ``syn/sta_synth.tcl`` outside the
+target: with ``syn/lsn_unit.sdc`` (output delay 750 ps) +986.3 ps; with
+``syn/lsn_part_bus.sdc`` (output delay 0.70 of 2.5 ns, 250 ps left) 125
+endpoints failed, AR -13.7 ps, W -5.2 ps, AW +14.2 ps, before placement,
+port buffers and wires. Hence the skid buffers (common cells page,
+lsn_axi_cdc).
+
+
 Layout (make pnr)
 -----------------
 
@@ -1049,7 +1112,8 @@ the counts above; the other partitions are not yet cut finer.
 3. ``syn/pnr_report.py`` reads the cell count after synthesis
    (``synth_stat.txt``), the macro count and utilization (``6_report.json``),
    the router's DRC count (``5_2_route.json``), the sign-off figures, and the
-   elapsed time and peak memory of every step log, and prints one line::
+   elapsed time and peak memory of every step log, and prints one line
+   (for the bus partition with the crossing figures, below)::
 
      pnr <part> <cfg> src <hash>: cells .., macros .., util ..%, setup WC wns .. ps
      tns .. ps, hold BC ws .. ps, setup BC wns .. ps, hold WC ws .. ps, drc ..,
@@ -1065,11 +1129,24 @@ the counts above; the other partitions are not yet cut finer.
    ``rtl/lsn_<cfg>.f``, the include files), ``syn/config.mk``,
    ``syn/pnr.mk``, ``syn/lsn_part.sdc`` and ``syn/pnr_sta.tcl``, and the
    partition's own settings of ``syn/pnr_parts.txt`` where it has a line
-   there (each setting with its reason): a figure holds for every commit with
-   the same hash.
+   there (each setting with its reason) with every file a setting names
+   (a value ``syn/<file>``, passed to the flow as an absolute path): a
+   figure holds for every commit with the same hash.
+
+For a partition whose line names ``LSN_PNR_CDC`` (the bus partition,
+``syn/pnr_cdc.tcl``) a step between 2 and 3, ``run
+RUN_SCRIPT=syn/pnr_cdc.tcl`` on the same routed design, writes
+``reports/pnr_cdc.rpt``, per crossing direction and corner the endpoints, how
+many carry the bound, the worst slack and the violators (the worst paths in
+full in ``reports/pnr_cdc_paths.rpt``). ``syn/pnr_report.py`` requires it for
+that partition: a missing or unparsed report or a direction without an
+endpoint fails; an endpoint without the bound or with negative slack is ``NOT
+MET``.
 
 Constraints: ``syn/lsn_part.sdc``, budgets and reasons on the partitions
-page (section Layout budgets); no false or multicycle path. Each flow step
+page (section Layout budgets); no false or multicycle path. The bus
+partition: ``syn/lsn_part_bus.sdc``, the same with the crossing bounds in
+place of its clock group (same section). Each flow step
 already stops the target when it fails, and detailed routing stops with an
 error when a net is left unrouted.
 
