@@ -161,6 +161,7 @@ synth-fc synth-dm: synth-%:
 	cd $(BUILD)/synth/$* && $(ORFS) LSN_CFG=$* run RUN_SCRIPT=$(CURDIR)/syn/sta_synth.tcl \
 	  RUN_LOG_NAME_STEM=1_3_synth_sta
 	@head -4 $(BUILD)/synth/$*/reports/asap7/lsn_npu_$*/base/synth_sta.rpt
+	@grep '^crossing' $(BUILD)/synth/$*/reports/asap7/lsn_npu_$*/base/synth_sta.rpt
 	@head -5 $(BUILD)/synth/$*/reports/asap7/lsn_npu_$*/base/synth_sta_norst.rpt
 
 # One core-domain unit alone through the same flow settings, timed with syn/lsn_unit.sdc:
