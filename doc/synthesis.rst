@@ -1079,6 +1079,66 @@ port buffers and wires. Hence the skid buffers (common cells page,
 lsn_axi_cdc).
 
 
+Hand-off constraints at the block's ports (black-box synthesis)
+---------------------------------------------------------------
+
+The port checks of ``syn/lsn_npu.sdc`` were timed on ``lsn_npu``
+(driver-monitor) synthesized with every partition that holds no top-level
+port left as a black box (``lsn_part_seq``, ``lsn_part_rdma``,
+``lsn_part_input``, ``lsn_part_slice``, ``lsn_part_preside``), so that the
+bus partition (AXI, APB, ``irq``, faults, Q-channel) and the write DMA
+partition (the MBIST port's request copies and read-data register) were
+synthesized whole. Outside the make targets, on the RTL and constraints of
+commit ac395c7, from 23:30 UTC on 2026-12-20:
+
+1. The stock flow's ``synth`` with ``DESIGN_CONFIG=syn/config.mk LSN_CFG=dm
+   SYNTH_BLACKBOXES="<the five>" LSN_CDC_SDC=<syn/lsn_cdc.sdc>`` and
+   ``SYNTH_HIERARCHICAL=1`` stopped in Yosys's ``KEEP_HIERARCHY`` pass
+   (``Missing cost information on instanced blackbox lsn_part_slice``).
+2. With ``SYNTH_HIERARCHICAL=0`` Yosys wrote the netlist (56,895 cells;
+   2:52 read, 3:28 synthesis), and the flow's ``1_synth.odb`` step stopped:
+   OpenROAD's Verilog reader does not take the parameter list of the
+   black-box instances (STA-0171, syntax error).
+3. With the parameter lists of the six black-box instances removed from a
+   copy of the netlist, standalone OpenSTA (``sta``) read both corners'
+   libraries, the netlist (it makes the five black boxes) and the flow's
+   copy of ``syn/lsn_npu.sdc``, and reported per port the worst setup and
+   hold slack at WC and BC (ideal clocks, no wires, no hold repair).
+
+Figures (worst over the ports of each class):
+
+===============  ===========  ===========  ==========  ==========
+ports            setup WC     setup BC     hold WC     hold BC
+===============  ===========  ===========  ==========  ==========
+bus inputs       +1,339.7 ps  +1,557.4 ps  +148.1 ps   +136.5 ps
+core inputs      +1,061.2 ps  +1,245.0 ps  +85.8 ps    +91.2 ps
+bus outputs      +1,592.3 ps  +1,678.9 ps  -27.2 ps    -76.9 ps
+core outputs     +1,219.2 ps  +1,317.8 ps  +6.7 ps     -48.7 ps
+===============  ===========  ===========  ==========  ==========
+
+The worst setup paths: ``m_axi_rvalid`` into the R FIFO's full flag,
+``mbist_en`` into the register block's status and the write DMA
+partition's MBIST request copies, the W skid buffer to ``m_axi_wstrb``,
+the Q-channel state to ``qaccept_n``. The worst input hold: ``qreq_n``
+into its synchronizer. Every
+output port from a flop misses the -0.05 hold budget before the clock tree
+(the W skid buffer's flop to ``m_axi_wdata[0]``: 48.1 ps at BC against 125
+ps): an output must hold 0.05 of the period after the edge, which the flop
+alone does not give; the layout's hold repair adds the delay, as it does for
+every partition's outputs against the same budget. Ports with no timed path:
+the unused ``s_apb_penable``, ``s_apb_pprot`` and ``m_axi_bresp[0]``, the
+constant AXI attributes and the constant bits of ``m_axi_arlen``,
+``m_axi_awlen`` and ``m_axi_awaddr``, and the false paths (``scan_en``,
+``scan_mode``, the resets). Ports that also end at black boxes: the MBIST
+request (``mbist_en``, ``mbist_id``, ``mbist_addr``, ``mbist_we``,
+``mbist_wdata``, into ``lsn_part_input`` and ``lsn_part_preside``, which
+register their own copies), ``rst_core_n``, ``scan_en`` and ``scan_mode``;
+those paths are not timed here. The crossings in this netlist: 381 core to
+bus and 220 bus to core endpoints, all bounded, worst slack +1,663.1 and
++1,669.1 ps (fewer endpoints than the bus partition alone: the flat
+synthesis removes the flops of constant payload bits).
+
+
 Layout (make pnr)
 -----------------
 
@@ -1565,6 +1625,11 @@ Not run
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
 * Layout of every partition other than the MAC group, the slice
   controller, the allocator and the encoder (section Layout, one run each).
+  So ``syn/pnr_cdc.tcl`` and the crossing figures of ``syn/pnr_report.py``
+  have not run on a routed design (the bus partition has no layout), and
+  the crossing bounds are measured before placement only.
+* Whole-chip timing of ``lsn_npu`` with the crossing bounds and the port
+  budgets of ``syn/lsn_npu.sdc``: only the black-box synthesis above.
 * Timing with buffered reset and high-fanout nets: the OpenROAD
   ``repair_design`` on the unplaced netlist (tried once outside the make
   target) inserted no buffer, so no buffered pre-placement figure exists.
