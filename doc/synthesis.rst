@@ -1076,7 +1076,12 @@ target: with ``syn/lsn_unit.sdc`` (output delay 750 ps) +986.3 ps; with
 ``syn/lsn_part_bus.sdc`` (output delay 0.70 of 2.5 ns, 250 ps left) 125
 endpoints failed, AR -13.7 ps, W -5.2 ps, AW +14.2 ps, before placement,
 port buffers and wires. Hence the skid buffers (common cells page,
-lsn_axi_cdc).
+lsn_axi_cdc). Tests on the RTL of ac395c7 (``dv/run_tests.py -j 2``):
+``common_axi_cdc`` at both configurations, ``top_3x3_directed``,
+``top_random_s1``, ``top_reset_traffic``, ``top_chain2`` and
+``top_abort_restart`` at driver-monitor and ``top_perf`` at front-camera,
+8 of 8 passed; ``top_perf`` measured 91.96% read utilization at the
+150-cycle latency and 95.56% write-beat utilization.
 
 
 Hand-off constraints at the block's ports (black-box synthesis)
