@@ -175,8 +175,8 @@ never count; idp must move ``keep_row`` no later than ``stripe_bot_row``.
 Errors, flush, pass start
 -------------------------
 
-``fmt_ev`` (source ``LSN_ES_FORMAT``), two cycles after the S2 cycle that
-finds it, with ``fmt_addr``:
+``fmt_ev`` (source ``LSN_ES_FORMAT``), two cycles after the cycle that
+finds it (for the errors of a beat, its S2 cycle), with ``fmt_addr``:
 
 * set padding bit in the last segment of a row: the segment's byte address;
 * INT8: a non-zero pad byte (the high byte of the last list word of a
@@ -184,7 +184,14 @@ finds it, with ``fmt_addr``:
   address, that is the list word's byte address plus one;
 * the S1 beat carrying ``in_end`` is used up while its group still has rows
   to parse (inside a row: read past stride; at a row end: map ends early):
-  the byte after that beat.
+  the byte after that beat;
+* ``IN_STR`` zero: every group region is empty and the read DMA sends no
+  beat, so the first beat needed (row 0, group 0: S1 empty in the first
+  running cycle of a streamed pass) is a read past stride: ``IN_BASE``,
+  the first byte after the empty region. The condition (``zstr_q``, loaded
+  at the streamed ``pass_start``) is formed from flops only, beside the
+  overflow stop, and does not lengthen the S2 error path; with a non-zero
+  stride it is never set.
 
 The pad byte of a segment is checked in the S2 cycle of the beat that
 holds it: for a segment whose list ends in the same beat through its

@@ -13,8 +13,8 @@
 // Handshake: in_valid/in_ready on group in_sel; pm_wr_req/pm_wr_gnt; trk
 //           writes without back-pressure. A PC_RESID pass_start is ignored.
 // Latency:  beat taken in cycle n -> line in the write queue at edge n+3.
-// Errors:   fmt_ev (set padding bit, stride used up before H rows), ovf_ev
-//           (a stripe cannot fit): stop, drop, idle.
+// Errors:   fmt_ev (set padding bit, INT8 pad byte, stride used up before H rows
+//           or zero), ovf_ev (a stripe cannot fit): stop, drop, idle.
 // ----------------------------------------------------------------------------
 module lsn_unpack #(
     parameter integer AXI_DW   = `LSN_AXI_DW,

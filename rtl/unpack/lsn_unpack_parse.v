@@ -9,12 +9,12 @@
 //           into the c_* register. At a row end with several groups the rest
 //           of the beat goes to the group's holding register and S1 takes
 //           the next group's holding register (same cycle) or head beat.
-// Handshake: in_valid/in_ready with in_sel (a register, a kept copy of the
-//           parsed group grp_q); everything moves only with adv (from
-//           lsn_unpack_pack).
+// Handshake: in_valid/in_ready with in_sel (a register, a kept copy of grp_q);
+//           everything moves only with adv (from lsn_unpack_pack).
 // Errors:   set padding bit, INT8 non-zero pad byte, beat with in_end used
-//           up before the group's H rows: fmt_ev two cycles after the S2
-//           cycle (the lowest faulty byte address), then state ERR.
+//           up before H rows, zero IN_STR (empty regions: at the first beat
+//           needed, address IN_BASE): fmt_ev two cycles after the cycle that
+//           finds it (the lowest faulty byte address), then state ERR.
 // INT8:     a segment's list is ceil(k/2) words (lsn_unpack_nx); the pad
 //           byte of an odd count is checked in the beat that holds it.
 // ----------------------------------------------------------------------------
@@ -115,6 +115,7 @@ module lsn_unpack_parse #(
   reg                fresh_q;  // next chunk is the first of its pair
   reg  [       15:0] padf_q;  // padding mask of a full group's last segment
   reg  [       15:0] padl_q;  // and of the last group's
+  reg                zstr_q;  // IN_STR is zero: every group region is empty
   // holding registers, one per group
   reg  [     NG-1:0] hv_q;
   reg  [  BW*16-1:0] hw_q                                                                [0:NG-1];
@@ -137,6 +138,7 @@ module lsn_unpack_parse #(
   // error pipeline and group-done pulses
   reg                err_v_q;
   reg  [       39:0] err_base_q;
+  reg                err_zs_q;  // read past an empty region (address err_base_q)
   reg                err_cpad_q;  // pad byte of an owed list (word owed-1)
   reg  [     PW-1:0] err_owed_q;
   reg  [     BW-1:0] err_pbv_q;  // chunk segments with a bad pad byte (k order)
@@ -364,6 +366,10 @@ module lsn_unpack_parse #(
   wire map_end = row_end & last_row & last_grp;
   wire stride_err = r1_end_q & used_all & ~(row_end & last_row);
   wire running = (st_q == ST_RUN);
+  // Zero stride: S1 waits for a beat that never comes. From flops only and
+  // merged with ovf_stop, so the S2 error path (fmt_err) is not deepened.
+  wire zs_err = running & ~r1_v_q & adv & ~ovf_stop & zstr_q;
+  wire halt = ovf_stop | zs_err;  // stop without an S2 format error
   wire step = running & r1_v_q & adv & ~ovf_stop;  // S2 acts on S1
   wire fmt_err = step & (pad_err | pbyte_err | stride_err);
   wire step_ok = step & ~fmt_err;
@@ -374,7 +380,7 @@ module lsn_unpack_parse #(
   wire keep_r1 = rend & single & ~used_all & ~last_row;
   wire save_hold = rend & ~single & ~used_all & ~last_row;
   wire load_hold = rend & ~single & ~map_end & hv_q[grp_n];
-  wire            take_in = running & adv & ~ovf_stop & ~fmt_err &
+  wire            take_in = running & adv & ~halt & ~fmt_err &
                             (~r1_v_q | (used_all & (~row_end | (single & ~map_end))));
   wire load_in = take_in & in_valid;
 
@@ -400,7 +406,7 @@ module lsn_unpack_parse #(
       st_d = ST_IDLE;
     end else if (start) begin
       st_d = ST_RUN;
-    end else if (running && (fmt_err || ovf_stop)) begin
+    end else if (running && (fmt_err || halt)) begin
       st_d = ST_ERR;
     end else if (rend && map_end) begin
       st_d = ST_DONE;
@@ -419,7 +425,7 @@ module lsn_unpack_parse #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sel_q <= 3'd0;
-        end else if (clr || (running && (fmt_err || ovf_stop))) begin
+        end else if (clr || (running && (fmt_err || halt))) begin
           sel_q <= 3'd0;
         end else if (adv && step_ok && rend) begin
           sel_q <= grp_n;
@@ -431,6 +437,7 @@ module lsn_unpack_parse #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_q       <= ST_IDLE;
+      zstr_q     <= 1'b0;
       r1_v_q     <= 1'b0;
       owed_q     <= {NX_W{1'b0}};
       owed_odd_q <= 1'b0;
@@ -446,10 +453,13 @@ module lsn_unpack_parse #(
       gdone_q    <= 8'd0;
     end else begin
       st_q     <= st_d;
-      err_v_q  <= fmt_err & ~clr;
+      err_v_q  <= (fmt_err | zs_err) & ~clr;
       fmt_ev_q <= err_v_q & ~clr;
       gdone_q  <= (rend & last_row & ~clr) ? (8'd1 << grp_q) : 8'd0;
-      if (clr || (running && (fmt_err || ovf_stop))) begin
+      if (start) begin
+        zstr_q <= (in_str == 32'd0);
+      end
+      if (clr || (running && (fmt_err || halt))) begin
         r1_v_q     <= 1'b0;
         hv_q       <= {NG{1'b0}};
         c_v_q      <= 1'b0;
@@ -576,9 +586,11 @@ module lsn_unpack_parse #(
       end
     end
     // error address, formed in the next cycle: the lowest faulty byte of
-    // the beat, or the byte after the end beat
-    if (fmt_err) begin
-      err_base_q <= r1_addr_q;
+    // the beat, the byte after the end beat, or for an empty region its
+    // start (the byte after it; S1 is empty, so the group's next beat)
+    if (fmt_err || zs_err) begin
+      err_base_q <= zs_err ? nba_q[grp_q] : r1_addr_q;
+      err_zs_q   <= zs_err;
       err_cpad_q <= cpad_bad;
       err_owed_q <= owed_q[PW-1:0];
       err_pbv_q  <= chunk_segs ? (pbk_sel & (hit ? tk : {BW{1'b1}})) : {BW{1'b0}};
@@ -587,7 +599,13 @@ module lsn_unpack_parse #(
       err_phit_q <= p_hit;
     end
     if (err_v_q) begin
-      fmt_addr_q <= err_in_beat ? {err_base_q[39:PW+1], err_off} : (err_base_q + BB40);
+      if (err_zs_q) begin
+        fmt_addr_q <= err_base_q;
+      end else if (err_in_beat) begin
+        fmt_addr_q <= {err_base_q[39:PW+1], err_off};
+      end else begin
+        fmt_addr_q <= err_base_q + BB40;
+      end
     end
   end
 
