@@ -44,8 +44,11 @@ group g       ``LC_IN_BASE + g*LC_IN_STR``, ``LC_IN_STR``   ``pass_start`` unles
 
 * A region covers the beats from ``start`` rounded down to a beat to the beat
   holding byte ``start + bytes - 1``. A region of zero bytes produces no
-  burst and no beat. Start addresses are expected 16-byte aligned (seq
-  validates the descriptor); the low ``log2(BB)`` address bits are ignored.
+  burst and no beat, so no ``in_end`` either; for an input group (zero
+  IN_GROUP_STRIDE) the unpacker reports the read past the stride without a
+  beat (unpacker page, Errors). Start addresses are expected 16-byte
+  aligned (seq validates the descriptor); the low ``log2(BB)`` address bits
+  are ignored.
 * Burst rule (exact, tests check it): the address space is cut into windows
   of 16 beats (256 bytes on front-camera, 128 on driver-monitor). Each burst
   covers the beats of the region inside one window: the first burst starts at

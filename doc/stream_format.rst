@@ -61,7 +61,10 @@ Memory layout
   beat of the region before it has parsed H rows, that is a format error
   ("read past stride"; when it happens at a row boundary it is also called
   "map ends early"). Bytes after the H-th row, up to the end of the region,
-  are ignored.
+  are ignored. A zero IN_GROUP_STRIDE is a valid descriptor (descriptor
+  page, Region rules) whose regions are all empty: the first word needed,
+  row 0 of group 0, is past its region, a read past stride at ``IN_BASE``
+  (layer status LSN_ST_FORMAT_ERR, no fault).
 * Error address: for a set padding bit, the byte address of that segment;
   for a read past the stride, the first byte after the group's region.
 
