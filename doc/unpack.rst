@@ -251,6 +251,27 @@ run on this tree: the added S2 logic (the pad-byte flags of the chain, one
 more AND-OR select per flag, the owed-list check) is parallel to the padding
 check of the same stage, and the error address is formed one cycle later.
 
+Zero-stride stop (this tree): the unit tests of the read DMA and the
+unpacker passed in both configurations (``python3 dv/run_tests.py -k
+'^(tb_)?(rdma|unpack)'``, 104 of 104), as did top_3x3_directed,
+top_err_fmt_pad, top_err_fmt_stride, top_err_fmt_early and top_resident
+(10 of 10), whose logs, cycle counts included (top_3x3_directed: 17,912
+busy cycles on front-camera, 18,845 on driver-monitor), equal those of
+commit ea6b207, which has no zero-stride stop. The zero stride itself was run only in scratch
+copies of the benches (build folder, not tests of the lists): the unit
+bench with zero-stride INT16 and INT8 passes of one to four groups between
+good ones (one ``fmt_ev`` at ``IN_BASE``, no line written, the good passes
+exact), and top_err_fmt_stride with IN_GROUP_STRIDE set to 0
+(LSN_ST_FORMAT_ERR written back, ERR_FIRST source FORMAT at ``IN_BASE``, no
+fault, the next layer correct), both configurations. The elaboration
+checks of ``make elab`` (``syn/elab.tcl``) for lsn_part_unpack,
+lsn_part_input and lsn_npu passed in both configurations (the registered
+boundaries of both partitions included); Verilator -Wall on lsn_unpack,
+lsn_part_unpack and lsn_part_input and slang on lsn_npu found nothing.
+No synthesis was run for it: the stop adds two flops (``zstr_q``,
+``err_zs_q``), an AND of flops beside ``ovf_stop`` and a 2:1 select before
+each of the error base and error address registers.
+
 The bound checker ``dv/sva/lsn_unpack_chk.sv`` asserts request hold, never
 writing ``tail_line - 1``, consecutive line addresses, pulse widths and
 one-hot ``in_grp_done``; and that the owed pad-byte flag is set only with
