@@ -175,8 +175,8 @@ never count; idp must move ``keep_row`` no later than ``stripe_bot_row``.
 Errors, flush, pass start
 -------------------------
 
-``fmt_ev`` (source ``LSN_ES_FORMAT``), two cycles after the S2 cycle that
-finds it, with ``fmt_addr``:
+``fmt_ev`` (source ``LSN_ES_FORMAT``), two cycles after the cycle that
+finds it (for the errors of a beat, its S2 cycle), with ``fmt_addr``:
 
 * set padding bit in the last segment of a row: the segment's byte address;
 * INT8: a non-zero pad byte (the high byte of the last list word of a
@@ -184,7 +184,14 @@ finds it, with ``fmt_addr``:
   address, that is the list word's byte address plus one;
 * the S1 beat carrying ``in_end`` is used up while its group still has rows
   to parse (inside a row: read past stride; at a row end: map ends early):
-  the byte after that beat.
+  the byte after that beat;
+* ``IN_STR`` zero: every group region is empty and the read DMA sends no
+  beat, so the first beat needed (row 0, group 0: S1 empty in the first
+  running cycle of a streamed pass) is a read past stride: ``IN_BASE``,
+  the first byte after the empty region. The condition (``zstr_q``, loaded
+  at the streamed ``pass_start``) is formed from flops only, beside the
+  overflow stop, and does not lengthen the S2 error path; with a non-zero
+  stride it is never set.
 
 The pad byte of a segment is checked in the S2 cycle of the beat that
 holds it: for a segment whose list ends in the same beat through its
@@ -243,6 +250,27 @@ cases passed with their changed generator. No synthesis of the unpacker was
 run on this tree: the added S2 logic (the pad-byte flags of the chain, one
 more AND-OR select per flag, the owed-list check) is parallel to the padding
 check of the same stage, and the error address is formed one cycle later.
+
+Zero-stride stop (this tree): the unit tests of the read DMA and the
+unpacker passed in both configurations (``python3 dv/run_tests.py -k
+'^(tb_)?(rdma|unpack)'``, 104 of 104), as did top_3x3_directed,
+top_err_fmt_pad, top_err_fmt_stride, top_err_fmt_early and top_resident
+(10 of 10), whose logs, cycle counts included (top_3x3_directed: 17,912
+busy cycles on front-camera, 18,845 on driver-monitor), equal those of
+commit ea6b207, which has no zero-stride stop. The zero stride itself was run only in scratch
+copies of the benches (build folder, not tests of the lists): the unit
+bench with zero-stride INT16 and INT8 passes of one to four groups between
+good ones (one ``fmt_ev`` at ``IN_BASE``, no line written, the good passes
+exact), and top_err_fmt_stride with IN_GROUP_STRIDE set to 0
+(LSN_ST_FORMAT_ERR written back, ERR_FIRST source FORMAT at ``IN_BASE``, no
+fault, the next layer correct), both configurations. The elaboration
+checks of ``make elab`` (``syn/elab.tcl``) for lsn_part_unpack,
+lsn_part_input and lsn_npu passed in both configurations (the registered
+boundaries of both partitions included); Verilator -Wall on lsn_unpack,
+lsn_part_unpack and lsn_part_input and slang on lsn_npu found nothing.
+No synthesis was run for it: the stop adds two flops (``zstr_q``,
+``err_zs_q``), an AND of flops beside ``ovf_stop`` and a 2:1 select before
+each of the error base and error address registers.
 
 The bound checker ``dv/sva/lsn_unpack_chk.sv`` asserts request hold, never
 writing ``tail_line - 1``, consecutive line addresses, pulse widths and
