@@ -131,6 +131,9 @@ module lsn_seq #(
     if (LSN_BND_DONE_LAT < 1 || LSN_BND_DONE_LAT > 16) begin : g_bad_done_lat
       $error("lsn_seq: LSN_BND_DONE_LAT must be 1..16 (4-bit blank counter)");
     end
+    if ((LSN_DO_CTRL / 4) / (AXI_DW / 32) > 1) begin : g_bad_ctrl_ent
+      $error("lsn_seq: CTRL must be in slot entry 0 or 1 (tag of an abort in the copy)");
+    end
   endgenerate
 
   // ------------------------------------------------------------ chain states
@@ -256,7 +259,6 @@ module lsn_seq #(
   wire        vd_no_fence;
   wire [15:0] vd_tag;
   wire [39:7] vd_next;
-  wire [39:7] vd_addr;
 
   lsn_seq_valid #(
       .C       (C),
@@ -283,7 +285,6 @@ module lsn_seq #(
       .d_no_fence(vd_no_fence),
       .d_tag     (vd_tag),
       .d_next    (vd_next),
-      .d_addr    (vd_addr),
       .layer_cfg (layer_cfg)
   );
 
@@ -469,9 +470,15 @@ module lsn_seq #(
     end
   end
 
+  // CTRL (word 2) is in slot entry 0 (WPB = 4) or 1 (WPB = 2), read in the
+  // load cycle and the next one, before a flush (two cycles after the load
+  // at the earliest) can stop the copy: once loaded, the tag is always the
+  // loaded descriptor's (checked at elaboration below).
   wire [31:0] status_word = {loaded_q ? vd_tag : 16'd0, 8'd0, status_q};
-  // address of the descriptor: as loaded once loaded, else the one waited for
-  wire [39:7] desc_addr = loaded_q ? vd_addr : run_addr_q;
+  // Address of the descriptor: the one waited for, which is the one loaded
+  // (the slots hold the chain in order). Not the flag word of the copy: it
+  // is the last entry copied, and an abort in the copy stops it before.
+  wire [39:7] desc_addr = run_addr_q;
   assign wb_addr = {desc_addr, LSN_DO_WB_STATUS[6:0]};
   assign wb_data = {tot_kcrc_q, tot_ocrc_q, tot_bytes_q, status_word};
 

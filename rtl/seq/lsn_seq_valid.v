@@ -44,7 +44,6 @@ module lsn_seq_valid #(
     output wire              d_no_fence,
     output wire [      15:0] d_tag,
     output wire [      39:7] d_next,
-    output wire [      39:7] d_addr,
     output wire [   LCW-1:0] layer_cfg
 );
   `include "lsn_defs.vh"
@@ -171,11 +170,12 @@ module lsn_seq_valid #(
   wire [31:0] w_group = cw[LSN_DO_IN_GROUP/4];
   wire [31:0] w_kern = cw[LSN_DO_KERNEL/4];
   wire [31:0] w_ocfg = cw[LSN_DO_OUT_CFG/4];
-  // Flag word {address 31:7, 4'b0, CRC_BAD, RSVD_NZ, FETCH_ERR} and address
-  // word {24'b0, address 39:32}: the zero bits are covered by parity only.
+  // Flag word {address 31:7, 4'b0, CRC_BAD, RSVD_NZ, FETCH_ERR}: only the
+  // three flags are used; the address bits, the zero bits and the address
+  // word (word 17) are covered by parity only (lsn_seq takes the address of
+  // the descriptor from its own register).
   // verilator lint_off UNUSEDSIGNAL
   wire [31:0] w_flag = cw[16];
-  wire [31:0] w_ahi = cw[17];
   // verilator lint_on UNUSEDSIGNAL
 
   wire [ 9:0] h_m1 = w_shape[LSN_DS_H_LSB+:10];
@@ -205,7 +205,6 @@ module lsn_seq_valid #(
   assign d_no_fence = w_ctrl[LSN_DC_NO_FENCE];
   assign d_tag      = w_ctrl[LSN_DC_TAG_LSB+:16];
   assign d_next     = {cw[1][7:0], cw[0][31:7]};
-  assign d_addr     = {w_ahi[7:0], w_flag[31:7]};
 
   // ------------------------------------------------------------ step V_FMT
   // Reserved fields by version: VERSION 0x01 has CTRL 15:7 and OUT_CFG bit
