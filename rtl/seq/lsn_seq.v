@@ -14,7 +14,7 @@
 // layer_cfg / pass_cfg bits are flop outputs; last_ev, irq_*_ev, desc_*_ev
 // and last_* are registers (last_* hold the new values with last_ev).
 // Latency: load to layer_start NE + 28 + NGRP cycles (NE slot entries: 5 at
-// 128-bit AXI, 9 at 64-bit); pass setup 9 cycles.
+// 128-bit AXI, 10 at 64-bit); pass setup 9 cycles.
 // ----------------------------------------------------------------------------
 module lsn_seq #(
     parameter integer AXI_DW = `LSN_AXI_DW,
@@ -368,6 +368,7 @@ module lsn_seq #(
 
   wire [ 7:0] abort_code = fault_abort ? LSN_ST_FAULT : LSN_ST_ABORTED;
   wire        lerr_in = layer_err_ev && st_active && !abort_in;
+  wire        done_now = (st_q == S_DONE) && !abort_in;  // last_* and events written
   wire        drain_ok = (st_q == S_DRAIN) && units_idle && (dcnt_q == LSN_SEQ_DRAIN_MIN[5:0]);
   wire        drain_tmo = (st_q == S_DRAIN) && !units_idle && dlim_en_q && (drem_q[31:1] == 31'd0);
   wire        chk_par = (st_q == S_CHECK) && vd_done && vd_par_fail && !abort_in;
@@ -473,7 +474,7 @@ module lsn_seq #(
   // CTRL (word 2) is in slot entry 0 (WPB = 4) or 1 (WPB = 2), read in the
   // load cycle and the next one, before a flush (two cycles after the load
   // at the earliest) can stop the copy: once loaded, the tag is always the
-  // loaded descriptor's (checked at elaboration below).
+  // loaded descriptor's (checked at elaboration).
   wire [31:0] status_word = {loaded_q ? vd_tag : 16'd0, 8'd0, status_q};
   // Address of the descriptor: the one waited for, which is the one loaded
   // (the slots hold the chain in order). Not the flag word of the copy: it
@@ -544,7 +545,9 @@ module lsn_seq #(
     end
   end
 
-  // totals: at LEND for OK, at the end of a drain for every other end
+  // totals: at LEND for OK, at the end of a drain for an end after layer_start;
+  // cleared at DONE, once last_* took them, so that an end before the next
+  // layer_start (an abort in WAITD or in the copy, a descriptor error) gives zero
   wire drain_end = drain_ok || drain_tmo;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -555,7 +558,7 @@ module lsn_seq #(
       tot_bytes_q <= wd_out_bytes;
       tot_ocrc_q  <= wd_out_crc;
       tot_kcrc_q  <= kl_kernel_crc;
-    end else if (df_load || job_pop) begin
+    end else if (done_now) begin
       tot_bytes_q <= 32'd0;
       tot_ocrc_q  <= 32'd0;
       tot_kcrc_q  <= 32'd0;
@@ -579,7 +582,6 @@ module lsn_seq #(
   end
 
   // ------------------------------------------------------------ events and last_*
-  wire done_now = (st_q == S_DONE) && !abort_in;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_ev         <= 1'b0;
