@@ -298,7 +298,11 @@ code  name                meaning                                           writ
 Codes 0x03-0x05 and 0x09 come from the units through the layer error event. Every
 status other than OK ends the chain. LAST_STATUS, LAST_DESC and the three
 totals of the registers page hold the values of the last layer that ended,
-also when there was no write-back.
+also when there was no write-back. A layer that ends before its start (a
+descriptor error, or an abort while its descriptor is waited for or being
+loaded) reports its own descriptor's address and zero totals, and its
+LAYER_TAG once the sequencer has loaded it (zero for an abort while it is
+waited for; for FETCH the tag as read); sequencer page, Events.
 
 Worked example
 --------------

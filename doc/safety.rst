@@ -17,7 +17,7 @@ Ports
   // error events (bit = LSN_ES_* source)
   input  [ES_NUM-1:0]    err_ev      // pulses
   input  [ES_NUM*40-1:0] err_addr    // source i in bits 40i+39:40i, valid with err_ev[i]
-  input  [15:0]          layer_tag   // tag of the running layer
+  input  [15:0]          layer_tag   // LAYER_TAG of layer_cfg (sequencer page, Events)
   // watchdog
   input         progress           // any unit moved data this cycle
   input         layer_active       // from seq

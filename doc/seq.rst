@@ -49,7 +49,9 @@ are bytes 0x00-0x3F (one entry per beat), word 16 (the flag word) =
 address 39:32}, word 18 = KERNEL_BYTES (byte 0x40, as read; zero in a valid
 VERSION 0x01 descriptor). Lanes of an entry above word 18 are zero. Entry
 16/WPB is the flag entry; NE = ceil(19/WPB) entries per slot. Slot s,
-entry e is RAM address s * 2^ceil(log2(NE)) + e.
+entry e is RAM address s * 2^ceil(log2(NE)) + e. The address bits of words
+16 and 17 are checked by parity only: the chain FSM takes a descriptor's
+address from its own register (section Events).
 
 ===============  ==========================  ==========================
                  front-camera (128-bit AXI)  driver-monitor (64-bit AXI)
@@ -110,6 +112,11 @@ the slot it was fetched into.
 
 Flush clears the engine: F_IDLE, every slot freed, a copy in progress
 stopped, no further fetch; beats that still arrive are accepted and dropped.
+A copy stopped by a flush leaves the current-descriptor registers with the
+entries read before the flush cycle. Entries 0 and 1 are read in the load
+cycle and the next, and the flush comes two cycles after the load at the
+earliest, so they are always among them, and with them CTRL (word 2: entry
+0 on front-camera, 1 on driver-monitor).
 ``dsc_req_valid`` falls in the cycle after ``flush`` at the latest.
 
 Validation and derived fields (lsn_seq_valid)
@@ -322,8 +329,8 @@ WB         ``wb_valid`` with ``wb_addr`` = descriptor + 0x70 and ``wb_data``
            = {KERNEL_CRC, OUT_CRC, OUT_BYTES, STATUS} (STATUS in 31:0),
            held until ``wb_ready``
 WBW        wait for ``wb_done``
-DONE       one cycle: ``last_*`` written, events (below); OK and not LAST:
-           WAITD; else IDLE (or TMO after a drain time-out)
+DONE       one cycle: ``last_*`` written, events (below), totals cleared;
+           OK and not LAST: WAITD; else IDLE (or TMO after a drain time-out)
 FLUSH      ``flush`` (one cycle); prefetch cleared; drain counters loaded
 DRAIN      wait for ``units_idle`` (see Abort); then WB (error with
            write-back) or DONE
@@ -383,11 +390,27 @@ three totals already hold the new values. With status S and the layer's CTRL:
 * ``irq_abort_ev``: the end was an abort or fault drain (S is ABORTED, FAULT
   or DRAIN_TMO).
 
-``last_status`` = {LAYER_TAG, 8'h00, S} (tag zero when no descriptor was
-loaded in the chain yet), ``last_desc`` = address of the descriptor
-(for an abort in WAITD the one being waited for). Totals are the captured
-values for OK, the values at the end of the drain for a layer error, an
-abort or a fault after ``layer_start``, and zero otherwise.
+``last_status`` = {LAYER_TAG, 8'h00, S}: the tag of the descriptor once it
+is loaded, also for an abort during its copy (CTRL is always copied, above);
+zero for an abort in WAITD (not loaded). ``last_desc`` = address of the
+descriptor: the chain head, or the NEXT that the chain FSM followed at the
+previous DONE, kept in a register from then on (the slots hold the chain in
+order, so it is the address of the descriptor loaded); for an abort in
+WAITD the one being waited for. ``wb_addr`` and ``desc_err_addr`` use the
+same register. Totals are the captured values for OK, the values at the end
+of the drain for a layer error, an abort or a fault after ``layer_start``,
+and zero otherwise (a descriptor error, an abort in WAITD or during the
+copy): they are cleared at DONE.
+
+``layer_cfg``'s LAYER_TAG (``layer_tag`` of the safety unit: ERR_FIRST.TAG
+is its value in the cycle the event reaches that unit) is CTRL of the
+current-descriptor registers: the tag of the descriptor loaded last, from
+two cycles after its load on front-camera (three on driver-monitor, whose
+CTRL is in entry 1) until the next load, also after its layer has ended or
+been aborted. An event between an end and the next load, or in the cycles
+after a load before that change, takes the previous descriptor's tag; before
+the first load after reset the value is not defined (the current-descriptor
+registers have no reset).
 
 Errors, abort and drain
 -----------------------
