@@ -492,7 +492,8 @@ lsn_pre
   input  inj_par / output inj_par_done
   output ecc_ce_ev / ecc_ue_ev / [39:0] ecc_ce_addr / ecc_ue_addr  // column buffers, chunk FIFO
   input  [1:0] inj_ecc / output inj_ecc_done
-  output        stall_output       // performance: a column waits for its partner lanes
+  output        stall_output       // performance: a column waits for its partner lanes,
+                                   // or the output for the write DMA
   input  scan_en, MBIST bus (LSN_MB_ID_PRE + index, PRE page, Storage)
 
 ``bias_data`` word j goes to entry ``bias_base + j`` of bank ``bias_bank``;

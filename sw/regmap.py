@@ -126,7 +126,8 @@ PERF = [
     ("BUSY", "cycles with the block busy"),
     ("MAC_ACTIVE", "MAC-block product cycles: adds 16 per slice that did a product"),
     ("STALL_INPUT", "cycles a row FSM waited on the pixel-memory writer"),
-    ("STALL_OUTPUT", "cycles a finished column waited for its partner lanes in PRE"),
+    ("STALL_OUTPUT", "cycles a finished column waited for its partner lanes in PRE, or PRE's "
+                     "output waited for the write DMA"),
     ("STALL_KERNEL", "cycles the kernel loader held the pass back"),
     ("STALL_BARRIER", "cycles a controller waited at the column barrier"),
     ("ZERO_SKIP", "cycles the decoder skipped all-zero segments"),
@@ -154,7 +155,7 @@ def build_map():
             F("MAX_GROUPS", 16, 4, "RO", "cfg", "channel groups per input map"),
             F("MAX_KERNEL", 20, 12, "RO", 7, "largest kernel height and width")]),
         R("CTRL", 0x010, "Control", [
-            F("ABORT", 0, 1, "W1P", 0, "abort the running chain and empty the job queue"),
+            F("ABORT", 0, 1, "W1P", 0, "abort the running chain; queued heads stay"),
             F("QCH_ACCEPT_AFTER_CHAIN", 8, 1, "RW", 0,
               "Q-channel request while busy: 0 deny, 1 accept after the current chain"),
             F("CG_DISABLE", 16, 1, "RW", 0, "force every architectural clock gate on")]),
@@ -208,7 +209,9 @@ def build_map():
             F(n, b, 1, "RW", 1, "enable of ERR_STATUS." + n) for b, n, _ in ES]),
         R("ERR_FIRST", 0x088, "First error since ERR_STATUS was last all zero", [
             F("SRC", 0, 5, "RO", 0, "source (LSN_ES_* bit index)"),
-            F("TAG", 8, 16, "RO", 0, "layer tag at the event"),
+            F("TAG", 8, 16, "RO", 0,
+              "layer tag at the event; undefined before the chain's first descriptor "
+              "is loaded"),
             F("VALID", 31, 1, "RO", 0, "a first error is held (ERR_STATUS is not zero)")]),
         R("ERR_FIRST_ADDR_LO", 0x08C, "First-error address, bits 31:0", [
             F("ADDR", 0, 32, "RO", 0, "bus byte address or RAM word address")]),
