@@ -90,7 +90,7 @@ qactive           out   1       core
 scan_en           in    1       --     scan shift enable: RAM wrappers hold their contents
 scan_mode         in    1       --     test mode: reset synchronizers bypassed, clock gates on
 mbist_en          in    1       core   MBIST access (needs MBIST_CTRL.PORT_ENABLE)
-mbist_id          in    8       core   RAM selected (see the registers page)
+mbist_id          in    8       core   RAM selected (registers page, MBIST identifiers)
 mbist_addr        in    16      core
 mbist_we          in    1       core
 mbist_wdata       in    144     core   raw codeword, data in the low bits
@@ -126,10 +126,12 @@ Bus attributes and what they imply
   secure and non-secure software, the interconnect must restrict the APB
   window to the software that owns the block, or override or filter
   AxPROT and the DMA's addresses.
-* The write DMA may present W beats before their AW (AXI allows it): the
-  crossing's W FIFO and the write path hold up to ten bursts' data ahead of
-  the matching addresses (write DMA page). An interconnect that cannot
-  accept write data ahead of its address must be told so.
+* The write DMA may present W beats before their AW (AXI allows it): up to
+  twelve bursts' data before the first AW handshake on the bus, as an
+  issued AW waits in the write DMA's AW skid buffer (2 entries), the bus
+  partition's skid buffer (2) and the AW crossing FIFO (8) (write DMA
+  page). An interconnect that cannot accept write data ahead of its
+  address must be told so.
 * After an abort, bursts already issued are completed with WSTRB all zero
   (write DMA page, Flush); otherwise only the last beat of an output
   stream has a partial strobe.
@@ -178,7 +180,8 @@ Interrupt and faults
 ``irq`` is high while any bit of IRQ_STATUS is set with its IRQ_ENABLE bit;
 software clears it by writing ones to IRQ_STATUS. ``fault_ce`` and
 ``fault_ue`` are levels driven from core-domain flops, asserted within 16 core
-cycles of the detection of an enabled error of their class and held until
+cycles of the detection of an enabled error of their class (for an AXI
+response error, counted from its handshake at the pins) and held until
 software clears the class's bits in ERR_STATUS. On an uncorrectable fault the
 block aborts the running layer, drains every outstanding AXI transaction and
 returns to idle; a response that never comes leaves it in a reported
@@ -199,8 +202,7 @@ Test ports
 
 ``scan_en`` and ``scan_mode`` go to every partition without a register.
 The MBIST port is sampled on ``clk_core``: one raw access per cycle to the RAM
-that ``mbist_id`` selects (the registers page lists the identifiers; PRE's
-RAMs answer to ``LSN_MB_ID_PRE`` + index, PRE page, Storage), only
+that ``mbist_id`` selects (registers page, MBIST identifiers), only
 while MBIST_CTRL.PORT_ENABLE is set. The host side's write DMA partition
 registers the request once for each host-side partition, each slice and the
 kernel loader; the pixel-memory, column and PRE reduction partitions
@@ -210,7 +212,8 @@ back, so a read presented in cycle T returns its
 codeword on ``mbist_rdata`` in cycle T+4 (``LSN_MBIST_RD_LAT`` of
 ``lsn_defs.vh``) and ``mbist_rdata`` is zero in every other cycle; a write
 presented in cycle T is done at the end of T+1. Accesses may follow each
-other in consecutive cycles.
+other in consecutive cycles. A read returns every write presented in an
+earlier cycle.
 
 Timing constraints
 ------------------
