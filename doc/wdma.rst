@@ -137,10 +137,13 @@ B, when it comes after its last W handshake, is then a regular B. If it
 never comes, the response timeout of the ID fires as for any missing B. The
 bound checker checks that stray and early B responses are reported.
 
-What stays undetectable: the write DMA sees only the core-side handshakes. A
-B that the subordinate sends after the burst's last W beat (or its AW) has
-entered the crossing FIFO but before that beat's handshake on the bus is
-outside the protocol and is taken as a regular B; so is a B carrying the ID
+What stays undetectable: the write DMA sees only the handshakes on its own
+ports. In the block an AW and a W beat that leave them pass the partition
+skid buffers (write DMA partition on W, bus partition on AW and W) before
+the crossing FIFOs, so a B that the subordinate sends after the burst's AW
+and last W beat have left the write DMA but before their handshakes on the
+bus is outside the protocol and is taken as a regular B: it frees the ID
+while the AW may still be on its way to the bus. So is a B carrying the ID
 of another outstanding burst, which cannot be told apart from that burst's
 own response once its handshakes are done.
 Timeout: a 32-bit cycle counter is stored at
