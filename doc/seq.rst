@@ -383,8 +383,9 @@ three totals already hold the new values. With status S and the layer's CTRL:
 * ``irq_abort_ev``: the end was an abort or fault drain (S is ABORTED, FAULT
   or DRAIN_TMO).
 
-``last_status`` = {LAYER_TAG, 8'h00, S} (tag zero when no descriptor was
-loaded in the chain yet), ``last_desc`` = address of the descriptor
+``last_status`` = {LAYER_TAG, 8'h00, S} (tag zero when the layer's own
+descriptor was not loaded, an abort in WAITD; undefined for FETCH),
+``last_desc`` = address of the descriptor
 (for an abort in WAITD the one being waited for). Totals are the captured
 values for OK, the values at the end of the drain for a layer error, an
 abort or a fault after ``layer_start``, and zero otherwise.
@@ -408,7 +409,23 @@ Errors, abort and drain
   write-back. The same in DRAIN of an error end turns it into an abort (no
   second flush). In FLUSH or in DRAIN of an abort they are absorbed; in IDLE
   and TMO they are ignored. An abort has priority over a layer error and a
-  pass done in the same cycle; a layer error over a pass done.
+  pass done in the same cycle; a layer error over a pass done. An abort
+  after the write-back was taken (WB with ``wb_ready``, or WBW) cannot
+  always recall it: the write DMA drops a write-back it has not issued by
+  the flush and writes one it has issued. In the block it is issued four
+  cycles after the handshake, so an abort in the handshake cycle or in the
+  three after drops it; after that the write-back, with the status it
+  carried, reaches memory (driver-monitor: an abort in the fourth cycle
+  after the handshake writes its first beat, bytes 0-7, and sends the
+  second with WSTRB zero). Either way the layer ends ABORTED or FAULT and
+  LAYER_DONE is not set.
+* SLVERR or DECERR on the B of the status write-back: ``wb_done`` comes as
+  for any response and the layer ends with its status (LAST_STATUS keeps
+  it). AXI_BERR (when enabled) is raised with ``wb_done``, so its fault
+  abort reaches seq after DONE (in the block in the cycle after it): it
+  ends the chain's next layer (FAULT, an abort in WAITD) when the layer
+  ended OK without LAST, and is ignored in IDLE otherwise (a queued chain
+  then runs normally).
 * DRAIN counts cycles d = 1, 2, ... after the flush cycle. It ends in the
   first cycle with ``units_idle`` high and d >= 32 (``LSN_SEQ_DRAIN_MIN``: a
   ``fault_abort`` caused by the same event, which the safety unit raises
