@@ -186,7 +186,9 @@ the table shows them. V1 and V2 below stand for a descriptor with VERSION
 #   rule             fails when
 === ================ ======================================================
 1   FETCH            the descriptor read returned SLVERR or DECERR (no
-                     write-back)
+                     write-back; with AXI_RERR enabled the read error is a
+                     fault: the running layer ends FAULT, also when the
+                     failing descriptor was prefetched for a later layer)
 2   MAGIC            MAGIC[15:0] != 0x4C53
 3   VERSION          MAGIC word bits 23:16 neither 0x01 nor 0x02
 4   RSVD_MAGIC       MAGIC word bits 31:24 != 0

@@ -86,7 +86,8 @@ KFORMAT, a layer error; its address is the blob byte of the kernel memory
 page's check) crosses the same two flops from the PRE partition and ends
 the layer with LSN_ST_KFORMAT_ERR through the sequencer's layer-error
 path. A disabled source (ERR_ENABLE bit 0) is ignored entirely: no
-status, no capture, no count, no fault.
+status, no capture, no count, no fault. A disabled layer-class source still
+ends the layer with its status.
 
 * **Sticky status.** An ERR_STATUS bit, once set, falls only by a W1C write
   of 1 to it (with its PSTRB lane). An event in the cycle of the clearing
