@@ -1696,12 +1696,19 @@ figure                                                result           target   
 ====================================================  ===============  ========  ============
 MAC-active after the initial load, 3x3, 128 in,       99.97%           >= 95%    top_perf
 128 out, 50%                                                                     (399)
+(16x16 map; MAC_ACTIVE / (M x BUSY cycles) from the
+layer's first product to its last, as PERF snapshots
+about every 100 bus cycles see them: the first with
+products to the last in which MAC_ACTIVE grew)
 same, 256 input maps in two groups of 128             99.96%           >= 95%    top_perf
 25% against 100% density, 16x16 (93,974 / 300,531)    31.27%           <= 35%    top_perf
 read utilization, 150-cycle latency, one group        90.50%           >= 90%    top_perf
 (20,782 R beats in 22,964 bus cycles)
 write-beat utilization, 1x1, 3 in, 16 out, K = 8      99.91%           >= 90%    top_perf
-(2,176 W beats in 2,178 bus cycles)
+(2,176 W beats in 2,178 bus cycles; 32x32 map,
+positive input, weights and biases, every output
+non-zero; W handshakes of the output streams / bus
+cycles from their first W to their last)
 read utilization, 150-cycle latency, 1 group          90.50%           >= 90%    top_perf_groups
 (20,782 R beats in 22,964 bus cycles)
 same, 2 groups (20,810 in 23,562)                     88.32% (missed)  >= 90%    top_perf_groups

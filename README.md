@@ -134,13 +134,13 @@ simulation unless stated otherwise.
 
 | figure (front-camera unless stated) | result | target | make target |
 |---|---|---|---|
-| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density | 99.93% | >= 95% | `make perf` (top_perf, commit d3669c2) |
+| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density, 16x16 map: MAC_ACTIVE / (M x BUSY cycles) from the layer's first product to its last, as PERF snapshots about every 100 bus cycles see them (the first with products to the last in which MAC_ACTIVE grew) | 99.93% | >= 95% | `make perf` (top_perf, commit d3669c2) |
 | same with 256 input maps in two groups | 99.96% | >= 95% | `make perf` (top_perf, commit d3669c2) |
 | same layer at 25% against 100% density, 16x16 map | 31.39% | <= 35% | `make perf` (top_perf, commit d3669c2) |
 | same, 32x32 map | 26.39% | <= 35% | `make perf` (top_perf_dens32, commit d3669c2) |
 | read-channel utilization, 150-cycle memory latency, kernel and input load, 1 / 2 / 4 / 8 input groups | 92.39% / 91.39% / 92.80% / 91.65% | >= 90% | `make perf` (top_perf_groups, commit d3669c2) |
 | same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.55% / 90.56% / 91.94% / 90.81% | (no target) | `make perf` (top_perf_groups, commit d3669c2) |
-| write-beat utilization, 1x1, 3 in, 16 out, K=8 | 95.56% (99.91% before the input side's cut) | >= 90% | `make perf` (top_perf, commit d3669c2) |
+| write-beat utilization, 1x1, 3 in, 16 out, K=8, 32x32 map, positive input, weights and biases (every output non-zero): W handshakes of the output streams / bus cycles from their first W to their last | 95.56% (99.91% before the input side's cut) | >= 90% | `make perf` (top_perf, commit d3669c2) |
 | INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.89% | >= 95% | `make perf` (top_perf_i8, commit d3669c2) |
 | INT8: that layer's cycles against the same layer in INT16 mode (two passes, with next-pass prefetch) | 54.25% (161,174 / 297,110) | <= 55% | `make perf` (top_perf_i8, commit d3669c2) |
 | INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit d3669c2) |
