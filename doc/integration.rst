@@ -127,10 +127,10 @@ Bus attributes and what they imply
   window to the software that owns the block, or override or filter
   AxPROT and the DMA's addresses.
 * The write DMA may present W beats before their AW (AXI allows it): up to
-  twelve bursts' data before the first AW handshake on the bus, as an
+  fourteen bursts' data before the first AW handshake on the bus, as an
   issued AW waits in the write DMA's AW skid buffer (2 entries), the bus
-  partition's skid buffer (2) and the AW crossing FIFO (8) (write DMA
-  page). An interconnect that cannot accept write data ahead of its
+  partition's skid buffer (2), the AW crossing FIFO (8) and the crossing's
+  output skid buffer (2) (write DMA page). An interconnect that cannot accept write data ahead of its
   address must be told so.
 * After an abort, bursts already issued are completed with WSTRB all zero
   (write DMA page, Flush); otherwise only the last beat of an output
