@@ -574,13 +574,6 @@ End before ``layer_start`` (address from the register of the descriptor
 waited for, totals cleared at DONE), this tree, both configurations: the
 unit tests of the list passed (40 of 40); top_abort_restart, top_chain2,
 top_err_desc_par, top_err_fmt_stride, top_watchdog, top_drain_tmo and
-top_drain_release passed (14 of 14). A smoke simulation of lsn_seq alone
-(build folder, not a unit test), expected values from section Events: a
-one-layer chain ends OK, the next chain's head is loaded and a software or
-fault abort reaches seq 1 to NE+3 cycles after the load; and an abort in
-WAITD of the second descriptor of a chain. Status, tag, LAST_DESC, the
-totals and the events were as specified in every case; the same bench on
-the sources before this change gave the previous descriptor's address for
-an abort 1 to 3 (front-camera) or 1 to 7 (driver-monitor) cycles after the
-load, and the previous layer's totals for the abort in WAITD. No unit test
-aborts inside the copy.
+top_drain_release passed (14 of 14). The aborts swept across a
+descriptor's load and copy are tests of their own (test plan, Features and
+corner cases: top_abort_load, tb_seq_abort_load).
