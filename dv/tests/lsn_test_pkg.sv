@@ -2,7 +2,7 @@
 // lsn_test_pkg: the top-level tests of lsn_npu, one class per file, selected
 // in tb_top by +test=<name>: directed, random, cover, abort, reset, perf,
 // mbist, drain_tmo, drain_release (lsn_test_drain_base holds the common part
-// of these two and of watchdog), errors, inj_kbank, inj_par, resident,
+// of these two and of watchdog), errors, inj_kbank, inj_par, inj_pre, resident,
 // watchdog, qch; INT8: random_i8, cover_i8, err_i8, perf_i8; kernel path:
 // kpath, kfmt and perf_kernel (lsn_test_kpath_base holds the kernel-pass
 // probe and the common part of these three); the input side's pixel-FIFO
@@ -28,6 +28,7 @@ package lsn_test_pkg;
   `include "lsn_test_inj_base.svh"
   `include "lsn_test_inj_once_kbank.svh"
   `include "lsn_test_inj_once_par.svh"
+  `include "lsn_test_inj_pre_rewrite.svh"
   `include "lsn_test_resident.svh"
   `include "lsn_test_watchdog.svh"
   `include "lsn_test_qch.svh"

@@ -11,7 +11,7 @@
 // the qch test lowers it), scan inactive; the MBIST port is driven through
 // lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|reset|perf|mbist|drain_tmo|
-// drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch|random_i8|cover_i8|
+// drain_release|errors|inj_kbank|inj_par|inj_pre|resident|watchdog|qch|random_i8|cover_i8|
 // err_i8|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
 // +dump=<file> (lsn_test_directed lists its memory-model plusargs).
@@ -184,6 +184,7 @@ module tb_top;
       "errors": begin lsn_test_errors x; x = new(env, name); t = x; end  // scenario from +name
       "inj_kbank": begin lsn_test_inj_once_kbank x; x = new(env, name); x.mb = mbi; t = x; end
       "inj_par": begin lsn_test_inj_once_par x; x = new(env, name); t = x; end
+      "inj_pre": begin lsn_test_inj_pre_rewrite x; x = new(env, name); t = x; end
       "resident": begin lsn_test_resident x; x = new(env, name); t = x; end
       "watchdog": begin lsn_test_watchdog x; x = new(env, name); t = x; end
       "qch": begin lsn_test_qch x; x = new(env, name); t = x; end
