@@ -23,9 +23,10 @@
 // side's event outputs one cycle later with their address (a chunk or
 // pool-state address carries bit 8), also across a flush; inj_done_pre is
 // exactly the registered PRE write-cycle term of pact's filter with the
-// ONCE mask (a done masks the request while once is high until it is seen
-// low), and every column partition's filter passes the request that model
-// passes in every cycle (lsn_part_pcol_inj_chk below); flush: no unit on
+// ONCE mask (a done in a cycle with once high masks the request, while once
+// is high, until it is seen low; a done with once low sets no mask), and
+// every column partition's filter passes the request that model passes in
+// every cycle (lsn_part_pcol_inj_chk below); flush: no unit on
 // the link, no chunk offered, no slot return, no wr_cycle and no activation
 // event in the next cycle, pact idle two
 // cycles after it; pre_idle low in the cycle after a unit on the link and
@@ -314,8 +315,11 @@ module lsn_part_pact_chk #(
 
   // ---------------------------------------------------------------- injection
   // pact's filter: done_unit = write cycle AND the request it passes AND not scan; its
-  // done is the registered done_unit; with once a done masks the request until the
-  // request is seen all-zero in a later cycle (a done wins in its own cycle)
+  // done is the registered done_unit. A done in a cycle with once high sets the mask (it
+  // wins in its own cycle), an all-zero request in a later cycle clears it, and the mask
+  // holds the request back only while once is high. A done with once low sets no mask:
+  // with ONCE clear every write cycle injects, and ONCE set later over the held request
+  // lets the next write cycle inject once (safety page, Injection routing).
   logic       mask_q;
   // a flush cycle writes nothing of pact's (its stages and wr_cycle are cleared)
   wire        wcyc = (|hand_valid) || (wr_cycle && !flush);
@@ -323,7 +327,7 @@ module lsn_part_pact_chk #(
   wire        done_now = wcyc && (req_pass != 2'b00) && !scan_en;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mask_q <= 1'b0;
-    else if (done_now) mask_q <= 1'b1;
+    else if (done_now && inj_once) mask_q <= 1'b1;
     else if (inj_ecc_pre == 2'b00) mask_q <= 1'b0;
   end
 
@@ -393,7 +397,8 @@ endmodule
 // lsn_part_pcol_inj_chk: bound to each lsn_part_pcol: its injection filter
 // passes, in every cycle, the request of the PRE write-cycle model that
 // lsn_part_pact_chk checks against pact's inj_done_pre (partitions page, PRE
-// side, Injection with ONCE: every filter masks from the same cycle).
+// side, Injection with ONCE: every filter masks from the same cycle; the mask
+// is set only by a done with once high, as in lsn_part_pact_chk).
 // ----------------------------------------------------------------------------
 module lsn_part_pcol_inj_chk #(
     parameter int C = 8
@@ -414,7 +419,7 @@ module lsn_part_pcol_inj_chk #(
   wire        done_now = wcyc && (req_pass != 2'b00) && !scan_en;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) mask_q <= 1'b0;
-    else if (done_now) mask_q <= 1'b1;
+    else if (done_now && inj_once) mask_q <= 1'b1;
     else if (inj_ecc_pre == 2'b00) mask_q <= 1'b0;
   end
 
