@@ -21,8 +21,9 @@
 //      CHAIN_DONE and LAYER_DONE only, output equal to the model.
 //   2. Exact count: SINGLE[PRE] (ONCE clear) while idle, the input withheld
 //      from a burst window past half of the stream; once the block stalls
-//      there (every corrupted word written so far read, CE_COUNT steady over
-//      QUIET bus cycles and above 0: injections with ONCE clear took place),
+//      there and has settled (PERF_MAC_ACTIVE and CE_COUNT unchanged over
+//      SETTLE bus cycles: every corrupted word written so far read; CE_COUNT
+//      above 0: injections with ONCE clear took place),
 //      ONCE and SINGLE[PRE] are written over the held request and read back
 //      unchanged (no PRE write while stalled); the stream is released.
 //      Expected: the next write cycle, a hand-off of slice 0 alone, is
@@ -41,7 +42,7 @@ class lsn_test_inj_pre_rewrite extends lsn_test_err_base;
   localparam bit [31:0] SGL = 32'h1 << (LSN_F_ECC_INJECT_SINGLE + LSN_INJ_PRE);
   localparam bit [31:0] IRQ_CE_END = IRQ_F | IRQ_C | IRQ_L;
   localparam int unsigned GAP_MAX = 30;  // bus cycles between two rewrites
-  localparam int unsigned SETTLE = 300;  // bus cycles between the two stalled CE_COUNT reads
+  localparam int unsigned SETTLE = 500;  // bus cycles without change that count as settled
 
   lsn_chain_seq ch;
 
@@ -176,6 +177,31 @@ class lsn_test_inj_pre_rewrite extends lsn_test_err_base;
   endtask
 
   // ------------------------------------------------------------ 2. exact count
+  // Waits until the block has done what it can before the withheld burst:
+  // PERF_MAC_ACTIVE (a snapshot) and CE_COUNT unchanged over SETTLE bus
+  // cycles, so no product is left to make and every corrupted word written
+  // so far has been read. ok = 0 when that does not happen.
+  local task automatic settle(output bit [31:0] ce, output bit ok);
+    bit [31:0] m0, m1, c0;
+    bit [31:0] snap = (32'h1 << LSN_F_PERF_CTRL_ENABLE) | (32'h1 << LSN_F_PERF_CTRL_SNAPSHOT);
+    ok = 1'b0;
+    env.apb.wr(LSN_R_PERF_CTRL, snap);
+    env.apb.rd(LSN_R_PERF_MAC_ACTIVE_LO, m0);
+    env.apb.rd(LSN_R_CE_COUNT, c0);
+    for (int i = 0; i < 200; i++) begin
+      env.bus_cycles(SETTLE);
+      env.apb.wr(LSN_R_PERF_CTRL, snap);
+      env.apb.rd(LSN_R_PERF_MAC_ACTIVE_LO, m1);
+      env.apb.rd(LSN_R_CE_COUNT, ce);
+      if (m1 == m0 && ce == c0) begin
+        ok = 1'b1;
+        return;
+      end
+      m0 = m1;
+      c0 = ce;
+    end
+  endtask
+
   local task automatic phase_exact();
     lsn_layer_cfg l = mk_pre_layer(4);
     bit [39:0] gb, lo;
@@ -195,12 +221,13 @@ class lsn_test_inj_pre_rewrite extends lsn_test_err_base;
     reset_probe();
     kick_stall(ok);
     if (!ok) return;
-    env.apb.rd(LSN_R_CE_COUNT, c0);
-    env.bus_cycles(SETTLE);
-    env.apb.rd(LSN_R_CE_COUNT, c1);
+    settle(c1, ok);
     $display("[%s] exact: stalled on the burst at %010h (input %010h + %0d bytes), CE_COUNT %0d",
              name, lo, gb, env.bld.in_bytes[0], c1);
-    if (c0 != c1) fail($sformatf("exact: CE_COUNT %0d then %0d while stalled", c0, c1));
+    if (!ok) begin
+      fail("exact: the block did not settle on the withheld burst");
+      return;
+    end
     if (c1 == 0) fail("exact: CE_COUNT 0 at the stall: no injection with ONCE clear before it");
     env.apb.wr(LSN_R_ECC_INJECT, ONCE | SGL);
     env.bus_cycles(SETTLE);
