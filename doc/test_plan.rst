@@ -165,6 +165,10 @@ ONCE kernel-bank injection: one beat of slice 0   top_inj_once_kbank            
 in the array (MBIST scan of every written word)
 ONCE parity injection: controller 0 only, idle    top_inj_once_par                     runs
 and mid-layer; without ONCE every controller
+PRE injection with ECC_INJECT rewritten during    top_inj_pre_rewrite_s1, _s2          runs
+a layer, ONCE set and cleared over a held
+request: output exact, CE only; after ONCE over
+a held request one write cycle injected
 resident input: later passes read no input; an    top_resident                         runs
 input above the pixel memory is read every pass
 datapath fault to fault output within 16 cycles   every top_* bench (lsn_npu_chk)      runs
@@ -363,6 +367,33 @@ and top_inj_once_kbank on front-camera (slice 1's first kernel write also
 took the request); on driver-monitor top_inj_once_kbank passed, as slice
 1's first kernel write comes two 64-bit beats after slice 0's and the
 cleared request arrives first.
+
+top_inj_pre_rewrite_s1 and _s2 (``lsn_test_inj_pre_rewrite``; 8x8 3x3
+layers of 8 to 16 input maps on slice 0, K = 1, Np' = 16) write ECC_INJECT
+during a layer, as the registers page allows: SINGLE[PRE] with ONCE clear
+before the layer, then every 0 to 30 bus cycles SINGLE[PRE] again, a third
+of the writes with ONCE, never zero, with CE_COUNT and ERR_STATUS read in
+between (scoreboard; CE_COUNT never falling and equal to the PRE_CE cycles
+at the safety input; PRE_CE the only source; fault_ue never high). The exact
+count: with SINGLE[PRE] held (ONCE clear) the layer stalls on a withheld
+input burst and settles; ONCE is written over the held request and the
+stream released; the next write cycle, one hand-off of slice 0 read by one
+unit (PRE page, Injection), must be the only one injected: CE_COUNT one above
+its stalled value at the end, SINGLE[PRE] cleared. With the filter models
+of commit 42d8ab3, s1 fails in both configurations and s2 at driver-monitor
+(not run at front-camera) at ``lsn_part_pcol_inj_chk`` ``a_pcol_req`` ("the
+filter passes 01, the write-cycle model 00"): the filter models of
+``lsn_part_pact_chk`` set their mask on every done, ``lsn_bnd_inj`` only on
+a done with ``once`` high (safety page, Injection routing), as the models
+now do. The other models of
+the filter (tb_bnd_inj's, ``lsn_npu_chk``'s ONCE episodes,
+``lsn_part_slice_chk``) set no mask on a done without once; tb_bnd_inj now
+also sets once over held requests (a cell that masks on every done fails
+it). Run on commit 9041b15: ``dv/run_tests.py -j 2 -k
+'^(top_inj|top_err_pre|tb_bnd_inj|pre_side|top_err_.*_ce)'`` (both
+configurations): 45 of 45 passed; corrected events from the stall to the
+end 68 -> 69 and 50 -> 51 (front-camera), 72 -> 73 and 64 -> 65
+(driver-monitor). The rest of the suite was not run.
 
 The two drain rows are top-level tests of architecture section 9. The AXI
 memory agent withholds, by address range, one read response (16 bytes at
@@ -1155,7 +1186,8 @@ K = 1, 2, 4, 8 up to C; sl_pop zero for s >= K    tb_bnd_lane (fc, dm)          
 lane flush, idle, reset under traffic             tb_bnd_lane (fc, dm)                 runs
 lane links one entry per cycle, K = C and K = 1   tb_bnd_lane_rate (fc, dm)            runs
 clear window length, back-to-back pulses, reset   tb_bnd_clr                           runs
-injection request masking, with and without once  tb_bnd_inj                           runs
+injection request masking, with and without       tb_bnd_inj                           runs
+once, and once set over a held request
 ================================================  ===================================  =======
 
 These tests were run on their own with the shared bench
@@ -1430,10 +1462,12 @@ t1 + LV + 9.
   pool-state address at the output is pact's of the cycle before;
 * injection: ``inj_done_pre`` equals the registered write-cycle term
   (``|hand_valid`` or ``wr_cycle`` outside a flush cycle, AND the request
-  the filter passes, AND not ``scan_en``) with the ONCE mask (a done masks
-  while ``once`` is high until the request is seen all-zero in a later
-  cycle); ``lsn_part_pcol_inj_chk``, bound to each column partition, checks
-  that its filter passes the request of that model in every cycle;
+  the filter passes, AND not ``scan_en``) with the ONCE mask (set by a done
+  in a cycle with ``once`` high, cleared by an all-zero request in a later
+  cycle, holding the request back only while ``once`` is high; a done with
+  ``once`` low sets no mask); ``lsn_part_pcol_inj_chk``, bound to each
+  column partition, checks that its filter passes the request of that
+  model in every cycle;
 * flush: no unit on the link, no chunk offered, no slot return, no
   ``wr_cycle`` and no activation event in the next cycle; ``pact_idle``
   two cycles after;
