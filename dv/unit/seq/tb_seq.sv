@@ -18,9 +18,9 @@ module tb_seq;
 
   function automatic bit is_test(input string c);
     case (c)
-      "abort", "bad_desc", "chain", "chain_active", "drain_tmo", "fence", "fetch_err",
-      "jobq", "layer_err", "parity", "qch_hold", "stale_done", "end_in", "end_kernel", "end_out",
-      "mbist", "bad_v2", "chain_v2", "end_kbytes", "kpass":
+      "abort", "abort_load", "bad_desc", "chain", "chain_active", "drain_tmo", "fence",
+      "fetch_err", "jobq", "layer_err", "parity", "qch_hold", "stale_done", "end_in",
+      "end_kernel", "end_out", "mbist", "bad_v2", "chain_v2", "end_kbytes", "kpass":
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -32,6 +32,7 @@ module tb_seq;
 
   `include "seq_env.svh"
   `include "tb_seq_abort.svh"
+  `include "tb_seq_abort_load.svh"
   `include "tb_seq_bad_desc.svh"
   `include "tb_seq_chain.svh"
   `include "tb_seq_chain_active.svh"
@@ -55,6 +56,7 @@ module tb_seq;
   // first, so that it starts before the seeding statement of any other test.
   initial if (test_case == "fence") test_fence();
   initial if (test_case == "abort") test_abort();
+  initial if (test_case == "abort_load") test_abort_load();
   initial if (test_case == "bad_desc") test_bad_desc();
   initial if (test_case == "chain") test_chain();
   initial if (test_case == "chain_active") test_chain_active();

@@ -1,0 +1,117 @@
+// ----------------------------------------------------------------------------
+// tb_seq_abort_load: sw_abort swept one cycle at a time across the fetch, the
+// load and the copy of a chain's first descriptor and on past layer_start
+// (seq page, Events, Copy and Chain FSM; descriptor page, Status codes).
+//
+// A one-layer chain A runs to completion; then chain B (one layer, another
+// tag) is pushed and sw_abort is sampled k+1 cycles after the job_push
+// cycle, k = 1 .. KMAX (k = 0 would sample it in the pop cycle, in IDLE,
+// where the seq page has it ignored). The fetch has a fixed latency (LAT cycles from the
+// accepted request, no beat gaps, request always accepted), so the window
+// follows from the seq page: request 2 cycles after the push, BEATS beats
+// after LAT, F_PUSH, the load, NE copy cycles (5 or 10), NE + 28 + NGRP
+// cycles to layer_start (NGRP <= 8); KMAX adds 16 cycles of margin.
+// Expected end for every k: ABORTED, last_desc = B's head, no write-back,
+// irq_abort_ev, irq_chain_ev and irq_error_ev (the scoreboard of seq_env);
+// totals zero unless layer_start was seen up to the abort cycle, else the
+// datapath's totals; last_status tag 0 or B's tag, never A's, and B's tag
+// for every k after the first that gives it. The sweep must have seen tag 0,
+// B's tag before layer_start and an abort after layer_start.
+//
+// Test body of tb_seq (tb_seq.sv, +test=abort_load), included after
+// seq_env.svh; test_abort_load() holds the statements of the test.
+// ----------------------------------------------------------------------------
+
+task automatic test_abort_load();
+  localparam int LAT = 12;
+  localparam int NE = (LSN_CFG_ID == 0) ? 5 : 10;
+  localparam int KMAX = 2 + LAT + BEATS + 1 + NE + 28 + 8 + 16;
+  int ia = -1, ib = -1;
+  int k_first_b = -1;
+  int n_zero = 0, n_b_unstarted = 0, n_started = 0;
+  void'($urandom(32'h5E90_0030));
+  load_vectors("good");
+  // two one-layer chains of valid descriptors with different, non-zero tags
+  foreach (chain_first[c]) begin
+    int f = chain_first[c];
+    if (chain_len[c] == 1 && dv[f].st == LSN_ST_OK && dv[f].tag != 0) begin
+      if (ia < 0) ia = f;
+      else if (ib < 0 && dv[f].tag != dv[ia].tag) ib = f;
+    end
+  end
+  if (ia < 0 || ib < 0) begin
+    fail("the vectors hold no two one-layer chains of valid descriptors");
+    finish_test();
+  end
+  do_reset();
+  req_ready_pct = 100;
+  lat_min = LAT;
+  lat_max = LAT;
+  gap_pct = 0;
+  done_max = 8;
+  $display("%s: A 0x%010h (tag %04h), B 0x%010h (tag %04h), k = 1 .. %0d", NAME, dv[ia].addr,
+           dv[ia].tag, dv[ib].addr, dv[ib].tag, KMAX);
+  for (int k = 1; k <= KMAX; k++) begin
+    bit started;
+    logic [15:0] tag;
+    end_t x;
+    exp_end.push_back(end_of(ia));
+    push_job(dv[ia].addr);
+    wait_idle(200000, $sformatf("chain A before k=%0d", k));
+    repeat (4) @(posedge clk);
+    job_push <= 1'b1;
+    job_head <= dv[ib].addr;
+    @(posedge clk);
+    job_push <= 1'b0;
+    started = 1'b0;
+    repeat (k) begin
+      @(posedge clk);
+      if (layer_start) started = 1'b1;
+    end
+    sw_abort <= 1'b1;
+    @(posedge clk);  // the edge that samples sw_abort
+    if (layer_start) started = 1'b1;
+    sw_abort <= 1'b0;
+    x = end_of(ib);
+    x.code = LSN_ST_ABORTED;
+    x.wb = 1'b0;
+    x.chk_tag = 1'b0;  // checked below: 0 or B's
+    x.chk_tot = started;
+    x.zero_tot = !started;
+    exp_end.push_back(x);
+    wait_idle(20000, $sformatf("chain B aborted at k=%0d", k));
+    tag = last_status[31:16];
+    if (last_desc !== dv[ib].addr)
+      fail($sformatf(
+           "k=%0d: last_desc 0x%010h (tag %04h), expected B's 0x%010h",
+           k,
+           last_desc,
+           tag,
+           dv[ib].addr
+           ));
+    if (tag != 16'h0 && tag != dv[ib].tag)
+      fail($sformatf(
+           "k=%0d: last_status 0x%08h: tag neither 0 nor B's %04h (A's %04h)",
+           k,
+           last_status,
+           dv[ib].tag,
+           dv[ia].tag
+           ));
+    if (tag == 16'h0) begin
+      n_zero++;
+      if (k_first_b >= 0) fail($sformatf("k=%0d: tag 0 after B's tag from k=%0d", k, k_first_b));
+      if (started) fail($sformatf("k=%0d: tag 0 after layer_start", k));
+    end else if (tag == dv[ib].tag && k_first_b < 0) k_first_b = k;
+    if (tag == dv[ib].tag && !started) n_b_unstarted++;
+    if (started) n_started++;
+  end
+  $display("%s: tag 0 for %0d k, B's tag from k=%0d (%0d before layer_start), %0d after", NAME,
+           n_zero, k_first_b, n_b_unstarted, n_started);
+  if (n_zero == 0 || n_b_unstarted == 0 || n_started == 0)
+    fail("the sweep did not cover the load, the copy and layer_start");
+  // a valid chain after the sweep
+  exp_end.push_back(end_of(ib));
+  push_job(dv[ib].addr);
+  wait_idle(200000, "chain B after the sweep");
+  finish_test();
+endtask
