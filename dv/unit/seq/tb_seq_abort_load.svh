@@ -17,6 +17,16 @@
 // datapath's totals; last_status tag 0 or B's tag, never A's, and B's tag
 // for every k after the first that gives it. The sweep must have seen tag 0,
 // B's tag before layer_start and an abort after layer_start.
+// Then the same for the second descriptor of a chain: chain C (two layers,
+// C2 prefetched while C1 runs) is pushed, C1 ends OK (last_ev) and
+// sw_abort is sampled k+1 cycles after that last_ev cycle, k = 0 .. K2MAX
+// (C2's load comes in WAITD right after C1's DONE; K2MAX = NE + 28 + 8 + 16).
+// Expected: C1 as its vector, then ABORTED with last_desc = C2, tag 0 or
+// C2's (never C1's, monotonic in k), totals zero unless C2's layer_start
+// was seen (C1's totals must not carry over). Last, C2's fetch is made slow
+// (latency 1,000 + 100 per pass of C1, set once C1's request was taken), so
+// that aborts 0, 10 and 40 cycles after C1's end find C2 still in WAITD:
+// last_desc C2, tag 0, totals zero.
 //
 // Test body of tb_seq (tb_seq.sv, +test=abort_load), included after
 // seq_env.svh; test_abort_load() holds the statements of the test.
@@ -113,5 +123,110 @@ task automatic test_abort_load();
   exp_end.push_back(end_of(ib));
   push_job(dv[ib].addr);
   wait_idle(200000, "chain B after the sweep");
+  sweep_second(ia, LAT);
   finish_test();
+endtask
+
+// Abort swept across the load and copy of the second descriptor of a chain.
+task automatic sweep_second(input int ia, input int lat);
+  localparam int NE = (LSN_CFG_ID == 0) ? 5 : 10;
+  localparam int K2MAX = NE + 28 + 8 + 16;
+  int c1 = -1, c2;
+  int k_first = -1;
+  int n_zero = 0, n_tag = 0, n_started = 0;
+  int kwait[3] = '{0, 10, 40};
+  foreach (chain_first[c]) begin
+    int f = chain_first[c];
+    if (c1 < 0 && chain_len[c] >= 2 && dv[f].st == LSN_ST_OK && dv[f+1].st == LSN_ST_OK &&
+        dv[f].tag != 0 && dv[f+1].tag != 0 && dv[f].tag != dv[f+1].tag && dv[f].tag != dv[ia].tag)
+      c1 = f;
+  end
+  if (c1 < 0) begin
+    fail("the vectors hold no chain of two valid descriptors");
+    return;
+  end
+  c2 = c1 + 1;
+  $display("%s: C1 0x%010h (tag %04h), C2 0x%010h (tag %04h), k = 0 .. %0d", NAME, dv[c1].addr,
+           dv[c1].tag, dv[c2].addr, dv[c2].tag, K2MAX);
+  for (int k = 0; k <= K2MAX; k++) begin
+    bit started;
+    logic [15:0] tag;
+    end_t x;
+    exp_end.push_back(end_of(c1));
+    push_job(dv[c1].addr);
+    do @(posedge clk); while (!last_ev);  // C1's end
+    started = 1'b0;
+    repeat (k) begin
+      @(posedge clk);
+      if (layer_start) started = 1'b1;
+    end
+    sw_abort <= 1'b1;
+    @(posedge clk);
+    if (layer_start) started = 1'b1;
+    sw_abort <= 1'b0;
+    x = end_of(c2);
+    x.code = LSN_ST_ABORTED;
+    x.wb = 1'b0;
+    x.chk_tag = 1'b0;
+    x.chk_tot = started;
+    x.zero_tot = !started;
+    exp_end.push_back(x);
+    wait_idle(20000, $sformatf("chain C aborted at second-descriptor k=%0d", k));
+    tag = last_status[31:16];
+    if (last_desc !== dv[c2].addr)
+      fail($sformatf(
+           "second descriptor, k=%0d: last_desc 0x%010h (tag %04h), expected C2's 0x%010h",
+           k,
+           last_desc,
+           tag,
+           dv[c2].addr
+           ));
+    if (tag != 16'h0 && tag != dv[c2].tag)
+      fail($sformatf(
+           "second descriptor, k=%0d: last_status 0x%08h: tag neither 0 nor C2's %04h",
+           k,
+           last_status,
+           dv[c2].tag
+           ));
+    if (tag == 16'h0) begin
+      n_zero++;
+      if (k_first >= 0)
+        fail($sformatf("second descriptor, k=%0d: tag 0 after C2's tag from k=%0d", k, k_first));
+    end else if (tag == dv[c2].tag) begin
+      n_tag++;
+      if (k_first < 0) k_first = k;
+    end
+    if (started) n_started++;
+  end
+  $display("%s: second descriptor: tag 0 for %0d k, C2's tag for %0d from k=%0d, %0d after %s",
+           NAME, n_zero, n_tag, k_first, n_started, "layer_start");
+  if (n_tag == 0 || n_started == 0)
+    fail("the second-descriptor sweep did not cover C2's load and layer_start");
+  // C2 not yet fetched when C1 ends: the abort comes in WAITD
+  foreach (kwait[i]) begin
+    longint n_f0;
+    end_t   x;
+    exp_end.push_back(end_of(c1));
+    n_f0 = dsc_fetches;
+    push_job(dv[c1].addr);
+    while (dsc_fetches == n_f0) @(posedge clk);  // C1's request taken
+    repeat (2) @(posedge clk);
+    lat_min = 1000 + 100 * dv[c1].npass;
+    lat_max = lat_min;
+    do @(posedge clk); while (!last_ev);  // C1's end
+    repeat (kwait[i]) @(posedge clk);
+    if (!(fetch_busy > 0 && !layer_active))
+      fail($sformatf("WAITD k=%0d: C2's fetch not in flight at the abort", kwait[i]));
+    pulse_abort(1'b0);
+    x = end_of(c2);
+    x.code = LSN_ST_ABORTED;
+    x.wb = 1'b0;
+    x.tag = 16'h0;  // C2 not loaded
+    x.chk_tot = 1'b0;
+    x.zero_tot = 1'b1;
+    exp_end.push_back(x);
+    wait_idle(40000, $sformatf("chain C aborted in WAITD at k=%0d", kwait[i]));
+    lat_min = lat;
+    lat_max = lat;
+  end
 endtask
