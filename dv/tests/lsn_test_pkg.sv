@@ -1,6 +1,6 @@
 // ----------------------------------------------------------------------------
 // lsn_test_pkg: the top-level tests of lsn_npu, one class per file, selected
-// in tb_top by +test=<name>: directed, random, cover, abort, reset, perf,
+// in tb_top by +test=<name>: directed, random, cover, abort, abort_load, reset, perf,
 // mbist, drain_tmo, drain_release (lsn_test_drain_base holds the common part
 // of these two and of watchdog), errors, inj_kbank, inj_par, resident,
 // watchdog, qch; INT8: random_i8, cover_i8, err_i8, perf_i8; kernel path:
@@ -17,6 +17,7 @@ package lsn_test_pkg;
   `include "lsn_test_random.svh"
   `include "lsn_test_cover.svh"
   `include "lsn_test_abort.svh"
+  `include "lsn_test_abort_load.svh"
   `include "lsn_test_reset.svh"
   `include "lsn_test_perf.svh"
   `include "lsn_test_mbist.svh"

@@ -10,7 +10,7 @@
 // file list. The Q-channel request comes from lsn_tb_if (high, run, unless
 // the qch test lowers it), scan inactive; the MBIST port is driven through
 // lsn_mbist_if (idle unless the mbist test runs).
-// Plusargs: +test=<directed|random|cover|abort|reset|perf|mbist|drain_tmo|
+// Plusargs: +test=<directed|random|cover|abort|abort_load|reset|perf|mbist|drain_tmo|
 // drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch|random_i8|cover_i8|
 // err_i8|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
@@ -155,6 +155,7 @@ module tb_top;
         x = new(env, name);
         t = x;
       end
+      "abort_load": begin lsn_test_abort_load x; x = new(env, name); t = x; end
       "reset": begin
         lsn_test_reset x;
         x = new(env, name);
