@@ -14,7 +14,7 @@
 // layer_cfg / pass_cfg bits are flop outputs; last_ev, irq_*_ev, desc_*_ev
 // and last_* are registers (last_* hold the new values with last_ev).
 // Latency: load to layer_start NE + 28 + NGRP cycles (NE slot entries: 5 at
-// 128-bit AXI, 9 at 64-bit); pass setup 9 cycles.
+// 128-bit AXI, 10 at 64-bit); pass setup 9 cycles.
 // ----------------------------------------------------------------------------
 module lsn_seq #(
     parameter integer AXI_DW = `LSN_AXI_DW,
@@ -130,6 +130,9 @@ module lsn_seq #(
     end
     if (LSN_BND_DONE_LAT < 1 || LSN_BND_DONE_LAT > 16) begin : g_bad_done_lat
       $error("lsn_seq: LSN_BND_DONE_LAT must be 1..16 (4-bit blank counter)");
+    end
+    if ((LSN_DO_CTRL / 4) / (AXI_DW / 32) > 1) begin : g_bad_ctrl_ent
+      $error("lsn_seq: CTRL must be in slot entry 0 or 1 (tag of an abort in the copy)");
     end
   endgenerate
 
@@ -256,7 +259,6 @@ module lsn_seq #(
   wire        vd_no_fence;
   wire [15:0] vd_tag;
   wire [39:7] vd_next;
-  wire [39:7] vd_addr;
 
   lsn_seq_valid #(
       .C       (C),
@@ -283,7 +285,6 @@ module lsn_seq #(
       .d_no_fence(vd_no_fence),
       .d_tag     (vd_tag),
       .d_next    (vd_next),
-      .d_addr    (vd_addr),
       .layer_cfg (layer_cfg)
   );
 
@@ -367,6 +368,7 @@ module lsn_seq #(
 
   wire [ 7:0] abort_code = fault_abort ? LSN_ST_FAULT : LSN_ST_ABORTED;
   wire        lerr_in = layer_err_ev && st_active && !abort_in;
+  wire        done_now = (st_q == S_DONE) && !abort_in;  // last_* and events written
   wire        drain_ok = (st_q == S_DRAIN) && units_idle && (dcnt_q == LSN_SEQ_DRAIN_MIN[5:0]);
   wire        drain_tmo = (st_q == S_DRAIN) && !units_idle && dlim_en_q && (drem_q[31:1] == 31'd0);
   wire        chk_par = (st_q == S_CHECK) && vd_done && vd_par_fail && !abort_in;
@@ -469,9 +471,15 @@ module lsn_seq #(
     end
   end
 
+  // CTRL (word 2) is in slot entry 0 (WPB = 4) or 1 (WPB = 2), read in the
+  // load cycle and the next one, before a flush (two cycles after the load
+  // at the earliest) can stop the copy: once loaded, the tag is always the
+  // loaded descriptor's (checked at elaboration).
   wire [31:0] status_word = {loaded_q ? vd_tag : 16'd0, 8'd0, status_q};
-  // address of the descriptor: as loaded once loaded, else the one waited for
-  wire [39:7] desc_addr = loaded_q ? vd_addr : run_addr_q;
+  // Address of the descriptor: the one waited for, which is the one loaded
+  // (the slots hold the chain in order). Not the flag word of the copy: it
+  // is the last entry copied, and an abort in the copy stops it before.
+  wire [39:7] desc_addr = run_addr_q;
   assign wb_addr = {desc_addr, LSN_DO_WB_STATUS[6:0]};
   assign wb_data = {tot_kcrc_q, tot_ocrc_q, tot_bytes_q, status_word};
 
@@ -537,7 +545,9 @@ module lsn_seq #(
     end
   end
 
-  // totals: at LEND for OK, at the end of a drain for every other end
+  // totals: at LEND for OK, at the end of a drain for an end after layer_start;
+  // cleared at DONE, once last_* took them, so that an end before the next
+  // layer_start (an abort in WAITD or in the copy, a descriptor error) gives zero
   wire drain_end = drain_ok || drain_tmo;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -548,7 +558,7 @@ module lsn_seq #(
       tot_bytes_q <= wd_out_bytes;
       tot_ocrc_q  <= wd_out_crc;
       tot_kcrc_q  <= kl_kernel_crc;
-    end else if (df_load || job_pop) begin
+    end else if (done_now) begin
       tot_bytes_q <= 32'd0;
       tot_ocrc_q  <= 32'd0;
       tot_kcrc_q  <= 32'd0;
@@ -572,7 +582,6 @@ module lsn_seq #(
   end
 
   // ------------------------------------------------------------ events and last_*
-  wire done_now = (st_q == S_DONE) && !abort_in;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_ev         <= 1'b0;
