@@ -1,32 +1,34 @@
 // ----------------------------------------------------------------------------
-// tb_seq_abort_load: sw_abort swept one cycle at a time across the fetch, the
-// load and the copy of a chain's first descriptor and on past layer_start
-// (seq page, Events, Copy and Chain FSM; descriptor page, Status codes).
+// tb_seq_abort_load: an abort swept one cycle at a time across the fetch,
+// the load and the copy of a descriptor and on past layer_start (seq page,
+// Events, Copy and Chain FSM; descriptor page, Status codes).
 //
 // A one-layer chain A runs to completion; then chain B (one layer, another
-// tag) is pushed and sw_abort is sampled k+1 cycles after the job_push
-// cycle, k = 1 .. KMAX (k = 0 would sample it in the pop cycle, in IDLE,
-// where the seq page has it ignored). The fetch has a fixed latency (LAT cycles from the
-// accepted request, no beat gaps, request always accepted), so the window
-// follows from the seq page: request 2 cycles after the push, BEATS beats
-// after LAT, F_PUSH, the load, NE copy cycles (5 or 10), NE + 28 + NGRP
-// cycles to layer_start (NGRP <= 8); KMAX adds 16 cycles of margin.
-// Expected end for every k: ABORTED, last_desc = B's head, no write-back,
-// irq_abort_ev, irq_chain_ev and irq_error_ev (the scoreboard of seq_env);
-// totals zero unless layer_start was seen up to the abort cycle, else the
-// datapath's totals; last_status tag 0 or B's tag, never A's, and B's tag
-// for every k after the first that gives it. The sweep must have seen tag 0,
-// B's tag before layer_start and an abort after layer_start.
+// tag) is pushed and the abort is sampled k+1 cycles after the job_push
+// cycle, k = 1 .. KMAX, each k twice: sw_abort, then fault_abort (k = 0
+// would sample it in the pop cycle, in IDLE, where it is ignored). The
+// fetch has a fixed latency (LAT cycles from the accepted request, no beat
+// gaps, request always accepted), so the window follows from the seq page:
+// request 2 cycles after the push, BEATS beats after LAT, F_PUSH, the load,
+// NE copy cycles (5 or 10), NE + 28 + NGRP cycles to layer_start (NGRP <=
+// 8); KMAX adds 16 cycles of margin.
+// Expected end for every k: ABORTED (FAULT for fault_abort), last_desc = B's
+// head, no write-back, irq_abort_ev, irq_chain_ev and irq_error_ev (the
+// scoreboard of seq_env); totals zero unless layer_start was seen up to the
+// abort cycle, else the datapath's totals; last_status tag 0 or B's tag,
+// never A's, and B's tag for every k after the first that gives it. The
+// sweep must have seen tag 0, B's tag before layer_start and an abort after
+// layer_start.
 // Then the same for the second descriptor of a chain: chain C (two layers,
-// C2 prefetched while C1 runs) is pushed, C1 ends OK (last_ev) and
-// sw_abort is sampled k+1 cycles after that last_ev cycle, k = 0 .. K2MAX
-// (C2's load comes in WAITD right after C1's DONE; K2MAX = NE + 28 + 8 + 16).
-// Expected: C1 as its vector, then ABORTED with last_desc = C2, tag 0 or
-// C2's (never C1's, monotonic in k), totals zero unless C2's layer_start
-// was seen (C1's totals must not carry over). Last, C2's fetch is made slow
-// (latency 1,000 + 100 per pass of C1, set once C1's request was taken), so
-// that aborts 0, 10 and 40 cycles after C1's end find C2 still in WAITD:
-// last_desc C2, tag 0, totals zero.
+// C2 prefetched while C1 runs) is pushed, C1 ends OK (last_ev) and the
+// abort is sampled k+1 cycles after that last_ev cycle, k = 0 .. K2MAX, both
+// kinds (C2's load comes in WAITD right after C1's DONE; K2MAX = NE + 28 +
+// 8 + 16). Expected: C1 as its vector, then the abort with last_desc = C2,
+// tag 0 or C2's (never C1's, monotonic in k), totals zero unless C2's
+// layer_start was seen (C1's totals must not carry over). Last, C2's fetch
+// is made slow (latency 1,000 + 100 per pass of C1, set once C1's request
+// was taken), so that sw_abort 0, 10 and 40 cycles after C1's end finds C2
+// still in WAITD: last_desc C2, tag 0, totals zero.
 //
 // Test body of tb_seq (tb_seq.sv, +test=abort_load), included after
 // seq_env.svh; test_abort_load() holds the statements of the test.
@@ -61,10 +63,14 @@ task automatic test_abort_load();
   done_max = 8;
   $display("%s: A 0x%010h (tag %04h), B 0x%010h (tag %04h), k = 1 .. %0d", NAME, dv[ia].addr,
            dv[ia].tag, dv[ib].addr, dv[ib].tag, KMAX);
-  for (int k = 1; k <= KMAX; k++) begin
+  for (int it = 2; it <= 2 * KMAX + 1; it++) begin
+    int k = it / 2;
+    bit fault = it[0];
+    string knd = "";
     bit started;
     logic [15:0] tag;
     end_t x;
+    if (fault) knd = " (fault)";
     exp_end.push_back(end_of(ia));
     push_job(dv[ia].addr);
     wait_idle(200000, $sformatf("chain A before k=%0d", k));
@@ -78,12 +84,14 @@ task automatic test_abort_load();
       @(posedge clk);
       if (layer_start) started = 1'b1;
     end
-    sw_abort <= 1'b1;
+    if (fault) fault_abort <= 1'b1;
+    else sw_abort <= 1'b1;
     @(posedge clk);  // the edge that samples sw_abort
     if (layer_start) started = 1'b1;
     sw_abort <= 1'b0;
+    fault_abort <= 1'b0;
     x = end_of(ib);
-    x.code = LSN_ST_ABORTED;
+    x.code = fault ? LSN_ST_FAULT : LSN_ST_ABORTED;
     x.wb = 1'b0;
     x.chk_tag = 1'b0;  // checked below: 0 or B's
     x.chk_tot = started;
@@ -93,30 +101,33 @@ task automatic test_abort_load();
     tag = last_status[31:16];
     if (last_desc !== dv[ib].addr)
       fail($sformatf(
-           "k=%0d: last_desc 0x%010h (tag %04h), expected B's 0x%010h",
+           "k=%0d%s: last_desc 0x%010h (tag %04h), expected B's 0x%010h",
            k,
+           knd,
            last_desc,
            tag,
            dv[ib].addr
            ));
     if (tag != 16'h0 && tag != dv[ib].tag)
       fail($sformatf(
-           "k=%0d: last_status 0x%08h: tag neither 0 nor B's %04h (A's %04h)",
+           "k=%0d%s: last_status 0x%08h: tag neither 0 nor B's %04h (A's %04h)",
            k,
+           knd,
            last_status,
            dv[ib].tag,
            dv[ia].tag
            ));
     if (tag == 16'h0) begin
       n_zero++;
-      if (k_first_b >= 0) fail($sformatf("k=%0d: tag 0 after B's tag from k=%0d", k, k_first_b));
-      if (started) fail($sformatf("k=%0d: tag 0 after layer_start", k));
+      if (k_first_b >= 0)
+        fail($sformatf("k=%0d%s: tag 0 after B's tag from k=%0d", k, knd, k_first_b));
+      if (started) fail($sformatf("k=%0d%s: tag 0 after layer_start", k, knd));
     end else if (tag == dv[ib].tag && k_first_b < 0) k_first_b = k;
     if (tag == dv[ib].tag && !started) n_b_unstarted++;
     if (started) n_started++;
   end
-  $display("%s: tag 0 for %0d k, B's tag from k=%0d (%0d before layer_start), %0d after", NAME,
-           n_zero, k_first_b, n_b_unstarted, n_started);
+  $display("%s: tag 0 in %0d runs, B's tag from k=%0d (%0d runs before layer_start), %0d after",
+           NAME, n_zero, k_first_b, n_b_unstarted, n_started);
   if (n_zero == 0 || n_b_unstarted == 0 || n_started == 0)
     fail("the sweep did not cover the load, the copy and layer_start");
   // a valid chain after the sweep
@@ -148,10 +159,14 @@ task automatic sweep_second(input int ia, input int lat);
   c2 = c1 + 1;
   $display("%s: C1 0x%010h (tag %04h), C2 0x%010h (tag %04h), k = 0 .. %0d", NAME, dv[c1].addr,
            dv[c1].tag, dv[c2].addr, dv[c2].tag, K2MAX);
-  for (int k = 0; k <= K2MAX; k++) begin
+  for (int it = 0; it <= 2 * K2MAX + 1; it++) begin
+    int k = it / 2;
+    bit fault = it[0];
+    string knd = "";
     bit started;
     logic [15:0] tag;
     end_t x;
+    if (fault) knd = " (fault)";
     exp_end.push_back(end_of(c1));
     push_job(dv[c1].addr);
     do @(posedge clk); while (!last_ev);  // C1's end
@@ -160,12 +175,14 @@ task automatic sweep_second(input int ia, input int lat);
       @(posedge clk);
       if (layer_start) started = 1'b1;
     end
-    sw_abort <= 1'b1;
+    if (fault) fault_abort <= 1'b1;
+    else sw_abort <= 1'b1;
     @(posedge clk);
     if (layer_start) started = 1'b1;
     sw_abort <= 1'b0;
+    fault_abort <= 1'b0;
     x = end_of(c2);
-    x.code = LSN_ST_ABORTED;
+    x.code = fault ? LSN_ST_FAULT : LSN_ST_ABORTED;
     x.wb = 1'b0;
     x.chk_tag = 1'b0;
     x.chk_tot = started;
@@ -175,30 +192,33 @@ task automatic sweep_second(input int ia, input int lat);
     tag = last_status[31:16];
     if (last_desc !== dv[c2].addr)
       fail($sformatf(
-           "second descriptor, k=%0d: last_desc 0x%010h (tag %04h), expected C2's 0x%010h",
+           "second descriptor, k=%0d%s: last_desc 0x%010h (tag %04h), expected C2's 0x%010h",
            k,
+           knd,
            last_desc,
            tag,
            dv[c2].addr
            ));
     if (tag != 16'h0 && tag != dv[c2].tag)
       fail($sformatf(
-           "second descriptor, k=%0d: last_status 0x%08h: tag neither 0 nor C2's %04h",
+           "second descriptor, k=%0d%s: last_status 0x%08h: tag neither 0 nor C2's %04h",
            k,
+           knd,
            last_status,
            dv[c2].tag
            ));
     if (tag == 16'h0) begin
       n_zero++;
       if (k_first >= 0)
-        fail($sformatf("second descriptor, k=%0d: tag 0 after C2's tag from k=%0d", k, k_first));
+        fail($sformatf(
+             "second descriptor, k=%0d%s: tag 0 after C2's tag from k=%0d", k, knd, k_first));
     end else if (tag == dv[c2].tag) begin
       n_tag++;
       if (k_first < 0) k_first = k;
     end
     if (started) n_started++;
   end
-  $display("%s: second descriptor: tag 0 for %0d k, C2's tag for %0d from k=%0d, %0d after %s",
+  $display("%s: second descriptor: tag 0 in %0d runs, C2's tag in %0d from k=%0d, %0d after %s",
            NAME, n_zero, n_tag, k_first, n_started, "layer_start");
   if (n_tag == 0 || n_started == 0)
     fail("the second-descriptor sweep did not cover C2's load and layer_start");
