@@ -73,6 +73,10 @@ layer and pass fields of descriptor chains        tb_seq_chain                  
 job queue, doorbell while full                    tb_seq_jobq, tb_regs_access          runs
 fence, abort, drain time-out, layer errors        tb_seq_fence, tb_seq_abort,          runs
                                                   tb_seq_drain_tmo, tb_seq_layer_err
+abort in every cycle across a descriptor's        tb_seq_abort_load (fc, dm)           runs
+fetch, load, copy and layer_start: a chain head
+after another chain, the prefetched second
+descriptor of a chain, WAITD after an OK layer
 descriptor fetch error, descriptor parity         tb_seq_fetch_err, tb_seq_parity      runs
 descriptor slot RAM: MBIST raw access, entry      tb_seq_mbist, tb_seq_parity          runs
 layout, parity address {slot, word}               (fc, dm)
@@ -157,6 +161,9 @@ random layers, back-pressure, error responses     top_random_s1, top_random_s2  
 every possible bin of the layer covergroup        top_cover                            runs
 chain of two layers                               top_chain2                           runs
 abort with reads outstanding, immediate restart   top_abort_restart                    runs
+abort one bus cycle later each time from the      top_abort_load (fc, dm)              runs
+doorbell on, across the fetch, load and copy of
+a chain's first descriptor; once mid-layer
 top-level drain time-out, only reset leaves it    top_drain_tmo                        runs
 top-level drain with a late answer, next job      top_drain_release                    runs
 reset under traffic                               top_reset_traffic                    runs
@@ -395,6 +402,36 @@ and idp_g3 on front-camera and idp_rand1 on driver-monitor failed with both;
 the logs read show the new assertions firing), the sequencer leaving the
 drain-timeout state for idle and the drain limit doubled (top_drain_tmo on
 driver-monitor failed).
+
+The two abort-sweep rows check the sequencer page (Events) and the
+descriptor page (Status codes) for an abort at every point of a descriptor's
+fetch, load and copy. top_abort_load: a fresh one-layer chain A' runs before
+each abort (scoreboard); chain B (one 3x3 layer) is kicked on a fixed phase
+of the two clocks and CTRL.ABORT written k bus cycles after the doorbell
+write, k = 0 .. max(60, B's last descriptor beat + 40) from a reference run
+of B (memory latency 20; AR at 8 and last beat at 36 bus cycles on
+front-camera, 8 and 44 on driver-monitor: k up to 76 and 84), and once 24
+cycles after B's first kernel read. For every k: LAST_DESC B's head,
+ABORTED, tag 0 or B's (never A's, B's for every k after the first that gives
+it), totals zero without a kernel read or a write, no write-back,
+IRQ_STATUS, ERR_STATUS, clean idle. tb_seq_abort_load does the same at the
+unit's ports one core cycle at a time, each k with sw_abort and with
+fault_abort (FAULT; fetch latency 12): the chain head (k up to 80 / 93), the
+prefetched second descriptor of a chain (0 .. 57 / 62 cycles after the first
+layer's end), and three aborts in WAITD of a second descriptor not yet
+fetched (totals zero, not the first layer's). On the sequencer before its
+change (commit d326fd9; the unit bench of a46c829 in an exported copy) both
+failed in both configurations: LAST_DESC the previous descriptor with the
+new tag at top level for k = 43, 44 (front-camera) and 51 .. 56
+(driver-monitor), in the unit bench for 3 / 7 k of the head and of the
+second descriptor, and the previous layer's totals for the three WAITD
+aborts. On the merge with the sequencer change (commit 7dffabc; the unit
+bench of a46c829), ``-j 2``: both passed in both configurations (simulation
+20 s and 19 s at top level, about 1 s in the unit bench), as did every
+tb_seq_* test (42 of 42, the abort sweep then without its fault_abort runs)
+and top_abort_restart, top_chain2 and top_err_desc_par (6 of 6); the status
+*runs* of the two rows means passed in these runs, not in a full
+``make test``.
 
 The sequencer, register block and safety unit tests are the cases of one
 bench per unit (``tb_seq``, ``tb_regs`` and ``tb_safety`` in
