@@ -12,7 +12,7 @@
 // lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|reset|perf|mbist|drain_tmo|
 // drain_release|errors|inj_kbank|inj_par|resident|watchdog|qch|random_i8|cover_i8|
-// err_i8|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
+// err_i8|err_zstride|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
 // +dump=<file> (lsn_test_directed lists its memory-model plusargs).
 // The simulation ends with TEST PASSED <name> or TEST FAILED <name>: <why>.
@@ -190,6 +190,7 @@ module tb_top;
       "random_i8": begin lsn_test_random_i8 x; x = new(env, name); t = x; end
       "cover_i8": begin lsn_test_cover_i8 x; x = new(env, name); t = x; end
       "err_i8": begin lsn_test_err_i8 x; x = new(env, name); t = x; end  // scenario from +name
+      "err_zstride": begin lsn_test_err_zstride x; x = new(env, name); t = x; end  // from +name
       "perf_i8": begin lsn_test_perf_i8 x; x = new(env, name); t = x; end
       "kpath": begin lsn_test_kpath x; x = new(env, name); t = x; end  // scenario from +name
       "kfmt": begin lsn_test_kfmt x; x = new(env, name); t = x; end  // scenario from +name
