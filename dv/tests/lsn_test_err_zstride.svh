@@ -112,6 +112,9 @@ class lsn_test_err_zstride extends lsn_test_err_base;
         break;
       end
     check_end(END_LAYER_ERR, irq_acc, IRQ_LE_END, l.tag, d, wb);
+    $display("[%s] write-back STATUS %08h OUT_BYTES %0d, LAST_STATUS %08h, IRQ_STATUS bits %02h",
+             name, env.mem.read32(d + 40'(LSN_DO_WB_STATUS)), env.mem.read32(
+             d + 40'(LSN_DO_WB_STATUS + 4)), env.last_status, irq_acc);
     if (env.last_status != st_exp)
       fail($sformatf("LAST_STATUS %08h, expected %08h", env.last_status, st_exp));
     if (env.last_out_bytes != 0)
