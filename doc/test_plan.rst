@@ -179,6 +179,10 @@ parity: descriptor, controller, bias file         top_err_desc_par, _ctrl_par,  
 format errors: padding bit, short stride          top_err_fmt_pad, _fmt_stride,        runs
                                                   _fmt_early
 pixel-memory overflow at the top                  top_err_pm_ovf                       runs
+zero IN_GROUP_STRIDE (every group region          top_err_zs_min, _max, _grp, _i8,     runs
+empty): format error at IN_BASE, no watchdog;     _pass2 (fc, dm; _pass2@dm fails at
+one and several groups, INT8, two passes; the     the first clock edge, known issue)
+chain ends, then a good layer
 five-layer 64x64 two-channel event-histogram      top_wl_evhist (fc, dm)               runs
 classifier, sparse input, 5x5 first layer
 36x36 face detector, four layers                  top_wl_face36 (fc, dm)               runs
@@ -2408,3 +2412,33 @@ tests of driver-monitor (``dv/run_tests.py -j 2 --coverage``, the bench
 built before) took 46.3 CPU seconds with the import at module level and
 17.4 with it deferred, 1.8 s a test, every coverage file byte for byte the
 same; ``import lsn_case`` alone 2.4 against 0.5 CPU seconds.
+
+Tests of a zero input group stride
+----------------------------------
+
+``lsn_test_err_zstride`` (``top_err_zs_min``, ``_max``, ``_grp``, ``_i8``,
+``_pass2``; fc and dm), written from the descriptor page (Region rules: a
+stride of zero never fails), the stream format page (Memory layout: a read
+past the stride, at the first byte after the group's region, so IN_BASE
+for every empty region), the sequencer page (Errors, abort and drain;
+Events) and the safety page. The layer (3x3, padding 1, NOUT = NP = 16,
+IN_GROUP_STRIDE 0, DESC_CRC rewritten, the valid stream left at IN_BASE)
+heads a chain of two, WATCHDOG_LIMIT 20,000; min and max are the corners of
+H 4..7, W 4..8, NIN 2..8 (one group), grp, i8 and pass2 draw the shape on
+their seeds (several groups; INT8 with VERSION 0x02; NOUT 32 in two
+passes). Checked: the model's FORMAT_ERR at IN_BASE, the write-back
+{LAYER_TAG, 8'h00, FORMAT_ERR} with OUT_BYTES 0, LAST_STATUS and LAST_DESC,
+the second layer not run, ERR_STATUS exactly FORMAT, ERR_FIRST and
+ERR_FIRST_ADDR, no fault output, IRQ_STATUS ERROR, CHAIN_DONE and
+LAYER_DONE, idle with nothing outstanding, then a good layer by the
+scoreboard.
+
+Run with ``dv/run_tests.py -j 2 -k '^top_(err_zs|err_fmt_stride)'``. On
+commit 23a1ddf (the RTL of ea6b207): top_err_fmt_stride passed (fc, dm);
+all ten zero-stride runs failed, nine by the watchdog (ERR_STATUS 0x2000,
+ERR_FIRST source WATCHDOG, ERR_FIRST_ADDR 0, fault_ue, LAST_STATUS FAULT,
+no write-back, IRQ_STATUS 0x1e), top_err_zs_pass2@dm at the first core
+clock edge (known-issues list). On commit 49b826c (with the unpacker's
+zero-stride change merged): 11 passed, top_err_zs_pass2@dm failed as
+listed; that scenario with seed 5 at driver-monitor (``run_top.py``
+alone) passed. No other test was run on these commits.
