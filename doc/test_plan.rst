@@ -1762,57 +1762,70 @@ window); INT8 layer 161,071 core cycles against 321,279 for the INT16 layer
 in two passes, 50.13%; INT8 write-beat utilization 99.87% (2,304 W beats in
 2,307 bus cycles).
 
-Figures measured on the branch (front-camera, fixed seed 1, the tests
-named; the machine was shared, so the CPU seconds of each simulation are
-given):
+Figures of ``make perf`` on commit eb968f2 (front-camera, fixed seed 1, the
+tests named, three at a time on a shared machine; wall seconds of each test):
 
 ====================================================  ===============  ========  ============
-figure                                                result           target    test (CPU s)
+figure                                                result           target    test (s)
 ====================================================  ===============  ========  ============
-MAC-active after the initial load, 3x3, 128 in,       99.97%           >= 95%    top_perf
-128 out, 50%                                                                     (399)
+MAC-active after the initial load, 3x3, 128 in,       99.93%           >= 95%    top_perf
+128 out, 50%                                                                     (380)
 (16x16 map; MAC_ACTIVE / (M x BUSY cycles) from the
 layer's first product to its last, as PERF snapshots
 about every 100 bus cycles see them: the first with
 products to the last in which MAC_ACTIVE grew)
-same, 256 input maps in two groups of 128             99.96%           >= 95%    top_perf
-25% against 100% density, 16x16 (93,974 / 300,531)    31.27%           <= 35%    top_perf
-read utilization, 150-cycle latency, one group        90.50%           >= 90%    top_perf
-(20,782 R beats in 22,964 bus cycles)
-write-beat utilization, 1x1, 3 in, 16 out, K = 8      99.91%           >= 90%    top_perf
-(2,176 W beats in 2,178 bus cycles; 32x32 map,
+same, 256 input maps in two groups of 128             99.97%           >= 95%    top_perf
+25% against 100% density, 16x16 (94,545 / 300,483)    31.46%           <= 35%    top_perf
+read utilization, 150-cycle latency, one group        91.96%           >= 90%    top_perf
+(20,774 R beats in 22,590 bus cycles; whole layer
+from the descriptor's AR 91.12%)
+write-beat utilization, 1x1, 3 in, 16 out, K = 8      95.56%           >= 90%    top_perf
+(2,176 W beats in 2,277 bus cycles; 32x32 map,
 positive input, weights and biases, every output
 non-zero; W handshakes of the output streams / bus
 cycles from their first W to their last)
-read utilization, 150-cycle latency, 1 group          90.50%           >= 90%    top_perf_groups
-(20,782 R beats in 22,964 bus cycles)
-same, 2 groups (20,810 in 23,562)                     88.32% (missed)  >= 90%    top_perf_groups
-same, 4 groups (20,812 in 23,129)                     89.98% (missed)  >= 90%    top_perf_groups
-same, 8 groups (20,868 in 24,692)                     84.51% (missed)  >= 90%    top_perf_groups
-                                                                                 (136)
-25% against 100% density, 32x32 (310,406 /            26.37%           <= 35%    top_perf_dens32
-1,176,901)                                                                       (284)
+read utilization, 150-cycle latency, 2 groups         91.14%           >= 90%    top_perf_groups
+(20,802 in 22,825; whole layer 90.31%)                                           (301)
+same, 4 groups (20,804 in 22,470; whole layer         92.59%           >= 90%    top_perf_groups
+91.73%)
+same, 8 groups (20,912 in 22,791; whole layer         91.76%           >= 90%    top_perf_groups
+90.91%)
+25% against 100% density, 32x32 (310,608 /            26.40%           <= 35%    top_perf_dens32
+1,176,619)                                                                       (676)
+INT8 products / (2M x cycles) after the initial       99.95%           >= 95%    top_perf_i8
+load, 3x3, 128 in, 256 out, 50%                                                  (224)
+INT8 layer against INT16, two passes (161,120 /       54.19%           <= 55%    top_perf_i8
+297,311)
+INT8 write-beat utilization, 1x1, 3 in, 32 out        99.87%           >= 90%    top_perf_i8
+(2,304 in 2,307)
+compressed kernel load at 25% weight density,         30.46% / 42.41%  <= 40% /  top_perf_kernel
+bytes / cycles (89,984 of 295,424; 11,522 of                           <= 45%    (280)
+27,169)
+MAC-active with next-pass prefetch, 128 in, 256 out   99.90%           >= 90%    top_perf_kernel
+in two passes, 16x16, 50%
 ====================================================  ===============  ========  ============
 
 Workloads (front-camera; busy core cycles from the doorbell to the end of
 the chain, MAC-active = MAC-block products / (128 x busy cycles), kernel and
-input loads included):
+input loads included; make perf on commit eb968f2, except top_pool7x7,
+top_cluster and top_slow_input, which are of an earlier tree):
 
-==================  ===========  ==========  ==========  =====================
-test                busy cycles  products    MAC-active  CPU s of the run
-==================  ===========  ==========  ==========  =====================
-top_wl_evhist       119,078      9,250,048   60.69%      25
-top_wl_face36       19,958       672,112     26.31%      4
-top_wl_mixed        114,663      7,594,736   51.75%      26
-top_wl_vgg256       240,616      15,998,208  51.94%      51
-top_wl_vgg512       241,336      15,814,016  51.19%      156
-top_wl_l3x3_128     317,683      36,076,928  88.72%      118
-top_pool7x7         9,087        132,672     11.41%      1
-top_cluster         3,362        75,552      17.56%      1
-top_slow_input      31,181       1,095,696   27.45%      2
-==================  ===========  ==========  ==========  =====================
+==================  ===========  ==========  ==========
+test                busy cycles  products    MAC-active
+==================  ===========  ==========  ==========
+top_wl_evhist       119,795      9,250,048   60.32%
+top_wl_face36       20,067       672,112     26.17%
+top_wl_mixed        115,107      7,594,736   51.55%
+top_wl_vgg256       240,845      15,998,208  51.89%
+top_wl_vgg512       241,729      15,814,016  51.11%
+top_wl_l3x3_128     318,174      36,076,928  88.58%
+top_pool7x7         9,087        132,672     11.41%
+top_cluster         3,362        75,552      17.56%
+top_slow_input      31,181       1,095,696   27.45%
+==================  ===========  ==========  ==========
 
-Driver-monitor (MAC-active over 32 x busy cycles), the same cases and seed:
+Driver-monitor (MAC-active over 32 x busy cycles), the same cases and seed,
+on an earlier tree (not run on eb968f2):
 top_wl_evhist 340,881 cycles, 84.80%; top_wl_face36 33,231, 63.20%;
 top_wl_mixed 330,558, 71.80%; top_wl_l3x3_128 1,256,471, 89.73% (129 CPU s);
 top_pool7x7 9,545, 43.44%; top_cluster 3,751, 62.94%; top_slow_input
