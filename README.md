@@ -134,18 +134,18 @@ simulation unless stated otherwise.
 
 | figure (front-camera unless stated) | result | target | make target |
 |---|---|---|---|
-| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density, 16x16 map: MAC_ACTIVE / (M x BUSY cycles) from the layer's first product to its last, as PERF snapshots about every 100 bus cycles see them (the first with products to the last in which MAC_ACTIVE grew) | 99.93% | >= 95% | `make perf` (top_perf, commit d3669c2) |
-| same with 256 input maps in two groups | 99.96% | >= 95% | `make perf` (top_perf, commit d3669c2) |
-| same layer at 25% against 100% density, 16x16 map | 31.39% | <= 35% | `make perf` (top_perf, commit d3669c2) |
-| same, 32x32 map | 26.39% | <= 35% | `make perf` (top_perf_dens32, commit d3669c2) |
-| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 / 2 / 4 / 8 input groups | 92.39% / 91.39% / 92.80% / 91.65% | >= 90% | `make perf` (top_perf_groups, commit d3669c2) |
-| same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.55% / 90.56% / 91.94% / 90.81% | (no target) | `make perf` (top_perf_groups, commit d3669c2) |
-| write-beat utilization, 1x1, 3 in, 16 out, K=8, 32x32 map, positive input, weights and biases (every output non-zero): W handshakes of the output streams / bus cycles from their first W to their last | 95.56% (99.91% before the input side's cut) | >= 90% | `make perf` (top_perf, commit d3669c2) |
-| INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.89% | >= 95% | `make perf` (top_perf_i8, commit d3669c2) |
-| INT8: that layer's cycles against the same layer in INT16 mode (two passes, with next-pass prefetch) | 54.25% (161,174 / 297,110) | <= 55% | `make perf` (top_perf_i8, commit d3669c2) |
-| INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit d3669c2) |
-| compressed kernel load at 25% weight density, 3x3, 128 in, 128 out: bytes / cycles against the dense load | 30.46% / 42.85% | <= 40% / <= 45% | `make perf` (top_perf_kernel, commit d3669c2) |
-| MAC-active with next-pass prefetch, 3x3, 128 in, 256 out (two passes), 16x16, 50%, first to last product | 99.93% | >= 90% | `make perf` (top_perf_kernel, commit d3669c2) |
+| MAC-active after the initial load, 3x3, 128 in, 128 out, 50% density, 16x16 map: MAC_ACTIVE / (M x BUSY cycles) from the layer's first product to its last, as PERF snapshots about every 100 bus cycles see them (the first with products to the last in which MAC_ACTIVE grew) | 99.93% | >= 95% | `make perf` (top_perf, commit eb968f2) |
+| same with 256 input maps in two groups | 99.97% | >= 95% | `make perf` (top_perf, commit eb968f2) |
+| same layer at 25% against 100% density, 16x16 map | 31.46% | <= 35% | `make perf` (top_perf, commit eb968f2) |
+| same, 32x32 map | 26.40% | <= 35% | `make perf` (top_perf_dens32, commit eb968f2) |
+| read-channel utilization, 150-cycle memory latency, kernel and input load, 1 / 2 / 4 / 8 input groups | 91.96% / 91.14% / 92.59% / 91.76% | >= 90% | `make perf` (top_perf_groups, commit eb968f2) |
+| same, whole layer from the descriptor fetch's AR, 1 / 2 / 4 / 8 groups | 91.12% / 90.31% / 91.73% / 90.91% | (no target) | `make perf` (top_perf_groups, commit eb968f2) |
+| write-beat utilization, 1x1, 3 in, 16 out, K=8, 32x32 map, positive input, weights and biases (every output non-zero): W handshakes of the output streams / bus cycles from their first W to their last | 95.56% | >= 90% | `make perf` (top_perf, commit eb968f2) |
+| INT8: products / (2M x cycles) after the initial load, 3x3, 128 in, 256 out, 50% density | 99.95% | >= 95% | `make perf` (top_perf_i8, commit eb968f2) |
+| INT8: that layer's cycles against the same layer in INT16 mode (two passes, with next-pass prefetch) | 54.19% (161,120 / 297,311) | <= 55% | `make perf` (top_perf_i8, commit eb968f2) |
+| INT8: write-beat utilization, 1x1, 3 in, 32 out, K=8 | 99.87% | >= 90% | `make perf` (top_perf_i8, commit eb968f2) |
+| compressed kernel load at 25% weight density, 3x3, 128 in, 128 out: bytes / cycles against the dense load | 30.46% / 42.41% | <= 40% / <= 45% | `make perf` (top_perf_kernel, commit eb968f2) |
+| MAC-active with next-pass prefetch, 3x3, 128 in, 256 out (two passes), 16x16, 50%, first to last product | 99.90% | >= 90% | `make perf` (top_perf_kernel, commit eb968f2) |
 | MAC block alone (driver-monitor): cells / core slack before placement | 9,169 / +380.7 ps (9,769 / +249.9 ps before the isolation flag) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit b1e01d4; d0f1873 before) |
 | MAC-group partition alone (driver-monitor): cells / macros / core slack before placement | 21,031 / 8 / +666.0 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_macgrp` (commit 3cf02f0) |
 | ten partitions alone (driver-monitor), core slack before placement with `syn/lsn_unit.sdc` / with the layout budgets of `syn/lsn_part.sdc`: rdma_req, rdma_stg, penc, unpack, pcol, rowfsm, rdma_rsp, wdma, seq, bus | +626.7 / +377.4, +496.3 / +190.8 (MBIST output; functional +281.0, missed with the layout budgets), +1,030.5 / +478.2, +536.9 / +322.3, +842.9 / +240.5 (MBIST output, missed with the layout budgets), +437.5 / +347.0, +527.7 / +318.7, +765.2 / +445.1, +583.6 / +379.5, +859.1 / +428.3 ps; bus clock +1,369.0 / +369.0 ps (before the fixes: rdma_stg +50.6, unpack +258.9, rowfsm -479.2 ps) | +300 ps aim | `make synth-unit UNIT=<partition>` (commit 92030f6; rdma_stg and rowfsm af365d4, unpack bd6901b; synthesis page, Partitions alone before placement) |
