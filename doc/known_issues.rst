@@ -34,40 +34,24 @@ one-pass cover bins by construction; the per-seed check is unchanged).
 Missed targets
 --------------
 
-* The simulation targets are met by ``make perf`` on commit d3669c2 (the
-  tree with every partition cut of this list): MAC-active 99.93% (128
-  input maps) and 99.96% (256 in two groups), the density ratio 31.39%
-  (16x16) and 26.39% (32x32), write-beat utilization 95.56%, read
-  utilization at 150-cycle latency 92.39%, 91.39%, 92.80% and 91.65% with
+* The simulation targets are met by ``make perf`` on commit eb968f2 (with
+  the AXI crossing's output skid buffers): MAC-active 99.93%
+  (128 input maps) and 99.97% (256 in two groups), the density ratio 31.46%
+  (16x16) and 26.40% (32x32), write-beat utilization 95.56%, read
+  utilization at 150-cycle latency 91.96%, 91.14%, 92.59% and 91.76% with
   1, 2, 4 and 8 input groups (over the whole layer from the descriptor
-  fetch's AR 91.55%, 90.56%, 91.94%, 90.81%); INT8 99.89% of the products,
-  54.25% of the INT16 cycles, 99.87% write beats; compressed kernel load
-  30.46% of the bytes and 42.85% of the cycles, MAC-active with prefetch
-  99.93%. The read figures are taken over the kernel and input loads as
+  fetch's AR 91.12%, 90.31%, 91.73%, 90.91%); INT8 99.95% of the products,
+  54.19% of the INT16 cycles, 99.87% write beats; compressed kernel load
+  30.46% of the bytes and 42.41% of the cycles, MAC-active with prefetch
+  99.90%. The read figures are taken over the kernel and input loads as
   architecture section 11 defines the measurement (first AR of the kernel or
-  input region to the last R). Write-beat utilization fell from 99.91% to
-  95.56% with the input side's cut (measured 95.61% on the cut alone): about
-  4 cycles per stripe change at the row-FSM boundary, inferred and not
-  traced; launch and done copies from the next-state decode gained less
-  than a cycle per stripe in a scratch emulation and are not built.
-  make perf was not run whole on the tree of this list; its tests that the
-  changes since d3669c2 could move were run alone, each on the change:
-  top_perf and top_perf_groups on the read DMA's cut (commit 1e2341d) and
-  top_perf_kernel on the smaller expander (commit 3b38730), all at
-  front-camera, with the figures above unchanged (read 92.39%, 91.39%,
-  92.80%, 91.65%; MAC-active 99.93% and 99.96%; density 31.39%; write
-  95.56%; kernel load 30.46% of the bytes and 42.85% of the cycles,
-  MAC-active with prefetch 99.93%). top_perf and top_perf_groups ran again
-  on the pixel-memory partition's IDP-control cut (commit 8113096, front-camera):
-  every figure unchanged. top_perf and top_perf_i8 ran alone on
-  the cut of PRE's reduction partition (commit 34ae796, front-camera, which
-  adds one cycle from hand-off to output words): MAC-active 99.93% and
-  99.97% (two groups), density ratio 31.40% (94,395 / 300,634 cycles),
-  read utilization 92.39% (whole layer 91.55%), write-beat utilization
-  95.56%; INT8 99.89% of the products, 54.25% of the INT16 cycles
-  (161,175 / 297,113), 99.87% write beats: every target met.
-  top_perf_groups, top_perf_dens32 and top_perf_kernel were not run on
-  that commit.
+  input region to the last R). The AR, AW and W channels' output skid
+  buffers of the AXI crossing (one bus cycle more on each) lowered the
+  one-group read figure from 92.39% to 91.96%. Write-beat utilization is
+  95.56% since the input side's cut (99.91% before): about 4 cycles per
+  stripe change at the row-FSM boundary, inferred and not traced; launch
+  and done copies from the next-state decode gained less than a cycle per
+  stripe in a scratch emulation and are not built.
 
 Timing and size (before placement)
 ----------------------------------
