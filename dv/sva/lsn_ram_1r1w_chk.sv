@@ -4,7 +4,14 @@
 // With NCP port copies the rule holds for every copy, and the copies are
 // equal (the wrapper's contract: copy k serves its share of the addresses)
 // from the first cycle with every enable low (after the users' reset).
-// The RAM has no reset: the check runs at every clock edge.
+// The RAM has no reset: the check runs at every clock edge but the first.
+// The users drive the enables from flops with an asynchronous reset. A
+// reset that is low from time zero without a falling edge (the output flop
+// of the reset synchronizer starting at zero under random initial state) is
+// applied by the simulator's flops only at the first clock edge, so the
+// enables sampled at that edge are the initial state, which a reset held
+// low never shows in silicon; from the second edge of the reset on they are
+// low.
 module lsn_ram_1r1w_chk #(
     parameter int AW  = 8,
     parameter int NCP = 1
@@ -18,10 +25,15 @@ module lsn_ram_1r1w_chk #(
     input logic              mb_sel
 );
 
+  // high from the second clock edge on (header: the first edge is not checked)
+  logic past_first = 1'b0;
+  always @(posedge clk) past_first <= 1'b1;
+
   for (genvar k = 0; k < NCP; k++) begin : g_k
     a_same_addr :
-    assert property (@(posedge clk) !(rd_en[k] && wr_en[k] && !scan_en && !mb_sel &&
-                                      rd_addr[k*AW+:AW] == wr_addr[k*AW+:AW]))
+    assert property (@(posedge clk) past_first |-> !(rd_en[k] && wr_en[k] && !scan_en &&
+                                                     !mb_sel &&
+                                                     rd_addr[k*AW+:AW] == wr_addr[k*AW+:AW]))
     else $error("lsn_ram_1r1w: read and write of the same address in one cycle");
 
     if (k > 0) begin : g_eq
