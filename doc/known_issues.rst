@@ -8,17 +8,7 @@ as known; every other failure fails the run.
 Failing tests
 -------------
 
-* test: top_err_zs_pass2@dm - at the first core clock edge (1,300 ps, the
-  resets low since 10 ps), with Verilator's random initial state of seed 4,
-  lsn_ram_1r1w_chk's a_same_addr fires in a PRE column-buffer RAM
-  (``g_pcol[1]``, ``g_ram[7]``) before any stimulus, so the test never
-  starts. top_err_fmt_stride@dm run with seed 4 stops the same way (seeds
-  3 and 5 to 8 pass); whether the checker or an enable in reset is at fault
-  was not looked into. The zero-stride scenario itself passes at
-  driver-monitor with seed 5 (test plan, Tests of a zero input group
-  stride).
-
-No other test is listed as failing. pre_ecc_order (fc, dm), listed as failing on
+No test is listed as failing. pre_ecc_order (fc, dm), listed as failing on
 commit 1d8fffd (its stimulus aimed at the pool-state decode stage before
 the activation partition's cut), passes with the stimulus aimed at the
 decode in s8+LV (commit 5d81e01, test plan, Tests of the PRE activation

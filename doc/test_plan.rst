@@ -191,8 +191,8 @@ format errors: padding bit, short stride          top_err_fmt_pad, _fmt_stride, 
                                                   _fmt_early
 pixel-memory overflow at the top                  top_err_pm_ovf                       runs
 zero IN_GROUP_STRIDE (every group region          top_err_zs_min, _max, _grp, _i8,     runs
-empty): format error at IN_BASE, no watchdog;     _pass2 (fc, dm; _pass2@dm fails at
-one and several groups, INT8, two passes; the     the first clock edge, known issue)
+empty): format error at IN_BASE, no watchdog;     _pass2 (fc, dm)
+one and several groups, INT8, two passes; the
 chain ends, then a good layer
 five-layer 64x64 two-channel event-histogram      top_wl_evhist (fc, dm)               runs
 classifier, sparse input, 5x5 first layer
@@ -2529,7 +2529,11 @@ commit 23a1ddf (the RTL of ea6b207): top_err_fmt_stride passed (fc, dm);
 all ten zero-stride runs failed, nine by the watchdog (ERR_STATUS 0x2000,
 ERR_FIRST source WATCHDOG, ERR_FIRST_ADDR 0, fault_ue, LAST_STATUS FAULT,
 no write-back, IRQ_STATUS 0x1e), top_err_zs_pass2@dm at the first core
-clock edge (known-issues list). On commit 49b826c (with the unpacker's
-zero-stride change merged): 11 passed, top_err_zs_pass2@dm failed as
-listed; that scenario with seed 5 at driver-monitor (``run_top.py``
-alone) passed. No other test was run on these commits.
+clock edge (the RAM checker's a_same_addr on the random initial state of a
+reset synchronizer that starts at zero, since skipped at the first edge:
+lsn_ram_1r1w_chk). On commit 49b826c (with the unpacker's zero-stride
+change merged): 11 passed, top_err_zs_pass2@dm failed at that first edge;
+that scenario with seed 5 at driver-monitor (``run_top.py`` alone) passed.
+With the checker change (commit 51df567): top_err_zs_pass2@dm passed, and
+the directed 3x3 layer passed with seeds 1 to 12 at driver-monitor; the
+whole suite runs in the CI run of the landing tree.

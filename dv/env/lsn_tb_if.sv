@@ -8,7 +8,9 @@ interface lsn_tb_if (
     input logic clk_core
 );
   // high at time 0 so that the environment's first drive low is a falling
-  // edge: the asynchronous resets then clear every flop before the first clock
+  // edge at the block's reset pins; a reset synchronizer whose output starts
+  // at zero under random initial state gives its flops no falling edge, so
+  // they take their reset at the first clock edge (lsn_ram_1r1w_chk skips it)
   logic rst_bus_n = 1'b1;
   logic rst_core_n = 1'b1;
   logic irq;
