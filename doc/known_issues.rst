@@ -270,6 +270,30 @@ Weaknesses found by tests, probes and review
   outstanding. The per-ID time-out catches only missing responses. A
   response for an ID whose AR or AW still waits in the DMA's skid buffer
   (not yet on the bus) is also taken as live and not reported.
+* Reset under random initial state: a reset synchronizer whose output flop
+  starts at zero gives the flops behind it no falling reset edge, so in
+  simulation they keep their random state until the first clock edge (in
+  silicon the reset is a level). The RAM checker (lsn_ram_1r1w_chk) skips
+  that first edge: at it, seeds 3, 4 and 7 to 11 showed 22 to 42 RAMs with
+  an enable high on driver-monitor and 82 to 120 on front-camera (none at a
+  later edge while the reset is low). A checker without such an exemption
+  would fire the same way; the link checkers and the AXI interface checker
+  have one.
+* Abort sweeps: the top-level sweep (top_abort_load) covers a chain's first
+  descriptor; the prefetched second descriptor and an abort in WAITD of a
+  later layer are swept at the sequencer's ports only (tb_seq_abort_load).
+  No test raises an error event inside the load window, where ERR_FIRST.TAG
+  takes the previous descriptor's tag until CTRL is copied (sequencer page,
+  Events).
+* The top-level checker lsn_npu_chk checks ONCE for the kernel banks and the
+  controller parity only from a request that rises with ONCE set, not ONCE
+  set over a request already held (the PRE filter's case, which
+  top_inj_pre_rewrite and tb_bnd_inj run).
+* With a zero stride every group region is empty and group 0 is needed
+  first, so no top-level test can tell a mend that covers every group from
+  one that covers group 0 only; the unpacker's check is on the stride, for
+  every group alike (unpacker page).
+
 * The two resets must be asserted together (integration page, Clocks and
   resets); a reset of one domain alone leaves the crossings inconsistent
   (shown by a bench run). There is no per-domain reset.
