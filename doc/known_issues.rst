@@ -222,8 +222,9 @@ Weaknesses found by tests, probes and review
   size; a short blob is caught at run time by the loader's format check.
   Pass 0 of a layer starts up to 3 cycles later than before (the fence step
   waits for the kernel region).
-* lsn_seq.v (612 lines), lsn_idp_fstage.v (617) and lsn_npu.v (629) are
-  past the coding standard's guide of about 600 lines.
+* lsn_seq.v (621 lines), lsn_unpack_parse.v (628), lsn_idp_fstage.v (628),
+  lsn_kmem_wexp.v (612) and lsn_npu.v (629) are past the coding standard's
+  guide of about 600 lines; not split.
 * Partition cut: the PRE side's column
   partitions and kernel-loader partition send their RAMs' raw MBIST read
   data unregistered (exempt from the registered-boundary rule like the MAC
@@ -320,8 +321,7 @@ Weaknesses found by tests, probes and review
   whose column takes fewer cycles than that refetch (about 5: zero or
   nearly empty columns, a row already ended) leaves the next group waiting
   for its lines. The two-lane row FSM has not been synthesized
-  (``make synth-unit UNIT=lsn_idp`` not run); lsn_idp_fstage.v is 627
-  lines, past the coding standard's guide of about 600.
+  (``make synth-unit UNIT=lsn_idp`` not run).
 * PRE column buffers: their SEC-DED logic (8 encoders per slice for the
   1,024 bits written per hand-off, 4 decoders per lane) costs about as many
   cells as the flops it replaced on driver-monitor (estimate, not
