@@ -127,6 +127,17 @@ overflow, watchdog) is raised through the top level by its own test, which
 checks the captured source and address, the fault outputs and how the chain
 ends.
 
+Timing constraints (integration page, Timing constraints): every path between
+the two clocks is bounded by a 2.0 ns maximum delay (`syn/lsn_cdc.sdc`, read by
+the hand-off SDC, the unit SDC and the bus partition's layout SDC; no
+asynchronous clock groups), and the crossing reports of `make synth-unit` and
+`make pnr` list the bounded paths of each direction. The AXI crossing drives
+the AR, AW and W ports from bus-domain skid buffers. The hand-off SDC
+`syn/lsn_npu.sdc` gives every port a maximum and a minimum delay, the inputs a
+driving cell and the outputs a load; its port checks were timed once on a
+synthesis of `lsn_npu` with the partitions that hold no top-level port as
+black boxes (synthesis page), not by a make target.
+
 ## Measured results
 
 Each figure names the make target that measured it; figures are in cycles from
@@ -149,6 +160,8 @@ simulation unless stated otherwise.
 | MAC block alone (driver-monitor): cells / core slack before placement | 9,169 / +380.7 ps (9,769 / +249.9 ps before the isolation flag) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit b1e01d4; d0f1873 before) |
 | MAC-group partition alone (driver-monitor): cells / macros / core slack before placement | 21,031 / 8 / +666.0 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_macgrp` (commit 3cf02f0) |
 | ten partitions alone (driver-monitor), core slack before placement with `syn/lsn_unit.sdc` / with the layout budgets of `syn/lsn_part.sdc`: rdma_req, rdma_stg, penc, unpack, pcol, rowfsm, rdma_rsp, wdma, seq, bus | +626.7 / +377.4, +496.3 / +190.8 (MBIST output; functional +281.0, missed with the layout budgets), +1,030.5 / +478.2, +536.9 / +322.3, +842.9 / +240.5 (MBIST output, missed with the layout budgets), +437.5 / +347.0, +527.7 / +318.7, +765.2 / +445.1, +583.6 / +379.5, +859.1 / +428.3 ps; bus clock +1,369.0 / +369.0 ps (before the fixes: rdma_stg +50.6, unpack +258.9, rowfsm -479.2 ps) | +300 ps aim | `make synth-unit UNIT=<partition>` (commit 92030f6; rdma_stg and rowfsm af365d4, unpack bd6901b; synthesis page, Partitions alone before placement) |
+| bus partition alone (driver-monitor) with the crossing bounds and the AXI output skid buffers: cells; core / bus clock slack before placement with `syn/lsn_unit.sdc` / with its layout constraints `syn/lsn_part_bus.sdc`; worst crossing path core to bus / bus to core (every one of 411 / 227 crossing endpoints bounded) | 33,265; +859.1 / +428.3 ps, +1,459.1 / +636.3 ps; +1,646.1 / +1,648.0 ps (before the skid buffers: 125 AR, AW and W payload outputs missed the bound with the layout budget, worst -13.7 ps) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_part_bus` (commit ac395c7; synthesis page, Crossing bounds: the bus partition) |
+| hand-off SDC at the ports of `lsn_npu` (driver-monitor; partitions without a top-level port as black boxes; ideal clocks, no hold repair): worst setup WC / hold BC of bus inputs, core inputs, bus outputs, core outputs | +1,339.7 / +136.5, +1,061.2 / +91.2, +1,592.3 / -76.9, +1,219.2 / -48.7 ps (output hold before any hold repair: the flop alone does not hold 0.05 of the period) | >= 0 after the integrator's hold repair | stock-flow synthesis and OpenSTA by hand, not a make target (commit ac395c7; synthesis page, Hand-off constraints at the block's ports) |
 | kernel-path area, driver-monitor, cells before (commit fc0f9ed: no INT8, compressed weights or prefetch) / after (2f2af17): loader with expander, kernel bank, bias file, read DMA | 3,316 / 33,341 (expander 27,159); 726 / 1,064; 6,770 / 7,038; 59,043 / 58,837 | (reported) | `make synth-unit` (synthesis page, Kernel path area) |
 | kernel loader alone (driver-monitor), core slack before placement | +374.5 ps (26,134 cells; -387.4 ps at commit 2f2af17) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_kmem_loader` (commit 7eb432d) |
 | kernel-loader partition alone (driver-monitor): cells / macros / core slack before placement | 35,533 / 16 / +477.1 ps (35,604 / 16 / -44.5 ps at commit ca6d732) | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_kload` (commit 7eb432d) |
