@@ -113,6 +113,26 @@ Timing and size (before placement)
   gives the MAC group and the slice controller; the file was not changed,
   since it is in every partition's source hash and so in the four layouts
   of this tree (to be changed before those two partitions are laid out).
+* Hand-off constraints (``syn/lsn_npu.sdc``): their port checks were timed
+  once, by hand (the stock flow's synthesis with the partitions that hold no
+  top-level port as black boxes, then OpenSTA on a copy of the netlist with
+  the black boxes' parameter lists removed; synthesis page, Hand-off
+  constraints at the block's ports), not by a make target and not on the
+  whole chip (make synth-dm takes over three hours and was not run). Ports
+  that end at a black box there (part of the MBIST request, ``rst_core_n``,
+  ``scan_en``, ``scan_mode``) were not timed. Output hold misses the -0.05
+  budget before any hold repair (bus outputs -76.9 ps, core outputs -48.7 ps
+  at BC, ideal clocks): a flop alone does not hold 0.05 of the period; the
+  laid-out partitions meet the same budget after their hold repair.
+* The bus partition's layout constraints remove ``syn/lsn_part.sdc``'s clock
+  group by OpenSTA's automatic name (``group1``; this OpenSTA has no
+  ``unset_clock_groups -all`` and ignores an unknown name without a
+  message). The crossing reports fail when the group is left in place
+  (tried), so a renamed group cannot pass unseen.
+* W ahead of AW: the integration page's fourteen bursts are counted from the
+  AW buffers on the way to the bus (2 + 2 + 8 + 2 entries); a probe with
+  AWREADY held low measured twelve before the AW crossing's output skid
+  buffer was added, and none since.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank: 4 on driver-monitor, 8 on
