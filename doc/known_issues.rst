@@ -563,6 +563,16 @@ Weaknesses found by tests, probes and review
   (29 killed, C03 waived, no TIMEOUT): 1,829 s, passed; the half-hour aim
   missed by 29 s. Its steps took 13,756 CPU seconds: at least 6,878 s on
   two cores with every core busy, below CI's 7,200 s by 322 s only.
+* ``bash .ci/run`` on a fresh clone of commit dc3811f (empty HOME, no
+  standard input, JOBS=8, a layout of four threads beside it): lint 283 s
+  and elab 1,244 s (beside the test step), test 2,262 s (782 passed, 0
+  failed), coverage 30 s (32 figures met, 1 missed and listed:
+  cover/c_ev_cb_act; 99.66% of lines, 99.80% of branches), formal 4 s (all
+  PASS), mutants 220 s (29 killed, C03 waived, no TIMEOUT): 2,519 s,
+  passed; over the half-hour aim. Its steps took 17,200 CPU seconds (test
+  13,880): at least 8,600 s on two cores with every core busy, above the
+  7,200 s of a two-hour run (the suite has 782 tests, 18 more than at
+  cf870d4; part of the rise is the layout's load on the same cores).
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and other simulations: lint
