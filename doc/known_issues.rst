@@ -129,10 +129,6 @@ Timing and size (before placement)
   ``unset_clock_groups -all`` and ignores an unknown name without a
   message). The crossing reports fail when the group is left in place
   (tried), so a renamed group cannot pass unseen.
-* W ahead of AW: the integration page's fourteen bursts are counted from the
-  AW buffers on the way to the bus (2 + 2 + 8 + 2 entries); a probe with
-  AWREADY held low measured twelve before the AW crossing's output skid
-  buffer was added, and none since.
 * The tracker RAM's port registers are kept in 8 copies, each driving 4 of
   its 32 macro tiles. MBIST bus copies (partitions page, MBIST bus copies):
   lsn_part_pmem (one per pixel-memory bank: 4 on driver-monitor, 8 on

@@ -1762,6 +1762,14 @@ window); INT8 layer 161,071 core cycles against 321,279 for the INT16 layer
 in two passes, 50.13%; INT8 write-beat utilization 99.87% (2,304 W beats in
 2,307 bus cycles).
 
+W ahead of AW (integration page, Bus attributes), a scratch probe outside the
+suite on commit a6b9723: the AXI memory model held AWREADY low from reset
+until no W handshake had come for 3,000 bus cycles, on the directed 3x3
+layer (19 data bursts and the write-back): 224 W beats in 14 bursts (by
+WLAST) before the first AW handshake in both configurations, as the page
+counts (2 + 2 + 8 + 2 AW entries); both runs then passed the scoreboard and
+the NumPy check. The probe is not a test of the suite.
+
 Figures of ``make perf`` on commit eb968f2 (front-camera, fixed seed 1, the
 tests named, three at a time on a shared machine; wall seconds of each test):
 
