@@ -179,23 +179,25 @@ Features not yet built
   synthesis page, Layout, with each run): the MAC group (fifth layout, commit
   3bccac0, source hash f01024505fe0), the slice controller (first layout,
   ca6d732, e42a880b140a, at 20% utilization for its 2,078 ports), the
-  allocator (first layout, ca6d732, 041e17e02114) and the encoder (first
-  layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2); each
-  hash is the
-  landing tree's, and each routed netlist passes the netlist smoke test (the
-  directed 3x3 layer through lsn_npu on driver-monitor with the netlist in
-  place of the partition's RTL, checked by the scoreboard and the Python
-  path). Not laid out (one layout at a time, one to three hours each):
-  the host side's six kinds (bus side, sequencer, the read DMA's request,
-  response and staging sides, write DMA), the input side's unpacker, pixel
-  memory, IDP control and row FSM, and the PRE side's kernel loader, column,
-  reduction and activation partitions. The MAC group's four layouts
-  before its fifth missed: the first two by their port budgets (setup -58.7
-  ps at WC; hold -102.7 ps at BC), the third's detailed route did not finish
-  (memory limit), the fourth missed hold at BC by 6.9 ps on 60 hand_data
-  outputs (hold is repaired to a 20 ps margin since). The slice controller's
-  first run at 40% utilization stopped at pin placement (PPL-0024, more
-  ports than pin positions on its die edge), before any layout figure.
+  allocator (first layout, ca6d732, 041e17e02114), the encoder (first
+  layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2) and the
+  bus partition (first layout, fb658e4, 4b7027ee4627, its 622 crossing
+  endpoints bounded: worst +1,582.3 ps); each hash is the landing tree's. The
+  first four routed netlists pass the netlist smoke test (the directed 3x3
+  layer through lsn_npu on driver-monitor with the netlist in place of the
+  partition's RTL, checked by the scoreboard and the Python path); the bus
+  partition's netlist smoke test has not been run. Not laid out (one
+  layout at a time, one to three hours each): the host side's sequencer,
+  the read DMA's request, response and staging sides and the write DMA, the
+  input side's unpacker, pixel memory, IDP control and row FSM, and the PRE
+  side's kernel loader, column, reduction and activation partitions. The MAC
+  group's four layouts before its fifth missed: the first two by their port
+  budgets (setup -58.7 ps at WC; hold -102.7 ps at BC), the third's detailed
+  route did not finish (memory limit), the fourth missed hold at BC by 6.9 ps
+  on 60 hand_data outputs (hold is repaired to a 20 ps margin since). The
+  slice controller's first run at 40% utilization stopped at pin placement
+  (PPL-0024, more ports than pin positions on its die edge), before any
+  layout figure.
 * The next release's depthwise and strided convolution, fused residual add
   and on-chip layer chaining: not built. INT8 mode, compressed weights and
   next-pass kernel prefetch are built (README).

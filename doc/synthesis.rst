@@ -1616,6 +1616,43 @@ budgets. Figures of the flow's logs and metrics:
   agreeing (4,634 bytes, output CRC 0x6caba7dd), busy 18,843 core cycles,
   as with the RTL.
 
+Runs: lsn_part_bus, driver-monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bus partition (``lsn_part_bus``: the bus halves of the AXI and APB
+crossings with the AXI crossing's output skid buffers, the port registers,
+the register block, the Q-channel and the safety unit; the only partition
+with both clocks), first layout. ``make pnr PART=lsn_part_bus PNR_CFG=dm
+PNR_CORES=4`` on a clone of commit fb658e4 (source hash ``4b7027ee4627``,
+the landing tree's; its line in ``syn/pnr_parts.txt``: the layout
+constraints ``syn/lsn_part_bus.sdc`` with the crossing bounds, and the
+crossing report ``syn/pnr_cdc.tcl``), 00:04 to 02:48 UTC on 2026-12-21
+beside the session's simulations and a CI run (load average 4 to 22 on 8
+cores). Figures of the flow's logs and metrics:
+
+* Synthesis (flat): 31,746 cells, no macro.
+* Floorplan 1 min 15 s; global placement 4 min 24 s: 34,920 standard
+  cells, setup +355.7 ps, hold -71.5 ps before any repair.
+* Clock tree and repair 3 min 12 s: 38,425 standard cells, setup +297.0 ps,
+  hold +20.0 ps (20 ps margin).
+* Global route and repair 13 min 6 s: 38,445 standard cells, setup +271.1
+  ps, hold +20.2 ps.
+* Detailed route 2 h 6 min (peak 12.3 GB; its pin access alone about 38
+  min), the violation count falling to 7,988, 651, 360, 2 and 0.
+* The make target ended at 02:48 with exit status 0::
+
+    pnr lsn_part_bus dm src 4b7027ee4627: cells 31746, macros 0, util 45.0%,
+    setup WC wns 281.3 ps tns 0.0 ps, hold BC ws 12.2 ps, setup BC wns 451.0 ps,
+    hold WC ws 55.3 ps, drc 0, unrouted 0, crossings 395 core->bus 227
+    bus->core ws 1582.3 ps, time 2:41:25, peak 11.7 GB: MET
+
+  ``pnr_signoff.rpt``: no setup or hold violator at either corner, 0
+  unrouted nets; 0 router DRC violations. ``pnr_cdc.rpt`` (propagated
+  clocks, the flow's parasitics): every crossing endpoint bounded by the
+  2,000 ps maximum delay, core to bus 395 endpoints (worst slack +1,585.4
+  ps at WC, +1,813.8 ps at BC), bus to core 227 (+1,582.3 ps at WC,
+  +1,811.6 ps at BC), no violator.
+
 Not run
 -------
 
@@ -1629,10 +1666,8 @@ Not run
   the tree before the partition wrappers).
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
 * Layout of every partition other than the MAC group, the slice
-  controller, the allocator and the encoder (section Layout, one run each).
-  So ``syn/pnr_cdc.tcl`` and the crossing figures of ``syn/pnr_report.py``
-  have not run on a routed design (the bus partition has no layout), and
-  the crossing bounds are measured before placement only.
+  controller, the allocator, the encoder and the bus partition (section
+  Layout, one run each).
 * Whole-chip timing of ``lsn_npu`` with the crossing bounds and the port
   budgets of ``syn/lsn_npu.sdc``: only the black-box synthesis above.
 * Timing with buffered reset and high-fanout nets: the OpenROAD
