@@ -158,7 +158,9 @@ def build(cfg, sim_dir, unit_sva, netlist=None):
     # (LSN_BUILD_JOBS), else the cores; the job count does not change the binary and is
     # left out of its stamp, the group count does and is fixed
     jobs = os.environ.get("LSN_TOP_JOBS") or str(vbuild.build_jobs(max(4, vbuild.cpus())))
-    pnf = ["-Wno-PINNOTFOUND"] if netlist else []
+    # a netlist: its parameter overrides dropped (netlist_flist), and LSN_TB_NETLIST_<module>
+    # for tb_top, which probes inside the bus partition unless its netlist is in place
+    pnf = ["-Wno-PINNOTFOUND", f"+define+LSN_TB_NETLIST_{netlist[0]}"] if netlist else []
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O1", "-j", jobs,
            "--output-groups", str(OUTPUT_GROUPS), "--Mdir", os.path.join(sim_dir, "obj")] + [
            f"-I{d}" for d in INC] + pnf + ["-f", flist] + sva + DV + cov + [

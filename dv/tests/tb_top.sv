@@ -54,7 +54,14 @@ module tb_top;
 
   lsn_mbist_if mbi (.clk(clk_core));
 
-  assign tbi.err_ev = u_npu.u_part_host.u_part_bus.u_safety.u_safety.err_ev;  // error tests
+  // the safety unit's error events, for the error tests; with the bus partition's routed
+  // netlist in place (the netlist smoke test, its directed layer reads none) there is no
+  // hierarchy to probe
+`ifdef LSN_TB_NETLIST_lsn_part_bus
+  assign tbi.err_ev = '0;
+`else
+  assign tbi.err_ev = u_npu.u_part_host.u_part_bus.u_safety.u_safety.err_ev;
+`endif
 
   lsn_npu u_npu (
       .clk_bus      (clk_bus),
