@@ -185,8 +185,8 @@ Features not yet built
   endpoints bounded: worst +1,582.3 ps); each hash is the landing tree's. The
   first four routed netlists pass the netlist smoke test (the directed 3x3
   layer through lsn_npu on driver-monitor with the netlist in place of the
-  partition's RTL, checked by the scoreboard and the Python path); the bus
-  partition's netlist smoke test has not been run. Not laid out (one
+  partition's RTL, checked by the scoreboard and the Python path), the bus
+  partition's too (busy 18,867 cycles as with the RTL). Not laid out (one
   layout at a time, one to three hours each): the host side's sequencer,
   the read DMA's request, response and staging sides and the write DMA, the
   input side's unpacker, pixel memory, IDP control and row FSM, and the PRE

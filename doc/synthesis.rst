@@ -1652,6 +1652,14 @@ cores). Figures of the flow's logs and metrics:
   2,000 ps maximum delay, core to bus 395 endpoints (worst slack +1,585.4
   ps at WC, +1,813.8 ps at BC), bus to core 227 (+1,582.3 ps at WC,
   +1,811.6 ps at BC), no violator.
+* Netlist smoke test: the command of ``make pnr-smoke PART=lsn_part_bus``
+  (``dv/tests/run_top.py --netlist``) on a clone of commit a6ea337 with the
+  bench change of the next commit (tb_top's probe of the safety unit's
+  error events left out with this netlist in place), the routed netlist of
+  this run with the ASAP7 cell models, no delays: TEST PASSED, the
+  scoreboard and the Python path agreeing (4,634 bytes, output CRC
+  0x6caba7dd), busy 18,867 core cycles, as with the RTL of the same tree
+  (top_3x3_directed@dm).
 
 Not run
 -------

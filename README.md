@@ -105,9 +105,9 @@ budgets referred to a flop of the partition (so they follow each corner's
 clock tree). Five partition kinds of this tree are laid out and meet every
 figure (every net routed, no router DRC violation, setup and hold slack >= 0
 at both corners): the MAC group (its fifth layout), the slice controller, the
-allocator and the encoder, each with its routed netlist passing the 3x3 layer
-in place of its RTL, and the bus partition, whose layout also meets the
-crossing bounds on every crossing endpoint (see Measured results). The other partition kinds (the host
+allocator, the encoder and the bus partition, each with its routed netlist
+passing the 3x3 layer in place of its RTL; the bus partition's layout also
+meets the crossing bounds on every crossing endpoint (see Measured results). The other partition kinds (the host
 side's sequencer, the read DMA's three and the write DMA, the input side's
 unpacker, pixel memory, IDP control and row FSM, the PRE side's kernel
 loader, column, reduction and activation partitions) have no layout yet. Synthesized alone (`make synth-unit`, driver-monitor), every
@@ -182,6 +182,7 @@ simulation unless stated otherwise.
 | encoder partition (driver-monitor), first layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +283.3 / +453.1 ps, +75.7 / +16.2 ps, 0, 0; 20,957 cells, 41.5%, 1 h 23 min, 7.8 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_penc` (commit 58d05b8 with the encoder wrapper's comment of 34ae796, source hash f84cb3bcd3a2) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed encoder netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_penc` (same clone) |
 | bus partition (driver-monitor), first layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted; crossing endpoints bounded core to bus / bus to core, worst crossing slack WC | +281.3 / +451.0 ps, +55.3 / +12.2 ps, 0, 0; 395 of 395 / 227 of 227, +1,582.3 ps; 31,746 cells, 45.0%, 2 h 41 min, 11.7 GB: met | >= 0, 0, 0; every crossing bounded | `make pnr PART=lsn_part_bus` (commit fb658e4, source hash 4b7027ee4627, the present tree's) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed bus-partition netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,867 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_bus`'s command (commit a6ea337 with the bench change of the next commit) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on commit 0d12408) |
 | driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
 | driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
