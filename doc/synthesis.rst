@@ -1627,7 +1627,7 @@ PNR_CORES=4`` on a clone of commit fb658e4 (source hash ``4b7027ee4627``,
 the landing tree's; its line in ``syn/pnr_parts.txt``: the layout
 constraints ``syn/lsn_part_bus.sdc`` with the crossing bounds, and the
 crossing report ``syn/pnr_cdc.tcl``), 00:04 to 02:48 UTC on 2026-12-21
-beside the session's simulations and a CI run (load average 4 to 22 on 8
+beside simulations and a CI run (load average 4 to 22 on 8
 cores). Figures of the flow's logs and metrics:
 
 * Synthesis (flat): 31,746 cells, no macro.
