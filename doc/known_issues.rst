@@ -571,6 +571,12 @@ Weaknesses found by tests, probes and review
   13,880): at least 8,600 s on two cores with every core busy, above the
   7,200 s of a two-hour run (the suite has 782 tests, 18 more than at
   cf870d4; part of the rise is the layout's load on the same cores).
+  Again on a fresh clone of commit 0b9ca6a (the landing tree: documents
+  and the netlist smoke test's bench define since dc3811f; nothing else on
+  the machine): lint 126 s and elab 800 s (beside), test 2,005 s (782
+  passed, 0 failed), coverage 29 s (the same figures), formal 3 s, mutants
+  185 s (29 killed, C03 waived): 2,225 s, passed; over the half-hour aim.
+  16,897 CPU seconds: at least 8,448 s on two cores.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and other simulations: lint
