@@ -48,6 +48,15 @@ set_input_delay  -min [expr 0.05 * $core_period]  -clock clk_core $core_in
 set_output_delay -max [expr 0.30 * $core_period]  -clock clk_core $core_out
 set_output_delay -min [expr -0.05 * $core_period] -clock clk_core $core_out
 
+# qactive leaves from logic of both clocks: the OR of a core flop and the APB
+# crossing's bus-domain activity flop (Q-channel page), so that an APB request
+# raises it with clk_core stopped. It keeps the core class above for its core
+# source and takes the bus class's output budget on clk_bus as well for its bus
+# source (-add_delay keeps both); syn/lsn_cdc.sdc gives the reason why each
+# source's view against the other clock is a false path.
+set_output_delay -max [expr 0.30 * $bus_period]  -clock clk_bus -add_delay [get_ports qactive]
+set_output_delay -min [expr -0.05 * $bus_period] -clock clk_bus -add_delay [get_ports qactive]
+
 # Drive and load. Every input is driven as by a BUFx4 (the partitions' input
 # drive), a SoC interconnect buffer at the port. Every output drives 5 fF: the
 # input pin of such a buffer (0.5 fF) and about 25 um of wire at the

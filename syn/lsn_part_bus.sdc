@@ -30,3 +30,13 @@ if {!$lsn_bus_clk} {
 # between two flops of different clocks is found, and they fail.
 unset_clock_groups -asynchronous -name group1
 source $lsn_bus_cdc_file
+
+# qactive is the OR of a core flop and the APB crossing's bus-domain activity
+# flop (Q-channel page). syn/lsn_part.sdc gives it the core class's budget for
+# its core source; its bus source takes the bus class's output budget on
+# clk_bus as well (-add_delay keeps both), referred to the bus reference flop.
+# syn/lsn_cdc.sdc sets each source's view against the other clock false.
+set_output_delay -max [expr 0.70 * $bus_period] -clock clk_bus -reference_pin $lsn_ref_bus \
+  -add_delay [get_ports qactive]
+set_output_delay -min [expr -0.05 * $bus_period] -clock clk_bus -reference_pin $lsn_ref_bus \
+  -add_delay [get_ports qactive]

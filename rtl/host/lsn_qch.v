@@ -7,9 +7,13 @@
 // (qch_hold keeps lsn_seq from starting a new chain) and accepted once the
 // running chain and every outstanding transaction have ended. QREQn high
 // ends Q_STOPPED (QACCEPTn rises) or Q_DENIED (QDENY falls) one cycle later.
-// The state register is {qch_hold, qdeny, qaccept_n}: every output is a flop.
-// Reset state: stopped (QACCEPTn and QDENY low in reset). qactive is a flop
-// of pending work or an APB transfer.
+// The state register is {qch_hold, qdeny, qaccept_n}: QACCEPTn and QDENY are
+// flops. Reset state: stopped (QACCEPTn and QDENY low in reset).
+// qactive = a core flop of pending work or an APB transfer, OR the APB
+// crossing's bus-domain activity flop (apb_active_bus, never sampled here), so
+// that an APB request raises qactive with clk stopped. The OR of two
+// asynchronous flops can only dip low for a moment when one falls as the other
+// rises, never pulse high: no false wake-up (the controller synchronizes it).
 // ----------------------------------------------------------------------------
 module lsn_qch (
     input  wire       clk,
@@ -27,6 +31,9 @@ module lsn_qch (
     input  wire       seq_drain_tmo,
     input  wire       units_idle,
     input  wire       apb_active,
+    // APB activity in the bus domain (lsn_apb_cdc, a clk_bus flop): reaches
+    // qactive only, through the output OR
+    input  wire       apb_active_bus,
     // to lsn_seq and lsn_regs
     output wire       qch_hold,
     output wire [1:0] qch_state
@@ -97,7 +104,7 @@ module lsn_qch (
   assign qaccept_n = state_q[0];
   assign qdeny     = state_q[1];
   assign qch_hold  = state_q[2];
-  assign qactive   = qactive_q;
+  assign qactive   = qactive_q | apb_active_bus;
   assign qch_state = qs;
 
 endmodule

@@ -464,6 +464,7 @@ module lsn_host_bus #(
       .seq_drain_tmo         (seq_drain_tmo),
       .units_idle            (units_idle),
       .apb_active            (apb_active_core || apb_busy),
+      .apb_active_bus        (apb_active_bus),
       .qch_hold              (qch_hold),
       .qch_state             (qch_state)
   );
