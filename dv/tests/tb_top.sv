@@ -1,18 +1,24 @@
 // ----------------------------------------------------------------------------
 // tb_top: top-level testbench of lsn_npu.
 //
-// Clocks: clk_bus 400 MHz (2.5 ns) and clk_core 500 MHz (2.0 ns), free
-// running and asynchronous to each other (the core clock starts 0.3 ns
-// late). Resets rst_bus_n / rst_core_n come from the environment (lsn_tb_if).
+// Clocks: clk_bus 400 MHz (2.5 ns) and a core clock source of 500 MHz
+// (2.0 ns), free running and asynchronous to each other (the core clock
+// starts 0.3 ns late). clk_core, the core clock of lsn_npu, of lsn_tb_if, of
+// the MBIST port and of every bound checker, is that source through a clock
+// gate: the enable tbi.clk_core_en (high unless the Q-channel stop test's
+// clock-controller model lowers it) is taken on the falling edge of the
+// source, so the gated clock stops and starts only while low, with no
+// glitch; with the enable high it is the source itself. Resets rst_bus_n /
+// rst_core_n come from the environment (lsn_tb_if).
 // The AXI manager and APB target ports of lsn_npu connect to lsn_axi_if
 // (DW from the configuration define) and lsn_apb_if, whose protocol checkers
 // are bound to the interfaces; the unit checkers of dv/sva are bound by the
 // file list. The Q-channel request comes from lsn_tb_if (high, run, unless
-// the qch test lowers it), scan inactive; the MBIST port is driven through
+// the qch tests lower it), scan inactive; the MBIST port is driven through
 // lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|abort_load|reset|perf|mbist|drain_tmo|
-// drain_release|errors|inj_kbank|inj_par|inj_pre|resident|watchdog|qch|random_i8|
-// cover_i8|err_i8|err_zstride|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
+// drain_release|errors|inj_kbank|inj_par|inj_pre|resident|watchdog|qch|qch_stop|
+// random_i8|cover_i8|err_i8|err_zstride|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
 // +dump=<file> (lsn_test_directed lists its memory-model plusargs).
 // The simulation ends with TEST PASSED <name> or TEST FAILED <name>: <why>.
@@ -26,12 +32,16 @@ module tb_top;
   `include "lsn_defs.vh"
 
   logic clk_bus = 1'b0;
-  logic clk_core = 1'b0;
+  logic clk_core_src = 1'b0;  // the core clock source, free running
+  logic clk_core_en_q = 1'b1;  // the clock gate's enable, taken while the source is low
+  wire  clk_core;  // the gated core clock
   always #1250ps clk_bus = ~clk_bus;
   initial begin
     #300ps;
-    forever #1000ps clk_core = ~clk_core;
+    forever #1000ps clk_core_src = ~clk_core_src;
   end
+  always @(negedge clk_core_src) clk_core_en_q <= tbi.clk_core_en;
+  assign clk_core = clk_core_src & clk_core_en_q;
 
   lsn_tb_if tbi (
       .clk_bus (clk_bus),
@@ -196,6 +206,7 @@ module tb_top;
       "resident": begin lsn_test_resident x; x = new(env, name); t = x; end
       "watchdog": begin lsn_test_watchdog x; x = new(env, name); t = x; end
       "qch": begin lsn_test_qch x; x = new(env, name); t = x; end
+      "qch_stop": begin lsn_test_qch_stop x; x = new(env, name); t = x; end
       "random_i8": begin lsn_test_random_i8 x; x = new(env, name); t = x; end
       "cover_i8": begin lsn_test_cover_i8 x; x = new(env, name); t = x; end
       "err_i8": begin lsn_test_err_i8 x; x = new(env, name); t = x; end  // scenario from +name
