@@ -38,11 +38,12 @@ set_false_path -hold -from [get_clocks clk_bus] -to [get_clocks clk_core]
 # qactive (Q-channel page) is the OR of a core-domain flop and the APB
 # crossing's bus-domain activity flop, and the constraint sets that have the
 # port time each source against the output budget of its own clock (an output
-# delay on each clock). Reason for these false paths: the view of a source
-# against the other clock's output delay is no transfer between the clocks. No
-# flop of the block captures qactive, and the SoC's Q-channel controller
-# synchronizes it, as it must for a signal asynchronous to its clock; so the
-# crossing bound above does not apply to it.
+# delay on each clock): those budgets bound each source's path to the pin, as
+# the SoC's Q-channel controller, on a clock of its own, synchronizes the pin.
+# Reason for these false paths: the view of a source against the other clock's
+# output delay is no transfer between the clocks (no flop of the block captures
+# qactive), so the crossing bound above does not apply to it. Its hold checks
+# between the clocks are already false by the two lines above.
 if {[llength [get_ports -quiet qactive]]} {
   set_false_path -setup -from [get_clocks clk_core] -through [get_ports qactive] \
     -to [get_clocks clk_bus]

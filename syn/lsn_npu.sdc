@@ -32,7 +32,8 @@ if {[info exists ::env(LSN_CDC_SDC)] && $::env(LSN_CDC_SDC) ne ""} {
 #          after the edge, for a SoC flop at the port with that much hold
 #          time and clock skew
 # Bus class: the AXI and APB ports and irq, on clk_bus. Core class: the
-# Q-channel, the faults and the MBIST port, on clk_core (qreq_n is
+# Q-channel (qactive also in the bus class, below), the faults and the MBIST
+# port, on clk_core (qreq_n is
 # asynchronous and enters a synchronizer; it takes the core budgets so that its
 # wire to the synchronizer stays short).
 set bus_in   [get_ports -filter "direction == input" {m_axi_* s_apb_*}]

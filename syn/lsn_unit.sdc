@@ -69,9 +69,10 @@ if {$lsn_bus_clk} {
   set_output_delay [expr 0.3 * $bus_period] -clock clk_bus $lsn_bus_outputs
   set_false_path -from [get_ports rst_bus_n]
 }
-# qactive of the bus partition is the OR of a core flop and a bus flop (Q-channel
-# page): its bus source takes the bus budget as well (syn/lsn_npu.sdc; the false
-# paths of the other clock's views are in syn/lsn_cdc.sdc).
+# qactive (the bus partition's and the host side's) is the OR of a core flop and
+# a bus flop (Q-channel page): its bus source takes 30% of the bus period on
+# clk_bus as well, -add_delay keeping the core budget above; the false paths of
+# each source's view against the other clock are in syn/lsn_cdc.sdc.
 if {$lsn_bus_clk && [llength [get_ports -quiet qactive]]} {
   set_output_delay [expr 0.3 * $bus_period] -clock clk_bus -add_delay [get_ports qactive]
 }

@@ -1,5 +1,6 @@
 // ----------------------------------------------------------------------------
-// lsn_qch: AMBA Q-channel device state machine (core clock domain).
+// lsn_qch: AMBA Q-channel device state machine (core clock domain; qactive
+// also from the bus domain).
 //
 // qreq_n is the QREQn pin after the top level's lsn_sync_2ff (RESET_VAL 0).
 // QREQn low while idle gives QACCEPTn low one cycle later. While busy the
@@ -11,9 +12,9 @@
 // flops. Reset state: stopped (QACCEPTn and QDENY low in reset).
 // qactive = a core flop of pending work or an APB transfer, OR the APB
 // crossing's bus-domain activity flop (apb_active_bus, never sampled here), so
-// that an APB request raises qactive with clk stopped. The OR of two
-// asynchronous flops can only dip low for a moment when one falls as the other
-// rises, never pulse high: no false wake-up (the controller synchronizes it).
+// that an APB request raises qactive with clk stopped. The OR of the two flops
+// can dip low for a moment when one falls as the other rises, never pulse high
+// while both are low. QACTIVE is a level; the controller synchronizes it.
 // ----------------------------------------------------------------------------
 module lsn_qch (
     input  wire       clk,

@@ -6,7 +6,8 @@
 // clock. Core domain: the core halves of both crossings, one skid buffer at
 // the core end of each AXI channel (the read and write DMAs are in other
 // partitions), the register block (lsn_regs), the Q-channel (lsn_qch) and the
-// synchronizers of qreq_n and of the APB activity level.
+// synchronizers of qreq_n and of the APB activity level. qactive is the OR of
+// the Q-channel's core flop and the APB crossing's bus-domain activity flop.
 // Latency: the crossings' and the register block's own (their pages); each
 // AXI channel's skid buffer adds one cycle.
 // Handshakes: AXI4 and APB4 at the ports, valid/ready on the core-side AXI
@@ -74,7 +75,8 @@ module lsn_host_bus #(
     output wire              s_apb_pslverr,
     // interrupt (bus domain)
     output wire              irq,
-    // Q-channel (qreq_n asynchronous, the rest core domain)
+    // Q-channel (qreq_n asynchronous; qaccept_n, qdeny core domain; qactive
+    // from both domains, see lsn_qch)
     input  wire              qreq_n,
     output wire              qaccept_n,
     output wire              qdeny,

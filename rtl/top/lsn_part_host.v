@@ -83,7 +83,8 @@ module lsn_part_host #(
     output wire                 s_apb_pslverr,
     // interrupt (bus domain)
     output wire                 irq,
-    // Q-channel (qreq_n asynchronous, the rest core domain)
+    // Q-channel (qreq_n asynchronous; qaccept_n, qdeny core domain; qactive
+    // from both domains, see lsn_qch)
     input  wire                 qreq_n,
     output wire                 qaccept_n,
     output wire                 qdeny,
