@@ -5,8 +5,13 @@
 // only after QREQn low with QDENY low, rises only after QREQn high; QDENY
 // rises only after QREQn low with QACCEPTn high, falls only after QREQn high;
 // the state is one of the four encodings; qch_hold is high while stopped;
-// the exit handshakes take one cycle. Controller rules (environment): QREQn
-// falls only in Q_RUN and rises only in Q_STOPPED or Q_DENIED.
+// the exit handshakes take one cycle. qactive: at each clk edge, high after a
+// cycle with pending work (seq_busy, !units_idle or apb_active) and low after
+// a cycle without it unless apb_active_bus is high; with or without clk, high
+// at the end of every time step with apb_active_bus high (a deferred
+// assertion, evaluated whenever either changes). Controller rules
+// (environment): QREQn falls only in Q_RUN and rises only in Q_STOPPED or
+// Q_DENIED.
 // ----------------------------------------------------------------------------
 module lsn_qch_chk (
     input logic       clk,
@@ -14,8 +19,15 @@ module lsn_qch_chk (
     input logic       qreq_n,
     input logic       qaccept_n,
     input logic       qdeny,
+    input logic       qactive,
     input logic       qch_hold,
-    input logic [2:0] state_q
+    input logic [2:0] state_q,
+    // activity inputs of lsn_qch
+    input logic       seq_busy,
+    input logic       units_idle,
+    input logic       apb_active,
+    // bus-domain APB activity: never sampled by clk in lsn_qch
+    input logic       apb_active_bus
 );
 
   localparam logic [2:0] ST_RUN = 3'b001;
@@ -76,6 +88,31 @@ module lsn_qch_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (state_q == ST_PEND) |=> state_q != ST_RUN)
   else $error("lsn_qch_chk: pending request left without accept or deny");
 
+  // qactive. The clk rules start one cycle after reset, when the flop has
+  // sampled the work once; apb_active_bus is asynchronous to clk and its
+  // sampled value is taken with qactive's at the same edge.
+  a_qactive_work :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && (seq_busy || !units_idle || apb_active)
+  ) |-> qactive)
+  else $error("lsn_qch_chk: qactive low after a cycle with pending work");
+
+  a_qactive_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && !seq_busy && units_idle && !apb_active
+  ) && !apb_active_bus |-> !qactive)
+  else $error("lsn_qch_chk: qactive high without pending work or bus-domain APB activity");
+
+  // No clock: evaluated whenever apb_active_bus or qactive changes, also with
+  // clk stopped, and judged at the end of the time step.
+  always_comb begin
+    if (rst_n && apb_active_bus) begin
+      a_qactive_bus :
+      assert final (qactive)
+      else $error("lsn_qch_chk: qactive low with bus-domain APB activity");
+    end
+  end
+
   // Environment: the Q-channel controller.
   a_env_req_fall :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(qreq_n) |-> $past(qaccept_n && !qdeny))
@@ -88,11 +125,16 @@ module lsn_qch_chk (
 endmodule
 
 bind lsn_qch lsn_qch_chk u_lsn_qch_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .qreq_n   (qreq_n),
-    .qaccept_n(qaccept_n),
-    .qdeny    (qdeny),
-    .qch_hold (qch_hold),
-    .state_q  (state_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .qreq_n        (qreq_n),
+    .qaccept_n     (qaccept_n),
+    .qdeny         (qdeny),
+    .qactive       (qactive),
+    .qch_hold      (qch_hold),
+    .state_q       (state_q),
+    .seq_busy      (seq_busy),
+    .units_idle    (units_idle),
+    .apb_active    (apb_active),
+    .apb_active_bus(apb_active_bus)
 );

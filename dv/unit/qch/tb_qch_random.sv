@@ -2,15 +2,18 @@
 // tb_qch_random: lsn_qch against a model of the Q-channel page.
 //
 // A Q-channel controller model lowers QREQn only in Q_RUN and raises it only
-// in Q_STOPPED or Q_DENIED, after random delays. Random block activity
-// (queued jobs, a running chain, busy units, APB transfers, rare drain
-// time-out, the accept-after-chain policy) is driven against it. Every cycle
-// the state {qch_hold, qdeny, qaccept_n}, qch_state and qactive are compared
-// with the transition table of the page. The run ends when every legal
-// sequence (accept while idle, deny while busy, accept after the chain, deny
-// of a pending request on drain time-out, exit and continue handshakes,
-// qactive on work and on APB) was seen several times. Reset is applied under
-// traffic a few times. dv/sva/lsn_qch_chk.sv is bound.
+// in Q_STOPPED or Q_DENIED, after random delays; after some accepts it stops
+// clk (held low) for a random stretch, or until it sees qactive high, before
+// it raises QREQn. Random block activity (queued jobs, a running chain, busy
+// units, APB transfers, rare drain time-out, the accept-after-chain policy) is
+// driven against it; apb_active_bus is a clk_bus flop (2.5 ns, never at a clk
+// edge) that also toggles while clk is stopped, and apb_active includes its
+// two-flop clk copy. Every cycle the state {qch_hold, qdeny, qaccept_n},
+// qch_state and qactive are compared with the page's table; qactive is also
+// compared at every change, with or without clk (a clk flop of the work, OR
+// apb_active_bus); with clk stopped no other output may change. The run ends
+// when every legal sequence and stopped-clock case was seen several times.
+// Reset is applied under traffic a few times. dv/sva/lsn_qch_chk.sv is bound.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_qch_random;
@@ -21,8 +24,13 @@ module tb_qch_random;
   localparam logic [2:0] ST_DENIED = 3'b011;
 
   logic clk = 1'b0;
+  logic clk_on = 1'b1;  // clock controller: clk is held low once it falls
   logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  // Glitch-free gate: a high clk always falls, a low clk rises only with clk_on.
+  always #1 if (clk || clk_on) clk = ~clk;
+  wire  clk_stopped = !clk_on && !clk;
+  logic clk_bus = 1'b0;
+  initial #0.37 forever #1.25 clk_bus = ~clk_bus;
 
   logic qreq_n = 1'b0;
   logic aac = 1'b0;  // qch_accept_after_chain
@@ -30,8 +38,11 @@ module tb_qch_random;
   logic jobs_queued = 1'b0;
   logic drain_tmo = 1'b0;
   logic units_idle = 1'b1;
-  logic apb_active = 1'b0;
-  wire  seq_busy = chain_active || jobs_queued;
+  logic apb_busy = 1'b0;  // lsn_regs' part of apb_active
+  logic apb_active_bus = 1'b0;  // the APB crossing's bus-domain activity flop
+  logic [1:0] apb_sync;  // the top level's two-flop clk copy of apb_active_bus
+  wire apb_active = apb_busy || apb_sync[1];
+  wire seq_busy = chain_active || jobs_queued;
   wire qaccept_n, qdeny, qactive, qch_hold;
   wire [1:0] qch_state;
 
@@ -48,13 +59,15 @@ module tb_qch_random;
       .seq_drain_tmo         (drain_tmo),
       .units_idle            (units_idle),
       .apb_active            (apb_active),
+      .apb_active_bus        (apb_active_bus),
       .qch_hold              (qch_hold),
       .qch_state             (qch_state)
   );
 
   // ------------------------------------------------------------ model
   logic [2:0] m_state;
-  logic m_qactive;
+  logic m_qactive_q;  // the clk flop of pending work
+  wire m_qactive = m_qactive_q || apb_active_bus;
   int errors = 0;
   int cyc = 0;
   // coverage of the legal sequences
@@ -74,8 +87,8 @@ module tb_qch_random;
     logic idle, chain_idle;
     logic [2:0] nxt;
     if (!rst_n) begin
-      m_state   <= ST_STOPPED;
-      m_qactive <= 1'b0;
+      m_state     <= ST_STOPPED;
+      m_qactive_q <= 1'b0;
     end else begin
       cyc <= cyc + 1;
       // compare the outputs of this cycle
@@ -128,31 +141,121 @@ module tb_qch_random;
       if (apb_active && !seq_busy && units_idle) c_qactive_apb++;
       if (seq_busy && !apb_active) c_qactive_work++;
       if (m_state == ST_STOPPED && jobs_queued) c_stop_doorbell++;
-      m_state   <= nxt;
-      m_qactive <= seq_busy || !units_idle || apb_active;
+      m_state     <= nxt;
+      m_qactive_q <= seq_busy || !units_idle || apb_active;
+    end
+  end
+
+  // qactive at every change, with or without clk: a mismatch still there one
+  // time unit (1 ps) after it appeared was not resolved in its time step.
+  wire qa_bad = rst_n && (qactive !== m_qactive);
+  int  qa_errors = 0;
+  int  qa_stopped = 0;  // of them with clk stopped
+  always @(posedge qa_bad) begin
+    #0.001;
+    if (qa_bad) begin
+      qa_errors++;
+      if (clk_stopped) qa_stopped++;
+      if (qa_errors < 10)
+        $display(
+            "%s: %0t ps: qactive=%b apb_active_bus=%b clk stopped %b, expected %b",
+            NAME,
+            $realtime,
+            qactive,
+            apb_active_bus,
+            clk_stopped,
+            m_qactive
+        );
+    end
+  end
+
+  // With clk stopped the state and the other outputs hold.
+  int hold_errors = 0;
+  always @(qaccept_n or qdeny or qch_hold or qch_state) begin
+    if (rst_n && clk_stopped) begin
+      hold_errors++;
+      if (hold_errors < 10)
+        $display(
+            "%s: %0t ps: state %b qch_state %0d changed with clk stopped",
+            NAME,
+            $realtime,
+            {
+              qch_hold, qdeny, qaccept_n
+            },
+            qch_state
+        );
+    end
+  end
+
+  // apb_active_bus edges with clk stopped: with the clk flop low (qactive must
+  // rise or fall with them) and high (qactive must stay high).
+  int c_stop_rise, c_stop_fall, c_stop_held;
+  always @(apb_active_bus) begin
+    if (rst_n && clk_stopped) begin
+      if (m_qactive_q) c_stop_held++;
+      else if (apb_active_bus) c_stop_rise++;
+      else c_stop_fall++;
     end
   end
 
   // ------------------------------------------------------------ controller model
   // Lowers QREQn only in Q_RUN, raises it only in Q_STOPPED / Q_DENIED, each
-  // after a random wait, judged from the pins it sees (qaccept_n, qdeny).
-  int ctl_wait = 0;
+  // after a random wait, judged from the pins it sees (qaccept_n, qdeny). After
+  // a third of the accepts it first asks the clock controller to stop clk
+  // (stop_req), and waits long enough that QREQn rises only once clk runs again.
+  int   ctl_wait = 0;
+  logic stop_plan = 1'b0;
+  logic stop_req = 1'b0;
   always @(posedge clk) begin
     if (!rst_n) begin
-      qreq_n   <= 1'b0;
-      ctl_wait <= 3;
-    end else if (ctl_wait > 0) begin
-      ctl_wait <= ctl_wait - 1;
+      qreq_n    <= 1'b0;
+      ctl_wait  <= 3;
+      stop_plan <= 1'b0;
+      stop_req  <= 1'b0;
     end else begin
-      if (qreq_n && qaccept_n && !qdeny) begin
-        qreq_n   <= 1'b0;
-        ctl_wait <= $urandom_range(0, 3);
+      stop_req <= 1'b0;
+      if (ctl_wait > 0) begin
+        ctl_wait <= ctl_wait - 1;
+      end else if (qreq_n && qaccept_n && !qdeny) begin
+        qreq_n    <= 1'b0;
+        ctl_wait  <= $urandom_range(0, 3);
+        stop_plan <= ($urandom_range(0, 2) == 0);
+      end else if (!qreq_n && !qaccept_n && stop_plan) begin
+        stop_plan <= 1'b0;
+        stop_req  <= 1'b1;
+        ctl_wait  <= $urandom_range(6, 40);
       end else if (!qreq_n && (!qaccept_n || qdeny)) begin
         qreq_n   <= 1'b1;
         ctl_wait <= $urandom_range(0, 40);
       end
     end
   end
+
+  // Clock controller: stops clk 1 to 4 cycles after stop_req; restarts it after
+  // 4 to 120 bus cycles or, in wake mode, two bus cycles after it sees qactive
+  // high at a bus edge (its synchronizer).
+  int n_stop = 0;
+  int n_wake = 0;
+  initial
+    forever begin
+      int stretch;
+      bit wake;
+      do @(posedge clk); while (!stop_req);
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      clk_on = 1'b0;
+      n_stop++;
+      wake = ($urandom_range(0, 1) != 0);
+      stretch = $urandom_range(4, 120);
+      for (int i = 0; i < stretch; i++) begin
+        @(posedge clk_bus);
+        if (wake && qactive) begin
+          n_wake++;
+          break;
+        end
+      end
+      repeat (2) @(posedge clk_bus);
+      clk_on = 1'b1;
+    end
 
   // ------------------------------------------------------------ block activity
   // Phases of random length with different activity mixes so that idle,
@@ -164,7 +267,7 @@ module tb_qch_random;
       chain_active <= 1'b0;
       jobs_queued  <= 1'b0;
       units_idle   <= 1'b1;
-      apb_active   <= 1'b0;
+      apb_busy     <= 1'b0;
       aac          <= 1'b0;
       phase_left   <= 0;
     end else begin
@@ -180,47 +283,70 @@ module tb_qch_random;
           chain_active <= 1'b0;
           jobs_queued  <= 1'b0;
           units_idle   <= 1'b1;
-          apb_active   <= 1'b0;
+          apb_busy     <= 1'b0;
         end
         1: begin  // chain running, units busy, chain ends at random
           if ($urandom_range(0, 15) == 0) chain_active <= !chain_active;
           units_idle  <= !chain_active && ($urandom_range(0, 3) != 0);
           jobs_queued <= ($urandom_range(0, 7) == 0) ? !jobs_queued : jobs_queued;
-          apb_active  <= ($urandom_range(0, 9) == 0);
+          apb_busy    <= ($urandom_range(0, 9) == 0);
         end
         2: begin  // APB transfers only
           chain_active <= 1'b0;
           jobs_queued  <= 1'b0;
           units_idle   <= 1'b1;
-          apb_active   <= ($urandom_range(0, 2) != 0);
+          apb_busy     <= ($urandom_range(0, 2) != 0);
         end
         3: begin  // queued heads, no chain (held)
           chain_active <= 1'b0;
           jobs_queued  <= 1'b1;
           units_idle   <= 1'b1;
-          apb_active   <= 1'b0;
+          apb_busy     <= 1'b0;
         end
         4: begin  // everything random
           chain_active <= $urandom_range(0, 1);
           jobs_queued  <= $urandom_range(0, 1);
           units_idle   <= $urandom_range(0, 1);
-          apb_active   <= ($urandom_range(0, 3) == 0);
+          apb_busy     <= ($urandom_range(0, 3) == 0);
         end
         default: begin  // chain that ends after a while, then idle
           if ($urandom_range(0, 20) == 0) chain_active <= 1'b0;
           else if (phase_left > 40) chain_active <= 1'b1;
           units_idle  <= !chain_active;
           jobs_queued <= 1'b0;
-          apb_active  <= 1'b0;
+          apb_busy    <= 1'b0;
         end
       endcase
     end
   end
 
-  // Drain time-out: rare, sticky until reset.
+  // Bus-domain activity: changes only at clk_bus edges, by phase while clk runs
+  // and at random while it is stopped.
+  always @(posedge clk_bus) begin
+    if (clk_stopped) begin
+      if ($urandom_range(0, 3) == 0) apb_active_bus <= !apb_active_bus;
+    end else begin
+      case (mode)
+        1: apb_active_bus <= ($urandom_range(0, 9) == 0);
+        2: apb_active_bus <= ($urandom_range(0, 1) != 0);
+        4: apb_active_bus <= ($urandom_range(0, 3) == 0);
+        default: apb_active_bus <= 1'b0;
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) apb_sync <= 2'b00;
+    else apb_sync <= {apb_sync[0], apb_active_bus};
+  end
+
+  // Drain time-out: rare, sticky until reset; four times as likely while a
+  // request waits for the chain (the model in Q_REQUEST, accept pending), so
+  // that the deny of a pending request occurs in every run.
   always @(posedge clk) begin
     if (!rst_n) drain_tmo <= 1'b0;
-    else if (chain_active && $urandom_range(0, 3999) == 0) drain_tmo <= 1'b1;
+    else if (chain_active && $urandom_range(0, (m_state == ST_PEND) ? 999 : 3999) == 0)
+      drain_tmo <= 1'b1;
   end
 
   // ------------------------------------------------------------ main
@@ -240,7 +366,8 @@ module tb_qch_random;
       end
       if (c_run_stop >= 20 && c_run_pend >= 10 && c_run_deny >= 20 && c_pend_stop >= 5 &&
           c_pend_deny >= 2 && c_stop_run >= 20 && c_deny_run >= 20 && c_pend_queued >= 1 &&
-          blk > 40)
+          n_stop >= 20 && n_wake >= 5 && c_stop_rise >= 20 && c_stop_fall >= 20 &&
+          c_stop_held >= 5 && blk > 40)
         break;
     end
     $display("%s: cycles %0d resets %0d: run->stopped %0d run->pend %0d run->denied %0d", NAME,
@@ -248,11 +375,22 @@ module tb_qch_random;
     $display(
         "%s: pend->stopped %0d (with queued heads %0d) pend->denied %0d stopped->run %0d denied->run %0d",
         NAME, c_pend_stop, c_pend_queued, c_pend_deny, c_stop_run, c_deny_run);
+    $display(
+        "%s: clk stopped %0d (woken by qactive %0d): apb_active_bus rose %0d fell %0d, held %0d",
+        NAME, n_stop, n_wake, c_stop_rise, c_stop_fall, c_stop_held);
     if (c_run_stop < 20 || c_run_pend < 10 || c_run_deny < 20 || c_pend_stop < 5 ||
-        c_pend_deny < 2 || c_stop_run < 20 || c_deny_run < 20 || c_pend_queued < 1)
+        c_pend_deny < 2 || c_stop_run < 20 || c_deny_run < 20 || c_pend_queued < 1 ||
+        n_stop < 20 || n_wake < 5 || c_stop_rise < 20 || c_stop_fall < 20 || c_stop_held < 5)
       $display("TEST FAILED %s: a legal sequence was not exercised", NAME);
-    else if (errors != 0)
-      $display("TEST FAILED %s: %0d mismatches against the model", NAME, errors);
+    else if (errors != 0 || qa_errors != 0 || hold_errors != 0)
+      $display(
+          "TEST FAILED %s: %0d per cycle, %0d of qactive (%0d clk stopped), %0d state without clk",
+          NAME,
+          errors,
+          qa_errors,
+          qa_stopped,
+          hold_errors
+      );
     else $display("TEST PASSED %s", NAME);
     $finish;
   end
