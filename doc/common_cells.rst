@@ -423,7 +423,10 @@ Bus side (``clk_bus``, ``rst_bus_n``): ``s_apb_psel``, ``s_apb_penable``,
 * Latency: 3 to 4 core cycles from the PSEL setup cycle to ``req_ev``, and 3
   to 4 bus cycles from ``rsp_ev`` to PREADY.
 * ``apb_active`` (from a flop, bus domain) = registered (PSEL or a transfer
-  in flight); it feeds the Q-channel logic through ``lsn_sync_2ff``.
+  in flight): high from the bus cycle after PSEL rises through the bus cycle
+  after the PREADY cycle. It goes to the Q-channel device twice: through
+  ``lsn_sync_2ff`` into its core-domain logic, and unsynchronized to the OR
+  that drives ``qactive`` (Q-channel page, Clock domain).
 * Resets of both domains are asserted together.
 
 lsn_axi_cdc

@@ -86,7 +86,7 @@ fault_ue          out   1       core   uncorrectable fault, level from a flop
 qreq_n            in    1       async  Q-channel request, synchronized into the core domain
 qaccept_n         out   1       core
 qdeny             out   1       core
-qactive           out   1       core
+qactive           out   1       both   OR of a core flop and a bus flop (Q-channel page)
 scan_en           in    1       --     scan shift enable: RAM wrappers hold their contents
 scan_mode         in    1       --     test mode: reset synchronizers bypassed, clock gates on
 mbist_en          in    1       core   MBIST access (needs MBIST_CTRL.PORT_ENABLE)
@@ -166,7 +166,10 @@ APB response                core to bus      toggle acknowledge through lsn_sync
                                              held stable in core-domain flops
 irq                         core to bus      lsn_sync_2ff
 qreq_n                      async to core    lsn_sync_2ff
-APB activity (qactive)      bus to core      lsn_sync_2ff
+APB activity (qactive)      bus to core      lsn_sync_2ff into the core's qactive flop;
+                                             the bus-domain flop also reaches the
+                                             qactive pin directly, through its OR
+                                             (Q-channel page)
 rst_bus_n, rst_core_n       async            lsn_rst_sync per domain
 ==========================  ===============  ======================================
 
@@ -180,7 +183,9 @@ the bus unit's and the bus partition's constraints read, bounds every path
 from one clock to the other with ``set_max_delay -ignore_clock_latency 2000``
 in both directions (the smaller period: at most one period of the launching
 and of the capturing clock) and sets the hold checks between them false (they
-compare edges with no fixed relation; the synchronizers resolve the sampling).
+compare edges with no fixed relation; the synchronizers resolve the sampling),
+and the setup checks through ``qactive`` from each clock to the other
+(section Timing constraints).
 The bounded paths are the Gray pointers of the five FIFOs into their
 synchronizers, the FIFO storage read across the domain (AR, AW, W storage into
 the bus-side skid buffers; R, B storage into the core-side skid buffers of the
@@ -210,7 +215,12 @@ APB transfer), the block answers ``qaccept_n`` low and starts no work until
 ``qreq_n`` rises. While busy it answers ``qdeny``, or, when CTRL selects
 accept-after-chain, it finishes the running chain, starts no new one and then
 accepts. ``qactive`` is high while work is pending or an APB transfer is in
-progress.
+progress. An APB transfer raises it from the bus cycle after PSEL rises also
+while ``clk_core`` is stopped after an accept: the SoC's controller restarts
+the core clock when it sees ``qactive`` high (it synchronizes QACTIVE) and
+raises ``qreq_n``, and the transfer completes once ``clk_core`` runs
+(PREADY stays low until then). The integration keeps ``clk_bus`` running
+while the block may be addressed; nothing else is needed on PSEL.
 
 Test ports
 ----------
@@ -240,7 +250,16 @@ tool reads a copy of it elsewhere), and port delays relative to each port's
 clock. The bus class is the AXI and APB ports and ``irq`` (``clk_bus``); the
 core class is the Q-channel, the faults and the MBIST port (``clk_core``;
 ``qreq_n`` is asynchronous and enters a synchronizer, and takes the core
-budgets so that its wire stays short). Budgets, as fractions of the period:
+budgets so that its wire stays short). ``qactive`` is in both classes: it is
+the OR of a core flop and a bus flop, and takes the core class's output
+budgets on ``clk_core`` for its core source and the bus class's on
+``clk_bus`` for its bus source (``set_output_delay -add_delay`` keeps both).
+``syn/lsn_cdc.sdc`` sets false the two setup checks of a source against the
+other clock's output delay (``set_false_path -setup -from clk_core -through
+qactive -to clk_bus`` and the same from ``clk_bus`` to ``clk_core``), with
+its reason: that view is no transfer between the clocks; no flop of the block
+captures ``qactive`` and the SoC's controller synchronizes it, so the
+crossing bound does not apply. Budgets, as fractions of the period:
 
 =======  ======  ======  ==================================================
 ports    max     min     what the SoC side must provide

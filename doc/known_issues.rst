@@ -180,9 +180,10 @@ Features not yet built
   3bccac0, source hash f01024505fe0), the slice controller (first layout,
   ca6d732, e42a880b140a, at 20% utilization for its 2,078 ports), the
   allocator (first layout, ca6d732, 041e17e02114), the encoder (first
-  layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2) and the
-  bus partition (first layout, fb658e4, 4b7027ee4627, its 622 crossing
-  endpoints bounded: worst +1,582.3 ps); each hash is the landing tree's. The
+  layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2), each
+  hash the present tree's, and the bus partition's earlier sources (first
+  layout, fb658e4, 4b7027ee4627, its 622 crossing endpoints bounded: worst
+  +1,582.3 ps). The
   first four routed netlists pass the netlist smoke test (the directed 3x3
   layer through lsn_npu on driver-monitor with the netlist in place of the
   partition's RTL, checked by the scoreboard and the Python path), the bus
@@ -198,6 +199,17 @@ Features not yet built
   slice controller's first run at 40% utilization stopped at pin placement
   (PPL-0024, more ports than pin positions on its die edge), before any
   layout figure.
+* The bus partition's present sources are not laid out: its layout figures
+  and the smoke test of its routed netlist (synthesis page, Runs:
+  lsn_part_bus) are of source hash 4b7027ee4627 (layout on commit fb658e4).
+  Reason: its sources changed
+  since (``qactive`` the OR of a core flop and the APB crossing's
+  bus-domain activity flop, and its bus-clock output budget in
+  ``syn/lsn_part_bus.sdc`` and the false paths through it in
+  ``syn/lsn_cdc.sdc``), which gives another source hash.
+* The checks of ``qactive`` with the core clock stopped (test plan, Features
+  and corner cases: the stopped-clock rule of lsn_qch_chk, tb_qch_random's
+  stopped-clock phases, top_qch_stop) are planned: not yet in the suite.
 * The next release's depthwise and strided convolution, fused residual add
   and on-chip layer chaining: not built. INT8 mode, compressed weights and
   next-pass kernel prefetch are built (README).

@@ -1970,11 +1970,19 @@ and ``syn/pnr_cdc.tcl`` fail. A bounded path that ends at an output port
 subtracts the port's output delay from the 2,000 ps (OpenSTA's ``output
 external delay``); the AXI payload outputs therefore leave bus-domain flops
 (common cells page, lsn_axi_cdc), since the FIFO storage through the read
-select to a port would have only 250 ps under the 0.70 output budget. The
-flow reads a copy of ``SDC_FILE`` in its results folder, so the two files it
-reads are passed as absolute paths (``LSN_PART_SDC``, ``LSN_CDC_SDC``, from
-the same line through ``syn/pnr_report.py --settings``); each file a
-partition's line names is part of its source hash.
+select to a port would have only 250 ps under the 0.70 output budget.
+``qactive``, the OR of a core flop and the APB crossing's bus-domain
+activity flop (Q-channel page), has two output budgets: the core one of the
+table on ``clk_core`` from ``syn/lsn_part.sdc``, and the same fractions of
+the bus period on ``clk_bus`` (max 0.70, min -0.05), referred to the bus
+reference flop, which ``syn/lsn_part_bus.sdc`` adds with ``-add_delay``. The
+setup checks of each source against the other clock's budget are false paths
+of ``syn/lsn_cdc.sdc``, with their reason (integration page, Timing
+constraints). The flow reads a copy of ``SDC_FILE`` in its results folder,
+so the two files it reads are passed as absolute paths (``LSN_PART_SDC``,
+``LSN_CDC_SDC``, from the same line through ``syn/pnr_report.py
+--settings``); each file a partition's line names is part of its source
+hash.
 
 The budgets count from the clock edge at the flops on either side of a
 port, not at the partition's clock port. Every port delay is given with

@@ -11,13 +11,22 @@ chain has completed without starting a new one.
 Clock domain
 ------------
 
-Everything runs in the core domain (``clk``, ``rst_n``). The top level
+The state machine runs in the core domain (``clk``, ``rst_n``). The top level
 synchronizes the QREQn pin into the core domain with ``lsn_sync_2ff`` using
 ``RESET_VAL = 0`` (so the block stays stopped out of reset until QREQn is seen
-high) and connects the result to ``qreq_n``. ``qaccept_n``, ``qdeny`` and
-``qactive`` are core-domain flops that go straight to the pins: only one of
-QACCEPTn and QDENY changes per transition, so the controller may synchronize
-them.
+high) and connects the result to ``qreq_n``. ``qaccept_n`` and ``qdeny`` are
+core-domain flops that go straight to the pins: only one of QACCEPTn and QDENY
+changes per transition, so the controller may synchronize them.
+
+``qactive`` is the OR of two flops of different clocks: ``qactive_q``, a
+core-domain flop of pending work or APB activity, and ``apb_active_bus``, the
+APB crossing's bus-domain activity flop (common cells page, lsn_apb_cdc),
+which ``lsn_qch`` never samples on ``clk``. The bus-domain source raises
+``qactive`` on an APB request while ``clk`` is stopped. The OR of two flops
+can only dip low for a moment, when one source falls as the other rises; it
+never pulses high while both sources are low, so it gives no false wake-up.
+The SoC's controller synchronizes QACTIVE, as it must for a signal
+asynchronous to its clock.
 
 Ports
 -----
@@ -28,13 +37,17 @@ Ports
   input         qreq_n             // synchronized QREQn
   output        qaccept_n          // flop
   output        qdeny              // flop
-  output        qactive            // flop
+  output        qactive            // qactive_q OR apb_active_bus, no flop
   input         qch_accept_after_chain   // CTRL field from lsn_regs
   input         seq_busy           // a chain runs or a job is queued
   input         seq_chain_active   // a chain runs (head taken, not yet ended)
   input         seq_drain_tmo      // the block is stuck in drain time-out
   input         units_idle         // every unit idle, nothing outstanding
-  input         apb_active         // lsn_regs apb_busy, OR a synchronized PSEL
+  input         apb_active         // lsn_regs apb_busy, OR apb_active_bus
+                                   // synchronized into the core domain
+  input         apb_active_bus     // APB activity in the bus domain
+                                   // (lsn_apb_cdc, a clk_bus flop): reaches
+                                   // qactive only, through the output OR
   output        qch_hold           // to lsn_seq: do not start a new chain
   output [1:0]  qch_state          // to lsn_regs STATUS.QCH_STATE
 
@@ -45,8 +58,8 @@ cycle with ``qch_hold`` high.
 States
 ------
 
-The state register is ``{qch_hold, qdeny, qaccept_n}``, so every output is a
-flop. The device states of the specification map as follows.
+The state register is ``{qch_hold, qdeny, qaccept_n}``, so these three
+outputs are flops. The device states of the specification map as follows.
 
 ==========  =====  =====  =========  =========  ======================
 state       hold   qdeny  qaccept_n  QCH_STATE  Q-channel device state
@@ -92,10 +105,27 @@ heads queued; they start after the exit, when ``qch_hold`` falls.
 accept is pending or the block is stopped. CTRL.QCH_ACCEPT_AFTER_CHAIN is
 read when ``qreq_n`` falls; a later change does not affect that request.
 
-``qactive`` is a flop of ``seq_busy || !units_idle || apb_active``: it is high
-on pending work (a queued or running chain, or a unit not idle) and on an APB
-request. A doorbell written while stopped makes ``qactive`` high, which tells
-the controller to raise QREQn; the chain starts after the exit.
+``qactive = qactive_q | apb_active_bus``. ``qactive_q`` is a flop of
+``seq_busy || !units_idle || apb_active``: high on pending work (a queued or
+running chain, or a unit not idle) and on APB activity seen in the core
+domain. ``apb_active_bus`` is high from the bus cycle after PSEL rises
+through the bus cycle after the transfer's PREADY cycle, with or without the
+core clock. So ``qactive`` rises in the bus cycle after PSEL rises, also with
+``clk`` stopped, and stays high while the core sees work or the synchronized
+APB activity: while the core clock runs, it falls a few core cycles after the
+bus-domain flop (the synchronizer into the core and ``qactive_q``) once the
+block is idle.
+
+With ``clk`` stopped after an accept, an APB transfer raises ``qactive`` and
+waits (PREADY low) until the core clock runs again, since its request crosses
+into the core domain through the crossing's synchronizer. The controller
+restarts the clock when it sees ``qactive`` high and raises QREQn; the
+transfer completes once the clock runs, and the block leaves ST_STOPPED when
+it sees ``qreq_n`` high. A doorbell written while stopped queues its job
+when the write reaches the register block; the chain starts after the exit. Nothing else starts activity while the block is stopped:
+``qch_hold`` keeps lsn_seq from starting a chain, nothing is outstanding at
+an accept, and the AXI manager starts every transaction itself. Chain heads
+still queued at an accept after the chain keep ``qactive_q`` high.
 
 Protocol rules held by the design (and checked)
 -----------------------------------------------
@@ -108,17 +138,22 @@ Protocol rules held by the design (and checked)
 * The controller (environment) changes QREQn only in Q_RUN (falls) and in
   Q_STOPPED or Q_DENIED (rises); the checker reports a violation.
 
-Known limit: ``qactive`` is a core-domain flop, as the architecture asks.
-Once the controller has stopped the core clock after an accept, that flop
-cannot follow a new APB request; the integration must restart the core clock
-on an APB access to the block (for example from the bus-side PSEL) or keep it
-running while the block is selected.
-
 Verification
 ------------
 
 ``dv/sva/lsn_qch_chk.sv`` (bound) checks the rules above, the state encoding
-(one of the four states), ``qch_hold`` high whenever ``qaccept_n`` is low, and
-the transition table. Unit tests drive a Q-channel controller model with
-random request timing against random busy, chain and idle inputs and compare
-with a model of the table.
+(one of the four states), ``qch_hold`` high whenever ``qaccept_n`` is low, the
+transition table and ``qactive``: ``apb_active_bus`` high implies ``qactive``
+high, checked without a clock (so it holds with ``clk`` stopped), and on
+``clk`` ``qactive`` is high in every cycle after a cycle with ``seq_busy``,
+``!units_idle`` or ``apb_active``. The unit test ``tb_qch_random`` drives a
+Q-channel controller model with random request timing against random busy,
+chain and idle inputs and compares with a model of the table; its
+stopped-clock phases stop ``clk`` after an accept and drive
+``apb_active_bus``, and ``qactive`` must follow it with no clock edge. The
+top-level test ``top_qch_stop`` runs a Q-channel controller model that stops
+``clk_core`` a few cycles after QACCEPTn falls and restarts it only when it
+sees ``qactive`` high, then raises QREQn: an APB read of ID, a write of
+IRQ_ENABLE and a DOORBELL (JOB_HEAD written before the request) while the
+clock is stopped, with the read data (0x4C534E01), the written register and
+the chain (scoreboard) checked.

@@ -31,7 +31,8 @@ hierarchy is kept, so ``synth_stat.txt`` gives cells per instance).
 one module as the top, timed with ``syn/lsn_unit.sdc`` (30% of the period
 as input and output delay; a unit with a ``clk_bus`` port, the bus
 partition ``lsn_part_bus``, also has the bus clock there, at 2.5 ns and
-asynchronous to ``clk_core``, with the AXI and APB ports and ``irq`` on it),
+asynchronous to ``clk_core``, with the AXI and APB ports and ``irq`` on it,
+and ``qactive`` on both clocks),
 in ``$(BUILD)/synth-unit/<module>-<cfg>/``: ``syn/config.mk`` sets the
 flow's ``WORK_HOME`` under the source tree's ``build/``, and the target
 gives ``WORK_HOME`` on the command line so that the work follows
@@ -1211,7 +1212,9 @@ MET``.
 Constraints: ``syn/lsn_part.sdc``, budgets and reasons on the partitions
 page (section Layout budgets); no false or multicycle path. The bus
 partition: ``syn/lsn_part_bus.sdc``, the same with the crossing bounds in
-place of its clock group (same section). Each flow step
+place of its clock group, and ``qactive``'s bus-clock output budget beside
+its core one, with the two setup false paths of ``syn/lsn_cdc.sdc`` through
+it (same section). Each flow step
 already stops the target when it fails, and detailed routing stops with an
 error when a net is left unrouted.
 
@@ -1628,7 +1631,11 @@ the landing tree's; its line in ``syn/pnr_parts.txt``: the layout
 constraints ``syn/lsn_part_bus.sdc`` with the crossing bounds, and the
 crossing report ``syn/pnr_cdc.tcl``), 00:04 to 02:48 UTC on 2026-12-21
 beside simulations and a CI run (load average 4 to 22 on 8
-cores). Figures of the flow's logs and metrics:
+cores). The figures below are of those sources: the present sources of the
+bus partition (``qactive`` the OR of the core flop and the APB crossing's
+bus-domain activity flop, and its bus-clock budget in the layout
+constraints) have another source hash and have not been laid out (section
+Not run). Figures of the flow's logs and metrics:
 
 * Synthesis (flat): 31,746 cells, no macro.
 * Floorplan 1 min 15 s; global placement 4 min 24 s: 34,920 standard
@@ -1675,7 +1682,9 @@ Not run
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
 * Layout of every partition other than the MAC group, the slice
   controller, the allocator, the encoder and the bus partition (section
-  Layout, one run each).
+  Layout, one run each), and of the bus partition's present sources: its
+  layout is of the earlier source hash ``4b7027ee4627`` (commit fb658e4,
+  section Runs: lsn_part_bus).
 * Whole-chip timing of ``lsn_npu`` with the crossing bounds and the port
   budgets of ``syn/lsn_npu.sdc``: only the black-box synthesis above.
 * Timing with buffered reset and high-fanout nets: the OpenROAD

@@ -92,6 +92,11 @@ fault output within 16 cycles, each source        tb_safety_errors (the tb_safet
 injection, watchdog, performance counters         tb_safety_inject, _watchdog, _perf   runs
 performance-counter snapshot at a low-half wrap   tb_safety_perf_wrap                  runs
 Q-channel accept, deny, accept after chain        tb_qch_random, tb_seq_qch_hold       runs
+qactive with ``clk`` stopped after an accept:     tb_qch_random (stopped-clock         planned
+follows ``apb_active_bus`` with no clock edge;    phases), lsn_qch_chk
+``apb_active_bus`` implies ``qactive`` (checked
+without a clock); on ``clk``, ``qactive`` high
+after a cycle of work or APB activity
 read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,       runs
                                                   the case chosen by +test=<case>)
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
@@ -219,6 +224,11 @@ immediate restart
 Q-channel: idle accept (both register choices),   top_qch (fc, dm)                     runs
 qactive on APB, no AXI while accepted, exit,
 deny while running, accept after the chain
+Q-channel with ``clk_core`` stopped after the     top_qch_stop                         planned
+accept, restarted only on qactive: an APB read,
+an IRQ_ENABLE write and a DOORBELL while
+stopped; ID, the written register and the chain
+checked
 INT8 models: SV reference model vs Python golden  ref_xcheck (i8_* cases, INT8 sweep)  runs
 path on INT8 layers (stream decode/encode, pad
 byte, int8 products, saturation to [-128, 127])
@@ -328,7 +338,13 @@ Workloads and top-level corner cases
   (``lsn_tb_if``) through idle accept with both register choices, qactive on
   an APB read, a doorbell while accepted with no AXI request, the exit, a
   deny while a chain runs and an accept after the chain with a second head
-  queued, every chain checked by the scoreboard.
+  queued, every chain checked by the scoreboard. top_qch_stop (planned)
+  runs a Q-channel controller model that stops ``clk_core`` a few cycles
+  after QACCEPTn falls and restarts it only when it sees ``qactive`` high,
+  then raises ``qreq_n``: while the clock is stopped, an APB read of ID, a
+  write of IRQ_ENABLE and a DOORBELL (JOB_HEAD written before the request),
+  with the read data (0x4C534E01, registers page), the written register and
+  the chain (scoreboard) checked.
 
 The slice-array bench (``dv/unit/ctrl``, every ``ctrl_`` test) runs C
 ``lsn_part_slice`` (the block's slice: ``lsn_part_sctl`` and eight
