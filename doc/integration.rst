@@ -216,11 +216,27 @@ APB transfer), the block answers ``qaccept_n`` low and starts no work until
 accept-after-chain, it finishes the running chain, starts no new one and then
 accepts. ``qactive`` is high while work is pending or an APB transfer is in
 progress. An APB transfer raises it from the bus cycle after PSEL rises also
-while ``clk_core`` is stopped after an accept: the SoC's controller restarts
-the core clock when it sees ``qactive`` high (it synchronizes QACTIVE) and
-raises ``qreq_n``, and the transfer completes once ``clk_core`` runs
-(PREADY stays low until then). The integration keeps ``clk_bus`` running
-while the block may be addressed; nothing else is needed on PSEL.
+while ``clk_core`` is stopped after an accept, and the transfer completes once
+``clk_core`` runs (PREADY stays low until then); nothing else is needed on
+PSEL.
+
+QACTIVE is a level, and the SoC's controller must treat it as one (AMBA Low
+Power Interface Specification, Q-Channel: QACTIVE high is a stimulus to leave
+Q_STOPPED): when it sees ``qactive`` high in Q_STOPPED (it synchronizes
+QACTIVE), it restarts the core clock and raises ``qreq_n``. ``qactive`` may
+already be high when ``qaccept_n`` falls: the accept decision sees APB
+activity through the synchronizer into the core, so a transfer whose PSEL
+rises within about one bus cycle plus two core cycles before the decision is
+accepted over; it waits for the core clock (PREADY low) and completes after
+the clock runs again. ``qactive`` may also stay high after the clock has
+stopped, and it is high for a few core cycles after the core reset is
+released (Q-channel page, QACTIVE is a level). A controller that reacts only
+to a rising edge of QACTIVE is not supported.
+
+The Q-channel quiesces the block for stopping ``clk_core``. The SoC must not
+remove power from the block or reset it while it may be addressed on APB (a
+transfer to an unpowered block cannot complete), and ``clk_bus`` must run
+while the block may be addressed.
 
 Test ports
 ----------
@@ -238,7 +254,8 @@ codeword on ``mbist_rdata`` in cycle T+4 (``LSN_MBIST_RD_LAT`` of
 ``lsn_defs.vh``) and ``mbist_rdata`` is zero in every other cycle; a write
 presented in cycle T is done at the end of T+1. Accesses may follow each
 other in consecutive cycles. A read returns every write presented in an
-earlier cycle.
+earlier cycle. MBIST accesses are neither in the Q-channel's accept condition
+nor in ``qactive``: run MBIST in Q_RUN with ``clk_core`` running.
 
 Timing constraints
 ------------------

@@ -207,9 +207,6 @@ Features not yet built
   bus-domain activity flop, and its bus-clock output budget in
   ``syn/lsn_part_bus.sdc`` and the false paths through it in
   ``syn/lsn_cdc.sdc``), which gives another source hash.
-* The checks of ``qactive`` with the core clock stopped (test plan, Features
-  and corner cases: the stopped-clock rule of lsn_qch_chk, tb_qch_random's
-  stopped-clock phases, top_qch_stop) are planned: not yet in the suite.
 * The next release's depthwise and strided convolution, fused residual add
   and on-chip layer chaining: not built. INT8 mode, compressed weights and
   next-pass kernel prefetch are built (README).

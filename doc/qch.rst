@@ -2,8 +2,9 @@ Q-channel device interface (lsn_qch)
 ====================================
 
 ``lsn_qch`` is the device side of the AMBA Q-channel quiesce handshake (AMBA
-Low Power Interface Specification, Q-Channel). The SoC's clock or power
-controller lowers QREQn to ask the block to become quiescent; the block
+Low Power Interface Specification, Q-Channel). The SoC's clock controller
+lowers QREQn to ask the block to become quiescent, so that it can stop the
+block's core clock (section Clock stopping, power and reset); the block
 accepts (QACCEPTn low) when it is idle, or denies (QDENY high) while it is
 busy, or, with CTRL.QCH_ACCEPT_AFTER_CHAIN set, accepts once the running
 chain has completed without starting a new one.
@@ -122,10 +123,51 @@ into the core domain through the crossing's synchronizer. The controller
 restarts the clock when it sees ``qactive`` high and raises QREQn; the
 transfer completes once the clock runs, and the block leaves ST_STOPPED when
 it sees ``qreq_n`` high. A doorbell written while stopped queues its job
-when the write reaches the register block; the chain starts after the exit. Nothing else starts activity while the block is stopped:
-``qch_hold`` keeps lsn_seq from starting a chain, nothing is outstanding at
-an accept, and the AXI manager starts every transaction itself. Chain heads
-still queued at an accept after the chain keep ``qactive_q`` high.
+when the write reaches the register block; the chain starts after the exit.
+Nothing else starts activity while the block is stopped: ``qch_hold`` keeps
+lsn_seq from starting a chain, nothing is outstanding at an accept, and the
+AXI manager starts every transaction itself. Chain heads still queued at an
+accept after the chain keep ``qactive_q`` high.
+
+QACTIVE is a level
+------------------
+
+``qactive`` is a level, and the controller must treat it as one: QACTIVE high
+is a stimulus to leave Q_STOPPED (AMBA Low Power Interface Specification,
+Q-Channel). Besides an APB transfer that starts while stopped (above), it is
+high in Q_STOPPED in these cases:
+
+* At the accept. The decision sees APB activity only through the two-flop
+  synchronizer into the core (``apb_active``), so a transfer whose PSEL rises
+  within about one bus cycle plus two core cycles before the decision is
+  accepted over: ``qactive`` is already high (``apb_active_bus``) when
+  ``qaccept_n`` falls. The transfer waits for the core clock (PREADY low) and
+  completes after the clock runs again.
+* After the clock has stopped. ``qactive_q`` keeps its value without
+  ``clk``, so ``qactive`` stays high while stopped when the core flop last
+  saw work or synchronized APB activity (as after the transfer above).
+* After reset. ``units_idle`` comes from a flop of the sequencer partition
+  that resets to 0 (``lsn_part_seq``), so ``qactive_q`` is high for a few
+  core cycles after the core reset is released; the block leaves reset in
+  ST_STOPPED.
+
+A controller that treats QACTIVE as a level, as the specification's
+controller does, restarts the clock and raises QREQn in each case; the block
+leaves ST_STOPPED and ``qactive`` falls once the block is idle. A controller
+that reacts only to a rising edge of QACTIVE is not supported: in the first
+two cases ``qactive`` rose before the accept or the stop and no edge follows,
+so a transfer that waits for the clock never completes.
+
+Clock stopping, power and reset
+-------------------------------
+
+The Q-channel quiesces the block so that its core clock can be stopped. The
+SoC must not remove power from the block or reset it while it may be addressed
+on APB: a transfer to an unpowered block cannot complete. ``clk_bus`` must run
+while the block may be addressed (the APB crossing's bus side and
+``apb_active_bus`` run on it). MBIST accesses are neither in the accept
+condition nor in ``qactive``: MBIST is run in Q_RUN with the core clock
+running (integration page, Test ports).
 
 Protocol rules held by the design (and checked)
 -----------------------------------------------
@@ -141,19 +183,54 @@ Protocol rules held by the design (and checked)
 Verification
 ------------
 
-``dv/sva/lsn_qch_chk.sv`` (bound) checks the rules above, the state encoding
-(one of the four states), ``qch_hold`` high whenever ``qaccept_n`` is low, the
-transition table and ``qactive``: ``apb_active_bus`` high implies ``qactive``
-high, checked without a clock (so it holds with ``clk`` stopped), and on
-``clk`` ``qactive`` is high in every cycle after a cycle with ``seq_busy``,
-``!units_idle`` or ``apb_active``. The unit test ``tb_qch_random`` drives a
-Q-channel controller model with random request timing against random busy,
-chain and idle inputs and compares with a model of the table; its
-stopped-clock phases stop ``clk`` after an accept and drive
-``apb_active_bus``, and ``qactive`` must follow it with no clock edge. The
-top-level test ``top_qch_stop`` runs a Q-channel controller model that stops
-``clk_core`` a few cycles after QACCEPTn falls and restarts it only when it
-sees ``qactive`` high, then raises QREQn: an APB read of ID, a write of
-IRQ_ENABLE and a DOORBELL (JOB_HEAD written before the request) while the
-clock is stopped, with the read data (0x4C534E01), the written register and
-the chain (scoreboard) checked.
+``dv/sva/lsn_qch_chk.sv`` (bound to lsn_qch) checks the rules above, the
+state encoding (one of the four states), ``qch_hold`` high whenever
+``qaccept_n`` is low, that a request in ST_RUN leaves ST_RUN in the next
+cycle and ST_PEND never returns to it, the one-cycle exit and continue, and
+``qactive``. On ``clk``, from one cycle after reset: ``a_qactive_work``,
+``qactive`` high after a cycle with ``seq_busy``, ``!units_idle`` or
+``apb_active``; ``a_qactive_idle``, ``qactive`` low after a cycle without
+them unless ``apb_active_bus`` is high. Without a clock: ``a_qactive_bus``, a
+deferred assertion (``assert final`` in an ``always_comb``, evaluated
+whenever ``apb_active_bus`` or ``qactive`` changes, so also with ``clk``
+stopped), ``qactive`` high at the end of every time step with
+``apb_active_bus`` high out of reset.
+
+``dv/sva/lsn_npu_qch_chk.sv`` (bound to lsn_npu, on ``clk_bus``, from the pins
+only, so that it holds with ``clk_core`` stopped): ``qactive`` high at every
+``clk_bus`` edge from the cycle after an APB transfer's setup cycle through
+its PREADY cycle, checked from the fourth bus edge after ``rst_bus_n`` rises;
+``qactive`` never X or Z once a reset has been applied (Verilator is
+two-state, so this part cannot fire in the project's simulations). At the end
+it reports, for the transfers that began with ``qactive`` low, how many bus
+cycles after the setup cycle it was first high. Both checkers are compiled
+into every top-level test (``dv/tests/run_top.py`` takes every
+``dv/sva/lsn_*_chk.sv``), but not into the netlist smoke test:
+``run_top.py --netlist`` compiles only the APB and AXI interface checkers of
+``dv/sva``.
+
+The unit test ``tb_qch_random`` (both configurations) drives a Q-channel
+controller model with random request timing against random busy, chain, idle
+and APB inputs and compares the state, ``qch_state`` and ``qactive`` with a
+model of the table every cycle. ``apb_active_bus`` is a ``clk_bus`` flop
+(2.5 ns, its edges never at a ``clk`` edge) and ``apb_active`` includes its
+two-flop ``clk`` copy. In its stopped-clock phases, after about a third of the
+accepts, the controller model has ``clk`` stopped (held low, glitch free) 1 to
+4 cycles after it sees the accept, for 4 to 120 bus cycles or, in about half
+of the stops, until it sees ``qactive`` high if that comes first, and raises
+QREQn only once ``clk`` runs again; ``apb_active_bus`` toggles at random while
+``clk`` is stopped. ``qactive`` is compared with the model (the ``clk`` flop
+of the work OR ``apb_active_bus``) at every change, with or without ``clk``,
+and a change of the state or of another output with ``clk`` stopped is an
+error. The run needs at least 20 stops, 5 restarts on ``qactive``, 20 rises
+and 20 falls of ``apb_active_bus`` with ``clk`` stopped and the flop low, and
+5 of its edges with the flop high.
+
+The top-level test ``top_qch_stop`` (both configurations; test plan, Features
+and corner cases, Workloads and top-level corner cases) stops ``clk_core``
+after an accept with a model of the SoC's clock controller that restarts it
+only when it sees ``qactive`` high, then raises QREQn, and checks an APB read
+of ID, a write of IRQ_ENABLE and a DOORBELL while the clock is stopped:
+``qactive`` within 2 bus cycles of PSEL with no core clock edge, PREADY within
+24 bus cycles of PSEL, no AXI request while stopped, the read data, the
+written register and the chain.

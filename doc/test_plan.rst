@@ -92,11 +92,17 @@ fault output within 16 cycles, each source        tb_safety_errors (the tb_safet
 injection, watchdog, performance counters         tb_safety_inject, _watchdog, _perf   runs
 performance-counter snapshot at a low-half wrap   tb_safety_perf_wrap                  runs
 Q-channel accept, deny, accept after chain        tb_qch_random, tb_seq_qch_hold       runs
-qactive with ``clk`` stopped after an accept:     tb_qch_random (stopped-clock         planned
-follows ``apb_active_bus`` with no clock edge;    phases), lsn_qch_chk
-``apb_active_bus`` implies ``qactive`` (checked
-without a clock); on ``clk``, ``qactive`` high
-after a cycle of work or APB activity
+qactive with ``clk`` stopped after an accept:     tb_qch_random (stopped-clock         runs
+follows ``apb_active_bus`` with no clock edge,    phases; fc, dm; not yet in a full
+no other output changes without ``clk``           run)
+qactive rules of lsn_qch_chk: ``a_qactive_work``  tb_qch_random (fc, dm); bound in     runs
+and ``a_qactive_idle`` on ``clk``;                every top_* test; not yet in a full
+``a_qactive_bus`` (``apb_active_bus`` implies     run
+``qactive``), deferred, without a clock
+qactive high at every ``clk_bus`` edge from the   lsn_npu_qch_chk, bound in every      runs
+cycle after an APB transfer's setup cycle         top_* test (run with top_qch and
+through its PREADY cycle, at lsn_npu's pins       top_3x3_directed only; not in the
+                                                  netlist smoke test)
 read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,       runs
                                                   the case chosen by +test=<case>)
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
@@ -224,8 +230,8 @@ immediate restart
 Q-channel: idle accept (both register choices),   top_qch (fc, dm)                     runs
 qactive on APB, no AXI while accepted, exit,
 deny while running, accept after the chain
-Q-channel with ``clk_core`` stopped after the     top_qch_stop                         planned
-accept, restarted only on qactive: an APB read,
+Q-channel with ``clk_core`` stopped after the     top_qch_stop (fc, dm; not yet in a   runs
+accept, restarted only on qactive: an APB read,   full run)
 an IRQ_ENABLE write and a DOORBELL while
 stopped; ID, the written register and the chain
 checked
@@ -338,13 +344,30 @@ Workloads and top-level corner cases
   (``lsn_tb_if``) through idle accept with both register choices, qactive on
   an APB read, a doorbell while accepted with no AXI request, the exit, a
   deny while a chain runs and an accept after the chain with a second head
-  queued, every chain checked by the scoreboard. top_qch_stop (planned)
-  runs a Q-channel controller model that stops ``clk_core`` a few cycles
-  after QACCEPTn falls and restarts it only when it sees ``qactive`` high,
-  then raises ``qreq_n``: while the clock is stopped, an APB read of ID, a
-  write of IRQ_ENABLE and a DOORBELL (JOB_HEAD written before the request),
-  with the read data (0x4C534E01, registers page), the written register and
-  the chain (scoreboard) checked.
+  queued, every chain checked by the scoreboard. top_qch_stop
+  (lsn_test_qch_stop) stops ``clk_core`` through tb_top's clock gate (enable
+  ``lsn_tb_if.clk_core_en``, taken on the falling edge of the core clock
+  source, so the gated clock stops and starts only while low; with the enable
+  high, as in every other test, it is the source itself). Its model of the
+  SoC's clock controller samples on the falling edge of ``clk_bus`` through
+  two-flop synchronizers of its own, lowers ``qreq_n`` with the block idle
+  (12 bus cycles without APB), stops the clock 3 core cycles after it sees
+  QACCEPTn low, restarts it only when it sees ``qactive`` high, then raises
+  ``qreq_n``. Cases: an APB read of ID (0x4C534E01, registers page), a write
+  of IRQ_ENABLE (read back after the exit: bits 4:0) and a DOORBELL with
+  JOB_HEAD written before the request (a 12x12 3x3 layer, checked by the
+  scoreboard, LAST_STATUS OK), each with the setup cycle 4, 17, 60 and two
+  seed-drawn (4 to 60) bus cycles after the stop. Checked in every case: the
+  accept within 24 bus cycles and QDENY low; ``qactive`` low while stopped
+  before PSEL and high within 2 bus cycles of PSEL with no core clock edge
+  since the stop; PREADY within 24 bus cycles of PSEL (without it by 48 the
+  test ends with TEST FAILED, below the APB interface checker's 64-cycle
+  bound); no AR or AW while the clock is stopped (for the doorbell, none
+  before QACCEPTn rises); QACCEPTn low until ``qreq_n`` rises and high within
+  24 bus cycles after; ``qactive`` low within 8 core cycles of PREADY (read,
+  write), or high until the doorbell's chain has ended and low within 40
+  core cycles of its last B response (the test's own bound; no page gives a
+  figure), never with a burst outstanding; STATUS.QCH_STATE run at the end.
 
 The slice-array bench (``dv/unit/ctrl``, every ``ctrl_`` test) runs C
 ``lsn_part_slice`` (the block's slice: ``lsn_part_sctl`` and eight
