@@ -585,7 +585,15 @@ Weaknesses found by tests, probes and review
   the machine): lint 126 s and elab 800 s (beside), test 2,005 s (782
   passed, 0 failed), coverage 29 s (the same figures), formal 3 s, mutants
   185 s (29 killed, C03 waived): 2,225 s, passed; over the half-hour aim.
-  16,897 CPU seconds: at least 8,448 s on two cores.
+  16,897 CPU seconds: at least 8,448 s on two cores. Again on a fresh clone
+  of commit a9ac43b (the Q-channel's stopped-clock mend with its tests:
+  784 tests, top_qch_stop at both configurations added; a layout of four
+  threads beside it): lint 271 s and elab 1,263 s (beside), test 2,226 s
+  (784 passed, 0 failed), coverage 27 s (32 figures met, 1 missed and
+  listed: cover/c_ev_cb_act; 99.66% of lines, 99.80% of branches), formal
+  3 s (all PASS), mutants 170 s (29 killed, C03 waived, no TIMEOUT):
+  2,429 s, passed; over the half-hour aim. 16,696 CPU seconds: at least
+  8,348 s on two cores.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and other simulations: lint

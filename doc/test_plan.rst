@@ -93,16 +93,15 @@ injection, watchdog, performance counters         tb_safety_inject, _watchdog, _
 performance-counter snapshot at a low-half wrap   tb_safety_perf_wrap                  runs
 Q-channel accept, deny, accept after chain        tb_qch_random, tb_seq_qch_hold       runs
 qactive with ``clk`` stopped after an accept:     tb_qch_random (stopped-clock         runs
-follows ``apb_active_bus`` with no clock edge,    phases; fc, dm; not yet in a full
-no other output changes without ``clk``           run)
+follows ``apb_active_bus`` with no clock edge,    phases; fc, dm)
+no other output changes without ``clk``
 qactive rules of lsn_qch_chk: ``a_qactive_work``  tb_qch_random (fc, dm); bound in     runs
-and ``a_qactive_idle`` on ``clk``;                every top_* test; not yet in a full
-``a_qactive_bus`` (``apb_active_bus`` implies     run
+and ``a_qactive_idle`` on ``clk``;                every top_* test
+``a_qactive_bus`` (``apb_active_bus`` implies
 ``qactive``), deferred, without a clock
 qactive high at every ``clk_bus`` edge from the   lsn_npu_qch_chk, bound in every      runs
-cycle after an APB transfer's setup cycle         top_* test (run with top_qch and
-through its PREADY cycle, at lsn_npu's pins       top_3x3_directed only; not in the
-                                                  netlist smoke test)
+cycle after an APB transfer's setup cycle         top_* test (not in the netlist
+through its PREADY cycle, at lsn_npu's pins       smoke test)
 read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,       runs
                                                   the case chosen by +test=<case>)
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
@@ -230,8 +229,8 @@ immediate restart
 Q-channel: idle accept (both register choices),   top_qch (fc, dm)                     runs
 qactive on APB, no AXI while accepted, exit,
 deny while running, accept after the chain
-Q-channel with ``clk_core`` stopped after the     top_qch_stop (fc, dm; not yet in a   runs
-accept, restarted only on qactive: an APB read,   full run)
+Q-channel with ``clk_core`` stopped after the     top_qch_stop (fc, dm)                runs
+accept, restarted only on qactive: an APB read,
 an IRQ_ENABLE write and a DOORBELL while
 stopped; ID, the written register and the chain
 checked
