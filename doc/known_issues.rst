@@ -111,7 +111,7 @@ Timing and size (before placement)
   outputs of lsn_part_rdma_stg (+190.8 ps) and lsn_part_pcol (+240.5 ps in
   the layout view) need the MBIST output budget that ``syn/lsn_part.sdc``
   gives the MAC group and the slice controller; the file was not changed,
-  since it is in every partition's source hash and so in the four layouts
+  since it is in every partition's source hash and so in the five layouts
   of this tree (to be changed before those two partitions are laid out).
 * Hand-off constraints (``syn/lsn_npu.sdc``): their port checks were timed
   once, by hand (the stock flow's synthesis with the partitions that hold no
@@ -180,14 +180,13 @@ Features not yet built
   3bccac0, source hash f01024505fe0), the slice controller (first layout,
   ca6d732, e42a880b140a, at 20% utilization for its 2,078 ports), the
   allocator (first layout, ca6d732, 041e17e02114), the encoder (first
-  layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2), each
-  hash the present tree's, and the bus partition's earlier sources (first
-  layout, fb658e4, 4b7027ee4627, its 622 crossing endpoints bounded: worst
-  +1,582.3 ps). The
-  first four routed netlists pass the netlist smoke test (the directed 3x3
+  layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2) and the
+  bus partition (second layout, 109177a, 3b93b9478308, its 622 crossing
+  endpoints bounded: worst +1,586.8 ps); each hash is the present tree's.
+  The five routed netlists pass the netlist smoke test (the directed 3x3
   layer through lsn_npu on driver-monitor with the netlist in place of the
-  partition's RTL, checked by the scoreboard and the Python path), the bus
-  partition's too (busy 18,867 cycles as with the RTL). Not laid out (one
+  partition's RTL, checked by the scoreboard and the Python path; the bus
+  partition's busy 18,867 cycles as with the RTL). Not laid out (one
   layout at a time, one to three hours each): the host side's sequencer,
   the read DMA's request, response and staging sides and the write DMA, the
   input side's unpacker, pixel memory, IDP control and row FSM, and the PRE
@@ -199,14 +198,6 @@ Features not yet built
   slice controller's first run at 40% utilization stopped at pin placement
   (PPL-0024, more ports than pin positions on its die edge), before any
   layout figure.
-* The bus partition's present sources are not laid out: its layout figures
-  and the smoke test of its routed netlist (synthesis page, Runs:
-  lsn_part_bus) are of source hash 4b7027ee4627 (layout on commit fb658e4).
-  Reason: its sources changed
-  since (``qactive`` the OR of a core flop and the APB crossing's
-  bus-domain activity flop, and its bus-clock output budget in
-  ``syn/lsn_part_bus.sdc`` and the false paths through it in
-  ``syn/lsn_cdc.sdc``), which gives another source hash.
 * The next release's depthwise and strided convolution, fused residual add
   and on-chip layer chaining: not built. INT8 mode, compressed weights and
   next-pass kernel prefetch are built (README).

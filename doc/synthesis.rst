@@ -1068,6 +1068,19 @@ core-side read select into the partition's R and B skid buffers (154,
 the core's copy (49, +1,854.0 ps), the request toggle and the APB activity
 level into their synchronizers (+1,860.2 ps).
 
+With ``qactive`` the OR of the Q-channel's core flop and the APB crossing's
+bus-domain activity flop (commit f6d8899, whose logic is that of the present
+tree; its later commits change comments only), ``make synth-unit
+UNIT=lsn_part_bus SYNTH_CORES=4`` (05:10 to 05:16 UTC on 2026-12-21): 33,265
+cells, 6,575 flops, as at ac395c7; ``synth_check.txt`` 0 problems; the four
+worst slacks and the crossing counts (411 and 227, every endpoint bounded)
+as in the table above. ``qactive`` is timed once per source against its own
+clock and never across: with ``syn/lsn_unit.sdc`` the core view has 1,400 ps
+to the pin and the bus view 1,750 ps; with ``syn/lsn_part_bus.sdc`` the bus
+view, from the APB crossing's activity flop through one NAND2 to the port,
+arrives at 106.0 ps against 750.0 ps (+644.0 ps); neither view is a
+crossing endpoint (the setup false paths of ``syn/lsn_cdc.sdc``).
+
 Before the output skid buffers the AR, AW and W storage ran through the read
 select to the ``m_axi_ar*``, ``aw*`` and ``w*`` ports, and a bounded path to
 an output port has the 2,000 ps less the port's output delay. Measured on
@@ -1625,17 +1638,64 @@ Runs: lsn_part_bus, driver-monitor
 The bus partition (``lsn_part_bus``: the bus halves of the AXI and APB
 crossings with the AXI crossing's output skid buffers, the port registers,
 the register block, the Q-channel and the safety unit; the only partition
-with both clocks), first layout. ``make pnr PART=lsn_part_bus PNR_CFG=dm
-PNR_CORES=4`` on a clone of commit fb658e4 (source hash ``4b7027ee4627``,
-the landing tree's; its line in ``syn/pnr_parts.txt``: the layout
-constraints ``syn/lsn_part_bus.sdc`` with the crossing bounds, and the
-crossing report ``syn/pnr_cdc.tcl``), 00:04 to 02:48 UTC on 2026-12-21
-beside simulations and a CI run (load average 4 to 22 on 8
-cores). The figures below are of those sources: the present sources of the
-bus partition (``qactive`` the OR of the core flop and the APB crossing's
-bus-domain activity flop, and its bus-clock budget in the layout
-constraints) have another source hash and have not been laid out (section
-Not run). Figures of the flow's logs and metrics:
+with both clocks), second layout, of the present sources: ``qactive`` the
+OR of the Q-channel's core flop and the APB crossing's bus-domain activity
+flop, its bus-clock output budget in ``syn/lsn_part_bus.sdc`` and the setup
+false paths through it in ``syn/lsn_cdc.sdc``. ``make pnr PART=lsn_part_bus
+PNR_CFG=dm PNR_CORES=4`` on a clone of commit 109177a (source hash
+``3b93b9478308``, the present tree's), 05:57 to 08:03 UTC on 2026-12-21
+beside simulations and a CI run (load average 9 to 15 on 8 cores); a run
+of commit f6d8899 (the same logic, comments since changed, so another
+hash) was stopped in placement when the comments were corrected. Figures
+of the flow's logs and metrics:
+
+* Synthesis (flat): 31,834 cells, no macro.
+* Floorplan 1 min 13 s; global placement 3 min 7 s: 34,975 standard cells,
+  setup +351.3 ps, hold -70.0 ps before any repair.
+* Clock tree and repair 3 min 1 s: 37,931 standard cells, setup +293.0 ps,
+  hold -18.4 ps (repaired in the global route step).
+* Global route and repair 12 min 52 s: 38,157 standard cells, setup +281.8
+  ps, hold +20.2 ps.
+* Detailed route 1 h 30 min (peak 12.2 GB), the violation count falling to
+  7,604, 660, 390, 1 and 0.
+* The make target ended at 08:03 with exit status 0::
+
+    pnr lsn_part_bus dm src 3b93b9478308: cells 31834, macros 0, util 44.7%,
+    setup WC wns 287.6 ps tns 0.0 ps, hold BC ws 8.9 ps, setup BC wns 458.8 ps,
+    hold WC ws 56.2 ps, drc 0, unrouted 0, crossings 395 core->bus 227
+    bus->core ws 1586.8 ps, time 2:02:41, peak 11.6 GB: MET
+
+  ``pnr_signoff.rpt``: no setup or hold violator at either corner, 0
+  unrouted nets; 0 router DRC violations. ``pnr_cdc.rpt`` (propagated
+  clocks, the flow's parasitics): every crossing endpoint bounded by the
+  2,000 ps maximum delay, core to bus 395 endpoints (worst slack +1,586.8
+  ps at WC, +1,814.8 ps at BC), bus to core 227 (+1,599.9 ps at WC,
+  +1,819.2 ps at BC), no violator; ``qactive`` is not among them (its setup
+  false paths).
+* ``qactive`` on the routed design, read by hand outside the make target
+  (OpenSTA on the run's ``6_final.odb``, ``6_final.sdc`` and
+  ``6_final.spef`` with the slow-corner RVT libraries, propagated clocks):
+  the core view +310.0 ps, the bus view +432.4 ps (from the APB crossing's
+  activity flop through the NAND2, hold buffers and the port buffer, 307.4
+  ps from its clock pin); hold +173.8 / +175.5 ps at that corner.
+* Netlist smoke test: ``make pnr-smoke PART=lsn_part_bus`` in the layout's
+  clone (the routed netlist with the ASAP7 cell models, no delays): TEST
+  PASSED, the scoreboard and the Python path agreeing (4,634 bytes, output
+  CRC 0x6caba7dd), busy 18,867 core cycles, as with the RTL; again with the
+  bench of commit 7831030 (tb_top's gated core clock), the same command
+  (``dv/tests/run_top.py --netlist``): the same figures. With the same
+  netlist in place, ``top_qch_stop`` at driver-monitor (seed 1, the test's
+  command with ``--netlist``, outside the make targets) passed: every case
+  with ``qactive`` one bus cycle after PSEL with the core clock stopped,
+  PREADY 10 to 11 bus cycles after PSEL.
+
+Earlier sources (source hash ``4b7027ee4627``, before ``qactive`` took the
+bus-domain flop), first layout: ``make pnr PART=lsn_part_bus PNR_CFG=dm
+PNR_CORES=4`` on a clone of commit fb658e4 (its line in
+``syn/pnr_parts.txt``: the layout constraints ``syn/lsn_part_bus.sdc`` with
+the crossing bounds, and the crossing report ``syn/pnr_cdc.tcl``), 00:04 to
+02:48 UTC on 2026-12-21 beside simulations and a CI run (load average 4 to
+22 on 8 cores). Figures of the flow's logs and metrics:
 
 * Synthesis (flat): 31,746 cells, no macro.
 * Floorplan 1 min 15 s; global placement 4 min 24 s: 34,920 standard
@@ -1682,9 +1742,7 @@ Not run
 * Flat synthesis (``SYNTH_HIERARCHICAL=0``) of either configuration.
 * Layout of every partition other than the MAC group, the slice
   controller, the allocator, the encoder and the bus partition (section
-  Layout, one run each), and of the bus partition's present sources: its
-  layout is of the earlier source hash ``4b7027ee4627`` (commit fb658e4,
-  section Runs: lsn_part_bus).
+  Layout, one run each).
 * Whole-chip timing of ``lsn_npu`` with the crossing bounds and the port
   budgets of ``syn/lsn_npu.sdc``: only the black-box synthesis above.
 * Timing with buffered reset and high-fanout nets: the OpenROAD

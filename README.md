@@ -102,14 +102,13 @@ known-issues page lists what fails):
 
 `make pnr` lays out one partition in the stock OpenROAD flow with port
 budgets referred to a flop of the partition (so they follow each corner's
-clock tree). Four partition kinds of this tree are laid out and meet every
+clock tree). Five partition kinds of this tree are laid out and meet every
 figure (every net routed, no router DRC violation, setup and hold slack >= 0
 at both corners): the MAC group (its fifth layout), the slice controller, the
-allocator and the encoder, each with its routed netlist passing the 3x3 layer
-in place of its RTL. The bus partition met the same figures and the crossing
-bounds on every crossing endpoint, its routed netlist passing the 3x3 layer,
-at its earlier sources (source hash 4b7027ee4627, commit fb658e4); its
-present sources are not laid out yet (see Measured results). The other
+allocator, the encoder and the bus partition (its second layout, with every
+crossing endpoint within its bound), each with its routed netlist passing the
+3x3 layer in place of its RTL; with the bus partition's netlist in place the
+Q-channel stopped-clock test passes too. The other
 partition kinds (the host side's sequencer, the read DMA's three and the write DMA, the input side's
 unpacker, pixel memory, IDP control and row FSM, the PRE side's kernel
 loader, column, reduction and activation partitions) have no layout yet. Synthesized alone (`make synth-unit`, driver-monitor), every
@@ -185,8 +184,8 @@ simulation unless stated otherwise.
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed allocator netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_alloc` (commit ca6d732) |
 | encoder partition (driver-monitor), first layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +283.3 / +453.1 ps, +75.7 / +16.2 ps, 0, 0; 20,957 cells, 41.5%, 1 h 23 min, 7.8 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_penc` (commit 58d05b8 with the encoder wrapper's comment of 34ae796, source hash f84cb3bcd3a2) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed encoder netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_penc` (same clone) |
-| bus partition (driver-monitor), first layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted; crossing endpoints bounded core to bus / bus to core, worst crossing slack WC | +281.3 / +451.0 ps, +55.3 / +12.2 ps, 0, 0; 395 of 395 / 227 of 227, +1,582.3 ps; 31,746 cells, 45.0%, 2 h 41 min, 11.7 GB: met | >= 0, 0, 0; every crossing bounded | `make pnr PART=lsn_part_bus` (commit fb658e4, source hash 4b7027ee4627: the bus partition's earlier sources, not the present tree's) |
-| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed bus-partition netlist of that layout (earlier sources) | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,867 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_bus`'s command (commit a6ea337 with the bench change of the next commit) |
+| bus partition (driver-monitor), second layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted; crossing endpoints bounded core to bus / bus to core, worst crossing slack WC | +287.6 / +458.8 ps, +56.2 / +8.9 ps, 0, 0; 395 of 395 / 227 of 227, +1,586.8 ps; 31,834 cells, 44.7%, 2 h 3 min, 11.6 GB: met | >= 0, 0, 0; every crossing bounded | `make pnr PART=lsn_part_bus` (commit 109177a, source hash 3b93b9478308) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed bus-partition netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,867 cycles as with the RTL); top_qch_stop with the same netlist: passed | passes | `make pnr-smoke PART=lsn_part_bus` (commit 109177a; again with the bench of commit 7831030) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on commit 0d12408) |
 | driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
 | driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
@@ -207,8 +206,7 @@ workload) is printed by `make perf`; its figures are in the test plan. The
 density figure depends on the map size (see the known-issues list). The
 front-camera synthesis rows are of an earlier tree, and so are the
 driver-monitor whole-chip rows (commit a0c070f, before the cuts of the
-pixel-memory and PRE reduction partitions) and the bus partition's layout
-rows (source hash 4b7027ee4627). The layouts are on the synthesis
+pixel-memory and PRE reduction partitions). The layouts are on the synthesis
 page (Layout), one section each.
 
 ## Commands
