@@ -597,7 +597,13 @@ Weaknesses found by tests, probes and review
   listed: cover/c_ev_cb_act; 99.66% of lines, 99.80% of branches), formal
   3 s (all PASS), mutants 170 s (29 killed, C03 waived, no TIMEOUT):
   2,429 s, passed; over the half-hour aim. 16,696 CPU seconds: at least
-  8,348 s on two cores.
+  8,348 s on two cores. Again on a fresh clone of commit 9fbea58 (the
+  bus partition's layout records since a9ac43b, documents only; nothing
+  else on the machine): lint 114 s and elab 710 s (beside), test 1,838 s
+  (784 passed, 0 failed), coverage 26 s (the same figures), formal 2 s,
+  mutants 164 s (29 killed, C03 waived, no TIMEOUT): 2,033 s, passed;
+  over the half-hour aim. 16,096 CPU seconds: at least 8,048 s on two
+  cores.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and other simulations: lint

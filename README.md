@@ -194,10 +194,10 @@ simulation unless stated otherwise.
 | PRE reduction / activation partitions alone (driver-monitor): cells / flops / macros / core slack before placement | 15,206 / 2,260 / 0 / +622.6 ps; 29,549 / 3,472 / 13 / +650.3 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_pred`, `UNIT=lsn_part_pact` (commit 34ae796) |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
-| RTL line points / branch points hit, both configurations (commit a9ac43b) | 99.66% / 99.80% (1,167 / 1,171 and 2,014 / 2,018 source points) | >= 90% each | `make test coverage` (in the CI run below) |
-| cover points, covergroup bins and cover properties (commit a9ac43b) | 170 of 171 (missed: c_ev_cb_act of the PRE activation cut's checker, listed in the known issues) | all: missed | `make test coverage` (in the CI run below) |
-| mutants (seed 7411; six rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit a9ac43b, in the CI run below) |
-| CI, eight cores (JOBS=8, a layout of four threads beside it): lint / test / elab / coverage / formal / mutants, total | 271 (beside) / 2,226 / 1,263 (beside) / 27 / 3 / 170 s, 2,429 s; 784 passed, 0 failed; coverage 32 figures met, 1 missed and listed (c_ev_cb_act); mutants 29 killed, 1 waived (C03), 0 TIMEOUT; 16,696 CPU seconds of the steps (at least 8,348 s on two cores) | passes: passed; 30 min aim: missed (40 min; 2,225 s on commit 0b9ca6a with the machine otherwise idle) | `bash .ci/run` (commit a9ac43b) |
+| RTL line points / branch points hit, both configurations (commit 9fbea58) | 99.66% / 99.80% (1,167 / 1,171 and 2,014 / 2,018 source points) | >= 90% each | `make test coverage` (in the CI run below) |
+| cover points, covergroup bins and cover properties (commit 9fbea58) | 170 of 171 (missed: c_ev_cb_act of the PRE activation cut's checker, listed in the known issues) | all: missed | `make test coverage` (in the CI run below) |
+| mutants (seed 7411; six rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit 9fbea58, in the CI run below) |
+| CI, eight cores (JOBS=8, machine otherwise idle): lint / test / elab / coverage / formal / mutants, total | 114 (beside) / 1,838 / 710 (beside) / 26 / 2 / 164 s, 2,033 s; 784 passed, 0 failed; coverage 32 figures met, 1 missed and listed (c_ev_cb_act); mutants 29 killed, 1 waived (C03), 0 TIMEOUT; 16,096 CPU seconds of the steps (at least 8,048 s on two cores) | passes: passed; 30 min aim: missed (34 min; 2,429 s on commit a9ac43b with a layout beside it) | `bash .ci/run` (commit 9fbea58) |
 | CI on two cores (JOBS=2, pinned to two cores of this machine, the other six loaded): lint / test / elab / coverage / formal | 291 / 6,593 / 770 / 24 / 4 s (686 passed, 0 failed); mutants stopped unfinished | whole run <= 120 min: missed (128 min before mutants) | `bash .ci/run` (commit 3bccac0) |
 | CI on two cores, projected from measured CPU seconds (that run's steps, make mutants' eight-core run, and the CPU seconds this tree takes off: the runner's benches in one C++ file, no second read in the boundary check) | 115 to 132 min (an estimate, not a run); the CPU seconds of the CI runs give at least 115 min (6,878 s, commit cf870d4, lightly loaded) and 130 min (7,779 s, b32de7d, loaded) with both cores always busy | whole run <= 120 min: not reliably met (not run on two cores) | `bash .ci/run` prints each step's CPU seconds and CPU / 2 (test plan, Where the CPU time goes; savings measured on commits b46ee24 and ebcaa85, step times of 3bccac0) |
 
