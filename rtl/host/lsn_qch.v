@@ -8,13 +8,13 @@
 // (qch_hold keeps lsn_seq from starting a new chain) and accepted once the
 // running chain and every outstanding transaction have ended. QREQn high
 // ends Q_STOPPED (QACCEPTn rises) or Q_DENIED (QDENY falls) one cycle later.
+// pin_pend (an event or a level change on its way to irq, fault_ce or
+// fault_ue) blocks the accept: a request that finds only pin_pend is held
+// pending, so QACCEPTn falls only once the pins' levels are final.
 // The state register is {qch_hold, qdeny, qaccept_n}: QACCEPTn and QDENY are
 // flops. Reset state: stopped (QACCEPTn and QDENY low in reset).
 // qactive = a core flop of pending work or an APB transfer, OR the APB
-// crossing's bus-domain activity flop (apb_active_bus, never sampled here), so
-// that an APB request raises qactive with clk stopped. The OR of the two flops
-// can dip low for a moment when one falls as the other rises, never pulse high
-// while both are low. QACTIVE is a level; the controller synchronizes it.
+// crossing's bus-domain activity flop (apb_active_bus, never sampled here).
 // ----------------------------------------------------------------------------
 module lsn_qch (
     input  wire       clk,
@@ -35,6 +35,9 @@ module lsn_qch (
     // APB activity in the bus domain (lsn_apb_cdc, a clk_bus flop): reaches
     // qactive only, through the output OR
     input  wire       apb_active_bus,
+    // an event or a level change on its way to a core-domain output pin (irq
+    // through lsn_regs, fault_ce, fault_ue): no accept while high
+    input  wire       pin_pend,
     // to lsn_seq and lsn_regs
     output wire       qch_hold,
     output wire [1:0] qch_state
@@ -55,8 +58,11 @@ module lsn_qch (
   reg  [2:0] state_d;
   reg        qactive_q;
 
-  wire       idle = !seq_busy && units_idle && !apb_active;
-  wire       chain_idle = !seq_chain_active && units_idle && !apb_active;
+  // work_idle: no chain running or queued, no unit busy, no APB transfer.
+  // idle and chain_idle, the accept conditions, also need the pins settled.
+  wire       work_idle = !seq_busy && units_idle && !apb_active;
+  wire       idle = work_idle && !pin_pend;
+  wire       chain_idle = !seq_chain_active && units_idle && !apb_active && !pin_pend;
 
   always @(*) begin
     state_d = state_q;
@@ -64,7 +70,7 @@ module lsn_qch (
       ST_RUN: begin
         if (!qreq_n) begin
           if (idle) state_d = ST_STOPPED;
-          else if (qch_accept_after_chain && !seq_drain_tmo) state_d = ST_PEND;
+          else if ((qch_accept_after_chain || work_idle) && !seq_drain_tmo) state_d = ST_PEND;
           else state_d = ST_DENIED;
         end
       end
@@ -105,6 +111,8 @@ module lsn_qch (
   assign qaccept_n = state_q[0];
   assign qdeny     = state_q[1];
   assign qch_hold  = state_q[2];
+  // The OR of two flops of different clocks: it can dip low for a moment when
+  // one falls as the other rises, never pulse high while both are low.
   assign qactive   = qactive_q | apb_active_bus;
   assign qch_state = qs;
 

@@ -10,7 +10,8 @@
 // registered (stage 1); T+1 decodes, writes and strobes sreg_*; T+2 takes the
 // local or the safety read data; rsp_ev is high in T+3 (fixed latency 3).
 // job_push and sw_abort are one-cycle pulses in T+2. irq is a flop of
-// |(IRQ_STATUS & IRQ_ENABLE): an event in cycle E raises it in E+2.
+// |(IRQ_STATUS & IRQ_ENABLE): an event in cycle E raises it in E+2. irq_pend
+// is high while an event is at the inputs or irq is not yet the OR (E, E+1).
 // ----------------------------------------------------------------------------
 module lsn_regs (
     input  wire        clk,
@@ -64,7 +65,9 @@ module lsn_regs (
     input  wire [31:0] sreg_rdata,
     input  wire        sreg_slverr,
     // interrupt
-    output wire        irq
+    output wire        irq,
+    // to lsn_qch: an interrupt event or an irq change is in flight
+    output wire        irq_pend
 );
   `include "lsn_defs.vh"
   `include "lsn_regmap.vh"
@@ -217,6 +220,7 @@ module lsn_regs (
   assign irq_set[LSN_F_IRQ_STATUS_ERROR] = irq_error_ev;
   assign irq_set[LSN_F_IRQ_STATUS_FAULT] = irq_fault_ev;
   assign irq_clr = (we_irq_st && strb_s1[0]) ? wdata_s1[IRQ_NUM-1:0] : {IRQ_NUM{1'b0}};
+  wire irq_d = |(irq_st_q & irq_en_q);
 
   // A set event wins over a clearing write in the same cycle.
   always @(posedge clk or negedge rst_n) begin
@@ -225,7 +229,7 @@ module lsn_regs (
       irq_q    <= 1'b0;
     end else begin
       irq_st_q <= (irq_st_q & ~irq_clr) | irq_set;
-      irq_q    <= |(irq_st_q & irq_en_q);
+      irq_q    <= irq_d;
     end
   end
 
@@ -357,5 +361,6 @@ module lsn_regs (
   assign sreg_wdata             = wdata_s1;
   assign sreg_strb              = strb_s1;
   assign irq                    = irq_q;
+  assign irq_pend               = (|irq_set) || (irq_q != irq_d);
 
 endmodule

@@ -9,6 +9,8 @@
 // their ONCE bits, and holds the performance counters (lsn_perf_counters).
 // Latency: an enabled event in cycle E sets ERR_STATUS at the end of E+1,
 // pulses fault_abort / irq_fault_ev in E+2 and raises the fault level in E+3.
+// fault_pend is high in E and E+1, and in E+2 when the event pulses an output
+// or changes a fault level: the event is still on its way to the outputs.
 // Register port: sreg_wr / sreg_rd in cycle W; writes act at the end of W,
 // sreg_rdata and sreg_slverr are registered and valid in W+1.
 // ----------------------------------------------------------------------------
@@ -43,6 +45,8 @@ module lsn_safety #(
     output wire                   fault_ue,
     output wire                   fault_abort,
     output wire                   irq_fault_ev,
+    // to lsn_qch (through lsn_host_bus): an event or a level change in flight
+    output wire                   fault_pend,
     // error injection
     output wire [  INJ_NUM*2-1:0] inj_ecc,
     input  wire [    INJ_NUM-1:0] inj_done,
@@ -219,6 +223,8 @@ module lsn_safety #(
   end
 
   wire [32:0] ce_sum = {1'b0, (wr_ce_cnt ? 32'd0 : ce_cnt_q)} + {30'd0, ce_num};
+  wire        fault_ce_d = |(status_q & CE_MASK);
+  wire        fault_ue_d = |(status_q & UE_MASK);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,8 +252,8 @@ module lsn_safety #(
       fault_abort_q <= ue_any_s1 && !ue_prev_q;
       irq_fault_q   <= flt_any_s1 && !flt_prev_q;
       // stage E+2: fault levels one cycle behind the status
-      fault_ce_q    <= |(status_q & CE_MASK);
-      fault_ue_q    <= |(status_q & UE_MASK);
+      fault_ce_q    <= fault_ce_d;
+      fault_ue_q    <= fault_ue_d;
     end
   end
 
@@ -412,11 +418,15 @@ module lsn_safety #(
   end
 
   // --------------------------------------------------------------- outputs
-  assign fault_ce     = fault_ce_q;
-  assign fault_ue     = fault_ue_q;
-  assign fault_abort  = fault_abort_q;
+  assign fault_ce = fault_ce_q;
+  assign fault_ue = fault_ue_q;
+  assign fault_abort = fault_abort_q;
   assign irq_fault_ev = irq_fault_q;
-  assign sreg_rdata   = rdata_q;
-  assign sreg_slverr  = slverr_q;
+  // Every stage from an enabled event to the outputs; a level change covers
+  // also a clear of ERR_STATUS, whose fault level falls one cycle later.
+  assign fault_pend   = (|ev_en) || (|ev_s1) || fault_abort_q || irq_fault_q ||
+                        (fault_ce_q != fault_ce_d) || (fault_ue_q != fault_ue_d);
+  assign sreg_rdata = rdata_q;
+  assign sreg_slverr = slverr_q;
 
 endmodule

@@ -8,6 +8,8 @@
 // partitions), the register block (lsn_regs), the Q-channel (lsn_qch) and the
 // synchronizers of qreq_n and of the APB activity level. qactive is the OR of
 // the Q-channel's core flop and the APB crossing's bus-domain activity flop.
+// The Q-channel accepts only with irq_pend of the register block and ev_pend
+// (events in the collection or safety) low, once the pins' levels are final.
 // Latency: the crossings' and the register block's own (their pages); each
 // AXI channel's skid buffer adds one cycle.
 // Handshakes: AXI4 and APB4 at the ports, valid/ready on the core-side AXI
@@ -128,6 +130,9 @@ module lsn_host_bus #(
     input  wire [      31:0] sreg_rdata,
     input  wire              sreg_slverr,
     input  wire              irq_fault_ev,
+    // an error event in flight through the collection or safety (their
+    // ev_pend and fault_pend): with irq_pend of lsn_regs, blocks the accept
+    input  wire              ev_pend,
     // register block: configuration and status levels
     input  wire              units_idle,
     input  wire              mbist_en,
@@ -391,6 +396,7 @@ module lsn_host_bus #(
   wire [1:0] qch_state;
   wire       qch_accept_after_chain;
   wire       irq_core;
+  wire       irq_pend;
 
   lsn_regs u_regs (
       .clk                   (clk),
@@ -438,7 +444,8 @@ module lsn_host_bus #(
       .sreg_strb             (sreg_strb),
       .sreg_rdata            (sreg_rdata),
       .sreg_slverr           (sreg_slverr),
-      .irq                   (irq_core)
+      .irq                   (irq_core),
+      .irq_pend              (irq_pend)
   );
 
   // irq is a level from a core-domain flop; it reaches the bus domain through
@@ -467,6 +474,7 @@ module lsn_host_bus #(
       .units_idle            (units_idle),
       .apb_active            (apb_active_core || apb_busy),
       .apb_active_bus        (apb_active_bus),
+      .pin_pend              (irq_pend || ev_pend),
       .qch_hold              (qch_hold),
       .qch_state             (qch_state)
   );

@@ -11,6 +11,7 @@
 //           bits, are zero-extended to 40 bits.
 // Latency:  one register stage for everything (outputs end in _s1): an
 //           event at a partition port in cycle E reaches safety in E+1.
+//           ev_pend is high in E (an event at the inputs, toward lsn_qch).
 // Handshakes: none; events are one-cycle pulses with their address.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
@@ -79,7 +80,9 @@ module lsn_host_collect #(
     output wire                 pre_ce_ev_s1,
     output wire [         39:0] pre_ce_addr_s1,
     output wire                 pre_ue_ev_s1,
-    output wire [         39:0] pre_ue_addr_s1
+    output wire [         39:0] pre_ue_addr_s1,
+    // to lsn_qch: an error event at the inputs, not yet in the register stage
+    output wire                 ev_pend
 );
   `include "lsn_defs.vh"
 
@@ -242,9 +245,13 @@ module lsn_host_collect #(
     if (pre_ue_ev) pre_ue_addr_q <= {{(AW - PRE_EA_W) {1'b0}}, pre_ue_addr};
   end
 
-  assign pre_ce_ev_s1   = pre_ce_q;
+  assign pre_ce_ev_s1 = pre_ce_q;
   assign pre_ce_addr_s1 = pre_ce_addr_q;
-  assign pre_ue_ev_s1   = pre_ue_q;
+  assign pre_ue_ev_s1 = pre_ue_q;
   assign pre_ue_addr_s1 = pre_ue_addr_q;
+
+  assign ev_pend = pm_ce_ev || pm_ue_ev || trk_ce_ev || trk_ue_ev || fmt_ev || ovf_ev || kf_ev ||
+                   bias_par_ev || (|slc_km_ce_ev) || (|slc_km_ue_ev) || (|slc_par_ev) ||
+                   pre_ce_ev || pre_ue_ev;
 
 endmodule

@@ -103,6 +103,7 @@ module lsn_host_safety #(
     output wire            fault_ue,
     output wire            fault_abort,
     output wire            irq_fault_ev,
+    output wire            fault_pend,         // an event in flight to the outputs
     // register block: safety register port
     input  wire            sreg_wr,
     input  wire            sreg_rd,
@@ -227,6 +228,7 @@ module lsn_host_safety #(
       .fault_ue      (fault_ue),
       .fault_abort   (fault_abort),
       .irq_fault_ev  (irq_fault_ev),
+      .fault_pend    (fault_pend),
       .inj_ecc       (inj_ecc),
       .inj_done      (inj_done),
       .inj_par       (inj_par),

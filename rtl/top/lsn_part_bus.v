@@ -267,6 +267,8 @@ module lsn_part_bus #(
   wire        sreg_slverr;
   wire        irq_fault_ev;
   wire [31:0] watchdog_limit;
+  wire        col_ev_pend;
+  wire        fault_pend;
 
   lsn_host_bus #(
       .DW (DW),
@@ -371,6 +373,7 @@ module lsn_part_bus #(
       .sreg_rdata       (sreg_rdata),
       .sreg_slverr      (sreg_slverr),
       .irq_fault_ev     (irq_fault_ev),
+      .ev_pend          (col_ev_pend || fault_pend),
       .units_idle       (units_idle),
       .mbist_en         (mbist_en),
       .cg_disable       (cg_disable),
@@ -468,7 +471,8 @@ module lsn_part_bus #(
       .pre_ce_ev_s1     (pre_ce_ev_s1),
       .pre_ce_addr_s1   (pre_ce_addr_s1),
       .pre_ue_ev_s1     (pre_ue_ev_s1),
-      .pre_ue_addr_s1   (pre_ue_addr_s1)
+      .pre_ue_addr_s1   (pre_ue_addr_s1),
+      .ev_pend          (col_ev_pend)
   );
 
   // ------------------------------------------------------------------ safety
@@ -560,6 +564,7 @@ module lsn_part_bus #(
       .fault_ue         (fault_ue),
       .fault_abort      (fault_abort),
       .irq_fault_ev     (irq_fault_ev),
+      .fault_pend       (fault_pend),
       .sreg_wr          (sreg_wr),
       .sreg_rd          (sreg_rd),
       .sreg_addr        (sreg_addr),

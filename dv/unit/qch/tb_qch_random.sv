@@ -60,6 +60,7 @@ module tb_qch_random;
       .units_idle            (units_idle),
       .apb_active            (apb_active),
       .apb_active_bus        (apb_active_bus),
+      .pin_pend              (1'b0),
       .qch_hold              (qch_hold),
       .qch_state             (qch_state)
   );
