@@ -207,6 +207,15 @@ block aborts the running layer, drains every outstanding AXI transaction and
 returns to idle; a response that never comes leaves it in a reported
 drain-timeout state that only reset leaves.
 
+At a Q-channel accept the three levels are final: ``qaccept_n`` falls only
+once every interrupt event and error report of the work that has ended has
+reached the core-domain flops that drive ``irq``, ``fault_ce`` and
+``fault_ue`` (Q-channel page, Pin levels at the accept). While ``clk_core``
+is stopped they keep those levels: ``irq`` as IRQ_STATUS and IRQ_ENABLE give
+it (high, for example, with CHAIN_DONE of the ended chain set and enabled),
+``fault_ce`` and ``fault_ue`` as ERR_STATUS gives them. ``irq`` reaches its
+pin through its synchronizer on ``clk_bus``, which keeps running.
+
 Q-channel
 ---------
 
@@ -214,11 +223,18 @@ With ``qreq_n`` low and the block idle (no job queued, nothing outstanding, no
 APB transfer), the block answers ``qaccept_n`` low and starts no work until
 ``qreq_n`` rises. While busy it answers ``qdeny``, or, when CTRL selects
 accept-after-chain, it finishes the running chain, starts no new one and then
-accepts. ``qactive`` is high while work is pending or an APB transfer is in
-progress. An APB transfer raises it from the bus cycle after PSEL rises also
-while ``clk_core`` is stopped after an accept, and the transfer completes once
-``clk_core`` runs (PREADY stays low until then); nothing else is needed on
-PSEL.
+accepts. The block decides one core cycle after the synchronized ``qreq_n``
+falls: it accepts, denies, or holds the request pending (``qaccept_n`` high,
+``qdeny`` low, STATUS.QCH_STATE 1) until it accepts, or denies on a drain
+time-out. Every accept waits until ``irq``, ``fault_ce`` and ``fault_ue`` have
+their final levels (section Interrupt and faults), so a request that finds the
+block idle while an event is still on its way to them is held pending and
+accepted a few core cycles later. The SoC's controller may stop ``clk_core`` at
+the core edge that lowers ``qaccept_n``. ``qactive`` is high while work is
+pending or an APB transfer is in progress. An APB transfer raises it from the
+bus cycle after PSEL rises also while ``clk_core`` is stopped after an accept,
+and the transfer completes once ``clk_core`` runs (PREADY stays low until
+then); nothing else is needed on PSEL.
 
 QACTIVE is a level, and the SoC's controller must treat it as one (AMBA Low
 Power Interface Specification, Q-Channel: QACTIVE high is a stimulus to leave

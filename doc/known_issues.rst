@@ -210,13 +210,6 @@ Features not yet built
 Weaknesses found by tests, probes and review
 --------------------------------------------
 
-* Q-channel (review, by reading; not simulated): the interrupt and the
-  fault outputs are settled when QACCEPTn falls only because their
-  latencies line up with the accept decision's: the chain-done interrupt's
-  flop (lsn_regs) is set at the same clock edge as the accept, and a fault
-  of a write-back B error one cycle before it. One register more on either
-  path would leave a stale ``irq`` or fault level while the core clock is
-  stopped, with nothing to raise ``qactive``. No assertion states it.
 * Q-channel: ``qactive`` may already be high at an accept (a PSEL inside
   the synchronizer's window) and may stay high after the stop; a controller
   that wakes only on a rising edge of QACTIVE is not supported (Q-channel

@@ -337,7 +337,12 @@ Events, injection, performance and MBIST
   ``fault_ce`` / ``fault_ue`` two cycles later than with no boundary (the
   requirement's 16-cycle limit is still met; the safety page gives the
   figure). The combining of slice events (OR, lowest slice's address) and
-  of the ``mac_active`` count moves to the host side.
+  of the ``mac_active`` count moves to the host side. There the event
+  collection (``lsn_host_collect``, in ``lsn_part_bus``) registers every
+  datapath event once; its ``ev_pend``, the OR of the events at its inputs
+  (the bus partition's ports), holds back the Q-channel's accept while an
+  event is not yet in that register (Q-channel page, Pin levels at the
+  accept).
 * ECC and parity injection requests are levels from safety held until
   ``inj_done``. With the boundary the unit would see the request for a few
   cycles after its ``inj_done`` and could inject again. ``lsn_bnd_inj``, in
@@ -671,6 +676,21 @@ Consequences, each checked against the rule it touches:
   IDLE follow one cycle later.
 * The pass-done levels and the idle levels of the DMAs stay within
   ``LSN_BND_DONE_LAT`` and the drain's 32 cycles.
+
+The Q-channel accepts only with ``pin_pend`` low (Q-channel page, Pin levels
+at the accept), and ``pin_pend`` sees an event only once it is at the bus
+partition's ports: the event collection's ``ev_pend`` and safety's
+``fault_pend`` (error events) and the register block's ``irq_pend``
+(interrupt events) are all inside ``lsn_part_bus``. The accept relies on this
+timing of the partitions: every unit's error event leaves its partition no
+later than the idle level that says its work ended, and ``units_idle``
+reaches the Q-channel one register later (``units_idle_q`` of
+``lsn_part_seq``), so an event is in ``ev_pend`` or ``fault_pend`` no later
+than the cycle in which the Q-channel sees the work idle. The sequencer
+raises its interrupt events at the edge at which ``seq_chain_active`` falls,
+and both leave ``lsn_part_seq`` from flops with no further stage, so the
+events are at the register block in the cycle in which ``seq_chain_active``
+falls there. No assertion checks this timing.
 
 Read DMA: request side, response side and staging side
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,7 +7,9 @@ lowers QREQn to ask the block to become quiescent, so that it can stop the
 block's core clock (section Clock stopping, power and reset); the block
 accepts (QACCEPTn low) when it is idle, or denies (QDENY high) while it is
 busy, or, with CTRL.QCH_ACCEPT_AFTER_CHAIN set, accepts once the running
-chain has completed without starting a new one.
+chain has completed without starting a new one. Every accept waits until the
+levels of ``irq``, ``fault_ce`` and ``fault_ue`` are final (section Pin
+levels at the accept).
 
 Clock domain
 ------------
@@ -49,6 +51,10 @@ Ports
   input         apb_active_bus     // APB activity in the bus domain
                                    // (lsn_apb_cdc, a clk_bus flop): reaches
                                    // qactive only, through the output OR
+  input         pin_pend           // an event or a level change on its way
+                                   // to irq, fault_ce or fault_ue: no accept
+                                   // while high (lsn_host_bus: irq_pend of
+                                   // lsn_regs OR ev_pend)
   output        qch_hold           // to lsn_seq: do not start a new chain
   output [1:0]  qch_state          // to lsn_regs STATUS.QCH_STATE
 
@@ -77,8 +83,10 @@ ST_DENIED   0      1      1          3 denied   Q_DENIED (Q_CONTINUE while
 Reset state: ST_STOPPED (QACCEPTn and QDENY low in reset, as the
 specification requires). Conditions, evaluated every cycle from the inputs:
 
-* ``idle = !seq_busy && units_idle && !apb_active``
-* ``chain_idle = !seq_chain_active && units_idle && !apb_active``
+* ``work_idle = !seq_busy && units_idle && !apb_active``: no chain running
+  or queued, no unit busy, no APB transfer
+* ``idle = work_idle && !pin_pend``
+* ``chain_idle = !seq_chain_active && units_idle && !apb_active && !pin_pend``
 
 Transitions (everything else stays):
 
@@ -87,21 +95,29 @@ from           condition                                              to
 =============  =====================================================  ==========
 ST_STOPPED     ``qreq_n``                                              ST_RUN
 ST_RUN         ``!qreq_n && idle``                                     ST_STOPPED
-ST_RUN         ``!qreq_n && !idle && qch_accept_after_chain &&
-               !seq_drain_tmo``                                        ST_PEND
+ST_RUN         ``!qreq_n && !idle &&                                   ST_PEND
+               (qch_accept_after_chain || work_idle) &&
+               !seq_drain_tmo``
 ST_RUN         ``!qreq_n && !idle`` otherwise                          ST_DENIED
 ST_PEND        ``seq_drain_tmo``                                       ST_DENIED
 ST_PEND        ``!seq_drain_tmo && chain_idle``                        ST_STOPPED
 ST_DENIED      ``qreq_n``                                              ST_RUN
 =============  =====================================================  ==========
 
-So an accept or a deny comes one cycle after ``qreq_n`` falls (plus the
-synchronizer), and the exit handshake is one cycle: ``qreq_n`` high in
-ST_STOPPED raises ``qaccept_n`` in the next cycle (Q_EXIT to Q_RUN);
-``qreq_n`` high in ST_DENIED lowers ``qdeny`` in the next cycle (Q_CONTINUE to
-Q_RUN). In ST_PEND the decision is taken: QACCEPTn falls when the running
-chain and every outstanding transaction have ended, even with further chain
-heads queued; they start after the exit, when ``qch_hold`` falls.
+So the first response to a request (an accept, a deny or the pending
+state) comes one cycle after ``qreq_n`` falls (plus the synchronizer), and the
+exit handshake is one cycle: ``qreq_n`` high in ST_STOPPED raises
+``qaccept_n`` in the next cycle (Q_EXIT to Q_RUN); ``qreq_n`` high in
+ST_DENIED lowers ``qdeny`` in the next cycle (Q_CONTINUE to Q_RUN). A request
+that finds the work idle with ``pin_pend`` high is held pending (ST_PEND,
+``qch_hold`` high, QCH_STATE 1), whatever CTRL.QCH_ACCEPT_AFTER_CHAIN says,
+and accepted once ``pin_pend`` is low: QACCEPTn falls at the end of the first
+cycle of ST_PEND with ``chain_idle``, at most 5 cycles after the pending
+state if no APB transfer starts in between (section Pin levels at the
+accept). In ST_PEND the decision is taken: QACCEPTn falls when the running
+chain and every outstanding transaction have ended and ``pin_pend`` is low,
+even with further chain heads queued; they start after the exit, when
+``qch_hold`` falls.
 ``qch_hold`` is high in ST_PEND and ST_STOPPED, so no chain starts while an
 accept is pending or the block is stopped. CTRL.QCH_ACCEPT_AFTER_CHAIN is
 read when ``qreq_n`` falls; a later change does not affect that request.
@@ -128,6 +144,58 @@ Nothing else starts activity while the block is stopped: ``qch_hold`` keeps
 lsn_seq from starting a chain, nothing is outstanding at an accept, and the
 AXI manager starts every transaction itself. Chain heads still queued at an
 accept after the chain keep ``qactive_q`` high.
+
+Pin levels at the accept
+------------------------
+
+The levels of ``irq``, ``fault_ce`` and ``fault_ue`` are final when QACCEPTn
+falls. The core-domain flops that drive them (lsn_regs' ``irq_q``, which the
+synchronizer ``u_sync_irq`` brings to the ``irq`` pin on ``clk_bus``, and
+lsn_safety's ``fault_ce_q`` and ``fault_ue_q``) have taken every interrupt
+event and error report of the work that has ended, and no change of them is
+on its way: in the decision cycle no event is in flight, no chain runs,
+nothing is outstanding and no APB transfer is in progress, and ``qch_hold``
+keeps a new chain from starting. So a controller may stop ``clk_core`` at
+the edge that lowers QACCEPTn; ``irq`` reaches its pin through the
+synchronizer on ``clk_bus``, which keeps running.
+
+``idle`` and ``chain_idle`` include ``!pin_pend``, so every path into
+ST_STOPPED waits for it. lsn_host_bus drives ``pin_pend`` with
+``irq_pend || ev_pend``, and lsn_part_bus drives lsn_host_bus' ``ev_pend``
+with the OR of the other two terms:
+
+* ``irq_pend`` of lsn_regs (register block page, Registers and their
+  sources): an interrupt event at its inputs (``irq_layer_ev``,
+  ``irq_chain_ev``, ``irq_abort_ev``, ``irq_error_ev``, ``irq_fault_ev``), or
+  ``irq_q`` not yet equal to ``|(IRQ_STATUS & IRQ_ENABLE)``.
+* ``fault_pend`` of lsn_safety (safety page, Error pipeline): an enabled
+  error event in the select stage or in the record stage, a ``fault_abort``
+  or ``irq_fault_ev`` pulse, or a fault level not yet equal to its class's OR
+  of ERR_STATUS.
+* ``ev_pend`` of the event collection (lsn_host_collect): a datapath error
+  event at the bus partition's ports, not yet in the collection's register
+  stage.
+
+Each term is combinational from flops and from the bus partition's ports,
+and together they cover every stage from an event's arrival at the bus
+partition to the flop of its pin, so the accept does not depend on the
+latencies of the paths lining up. An interrupt event from the sequencer in
+cycle E keeps ``pin_pend`` high in E, and in E+1 when it changes ``irq``
+(``irq_q`` takes it at the end of E+1). A datapath error event at the bus
+partition's ports in cycle P keeps it high through P+3 (its fault level is
+taken at the end of P+3), and through P+4 when its ``irq_fault_ev`` changes
+``irq``; a host-side error event, which enters lsn_safety with no collection
+stage, one cycle less.
+
+``pin_pend`` sees an event only once it is at the bus partition's ports. The
+accept relies on this timing across partitions (partitions page, Host side):
+every unit's error event leaves its partition no later than the idle level
+that says its work ended, and ``units_idle`` reaches lsn_qch one register
+later (lsn_part_seq's ``units_idle_q``), so an event is in ``ev_pend`` or
+``fault_pend`` no later than the cycle in which lsn_qch sees the work idle.
+lsn_seq raises its ``irq_*_ev`` at the same edge at which
+``seq_chain_active`` falls, and both reach the bus partition from flops with
+no further stage.
 
 QACTIVE is a level
 ------------------
@@ -207,24 +275,25 @@ cycles after the setup cycle it was first high. Both checkers are compiled
 into every top-level test (``dv/tests/run_top.py`` takes every
 ``dv/sva/lsn_*_chk.sv``), but not into the netlist smoke test:
 ``run_top.py --netlist`` compiles only the APB and AXI interface checkers of
-``dv/sva``.
+``dv/sva``. ``lsn_qch_chk`` has no rule on ``pin_pend``.
 
 The unit test ``tb_qch_random`` (both configurations) drives a Q-channel
 controller model with random request timing against random busy, chain, idle
-and APB inputs and compares the state, ``qch_state`` and ``qactive`` with a
-model of the table every cycle. ``apb_active_bus`` is a ``clk_bus`` flop
-(2.5 ns, its edges never at a ``clk`` edge) and ``apb_active`` includes its
-two-flop ``clk`` copy. In its stopped-clock phases, after about a third of the
-accepts, the controller model has ``clk`` stopped (held low, glitch free) 1 to
-4 cycles after it sees the accept, for 4 to 120 bus cycles or, in about half
-of the stops, until it sees ``qactive`` high if that comes first, and raises
-QREQn only once ``clk`` runs again; ``apb_active_bus`` toggles at random while
-``clk`` is stopped. ``qactive`` is compared with the model (the ``clk`` flop
-of the work OR ``apb_active_bus``) at every change, with or without ``clk``,
-and a change of the state or of another output with ``clk`` stopped is an
-error. The run needs at least 20 stops, 5 restarts on ``qactive``, 20 rises
-and 20 falls of ``apb_active_bus`` with ``clk`` stopped and the flop low, and
-5 of its edges with the flop high.
+and APB inputs, with ``pin_pend`` held low, and compares the state,
+``qch_state`` and ``qactive`` with a model of the table every cycle.
+``apb_active_bus`` is a ``clk_bus`` flop (2.5 ns, its edges never at a ``clk``
+edge) and ``apb_active`` includes its two-flop ``clk`` copy. In its
+stopped-clock phases, after about a third of the accepts, the controller model
+has ``clk`` stopped (held low, glitch free) 1 to 4 cycles after it sees the
+accept, for 4 to 120 bus cycles or, in about half of the stops, until it sees
+``qactive`` high if that comes first, and raises QREQn only once ``clk`` runs
+again; ``apb_active_bus`` toggles at random while ``clk`` is stopped.
+``qactive`` is compared with the model (the ``clk`` flop of the work OR
+``apb_active_bus``) at every change, with or without ``clk``, and a change of
+the state or of another output with ``clk`` stopped is an error. The run needs
+at least 20 stops, 5 restarts on ``qactive``, 20 rises and 20 falls of
+``apb_active_bus`` with ``clk`` stopped and the flop low, and 5 of its edges
+with the flop high.
 
 The top-level test ``top_qch_stop`` (both configurations; test plan, Features
 and corner cases, Workloads and top-level corner cases) stops ``clk_core``
@@ -234,3 +303,9 @@ of ID, a write of IRQ_ENABLE and a DOORBELL while the clock is stopped:
 ``qactive`` within 2 bus cycles of PSEL with no core clock edge, PREADY within
 24 bus cycles of PSEL, no AXI request while stopped, the read data, the
 written register and the chain.
+
+In the top-level tests ``pin_pend`` comes from the block (lsn_host_bus). No
+test above is built to hold a request on ``pin_pend``, none compares ``irq``,
+``fault_ce`` or ``fault_ue`` with IRQ_STATUS and ERR_STATUS while
+``clk_core`` is stopped, and no assertion checks the timing across
+partitions that the accept relies on (section Pin levels at the accept).

@@ -57,6 +57,8 @@ Ports
   input         sreg_slverr        // same cycle as sreg_rdata
   // interrupt
   output        irq                // level from a flop
+  output        irq_pend           // to lsn_qch: an interrupt event or an
+                                   // irq change in flight (no flop)
 
 Pipeline
 --------
@@ -105,6 +107,15 @@ Registers and their sources
   ``(status & ~clear) | events``, so an event in the cycle of a clearing
   write wins. ``irq`` is a flop of ``|(IRQ_STATUS & IRQ_ENABLE)``: an event in
   cycle E raises ``irq`` in E+2; a clearing write in T+1 drops it in T+3.
+* ``irq_pend = (|events) || (irq != |(IRQ_STATUS & IRQ_ENABLE))``,
+  combinational from the event inputs and the flops: an interrupt event is at
+  the inputs, or ``irq`` has not yet taken the OR. An event in cycle E keeps
+  it high in E, and in E+1 when the event changes ``irq``; a write in T+1
+  that changes the OR (a clearing write, or IRQ_ENABLE) keeps it high in
+  T+2. It is low in a cycle only when ``irq`` already has the level that
+  IRQ_STATUS and IRQ_ENABLE give and no event is on its way to them. It
+  holds back the Q-channel's accept (Q-channel page, Pin levels at the
+  accept).
 * LAST_*: flops loaded from the ``last_*`` inputs in a cycle with
   ``last_ev``; reset to 0 (LAST_STATUS.CODE = LSN_ST_NONE before any layer).
 * MBIST_CTRL: PORT_ENABLE drives ``mbist_port_enable``; ACTIVE reads
