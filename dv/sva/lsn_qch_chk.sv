@@ -2,10 +2,14 @@
 // lsn_qch_chk: bound assertions for lsn_qch (AMBA Q-channel device).
 //
 // Device rules: QACCEPTn low and QDENY high never together; QACCEPTn falls
-// only after QREQn low with QDENY low, rises only after QREQn high; QDENY
-// rises only after QREQn low with QACCEPTn high, falls only after QREQn high;
-// the state is one of the four encodings; qch_hold is high while stopped;
-// the exit handshakes take one cycle. qactive: at each clk edge, high after a
+// only after QREQn low with QDENY low and pin_pend low, rises only after QREQn
+// high; QDENY rises only after QREQn low with QACCEPTn high, falls only after
+// QREQn high; the state is one of the four encodings; qch_hold is high while
+// stopped; the exit handshakes take one cycle. pin_pend (an event on its way
+// to a pin): a request in ST_RUN with the work idle (!seq_busy, units_idle,
+// !apb_active) and pin_pend high is held pending; in ST_PEND without drain
+// time-out, the chain idle with pin_pend low accepts at the next edge and
+// pin_pend high keeps it pending. qactive: at each clk edge, high after a
 // cycle with pending work (seq_busy, !units_idle or apb_active) and low after
 // a cycle without it unless apb_active_bus is high; with or without clk, high
 // at the end of every time step with apb_active_bus high (a deferred
@@ -24,8 +28,12 @@ module lsn_qch_chk (
     input logic [2:0] state_q,
     // activity inputs of lsn_qch
     input logic       seq_busy,
+    input logic       seq_chain_active,
+    input logic       seq_drain_tmo,
     input logic       units_idle,
     input logic       apb_active,
+    // an event on its way to a core-domain output pin
+    input logic       pin_pend,
     // bus-domain APB activity: never sampled by clk in lsn_qch
     input logic       apb_active_bus
 );
@@ -34,6 +42,11 @@ module lsn_qch_chk (
   localparam logic [2:0] ST_PEND = 3'b101;
   localparam logic [2:0] ST_STOPPED = 3'b100;
   localparam logic [2:0] ST_DENIED = 3'b011;
+
+  // The Q-channel page's conditions: the work idle (pin_pend aside) and the
+  // chain idle with nothing on its way to a pin.
+  wire work_idle = !seq_busy && units_idle && !apb_active;
+  wire chain_idle = !seq_chain_active && units_idle && !apb_active && !pin_pend;
 
   a_no_accept_and_deny :
   assert property (@(posedge clk) disable iff (!rst_n) !(!qaccept_n && qdeny))
@@ -58,6 +71,28 @@ module lsn_qch_chk (
   a_deny_fall :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(qdeny) |-> $past(qreq_n && qaccept_n))
   else $error("lsn_qch_chk: QDENY fell with QREQn low");
+
+  // The pins' levels are final at the accept: nothing on its way to a pin in
+  // the decision cycle.
+  a_accept_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(qaccept_n) |-> $past(!pin_pend))
+  else $error("lsn_qch_chk: QACCEPTn fell after a cycle with pin_pend high");
+
+  a_pin_pend_holds_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == ST_RUN) && !qreq_n && work_idle && pin_pend && !seq_drain_tmo |=>
+                   state_q == ST_PEND)
+  else $error("lsn_qch_chk: request with the work idle and pin_pend high not held pending");
+
+  a_pend_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == ST_PEND) && !seq_drain_tmo && chain_idle |=> state_q == ST_STOPPED)
+  else $error("lsn_qch_chk: pending request not accepted after a cycle with the chain idle");
+
+  a_pend_pin_pend :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (state_q == ST_PEND) && !seq_drain_tmo && pin_pend |=> state_q == ST_PEND)
+  else $error("lsn_qch_chk: pending request left ST_PEND after a cycle with pin_pend high");
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,16 +160,19 @@ module lsn_qch_chk (
 endmodule
 
 bind lsn_qch lsn_qch_chk u_lsn_qch_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .qreq_n        (qreq_n),
-    .qaccept_n     (qaccept_n),
-    .qdeny         (qdeny),
-    .qactive       (qactive),
-    .qch_hold      (qch_hold),
-    .state_q       (state_q),
-    .seq_busy      (seq_busy),
-    .units_idle    (units_idle),
-    .apb_active    (apb_active),
-    .apb_active_bus(apb_active_bus)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .qreq_n          (qreq_n),
+    .qaccept_n       (qaccept_n),
+    .qdeny           (qdeny),
+    .qactive         (qactive),
+    .qch_hold        (qch_hold),
+    .state_q         (state_q),
+    .seq_busy        (seq_busy),
+    .seq_chain_active(seq_chain_active),
+    .seq_drain_tmo   (seq_drain_tmo),
+    .units_idle      (units_idle),
+    .apb_active      (apb_active),
+    .pin_pend        (pin_pend),
+    .apb_active_bus  (apb_active_bus)
 );

@@ -8,7 +8,9 @@
 // units, APB transfers, rare drain time-out, the accept-after-chain policy) is
 // driven against it; apb_active_bus is a clk_bus flop (2.5 ns, never at a clk
 // edge) that also toggles while clk is stopped, and apb_active includes its
-// two-flop clk copy. Every cycle the state {qch_hold, qdeny, qaccept_n},
+// two-flop clk copy. pin_pend comes in bursts of 1 to 6 cycles, many from the
+// cycle in which the work goes idle or while a request waits for its answer,
+// and is low in Q_STOPPED. Every cycle the state {qch_hold, qdeny, qaccept_n},
 // qch_state and qactive are compared with the page's table; qactive is also
 // compared at every change, with or without clk (a clk flop of the work, OR
 // apb_active_bus); with clk stopped no other output may change. The run ends
@@ -18,6 +20,9 @@
 `timescale 1ns / 1ps
 module tb_qch_random;
   localparam string NAME = "tb_qch_random";
+  // requests held pending by pin_pend alone with accept_after_chain 0, and
+  // accepts in ST_PEND delayed by pin_pend, that the run must see
+  localparam int PIN_N = 50;
   localparam logic [2:0] ST_RUN = 3'b001;
   localparam logic [2:0] ST_PEND = 3'b101;
   localparam logic [2:0] ST_STOPPED = 3'b100;
@@ -43,6 +48,7 @@ module tb_qch_random;
   logic [1:0] apb_sync;  // the top level's two-flop clk copy of apb_active_bus
   wire apb_active = apb_busy || apb_sync[1];
   wire seq_busy = chain_active || jobs_queued;
+  wire pin_pend;  // an event on its way to a pin (pin_pend driver below)
   wire qaccept_n, qdeny, qactive, qch_hold;
   wire [1:0] qch_state;
 
@@ -60,7 +66,7 @@ module tb_qch_random;
       .units_idle            (units_idle),
       .apb_active            (apb_active),
       .apb_active_bus        (apb_active_bus),
-      .pin_pend              (1'b0),
+      .pin_pend              (pin_pend),
       .qch_hold              (qch_hold),
       .qch_state             (qch_state)
   );
@@ -74,6 +80,11 @@ module tb_qch_random;
   // coverage of the legal sequences
   int c_run_stop, c_run_pend, c_run_deny, c_pend_stop, c_pend_deny, c_stop_run, c_deny_run;
   int c_pend_queued, c_qactive_apb, c_qactive_work, c_stop_doorbell;
+  // requests held pending by pin_pend alone (work idle), by the policy bit
+  int c_pin_hold, c_pin_hold_aac;
+  // accepts in ST_PEND that came later than the chain's end because of pin_pend
+  int   c_pin_delay;
+  logic m_pin_wait;  // in ST_PEND, a cycle with the chain idle but pin_pend high
 
   function automatic logic [1:0] enc(input logic [2:0] s);
     case (s)
@@ -85,11 +96,12 @@ module tb_qch_random;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
-    logic idle, chain_idle;
+    logic work_idle, idle, chain_work_idle, chain_idle;
     logic [2:0] nxt;
     if (!rst_n) begin
       m_state     <= ST_STOPPED;
       m_qactive_q <= 1'b0;
+      m_pin_wait  <= 1'b0;
     end else begin
       cyc <= cyc + 1;
       // compare the outputs of this cycle
@@ -114,15 +126,17 @@ module tb_qch_random;
               m_qactive
           );
       end
-      idle = !seq_busy && units_idle && !apb_active;
-      chain_idle = !chain_active && units_idle && !apb_active;
+      work_idle = !seq_busy && units_idle && !apb_active;
+      idle = work_idle && !pin_pend;
+      chain_work_idle = !chain_active && units_idle && !apb_active;
+      chain_idle = chain_work_idle && !pin_pend;
       nxt = m_state;
       case (m_state)
         ST_STOPPED: if (qreq_n) nxt = ST_RUN;
         ST_RUN:
         if (!qreq_n) begin
           if (idle) nxt = ST_STOPPED;
-          else if (aac && !drain_tmo) nxt = ST_PEND;
+          else if ((aac || work_idle) && !drain_tmo) nxt = ST_PEND;
           else nxt = ST_DENIED;
         end
         ST_PEND:
@@ -139,11 +153,16 @@ module tb_qch_random;
       if (m_state == ST_PEND && nxt == ST_DENIED) c_pend_deny++;
       if (m_state == ST_STOPPED && nxt == ST_RUN) c_stop_run++;
       if (m_state == ST_DENIED && nxt == ST_RUN) c_deny_run++;
+      if (m_state == ST_RUN && nxt == ST_PEND && work_idle && !aac) c_pin_hold++;
+      if (m_state == ST_RUN && nxt == ST_PEND && work_idle && aac) c_pin_hold_aac++;
+      if (m_state == ST_PEND && nxt == ST_STOPPED && m_pin_wait) c_pin_delay++;
       if (apb_active && !seq_busy && units_idle) c_qactive_apb++;
       if (seq_busy && !apb_active) c_qactive_work++;
       if (m_state == ST_STOPPED && jobs_queued) c_stop_doorbell++;
-      m_state     <= nxt;
+      m_state <= nxt;
       m_qactive_q <= seq_busy || !units_idle || apb_active;
+      m_pin_wait  <= (nxt == ST_PEND) &&
+          (m_pin_wait || (m_state == ST_PEND && chain_work_idle && pin_pend));
     end
   end
 
@@ -341,6 +360,63 @@ module tb_qch_random;
     else apb_sync <= {apb_sync[0], apb_active_bus};
   end
 
+  // pin_pend: bursts of 1 to 6 cycles with at least one low cycle between two.
+  // A burst starts (decided from flops, so pin_pend is steady within a cycle)
+  // with a chance of one half in the cycle in which the work goes idle
+  // (seq_busy or chain_active fell, or units_idle rose, at the edge before),
+  // 3 in 10 in the decision cycle of a request (ST_RUN, qreq_n low), 1 in 8 per
+  // cycle while a request is pending, and 1 in 50 in any cycle. Low while
+  // QACCEPTn is low: the design rule is that nothing arrives while stopped.
+  logic pp_busy_q, pp_chain_q, pp_uidle_q;  // the work of the cycle before
+  logic pp_gap_q;  // the cycle after a burst
+  int   pp_left_q;  // cycles of the running burst from this one on, 0 when none
+  int   pp_roll_q;  // 0 to 99, drawn at every edge
+  int n_burst, n_burst_idle, n_burst_req, n_burst_pend;
+  wire pp_idle_edge = (pp_busy_q && !seq_busy) || (pp_chain_q && !chain_active) ||
+      (!pp_uidle_q && units_idle);
+  wire pp_decision = !qreq_n && qaccept_n && !qdeny && !qch_hold;
+  wire pp_pending = qch_hold && qaccept_n;
+  wire pp_start = !pp_gap_q && ((pp_idle_edge && pp_roll_q < 50) ||
+                                (pp_decision && pp_roll_q < 30) ||
+                                (pp_pending && pp_roll_q < 12) || (pp_roll_q < 2));
+  assign pin_pend = qaccept_n && ((pp_left_q != 0) || pp_start);
+
+  always @(posedge clk or negedge rst_n) begin
+    int len;
+    if (!rst_n) begin
+      pp_busy_q  <= 1'b0;
+      pp_chain_q <= 1'b0;
+      pp_uidle_q <= 1'b1;
+      pp_gap_q   <= 1'b0;
+      pp_left_q  <= 0;
+      pp_roll_q  <= 99;
+    end else begin
+      pp_busy_q  <= seq_busy;
+      pp_chain_q <= chain_active;
+      pp_uidle_q <= units_idle;
+      pp_roll_q  <= $urandom_range(0, 99);
+      if (!qaccept_n) begin
+        pp_left_q <= 0;
+        pp_gap_q  <= 1'b0;
+      end else if (pp_left_q > 1) begin
+        pp_left_q <= pp_left_q - 1;
+      end else if (pp_left_q == 1) begin
+        pp_left_q <= 0;
+        pp_gap_q  <= 1'b1;
+      end else if (pin_pend) begin
+        len = $urandom_range(1, 6);
+        pp_left_q <= len - 1;
+        pp_gap_q  <= (len == 1);
+        n_burst++;
+        if (pp_idle_edge) n_burst_idle++;
+        if (pp_decision || pp_pending) n_burst_req++;
+        if (pp_pending) n_burst_pend++;
+      end else begin
+        pp_gap_q <= 1'b0;
+      end
+    end
+  end
+
   // Drain time-out: rare, sticky until reset; four times as likely while a
   // request waits for the chain (the model in Q_REQUEST, accept pending), so
   // that the deny of a pending request occurs in every run.
@@ -368,7 +444,7 @@ module tb_qch_random;
       if (c_run_stop >= 20 && c_run_pend >= 10 && c_run_deny >= 20 && c_pend_stop >= 5 &&
           c_pend_deny >= 2 && c_stop_run >= 20 && c_deny_run >= 20 && c_pend_queued >= 1 &&
           n_stop >= 20 && n_wake >= 5 && c_stop_rise >= 20 && c_stop_fall >= 20 &&
-          c_stop_held >= 5 && blk > 40)
+          c_stop_held >= 5 && c_pin_hold >= PIN_N && c_pin_delay >= PIN_N && blk > 40)
         break;
     end
     $display("%s: cycles %0d resets %0d: run->stopped %0d run->pend %0d run->denied %0d", NAME,
@@ -379,9 +455,16 @@ module tb_qch_random;
     $display(
         "%s: clk stopped %0d (woken by qactive %0d): apb_active_bus rose %0d fell %0d, held %0d",
         NAME, n_stop, n_wake, c_stop_rise, c_stop_fall, c_stop_held);
+    $display("%s: pin_pend bursts %0d (from work idle %0d, request %0d, pending %0d)", NAME,
+             n_burst, n_burst_idle, n_burst_req, n_burst_pend);
+    $display(
+        "%s: run->pend by pin_pend alone %0d (accept_after_chain 0; %0d with 1), %s %0d (%s %0d)",
+        NAME, c_pin_hold, c_pin_hold_aac, "pend->stopped delayed by pin_pend", c_pin_delay,
+        "target each", PIN_N);
     if (c_run_stop < 20 || c_run_pend < 10 || c_run_deny < 20 || c_pend_stop < 5 ||
         c_pend_deny < 2 || c_stop_run < 20 || c_deny_run < 20 || c_pend_queued < 1 ||
-        n_stop < 20 || n_wake < 5 || c_stop_rise < 20 || c_stop_fall < 20 || c_stop_held < 5)
+        n_stop < 20 || n_wake < 5 || c_stop_rise < 20 || c_stop_fall < 20 || c_stop_held < 5 ||
+        c_pin_hold < PIN_N || c_pin_delay < PIN_N)
       $display("TEST FAILED %s: a legal sequence was not exercised", NAME);
     else if (errors != 0 || qa_errors != 0 || hold_errors != 0)
       $display(
