@@ -5,7 +5,10 @@
 // exactly three cycles after req_ev, never otherwise), one request at a time,
 // one-cycle pulses, no doorbell push while the job queue is full, the
 // registered interrupt and the W1C behaviour of IRQ_STATUS (a bit falls only
-// after a clearing write; a set event always wins).
+// after a clearing write; a set event always wins). irq_pend, which lsn_qch
+// relies on for an accept with irq final: high in every cycle with an
+// interrupt event at the inputs, and irq unchanged at the edge after a cycle
+// with irq_pend low.
 // ----------------------------------------------------------------------------
 module lsn_regs_chk (
     input logic       clk,
@@ -25,7 +28,8 @@ module lsn_regs_chk (
     input logic [4:0] irq_st_q,
     input logic [4:0] irq_en_q,
     input logic [4:0] irq_set,
-    input logic [4:0] irq_clr
+    input logic [4:0] irq_clr,
+    input logic       irq_pend
 );
 
   // The crossing sends one transfer at a time (environment rule).
@@ -86,6 +90,14 @@ module lsn_regs_chk (
   ) & ~irq_st_q) == 5'd0))
   else $error("lsn_regs_chk: IRQ_STATUS event lost");
 
+  a_irq_pend_event :
+  assert property (@(posedge clk) disable iff (!rst_n) (|irq_set) |-> irq_pend)
+  else $error("lsn_regs_chk: irq_pend low with an interrupt event at the inputs");
+
+  a_irq_pend_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !irq_pend |=> $stable(irq))
+  else $error("lsn_regs_chk: irq changed after a cycle with irq_pend low");
+
 endmodule
 
 bind lsn_regs lsn_regs_chk u_lsn_regs_chk (
@@ -103,5 +115,6 @@ bind lsn_regs lsn_regs_chk u_lsn_regs_chk (
     .irq_st_q(irq_st_q),
     .irq_en_q(irq_en_q),
     .irq_set (irq_set),
-    .irq_clr (irq_clr)
+    .irq_clr (irq_clr),
+    .irq_pend(irq_pend)
 );

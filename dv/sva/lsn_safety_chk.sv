@@ -8,6 +8,10 @@
 // two cycles. W1C: an ERR_STATUS bit falls only after a clearing write of it;
 // an event always sets its bit. ONCE injection bits fall only after the
 // unit's done pulse or a register write. The register strobes are exclusive.
+// fault_pend, which lsn_qch relies on for an accept with the fault outputs
+// final: high in every cycle with an enabled event (select stage); after a
+// cycle with fault_pend low, fault_ce and fault_ue unchanged at the next edge
+// and no fault_abort or irq_fault_ev pulse in the next cycle.
 // ----------------------------------------------------------------------------
 module lsn_safety_chk #(
     parameter integer ES_NUM   = 24,
@@ -24,6 +28,7 @@ module lsn_safety_chk #(
     input logic                fault_ue,
     input logic                fault_abort,
     input logic                irq_fault_ev,
+    input logic                fault_pend,
     input logic                sreg_wr,
     input logic                sreg_rd,
     input logic [ INJ_NUM-1:0] inj_single_q,
@@ -97,6 +102,23 @@ module lsn_safety_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fault_abort |-> $past(ue_ev, 2))
   else $error("lsn_safety_chk: fault_abort without an enabled uncorrectable event");
 
+  a_fault_pend_event :
+  assert property (@(posedge clk) disable iff (!rst_n) (|ev_en) |-> fault_pend)
+  else $error("lsn_safety_chk: fault_pend low with an enabled error event");
+
+  a_fault_pend_levels :
+  assert property (@(posedge clk) disable iff (!rst_n) !fault_pend |=> $stable(
+      fault_ce
+  ) && $stable(
+      fault_ue
+  ))
+  else $error("lsn_safety_chk: fault_ce or fault_ue changed after a cycle with fault_pend low");
+
+  a_fault_pend_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !fault_pend |=> !fault_abort && !irq_fault_ev)
+  else $error("lsn_safety_chk: fault_abort or irq_fault_ev after a cycle with fault_pend low");
+
   a_status_w1c :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ((~status_q & $past(
       status_q
@@ -166,6 +188,7 @@ bind lsn_safety lsn_safety_chk #(
     .fault_ue    (fault_ue),
     .fault_abort (fault_abort),
     .irq_fault_ev(irq_fault_ev),
+    .fault_pend  (fault_pend),
     .sreg_wr     (sreg_wr),
     .sreg_rd     (sreg_rd),
     .inj_single_q(inj_single_q),

@@ -7,8 +7,10 @@
 // random status inputs, and a cycle model of the regs and registers pages:
 // register table reset values and access types (RO, RW with PSTRB lanes,
 // WO, W1C, W1P), PSLVERR rules, DOORBELL with job_full, the T..T+3 access
-// pipeline, forwarding of 0x080..0x1FF, IRQ_STATUS / IRQ_ENABLE / irq and
-// the LAST_* capture. Every output is compared with the model every cycle.
+// pipeline, forwarding of 0x080..0x1FF, IRQ_STATUS / IRQ_ENABLE / irq,
+// irq_pend (an interrupt event at the inputs, or irq not yet the OR of the
+// enabled status) and the LAST_* capture. Every output is compared with the
+// model every cycle.
 // ----------------------------------------------------------------------------
 `include "lsn_defs.vh"
 
@@ -44,7 +46,7 @@ wire [31:0] sreg_wdata;
 wire [3:0] sreg_strb;
 logic [31:0] sreg_rdata = '0;
 logic sreg_slverr = 1'b0;
-wire irq;
+wire irq, irq_pend;
 
 lsn_regs dut (
     .clk                   (clk),
@@ -92,7 +94,8 @@ lsn_regs dut (
     .sreg_strb             (sreg_strb),
     .sreg_rdata            (sreg_rdata),
     .sreg_slverr           (sreg_slverr),
-    .irq                   (irq)
+    .irq                   (irq),
+    .irq_pend              (irq_pend)
 );
 
 int errors = 0;
@@ -149,6 +152,10 @@ logic [31:0] s3_d;
 logic s3_err;
 logic exp_push, exp_abort;
 bit check_on = 1'b1;
+// irq_pend of the model in the current cycle: an event at the inputs, or irq
+// not yet equal to the OR of the enabled status
+wire [4:0] m_irq_ev = {irq_fault_ev, irq_error_ev, irq_abort_ev, irq_chain_ev, irq_layer_ev};
+wire m_irq_pend = (|m_irq_ev) || (m_irq != |(m_irq_st & m_irq_en));
 
 function automatic bit is_local(input logic [11:0] a);
   case (a)
@@ -241,6 +248,16 @@ always @(posedge clk or negedge rst_n) begin
              "job_head=0x%010h expected 0x%010h", job_head, {m_jh_hi[7:0], m_jh_lo[31:7], 7'd0}));
       if (sw_abort !== exp_abort) fail($sformatf("sw_abort=%b expected %b", sw_abort, exp_abort));
       if (irq !== m_irq) fail($sformatf("irq=%b expected %b", irq, m_irq));
+      if (irq_pend !== m_irq_pend)
+        fail($sformatf(
+             "irq_pend=%b expected %b (events %b, IRQ_STATUS %b, IRQ_ENABLE %b, irq %b)",
+             irq_pend,
+             m_irq_pend,
+             m_irq_ev,
+             m_irq_st,
+             m_irq_en,
+             m_irq
+             ));
       if (cg_disable !== m_cg || qch_accept_after_chain !== m_aac ||
           mbist_port_enable !== m_mbist_pe || drain_limit !== m_drain ||
           watchdog_limit !== m_wd || axi_timeout !== m_axi)

@@ -4,8 +4,9 @@
 // Included once in module tb_safety (tb_safety.sv). Holds the clock, the DUT, a driver of
 // the register port (sreg_*) and a cycle model of the safety page
 // (the safety page): enables, sticky status with W1C, first-error capture,
-// CE_COUNT, fault levels, fault_abort / irq_fault_ev, injection registers,
-// watchdog and performance counters. The model observes the same port
+// CE_COUNT, fault levels, fault_abort / irq_fault_ev, fault_pend (an event
+// or a level change still on its way to the fault outputs), injection
+// registers, watchdog and performance counters. The model observes the same port
 // signals as the DUT and is compared with the DUT outputs every cycle and
 // with every register read. Cycle n is the value sampled at the n-th rising
 // edge; stimulus is driven with nonblocking assignments after an edge.
@@ -36,7 +37,7 @@ logic busy = 1'b0;
 logic [MSW-1:0] mac_slices = '0;
 logic stall_input = 1'b0, stall_output = 1'b0, stall_kernel = 1'b0, stall_barrier = 1'b0;
 logic zero_skip = 1'b0, rd_beat = 1'b0, wr_beat = 1'b0;
-wire fault_ce, fault_ue, fault_abort, irq_fault_ev;
+wire fault_ce, fault_ue, fault_abort, irq_fault_ev, fault_pend;
 wire  [NINJ*2-1:0] inj_ecc;
 logic [  NINJ-1:0] inj_done = '0;
 wire  [ NPINJ-1:0] inj_par;
@@ -71,6 +72,7 @@ lsn_safety dut (
     .fault_ue      (fault_ue),
     .fault_abort   (fault_abort),
     .irq_fault_ev  (irq_fault_ev),
+    .fault_pend    (fault_pend),
     .inj_ecc       (inj_ecc),
     .inj_done      (inj_done),
     .inj_par       (inj_par),
@@ -172,6 +174,18 @@ always_comb begin
   m_wd_ev = stalled && (m_lim_q != 0) && (m_wd_run + 1 >= m_lim_q) && !m_wd_fired;
 end
 
+// fault_pend of the model in the current cycle: an enabled event in the
+// select stage (inputs and watchdog), an event in the record stage, a
+// fault_abort or irq_fault_ev pulse, or a fault level not yet equal to the OR
+// of its class of ERR_STATUS.
+logic [ES-1:0] m_pend_ev;
+logic m_fault_pend;
+always_comb begin
+  m_pend_ev = (err_ev | (ES'(m_wd_ev) << LSN_ES_WATCHDOG)) & m_en;
+  m_fault_pend = (|m_pend_ev) || (|m_ev_s1) || m_fault_abort || m_irq_fault ||
+      (m_fault_ce != |(m_status & CE_M)) || (m_fault_ue != |(m_status & UE_M));
+end
+
 // Read-data expectation: a read in cycle W is answered in W+1.
 logic exp_rd_valid = 1'b0;
 logic [31:0] exp_rd_data;
@@ -227,6 +241,15 @@ always @(posedge clk or negedge rst_n) begin
         fail($sformatf("fault_abort=%b expected %b", fault_abort, m_fault_abort));
       if (irq_fault_ev !== m_irq_fault)
         fail($sformatf("irq_fault_ev=%b expected %b", irq_fault_ev, m_irq_fault));
+      if (fault_pend !== m_fault_pend)
+        fail({
+             $sformatf("fault_pend=%b expected %b: ", fault_pend, m_fault_pend),
+             $sformatf("enabled events 0x%06h, record stage 0x%06h, ", m_pend_ev, m_ev_s1),
+             $sformatf("fault_abort %b, irq_fault_ev %b, ", m_fault_abort, m_irq_fault),
+             $sformatf(
+                 "ERR_STATUS 0x%06h, fault_ce %b, fault_ue %b", m_status, m_fault_ce, m_fault_ue
+             )
+             });
       for (int k = 0; k < NINJ; k++)
       if (inj_ecc[2*k] !== m_single[k] || inj_ecc[2*k+1] !== m_double[k])
         fail($sformatf(

@@ -10,7 +10,10 @@
 // captured) and a later second error (not captured); CE_COUNT saturation
 // (the count is preset near 2^32 by a hierarchical deposit, white-box) and
 // clear; a random soak of events, enables, W1C writes with random PSTRB and
-// reads against the cycle model of safety_env.svh. lsn_safety_chk is bound.
+// reads against the cycle model of safety_env.svh. fault_pend per source:
+// enable on, high in E, E+1 and, for a fault class, E+2; enable off, never;
+// a clearing write in W raises it in W+1 only when a fault level falls; the
+// soak must see each of its terms alone high. lsn_safety_chk is bound.
 //
 // Test body of tb_safety (tb_safety.sv, +test=errors), included after safety_env.svh;
 // test_errors() holds the statements of the test.
@@ -50,6 +53,117 @@ endtask
 
 task automatic clear_all();
   sreg_write(12'h080, ES_ALL, 4'hF);
+endtask
+
+// fault_pend record: one entry per cycle, the values before each edge
+bit fp_rec = 1'b0;
+logic fp_pend[$], fp_ev[$], fp_wr[$];
+// soak: cycles with fault_pend high by its only term
+bit fp_count = 1'b0;
+int fp_n_sel = 0, fp_n_rec = 0, fp_n_pulse = 0, fp_n_lvl = 0;
+
+// runs only when +test selects this test
+always @(posedge clk)
+  if (test_case == "errors") begin
+    if (fp_rec) begin
+      fp_pend.push_back(fault_pend);
+      fp_ev.push_back(|err_ev);
+      fp_wr.push_back(sreg_wr && sreg_addr == 12'h080);
+    end
+    if (fp_count && fault_pend) begin
+      logic t_sel, t_rec, t_pulse, t_lvl;
+      t_sel   = |m_pend_ev;
+      t_rec   = |m_ev_s1;
+      t_pulse = m_fault_abort || m_irq_fault;
+      t_lvl   = (m_fault_ce != |(m_status & CE_M)) || (m_fault_ue != |(m_status & UE_M));
+      if (t_sel && !t_rec && !t_pulse && !t_lvl) fp_n_sel++;
+      if (!t_sel && t_rec && !t_pulse && !t_lvl) fp_n_rec++;
+      if (!t_sel && !t_rec && t_pulse && !t_lvl) fp_n_pulse++;
+      if (!t_sel && !t_rec && !t_pulse && t_lvl) fp_n_lvl++;
+    end
+  end
+
+task automatic fp_start();
+  fp_pend.delete();
+  fp_ev.delete();
+  fp_wr.delete();
+  fp_rec = 1'b1;
+endtask
+
+// fault_pend from the cycle before the first recorded event (or clearing
+// write) on: exp[k] is the expected value k-1 cycles after it.
+task automatic fp_check(input string what, input bit is_write, input logic [4:0] exp);
+  int e;
+  int n;
+  fp_rec = 1'b0;
+  e = -1;
+  n = fp_pend.size();
+  for (int i = 0; i < n; i++) if (e < 0 && (is_write ? fp_wr[i] : fp_ev[i])) e = i;
+  if (e < 1 || e + 3 >= n) begin
+    fail($sformatf("fault_pend, %s: the %s was not recorded", what, is_write ? "write" : "event"));
+    return;
+  end
+  for (int k = 0; k < 5; k++)
+    if (fp_pend[e-1+k] !== exp[k])
+      fail($sformatf(
+           "fault_pend, %s: %b %0d cycle(s) after it, expected %b",
+           what,
+           fp_pend[e-1+k],
+           k - 1,
+           exp[k]
+           ));
+endtask
+
+task automatic test_fault_pend();
+  for (int src = 0; src < ES; src++) begin
+    bit flt;
+    int o;
+    flt = CE_M[src] || UE_M[src];
+    // another source of the same class (CE, UE or layer)
+    o   = src;
+    for (int i = 0; i < ES; i++)
+    if (i != src && CE_M[i] == CE_M[src] && UE_M[i] == UE_M[src]) o = i;
+    // ---------------- enable on, status empty: E, E+1, and E+2 for a fault class
+    clear_all();
+    repeat (4) @(posedge clk);
+    fp_start();
+    repeat ($urandom_range(1, 3)) @(posedge clk);
+    pulse_ev(ES'(1) << src);
+    repeat (6) @(posedge clk);
+    fp_check($sformatf("source %0d enabled", src), 1'b0, {2'b00, flt, 2'b11} << 1);
+    // ---------------- enable on, the class's level already high: the same (pulse in E+2)
+    fp_start();
+    repeat ($urandom_range(1, 3)) @(posedge clk);
+    pulse_ev(ES'(1) << src);
+    repeat (6) @(posedge clk);
+    fp_check($sformatf("source %0d enabled, status set", src), 1'b0, {2'b00, flt, 2'b11} << 1);
+    // ---------------- a clear of another bit of the class: the level stays
+    if (o == src) fail($sformatf("fault_pend: source %0d has no other source of its class", src));
+    pulse_ev(ES'(1) << o);
+    repeat (5) @(posedge clk);
+    fp_start();
+    @(posedge clk);
+    sreg_write(12'h080, 32'd1 << o, 4'hF);
+    repeat (4) @(posedge clk);
+    fp_check($sformatf("clear of source %0d, source %0d still set", o, src), 1'b1, 5'b00000);
+    // ---------------- the clear of the last bit of the class: high in W+1 for a fault class
+    fp_start();
+    @(posedge clk);
+    sreg_write(12'h080, 32'd1 << src, 4'hF);
+    repeat (4) @(posedge clk);
+    fp_check($sformatf("clear of source %0d", src), 1'b1, {2'b00, flt, 2'b00});
+    // ---------------- enable off: never
+    sreg_write(12'h084, ES_ALL & ~(32'd1 << src), 4'hF);
+    repeat (2) @(posedge clk);
+    fp_start();
+    repeat ($urandom_range(1, 3)) @(posedge clk);
+    pulse_ev(ES'(1) << src);
+    repeat (6) @(posedge clk);
+    fp_check($sformatf("source %0d disabled", src), 1'b0, 5'b00000);
+    sreg_write(12'h084, ES_ALL, 4'hF);
+  end
+  clear_all();
+  repeat (4) @(posedge clk);
 endtask
 
 task automatic test_errors();
@@ -174,7 +288,10 @@ task automatic test_errors();
   if (d !== 32'hFFFF_FFFF) fail($sformatf("CE_COUNT not saturated: 0x%08h", d));
   sreg_write(12'h09C, 32'h0, 4'h1);
   read_all();
+  // ---------------------------------------------------------- fault_pend
+  test_fault_pend();
   // ---------------------------------------------------------- random soak
+  fp_count = 1'b1;
   for (int it = 0; it < 6000; it++) begin
     int op;
     op = $urandom_range(0, 19);
@@ -197,6 +314,11 @@ task automatic test_errors();
       repeat ($urandom_range(1, 20)) @(posedge clk);
     end
   end
+  fp_count = 1'b0;
+  $display("%s: soak: fault_pend high by one term alone: %0d select, %0d record, %0d %s, %0d %s",
+           NAME, fp_n_sel, fp_n_rec, fp_n_pulse, "pulse", fp_n_lvl, "level");
+  if (fp_n_sel < 20 || fp_n_rec < 20 || fp_n_pulse < 20 || fp_n_lvl < 20)
+    fail("soak: fault_pend was not seen high at least 20 times for each term alone");
   read_all();
   finish_test();
 endtask
