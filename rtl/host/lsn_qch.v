@@ -3,14 +3,15 @@
 // also from the bus domain).
 //
 // qreq_n is the QREQn pin after the top level's lsn_sync_2ff (RESET_VAL 0).
-// QREQn low while idle gives QACCEPTn low one cycle later. While busy the
-// request is denied (QDENY), or, with qch_accept_after_chain, held pending
-// (qch_hold keeps lsn_seq from starting a new chain) and accepted once the
-// running chain and every outstanding transaction have ended. QREQn high
+// A request (qreq_n low) gets its first answer one cycle later: QACCEPTn low
+// when idle with the pins settled; QDENY while busy; or pending (qch_hold
+// keeps lsn_seq from starting a new chain) with qch_accept_after_chain, or
+// when only pin_pend (an event or a level change on its way to irq, fault_ce
+// or fault_ue) is high. A pending request is accepted once the running chain
+// and every outstanding transaction have ended and pin_pend is low, so the
+// pins' levels are final at the accept; it is denied on a drain time-out, or
+// after PEND_WAIT cycles in a row of waiting for pin_pend alone. QREQn high
 // ends Q_STOPPED (QACCEPTn rises) or Q_DENIED (QDENY falls) one cycle later.
-// pin_pend (an event or a level change on its way to irq, fault_ce or
-// fault_ue) blocks the accept: a request that finds only pin_pend is held
-// pending, so QACCEPTn falls only once the pins' levels are final.
 // The state register is {qch_hold, qdeny, qaccept_n}: QACCEPTn and QDENY are
 // flops. Reset state: stopped (QACCEPTn and QDENY low in reset).
 // qactive = a core flop of pending work or an APB transfer, OR the APB
@@ -35,8 +36,8 @@ module lsn_qch (
     // APB activity in the bus domain (lsn_apb_cdc, a clk_bus flop): reaches
     // qactive only, through the output OR
     input  wire       apb_active_bus,
-    // an event or a level change on its way to a core-domain output pin (irq
-    // through lsn_regs, fault_ce, fault_ue): no accept while high
+    // an event or a level change on its way to a pin driven from a core flop
+    // (irq through lsn_regs and its synchronizer, fault_ce, fault_ue)
     input  wire       pin_pend,
     // to lsn_seq and lsn_regs
     output wire       qch_hold,
@@ -53,17 +54,30 @@ module lsn_qch (
   localparam [1:0] QS_PEND = 2'd1;
   localparam [1:0] QS_STOPPED = 2'd2;
   localparam [1:0] QS_DENIED = 2'd3;
+  // Cycles in a row that a pending request waits for pin_pend alone before it
+  // is denied. One event keeps pin_pend high for at most 5 cycles; an event
+  // that repeats while the block is idle (a stuck parity fault, stray AXI
+  // responses) would hold it high without bound.
+  localparam integer PEND_WAIT = 16;
+  localparam integer WAIT_W = $clog2(PEND_WAIT);
+  localparam integer WAIT_LAST = PEND_WAIT - 1;
 
-  reg  [2:0] state_q;
-  reg  [2:0] state_d;
-  reg        qactive_q;
+  reg  [       2:0] state_q;
+  reg  [       2:0] state_d;
+  reg               qactive_q;
+  reg  [WAIT_W-1:0] wait_q;
 
   // work_idle: no chain running or queued, no unit busy, no APB transfer.
+  // chain_done: the same without the queued heads (an accept after the chain).
   // idle and chain_idle, the accept conditions, also need the pins settled.
-  wire       work_idle = !seq_busy && units_idle && !apb_active;
-  wire       idle = work_idle && !pin_pend;
-  wire       chain_idle = !seq_chain_active && units_idle && !apb_active && !pin_pend;
+  wire              work_idle = !seq_busy && units_idle && !apb_active;
+  wire              chain_done = !seq_chain_active && units_idle && !apb_active;
+  wire              idle = work_idle && !pin_pend;
+  wire              chain_idle = chain_done && !pin_pend;
+  wire              pin_wait = (state_q == ST_PEND) && chain_done && pin_pend;
+  wire              wait_tmo = pin_wait && (wait_q == WAIT_LAST[WAIT_W-1:0]);
 
+  // ------------------------------------------------------------ next state
   always @(*) begin
     state_d = state_q;
     case (state_q)
@@ -75,7 +89,7 @@ module lsn_qch (
         end
       end
       ST_PEND: begin
-        if (seq_drain_tmo) state_d = ST_DENIED;
+        if (seq_drain_tmo || wait_tmo) state_d = ST_DENIED;
         else if (chain_idle) state_d = ST_STOPPED;
       end
       ST_STOPPED: begin
@@ -88,13 +102,16 @@ module lsn_qch (
     endcase
   end
 
+  // ------------------------------------------------------------ registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q   <= ST_STOPPED;
       qactive_q <= 1'b0;
+      wait_q    <= {WAIT_W{1'b0}};
     end else begin
       state_q   <= state_d;
       qactive_q <= seq_busy || !units_idle || apb_active;
+      wait_q    <= (pin_wait && !wait_tmo) ? wait_q + 1'b1 : {WAIT_W{1'b0}};
     end
   end
 
@@ -107,6 +124,12 @@ module lsn_qch (
       default: qs = QS_STOPPED;
     endcase
   end
+
+  generate
+    if (PEND_WAIT < 8 || (1 << WAIT_W) != PEND_WAIT) begin : g_bad_wait
+      $error("lsn_qch: PEND_WAIT must be a power of two of at least 8");
+    end
+  endgenerate
 
   assign qaccept_n = state_q[0];
   assign qdeny     = state_q[1];

@@ -9,8 +9,8 @@
 // their ONCE bits, and holds the performance counters (lsn_perf_counters).
 // Latency: an enabled event in cycle E sets ERR_STATUS at the end of E+1,
 // pulses fault_abort / irq_fault_ev in E+2 and raises the fault level in E+3.
-// fault_pend is high in E (for any event, enabled or not) and E+1, and in E+2
-// when the event pulses an output or changes a fault level.
+// fault_pend is high in E (for a CE or UE event, enabled or not) and E+1, and
+// in E+2 when the event pulses an output or changes a fault level.
 // Register port: sreg_wr / sreg_rd in cycle W; writes act at the end of W,
 // sreg_rdata and sreg_slverr are registered and valid in W+1.
 // ----------------------------------------------------------------------------
@@ -74,6 +74,7 @@ module lsn_safety #(
   localparam integer PSEL_W = 5;
   localparam [ES_NUM-1:0] CE_MASK = LSN_ES_CE_MASK;
   localparam [ES_NUM-1:0] UE_MASK = LSN_ES_UE_MASK;
+  localparam [ES_NUM-1:0] FLT_MASK = LSN_ES_CE_MASK | LSN_ES_UE_MASK;
   localparam [ES_NUM-1:0] EN_RST = LSN_R_ERR_ENABLE_RST[ES_NUM-1:0];
 
   generate
@@ -422,11 +423,12 @@ module lsn_safety #(
   assign fault_ue = fault_ue_q;
   assign fault_abort = fault_abort_q;
   assign irq_fault_ev = irq_fault_q;
-  // Every stage from an event to the outputs; a level change covers also a
-  // clear of ERR_STATUS, whose fault level falls one cycle later. Events at the
-  // inputs count before ERR_ENABLE, in an OR tree apart from the priority
-  // select (a disabled event holds an accept back by one cycle).
-  assign fault_pend   = (|err_ev) || wd_fire || (|ev_s1) || fault_abort_q || irq_fault_q ||
+  // Every stage from a CE or UE event to the outputs (layer errors reach no
+  // pin here: lsn_seq reports them); a level change covers also a clear of
+  // ERR_STATUS, whose fault level falls one cycle later. Events at the inputs
+  // count before ERR_ENABLE, in an OR tree apart from the priority select.
+  assign fault_pend   = (|((err_ev | wd_vec) & FLT_MASK)) || (|(ev_s1 & FLT_MASK)) ||
+                        fault_abort_q || irq_fault_q ||
                         (fault_ce_q != fault_ce_d) || (fault_ue_q != fault_ue_d);
   assign sreg_rdata = rdata_q;
   assign sreg_slverr = slverr_q;

@@ -8,10 +8,10 @@
 //           the slice index for the controller-state parity), the MAC-active
 //           bits are counted and the barrier stalls ORed. The RAM word
 //           addresses, which cross the boundaries without their zero high
-//           bits, are zero-extended to 40 bits.
-// Latency:  one register stage for everything (outputs end in _s1): an
-//           event at a partition port in cycle E reaches safety in E+1.
-//           ev_pend is high in E (an event at the inputs, toward lsn_qch).
+//           bits, are zero-extended to 40 bits. ev_pend, toward lsn_qch, is
+//           the OR of the CE and UE events at the inputs (no register).
+// Latency:  one register stage for every _s1 output: an event at a
+//           partition port in cycle E reaches safety in E+1.
 // Handshakes: none; events are one-cycle pulses with their address.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
@@ -250,8 +250,9 @@ module lsn_host_collect #(
   assign pre_ue_ev_s1 = pre_ue_q;
   assign pre_ue_addr_s1 = pre_ue_addr_q;
 
-  assign ev_pend = pm_ce_ev || pm_ue_ev || trk_ce_ev || trk_ue_ev || fmt_ev || ovf_ev || kf_ev ||
-                   bias_par_ev || (|slc_km_ce_ev) || (|slc_km_ue_ev) || (|slc_par_ev) ||
-                   pre_ce_ev || pre_ue_ev;
+  // CE and UE events only: the layer errors (format, overflow, kernel format)
+  // reach no pin from safety; lsn_seq ends the layer and reports them.
+  assign ev_pend = pm_ce_ev || pm_ue_ev || trk_ce_ev || trk_ue_ev || bias_par_ev ||
+                   (|slc_km_ce_ev) || (|slc_km_ue_ev) || (|slc_par_ev) || pre_ce_ev || pre_ue_ev;
 
 endmodule

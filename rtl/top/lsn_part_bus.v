@@ -10,7 +10,8 @@
 // DMA partitions.
 // Latency: each AXI channel's skid buffer adds one cycle; datapath events are
 // registered once before safety; the register block's and safety's outputs
-// leave their own flops.
+// leave their own flops. The CE and UE events at the event ports also reach
+// the Q-channel's state flops through ORs, unregistered (the accept waits).
 // Handshakes: AXI4 and APB4 at the ports; valid/ready through the skid
 // buffers on the core-side AXI channels (never cleared: a transfer offered on
 // an AXI channel completes).

@@ -183,6 +183,7 @@ module lsn_part_idp #(
   wire            trk_ce;
   wire            trk_ue;
   wire [  AW-1:0] trk_addr;
+  wire            trk_rd_busy;
 
   lsn_trk #(
       .LINES(LSN_PM_LINES),
@@ -214,6 +215,7 @@ module lsn_part_idp #(
       .ce_ev        (trk_ce),
       .ue_ev        (trk_ue),
       .err_addr     (trk_addr),
+      .rd_busy      (trk_rd_busy),
       .inj_ecc      (trk_inj),
       .inj_done     (trk_inj_done),
       .scan_en      (scan_en),
@@ -386,7 +388,9 @@ module lsn_part_idp #(
   reg                 zero_skip_q;
   reg                 progress_q;
 
-  wire                idle_d = unp_idle && !wq_busy && idp_idle && alloc_idle;
+  // A tracker read cancelled by a flush still reports its ECC event: the
+  // side stays busy until the event is in trk_ce_q / trk_ue_q with the idle.
+  wire                idle_d = unp_idle && !wq_busy && idp_idle && alloc_idle && !trk_rd_busy;
   wire                progress_d = (px_valid && px_ready) || unp_progress;
 
   always @(posedge clk or negedge rst_n) begin

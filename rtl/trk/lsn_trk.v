@@ -9,13 +9,14 @@
 // Handshake: idp rd_valid/rd_ready (rd_ready from flops, low only in a cycle
 //           with a tail lookup); rd_resp_valid exactly 3 cycles after an
 //           accepted read (address register, RAM, decode register), in
-//           order, no back-pressure. RAM read and write ports are driven
-//           from registers with no logic between them and the RAM wrapper.
+//           order, no back-pressure; RAM ports driven from registers.
 // Latency:  keep_row change in cycle n -> new tail_line in n+5; tail_stable
 //           (flop) is low from n+1 until then.
 // Residency: trk_resident = last pair's start written and no wr_wrap_ev since
 //           the last streamed pass_start.
-// Errors:   ce_ev / ue_ev from flops, err_addr = entry address.
+// Errors:   ce_ev / ue_ev from flops, err_addr = entry address; rd_busy
+//           while a tail lookup is due or a read (also one a flush cancelled)
+//           is in a RAM stage: its event comes by the cycle after it falls.
 // ----------------------------------------------------------------------------
 module lsn_trk #(
     parameter integer LINES = `LSN_PM_LINES,
@@ -55,6 +56,7 @@ module lsn_trk #(
     output wire                     ce_ev,
     output wire                     ue_ev,
     output wire [             39:0] err_addr,
+    output wire                     rd_busy,        // a RAM read in flight
     input  wire [              1:0] inj_ecc,
     output wire                     inj_done,
     // test
@@ -100,6 +102,7 @@ module lsn_trk #(
   reg need_q;  // a tail lookup of {keep_q, 0} is due
   reg [2:0] tl_pipe_q;  // tail lookup in address / RAM / decode stage
   reg [2:0] id_pipe_q;  // idp read in address / RAM / decode stage
+  reg [2:0] rd_pipe_q;  // any read in address / RAM / decode stage, not cleared
   reg stable_q;
   reg mapped_q;  // start of (H-1, NGRP-1) written
   reg wrapped_q;
@@ -288,6 +291,7 @@ module lsn_trk #(
       need_q       <= 1'b0;
       tl_pipe_q    <= 3'b000;
       id_pipe_q    <= 3'b000;
+      rd_pipe_q    <= 3'b000;
       stable_q     <= 1'b1;
       mapped_q     <= 1'b0;
       wrapped_q    <= 1'b0;
@@ -300,6 +304,7 @@ module lsn_trk #(
       follow_q  <= follow_d;
       need_q    <= need_d;
       stable_q  <= stable_d;
+      rd_pipe_q <= {rd_pipe_q[1:0], rd_en_d};
       ce_q      <= ram_ce;
       ue_q      <= ram_ue;
       if (clr) begin
@@ -339,5 +344,6 @@ module lsn_trk #(
   assign ce_ev         = ce_q;
   assign ue_ev         = ue_q;
   assign err_addr      = {{(40 - EA_W) {1'b0}}, err_ea_q};
+  assign rd_busy       = need_q | (|rd_pipe_q);
 
 endmodule
