@@ -444,7 +444,13 @@ layer with ``flush``. ``flush`` empties every FIFO and the skid buffer,
 returns the FSMs to IDLE and drops pixel-memory answers still due (a request
 not yet granted stays until its grant, as the handshake requires).
 ``idp_idle`` = no stripe running, no request or answer outstanding, every
-FIFO, pipeline stage and the skid buffer empty.
+FIFO, pipeline stage and the skid buffer empty. A pixel-memory answer due
+for a granted read counts as outstanding also after ``flush`` (the read
+port counts it until its cycle and the lane drops it). A tracker lookup
+that ``flush`` cancelled does not count (the flush clears the tag FIFO),
+although its read is still in the tracker's RAM stages: the tracker's
+``rd_busy`` keeps the input side's idle level low until that read's ECC
+event is out (tracker page, Errors and injection).
 
 Testing
 -------

@@ -229,7 +229,11 @@ falls: it accepts, denies, or holds the request pending (``qaccept_n`` high,
 time-out. Every accept waits until ``irq``, ``fault_ce`` and ``fault_ue`` have
 their final levels (section Interrupt and faults), so a request that finds the
 block idle while an event is still on its way to them is held pending and
-accepted a few core cycles later. The SoC's controller may stop ``clk_core`` at
+accepted a few core cycles later (at most 5 after the pending state for one
+event). A request that has waited for those levels alone for 16 core cycles
+in a row is denied, so error events that keep coming while the block is idle
+(a stuck parity fault, AXI responses that no transaction awaits) cannot leave
+it unanswered. The SoC's controller may stop ``clk_core`` at
 the core edge that lowers ``qaccept_n``. ``qactive`` is high while work is
 pending or an APB transfer is in progress. An APB transfer raises it from the
 bus cycle after PSEL rises also while ``clk_core`` is stopped after an accept,

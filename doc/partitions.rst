@@ -339,10 +339,11 @@ Events, injection, performance and MBIST
   figure). The combining of slice events (OR, lowest slice's address) and
   of the ``mac_active`` count moves to the host side. There the event
   collection (``lsn_host_collect``, in ``lsn_part_bus``) registers every
-  datapath event once; its ``ev_pend``, the OR of the events at its inputs
-  (the bus partition's ports), holds back the Q-channel's accept while an
-  event is not yet in that register (Q-channel page, Pin levels at the
-  accept).
+  datapath event once; its ``ev_pend``, the OR of the CE and UE events at
+  its inputs (the bus partition's ports; not the format, overflow and
+  kernel-format events, which reach no pin), holds back the Q-channel's
+  accept while such an event is not yet in that register (Q-channel page,
+  Pin levels at the accept).
 * ECC and parity injection requests are levels from safety held until
   ``inj_done``. With the boundary the unit would see the request for a few
   cycles after its ``inj_done`` and could inject again. ``lsn_bnd_inj``, in
@@ -680,17 +681,37 @@ Consequences, each checked against the rule it touches:
 The Q-channel accepts only with ``pin_pend`` low (Q-channel page, Pin levels
 at the accept), and ``pin_pend`` sees an event only once it is at the bus
 partition's ports: the event collection's ``ev_pend`` and safety's
-``fault_pend`` (error events) and the register block's ``irq_pend``
+``fault_pend`` (CE and UE events) and the register block's ``irq_pend``
 (interrupt events) are all inside ``lsn_part_bus``. The accept relies on this
-timing of the partitions: every unit's error event leaves its partition no
-later than the idle level that says its work ended, and ``units_idle``
-reaches the Q-channel one register later (``units_idle_q`` of
-``lsn_part_seq``), so an event is in ``ev_pend`` or ``fault_pend`` no later
-than the cycle in which the Q-channel sees the work idle. The sequencer
-raises its interrupt events at the edge at which ``seq_chain_active`` falls,
-and both leave ``lsn_part_seq`` from flops with no further stage, so the
-events are at the register block in the cycle in which ``seq_chain_active``
-falls there. No assertion checks this timing.
+timing of the partitions: every unit's CE or UE event of the work that has
+ended leaves its partition no later than the idle level that says that work
+ended, and ``units_idle`` reaches the Q-channel one register later
+(``units_idle_q`` of ``lsn_part_seq``), so the event is in ``ev_pend`` or
+``fault_pend`` no later than the cycle in which the Q-channel sees the work
+idle. The sequencer raises its interrupt events at the edge at which
+``seq_chain_active`` falls, and both leave ``lsn_part_seq`` from flops with
+no further stage, so the events are at the register block in the cycle in
+which ``seq_chain_active`` falls there. How the ECC events of the RAM reads
+of the input side and of the kernel banks are ordered against their idle
+levels (each event and each idle level leaves its partition through one
+output flop):
+
+* Input tracker (``lsn_part_idp``): ``rd_busy`` of ``lsn_trk`` (tracker
+  page, Errors and injection) is in the partition's idle level; a read
+  accepted in cycle n, also one that a flush cancelled, has its event in
+  ``trk_ce_ev`` / ``trk_ue_ev`` in n+5, and ``inp_idle`` is high in n+5 at
+  the earliest.
+* Pixel memory (``lsn_part_pmem``): a read granted in cycle g has its event
+  at the partition's port in g+5; the row FSM counts the answer as due
+  through g+4 (also after a flush), so ``inp_idle`` rises in g+7 at the
+  earliest (the row FSM's idle flop, then ``lsn_part_idp``'s).
+* Kernel banks (``lsn_part_macgrp``): a MAC broadcast at the group's port
+  in cycle t reads the banks in t+1 and has its event at the port in t+4; the
+  group's drain counter keeps ``grp_idle`` low through t+9. The slice
+  controller registers the events and the idle levels once each.
+
+This page does not trace the other event sources against their idle
+levels. No assertion checks the order of an event against its idle level.
 
 Read DMA: request side, response side and staging side
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1391,7 +1412,12 @@ Hazards and clear windows:
   input budget of the layout (section Layout budgets).
 * Idle: ``inp_idle`` is the AND of ``unp_idle``, not ``wq_busy``,
   the IDP control's idle (which contains the row FSMs' idle flops and the
-  merge's busy) and ``alloc_idle``, registered in ``lsn_part_idp``.
+  merge's busy), ``alloc_idle`` and not the tracker's ``rd_busy``,
+  registered in ``lsn_part_idp``. ``rd_busy`` (tracker page, Errors and
+  injection) is high while a tracker RAM read is in flight, also one that a
+  flush cancelled, whose answer the IDP control no longer waits for: so the
+  read's ECC event is in ``trk_ce_ev`` / ``trk_ue_ev`` no later than
+  ``inp_idle`` rises (section Host side).
   ``wq_busy`` in cycle t is the OR of the queue's not-empty level and its
   push (``wq_valid``) of cycle t-1, registered: a line in the queue in
   cycle t was there in t-1 or pushed in t-1, so ``wq_busy`` is high in

@@ -9,7 +9,8 @@ accepts (QACCEPTn low) when it is idle, or denies (QDENY high) while it is
 busy, or, with CTRL.QCH_ACCEPT_AFTER_CHAIN set, accepts once the running
 chain has completed without starting a new one. Every accept waits until the
 levels of ``irq``, ``fault_ce`` and ``fault_ue`` are final (section Pin
-levels at the accept).
+levels at the accept); a request that waits for them alone for 16 cycles in
+a row is denied.
 
 Clock domain
 ------------
@@ -85,8 +86,16 @@ specification requires). Conditions, evaluated every cycle from the inputs:
 
 * ``work_idle = !seq_busy && units_idle && !apb_active``: no chain running
   or queued, no unit busy, no APB transfer
+* ``chain_done = !seq_chain_active && units_idle && !apb_active``: the same
+  without the queued chain heads (the running chain has ended)
 * ``idle = work_idle && !pin_pend``
-* ``chain_idle = !seq_chain_active && units_idle && !apb_active && !pin_pend``
+* ``chain_idle = chain_done && !pin_pend``
+* ``pin_wait = (state == ST_PEND) && chain_done && pin_pend``: a pending
+  request waits for ``pin_pend`` alone. A counter ``wait_q`` counts the
+  cycles with ``pin_wait`` and is cleared in every other cycle;
+  ``wait_tmo = pin_wait && (wait_q == PEND_WAIT - 1)`` is the
+  ``PEND_WAIT``-th such cycle in a row (``PEND_WAIT`` = 16, a localparam
+  checked at elaboration to be a power of two of at least 8)
 
 Transitions (everything else stays):
 
@@ -99,7 +108,7 @@ ST_RUN         ``!qreq_n && !idle &&                                   ST_PEND
                (qch_accept_after_chain || work_idle) &&
                !seq_drain_tmo``
 ST_RUN         ``!qreq_n && !idle`` otherwise                          ST_DENIED
-ST_PEND        ``seq_drain_tmo``                                       ST_DENIED
+ST_PEND        ``seq_drain_tmo || wait_tmo``                           ST_DENIED
 ST_PEND        ``!seq_drain_tmo && chain_idle``                        ST_STOPPED
 ST_DENIED      ``qreq_n``                                              ST_RUN
 =============  =====================================================  ==========
@@ -112,15 +121,28 @@ ST_DENIED lowers ``qdeny`` in the next cycle (Q_CONTINUE to Q_RUN). A request
 that finds the work idle with ``pin_pend`` high is held pending (ST_PEND,
 ``qch_hold`` high, QCH_STATE 1), whatever CTRL.QCH_ACCEPT_AFTER_CHAIN says,
 and accepted once ``pin_pend`` is low: QACCEPTn falls at the end of the first
-cycle of ST_PEND with ``chain_idle``, at most 5 cycles after the pending
-state if no APB transfer starts in between (section Pin levels at the
-accept). In ST_PEND the decision is taken: QACCEPTn falls when the running
-chain and every outstanding transaction have ended and ``pin_pend`` is low,
-even with further chain heads queued; they start after the exit, when
-``qch_hold`` falls.
+cycle of ST_PEND with ``chain_idle``. For one event on its way to the pins,
+that is at most 5 cycles after the pending state if no APB transfer starts
+in between (section Pin levels at the accept). In ST_PEND the decision is
+taken: QACCEPTn falls when the running chain and every outstanding
+transaction have ended and ``pin_pend`` is low, even with further chain heads
+queued; they start after the exit, when ``qch_hold`` falls.
 ``qch_hold`` is high in ST_PEND and ST_STOPPED, so no chain starts while an
 accept is pending or the block is stopped. CTRL.QCH_ACCEPT_AFTER_CHAIN is
 read when ``qreq_n`` falls; a later change does not affect that request.
+
+A pending request is denied on a drain time-out, and after ``PEND_WAIT`` =
+16 cycles in a row of ``pin_wait``: if ``pin_pend`` is still high in the
+16th such cycle, the next state is ST_DENIED and QDENY rises at the end of
+that cycle. So a request that waits for the pins alone is answered within 16
+cycles. ``wait_tmo`` and ``chain_idle`` never hold together (one needs
+``pin_pend`` high, the other low). One event keeps ``pin_pend`` high for at most 5
+cycles, so this deny comes only when error events keep coming while the
+block is idle, for example a stuck controller-state parity fault or AXI
+responses that no transaction awaits (read and write DMA pages, errors);
+without it such a request would go unanswered. A cycle with an APB
+transfer, a unit busy or the chain still running is not a cycle of
+``pin_wait`` and restarts the count.
 
 ``qactive = qactive_q | apb_active_bus``. ``qactive_q`` is a flop of
 ``seq_busy || !units_idle || apb_active``: high on pending work (a queued or
@@ -153,11 +175,12 @@ falls. The core-domain flops that drive them (lsn_regs' ``irq_q``, which the
 synchronizer ``u_sync_irq`` brings to the ``irq`` pin on ``clk_bus``, and
 lsn_safety's ``fault_ce_q`` and ``fault_ue_q``) have taken every interrupt
 event and error report of the work that has ended, and no change of them is
-on its way: in the decision cycle no event is in flight, no chain runs,
-nothing is outstanding and no APB transfer is in progress, and ``qch_hold``
-keeps a new chain from starting. So a controller may stop ``clk_core`` at
-the edge that lowers QACCEPTn; ``irq`` reaches its pin through the
-synchronizer on ``clk_bus``, which keeps running.
+on its way: in the decision cycle no interrupt event and no CE or UE event
+is on its way to them, no chain runs, nothing is outstanding and no APB
+transfer is in progress, and ``qch_hold`` keeps a new chain from starting.
+So a controller may stop ``clk_core`` at the edge that lowers QACCEPTn;
+``irq`` reaches its pin through the synchronizer on ``clk_bus``, which keeps
+running.
 
 ``idle`` and ``chain_idle`` include ``!pin_pend``, so every path into
 ST_STOPPED waits for it. lsn_host_bus drives ``pin_pend`` with
@@ -168,34 +191,48 @@ with the OR of the other two terms:
   sources): an interrupt event at its inputs (``irq_layer_ev``,
   ``irq_chain_ev``, ``irq_abort_ev``, ``irq_error_ev``, ``irq_fault_ev``), or
   ``irq_q`` not yet equal to ``|(IRQ_STATUS & IRQ_ENABLE)``.
-* ``fault_pend`` of lsn_safety (safety page, Error pipeline): an enabled
-  error event in the select stage or in the record stage, a ``fault_abort``
-  or ``irq_fault_ev`` pulse, or a fault level not yet equal to its class's OR
-  of ERR_STATUS.
-* ``ev_pend`` of the event collection (lsn_host_collect): a datapath error
-  event at the bus partition's ports, not yet in the collection's register
-  stage.
+* ``fault_pend`` of lsn_safety (safety page, Error pipeline): a CE or UE
+  error event at its inputs or from the watchdog (the select stage, before
+  ERR_ENABLE), an enabled one in the record stage, a ``fault_abort`` or
+  ``irq_fault_ev`` pulse, or a fault level not yet equal to its class's OR of
+  ERR_STATUS.
+* ``ev_pend`` of the event collection (lsn_host_collect): a CE or UE
+  datapath event at the bus partition's ports (pixel memory, tracker, kernel
+  banks, controller-state parity, bias-file parity, PRE's RAMs), not yet in
+  the collection's register stage.
+
+Only CE and UE events count. The layer errors (descriptor, stream format,
+pixel-memory overflow, output bound, kernel format) drive no fault output and
+no ``irq_fault_ev``: lsn_seq ends the layer and reports them with its own
+interrupt events, which ``irq_pend`` covers.
 
 Each term is combinational from flops and from the bus partition's ports,
 and together they cover every stage from an event's arrival at the bus
 partition to the flop of its pin, so the accept does not depend on the
 latencies of the paths lining up. An interrupt event from the sequencer in
 cycle E keeps ``pin_pend`` high in E, and in E+1 when it changes ``irq``
-(``irq_q`` takes it at the end of E+1). A datapath error event at the bus
-partition's ports in cycle P keeps it high through P+3 (its fault level is
-taken at the end of P+3), and through P+4 when its ``irq_fault_ev`` changes
-``irq``; a host-side error event, which enters lsn_safety with no collection
-stage, one cycle less.
+(``irq_q`` takes it at the end of E+1). An enabled CE or UE datapath event
+at the bus partition's ports in cycle P keeps it high through P+3 (its fault
+level is taken at the end of P+3), and through P+4 when its
+``irq_fault_ev`` changes ``irq``: at most 5 cycles for one event. A
+host-side CE or UE event, which enters lsn_safety with no collection stage,
+takes one cycle less. A disabled CE or UE event keeps it high only until it
+has passed the select stage (P and P+1 for a datapath event, E for a
+host-side one).
 
 ``pin_pend`` sees an event only once it is at the bus partition's ports. The
 accept relies on this timing across partitions (partitions page, Host side):
-every unit's error event leaves its partition no later than the idle level
-that says its work ended, and ``units_idle`` reaches lsn_qch one register
-later (lsn_part_seq's ``units_idle_q``), so an event is in ``ev_pend`` or
-``fault_pend`` no later than the cycle in which lsn_qch sees the work idle.
-lsn_seq raises its ``irq_*_ev`` at the same edge at which
-``seq_chain_active`` falls, and both reach the bus partition from flops with
-no further stage.
+every unit's CE or UE event of the work that has ended leaves its partition
+no later than the idle level that says that work ended, and ``units_idle``
+reaches lsn_qch one register later (lsn_part_seq's ``units_idle_q``), so the
+event is in ``ev_pend`` or ``fault_pend`` no later than the cycle in which
+lsn_qch sees the work idle, and ``pin_pend`` stays high from there until the
+pins have taken it. This holds also for a read that a flush cancelled: the
+input tracker's ``rd_busy`` (tracker page, Errors and injection) keeps the
+input side's idle level low while a tracker RAM read is in flight, so its
+ECC event leaves lsn_part_idp no later than that level. lsn_seq raises its
+``irq_*_ev`` at the same edge at which ``seq_chain_active`` falls, and both
+reach the bus partition from flops with no further stage.
 
 QACTIVE is a level
 ------------------

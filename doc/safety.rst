@@ -32,8 +32,8 @@ Ports
   output        fault_ue           // level, from a flop
   output        fault_abort        // pulse to seq
   output        irq_fault_ev       // pulse to lsn_regs (IRQ_STATUS.FAULT)
-  output        fault_pend         // to lsn_qch: an event or a level change
-                                   // in flight (no flop)
+  output        fault_pend         // to lsn_qch: a CE or UE event or a level
+                                   // change in flight (no flop)
   // injection
   output [INJ_NUM*2-1:0] inj_ecc   // kind k: bit 2k single, bit 2k+1 double
   input  [INJ_NUM-1:0]   inj_done
@@ -61,9 +61,9 @@ An event pulse in cycle E is handled in three stages:
 cycle       action
 ==========  ================================================================
 E           ``ev = (err_ev | watchdog) & ERR_ENABLE``. A find-first-set over
-            the 21 bits selects the lowest-numbered enabled source; an
+            the 24 bits selects the lowest-numbered enabled source; an
             AND-OR multiplexer picks its address. Registered: ``ev_s1``
-            (21 bits), the selected source, address and ``layer_tag``
+            (24 bits), the selected source, address and ``layer_tag``
 E+1         ERR_STATUS ``<= (ERR_STATUS & ~clear) | ev_s1``; first-error
             capture; CE_COUNT update; ``fault_abort`` and ``irq_fault_ev``
             registered
@@ -104,20 +104,26 @@ ends the layer with its status.
   consecutive cycles give one pulse. It comes whatever the state of
   ERR_STATUS, so a second fault in a later layer aborts that layer too.
   ``irq_fault_ev`` works the same over the CE and UE classes together.
-* **Events in flight.** ``fault_pend`` is high while an event or a level
-  change is on its way to the outputs, in any stage of the pipeline above:
-  ``ev`` (an enabled event, stage E), ``ev_s1`` (stage E+1), a ``fault_abort``
-  or ``irq_fault_ev`` pulse (E+2), or a fault level not yet equal to its
+* **Events in flight.** ``fault_pend`` is high while a CE or UE event or a
+  level change is on its way to the outputs, in any stage of the pipeline
+  above: a CE or UE event at the inputs or from the watchdog in stage E,
+  enabled or not (``(err_ev | watchdog) & (LSN_ES_CE_MASK | LSN_ES_UE_MASK)``,
+  an OR of its own, apart from the find-first-set), a CE or UE event in
+  ``ev_s1`` (stage E+1, enabled events only), a ``fault_abort`` or
+  ``irq_fault_ev`` pulse (E+2), or a fault level not yet equal to its
   class's OR of ERR_STATUS (``fault_ce != |(ERR_STATUS & LSN_ES_CE_MASK)``,
   likewise for ``fault_ue``). It is combinational from the inputs and the
-  flops. An enabled event of any class in cycle E keeps it high in E and E+1,
+  flops. An enabled CE or UE event in cycle E keeps it high in E and E+1,
   and in E+2 when the event pulses an output or changes a fault level; a
-  clearing write in cycle W keeps it high in W+1 when it changes a level. It
-  is low in a cycle only when both fault outputs already equal their class's
-  OR of ERR_STATUS and no enabled event is on its way to them; the FAULT
-  interrupt of an ``irq_fault_ev`` pulse in E+2 is covered from there by
-  lsn_regs' ``irq_pend`` (register block page). It holds back the Q-channel's
-  accept (Q-channel page, Pin levels at the accept).
+  disabled one in E only; a clearing write in cycle W keeps it high in W+1
+  when it changes a level. Layer-class sources are not in it: they drive no
+  fault output and no ``irq_fault_ev`` (the sequencer ends the layer and
+  reports it). It is low in a cycle only when both fault outputs already
+  equal their class's OR of ERR_STATUS and no CE or UE event is at the
+  inputs or on its way to them; the FAULT interrupt of an ``irq_fault_ev``
+  pulse in E+2 is covered from there by lsn_regs' ``irq_pend`` (register
+  block page). It holds back the Q-channel's accept (Q-channel page, Pin
+  levels at the accept).
 * **First-error capture.** In E+1, if ERR_STATUS after this cycle's clear is
   zero and ``ev_s1`` is not, ERR_FIRST.SRC, TAG and ERR_FIRST_ADDR take the
   lowest enabled source of E, the layer tag in E and that source's address.

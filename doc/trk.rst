@@ -10,10 +10,13 @@ Ports
 -----
 
 As on the interfaces page (section lsn_trk) plus ``clk``, ``rst_n``,
-``scan_en``, the MBIST bus and one output added for the unpacker::
+``scan_en``, the MBIST bus, one output added for the unpacker and one for
+the input side's idle level (lsn_part_idp)::
 
   output tail_stable   // tail_line is the start of (keep_row, group 0) or
                        // the safe value below; low while an update is due
+  output rd_busy       // a tail lookup due or a RAM read in flight (also
+                       // one that a flush cancelled); an OR of flops
 
 Parameters ``LINES`` (``LSN_PM_LINES``), ``ROWS`` (``LSN_TRK_ROWS`` = 512).
 Layer fields used: H_M1, NGRP_M1; pass field RESID.
@@ -105,7 +108,20 @@ still loads the (wrong) tail; the fault path flushes the layer.
 that reaches the RAM while ``inj_ecc`` is set is corrupted, and ``inj_done``
 pulses in that cycle, which is the cycle after the ``trk_wr_valid`` of that
 write. ``flush`` clears the tail state, the pending lookup and
-the response pipeline (returning data of earlier reads are dropped).
+the response pipeline (returning data of earlier reads are dropped). A read
+already in the RAM stages still completes and still raises its ``ce_ev`` /
+``ue_ev``.
+
+``rd_busy = need_q | (|rd_pipe_q)``: a tail lookup is due, or a read (idp
+read or tail lookup) is in its address, RAM or decode stage. ``rd_pipe_q``
+is a 3-stage shift register of the RAM read enable that neither ``flush``
+nor a streamed ``pass_start`` clears, so a read that a flush cancelled
+keeps ``rd_busy`` high as well. Timing: for a read accepted in cycle n,
+``rd_busy`` is high in n+1, n+2 and n+3 and its ``ce_ev`` / ``ue_ev`` flop
+is high in n+4, so the event is out at the latest in the first cycle with
+``rd_busy`` low. lsn_part_idp's idle level needs ``rd_busy`` low
+(partitions page, IDP-control partition), so a tracker ECC event, also of a
+cancelled read, leaves that partition no later than the idle level.
 
 Timing
 ------

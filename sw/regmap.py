@@ -157,7 +157,8 @@ def build_map():
         R("CTRL", 0x010, "Control", [
             F("ABORT", 0, 1, "W1P", 0, "abort the running chain; queued heads stay"),
             F("QCH_ACCEPT_AFTER_CHAIN", 8, 1, "RW", 0,
-              "Q-channel request while busy: 0 deny, 1 accept after the current chain"),
+              "Q-channel request while busy: 0 deny, 1 hold pending, accept after the current "
+              "chain or deny (Q-channel page)"),
             F("CG_DISABLE", 16, 1, "RW", 0, "force every architectural clock gate on")]),
         R("STATUS", 0x014, "Status", [
             F("BUSY", 0, 1, "RO", 0, "a chain is running or a job is queued"),
