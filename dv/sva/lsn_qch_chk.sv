@@ -6,16 +6,16 @@
 // high; QDENY rises only after QREQn low with QACCEPTn high, falls only after
 // QREQn high; the state is one of the four encodings; qch_hold is high while
 // stopped; the exit handshakes take one cycle. pin_pend (an event on its way
-// to a pin): a request in ST_RUN with the work idle (!seq_busy, units_idle,
-// !apb_active) and pin_pend high is held pending; in ST_PEND without drain
-// time-out, the chain idle with pin_pend low accepts at the next edge and
-// pin_pend high keeps it pending. qactive: at each clk edge, high after a
-// cycle with pending work (seq_busy, !units_idle or apb_active) and low after
-// a cycle without it unless apb_active_bus is high; with or without clk, high
-// at the end of every time step with apb_active_bus high (a deferred
-// assertion, evaluated whenever either changes). Controller rules
-// (environment): QREQn falls only in Q_RUN and rises only in Q_STOPPED or
-// Q_DENIED.
+// to a pin): a request in ST_RUN with the work idle and pin_pend high is held
+// pending; in ST_PEND without drain time-out, the chain done (!seq_chain_active,
+// units_idle, !apb_active) with pin_pend low accepts at the next edge, the
+// PEND_WAIT-th cycle in a row with the chain done and pin_pend high denies at
+// the next edge, and pin_pend high keeps the request pending otherwise; no
+// ST_PEND stretch has more than PEND_WAIT cycles in a row with the chain done.
+// qactive: high after a cycle with pending work, low after one without it
+// unless apb_active_bus is high; high at the end of every time step with
+// apb_active_bus high (deferred, also with clk stopped). Controller rules
+// (environment): QREQn falls only in Q_RUN, rises only in Q_STOPPED or Q_DENIED.
 // ----------------------------------------------------------------------------
 module lsn_qch_chk (
     input logic       clk,
@@ -43,10 +43,34 @@ module lsn_qch_chk (
   localparam logic [2:0] ST_STOPPED = 3'b100;
   localparam logic [2:0] ST_DENIED = 3'b011;
 
-  // The Q-channel page's conditions: the work idle (pin_pend aside) and the
-  // chain idle with nothing on its way to a pin.
+  // A pending request that waits for pin_pend alone this many cycles in a row
+  // is denied (Q-channel page).
+  localparam int PEND_WAIT = 16;
+
+  // The Q-channel page's conditions: the work idle (pin_pend aside), the chain
+  // done (queued heads aside), and the chain idle with nothing on its way to a
+  // pin.
   wire work_idle = !seq_busy && units_idle && !apb_active;
-  wire chain_idle = !seq_chain_active && units_idle && !apb_active && !pin_pend;
+  wire chain_done = !seq_chain_active && units_idle && !apb_active;
+  wire chain_idle = chain_done && !pin_pend;
+
+  // Cycles in a row, before this one, of ST_PEND with the chain done and
+  // pin_pend high (the wait for the pins), and of ST_PEND with the chain done.
+  // Both saturate above PEND_WAIT.
+  int  wait_run;
+  int  done_run;
+  wire pend_wait = (state_q == ST_PEND) && chain_done && pin_pend;
+  wire pend_done = (state_q == ST_PEND) && chain_done;
+  wire wait_last = pend_wait && (wait_run == PEND_WAIT - 1);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_run <= 0;
+      done_run <= 0;
+    end else begin
+      wait_run <= !pend_wait ? 0 : (wait_run > PEND_WAIT) ? wait_run : wait_run + 1;
+      done_run <= !pend_done ? 0 : (done_run > PEND_WAIT) ? done_run : done_run + 1;
+    end
+  end
 
   a_no_accept_and_deny :
   assert property (@(posedge clk) disable iff (!rst_n) !(!qaccept_n && qdeny))
@@ -91,8 +115,18 @@ module lsn_qch_chk (
 
   a_pend_pin_pend :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (state_q == ST_PEND) && !seq_drain_tmo && pin_pend |=> state_q == ST_PEND)
+                   (state_q == ST_PEND) && !seq_drain_tmo && pin_pend && !wait_last |=>
+                   state_q == ST_PEND)
   else $error("lsn_qch_chk: pending request left ST_PEND after a cycle with pin_pend high");
+
+  a_pend_wait_deny :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_last |=> state_q == ST_DENIED)
+  else $error("lsn_qch_chk: pending request not denied after PEND_WAIT cycles of pin_pend");
+
+  // A request pending only for the pins is answered within PEND_WAIT cycles.
+  a_pend_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_done |-> done_run < PEND_WAIT)
+  else $error("lsn_qch_chk: more than PEND_WAIT cycles pending with the chain done");
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)

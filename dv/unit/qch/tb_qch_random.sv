@@ -3,19 +3,19 @@
 //
 // A Q-channel controller model lowers QREQn only in Q_RUN and raises it only
 // in Q_STOPPED or Q_DENIED, after random delays; after some accepts it stops
-// clk (held low) for a random stretch, or until it sees qactive high, before
-// it raises QREQn. Random block activity (queued jobs, a running chain, busy
-// units, APB transfers, rare drain time-out, the accept-after-chain policy) is
-// driven against it; apb_active_bus is a clk_bus flop (2.5 ns, never at a clk
-// edge) that also toggles while clk is stopped, and apb_active includes its
-// two-flop clk copy. pin_pend comes in bursts of 1 to 6 cycles, many from the
-// cycle in which the work goes idle or while a request waits for its answer,
-// and is low in Q_STOPPED. Every cycle the state {qch_hold, qdeny, qaccept_n},
-// qch_state and qactive are compared with the page's table; qactive is also
-// compared at every change, with or without clk (a clk flop of the work, OR
-// apb_active_bus); with clk stopped no other output may change. The run ends
-// when every legal sequence and stopped-clock case was seen several times.
-// Reset is applied under traffic a few times. dv/sva/lsn_qch_chk.sv is bound.
+// clk (held low) for a random stretch, or until it sees qactive high. Random
+// block activity (jobs, chain, busy units, APB transfers, rare drain time-out,
+// the accept-after-chain policy) is driven against it; apb_active_bus is a
+// clk_bus flop that also toggles while clk is stopped. pin_pend comes in
+// bursts, many from the cycle in which the work goes idle or while a request
+// waits, low in Q_STOPPED: most of 1 to 6 cycles, and long ones (exactly 15,
+// 16 or 17 cycles of the wait for the pins, 10 to 40, or split by a cycle of
+// APB activity) for the deny after PEND_WAIT cycles of that wait. Every cycle
+// the state {qch_hold, qdeny, qaccept_n}, qch_state and qactive are compared
+// with the page's table (the model counts the wait); qactive also at every
+// change, with or without clk; with clk stopped no other output may change.
+// The run ends when every sequence and stopped-clock case was seen several
+// times. Reset is applied under traffic. dv/sva/lsn_qch_chk.sv is bound.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_qch_random;
@@ -23,6 +23,13 @@ module tb_qch_random;
   // requests held pending by pin_pend alone with accept_after_chain 0, and
   // accepts in ST_PEND delayed by pin_pend, that the run must see
   localparam int PIN_N = 50;
+  // Q-channel page: a pending request that waits for pin_pend alone (the chain
+  // done) for PEND_WAIT cycles in a row is denied
+  localparam int PEND_WAIT = 16;
+  // requests denied by the wait (each policy value), accepts after a wait of
+  // PEND_WAIT - 1 cycles, and waits restarted by a cycle with the chain not done
+  // (pin_pend low, pin_pend high) that the run must see
+  localparam int WAIT_N = 20;
   localparam logic [2:0] ST_RUN = 3'b001;
   localparam logic [2:0] ST_PEND = 3'b101;
   localparam logic [2:0] ST_STOPPED = 3'b100;
@@ -43,7 +50,9 @@ module tb_qch_random;
   logic jobs_queued = 1'b0;
   logic drain_tmo = 1'b0;
   logic units_idle = 1'b1;
-  logic apb_busy = 1'b0;  // lsn_regs' part of apb_active
+  logic apb_busy_q = 1'b0;  // lsn_regs' part of apb_active, by phase
+  logic pp_split_q;  // one cycle of APB activity inside a long pin_pend burst
+  wire apb_busy = apb_busy_q || pp_split_q;
   logic apb_active_bus = 1'b0;  // the APB crossing's bus-domain activity flop
   logic [1:0] apb_sync;  // the top level's two-flop clk copy of apb_active_bus
   wire apb_active = apb_busy || apb_sync[1];
@@ -85,6 +94,18 @@ module tb_qch_random;
   // accepts in ST_PEND that came later than the chain's end because of pin_pend
   int   c_pin_delay;
   logic m_pin_wait;  // in ST_PEND, a cycle with the chain idle but pin_pend high
+  // The wait for the pins: cycles in a row of ST_PEND with the chain done and
+  // pin_pend high, before this one; the policy bit read when qreq_n fell.
+  int   m_wait;
+  logic m_req_aac;
+  // requests denied by the wait (policy 0 / 1), accepts after PEND_WAIT - 1
+  // cycles of the wait
+  int c_wait_deny, c_wait_deny_aac, c_wait_last;
+  // The same run if a cycle with the chain not done and pin_pend low (m_run_lo)
+  // or high (m_run_hi) did not restart it; a wait that reaches PEND_WAIT in one
+  // of them but not in m_wait tells that restart apart.
+  int m_run_lo, m_run_hi;
+  int c_restart_lo, c_restart_hi;
 
   function automatic logic [1:0] enc(input logic [2:0] s);
     case (s)
@@ -96,12 +117,16 @@ module tb_qch_random;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
-    logic work_idle, idle, chain_work_idle, chain_idle;
+    logic work_idle, idle, chain_work_idle, chain_idle, wait_now, wait_end;
     logic [2:0] nxt;
     if (!rst_n) begin
       m_state     <= ST_STOPPED;
       m_qactive_q <= 1'b0;
       m_pin_wait  <= 1'b0;
+      m_wait      <= 0;
+      m_req_aac   <= 1'b0;
+      m_run_lo    <= 0;
+      m_run_hi    <= 0;
     end else begin
       cyc <= cyc + 1;
       // compare the outputs of this cycle
@@ -130,6 +155,8 @@ module tb_qch_random;
       idle = work_idle && !pin_pend;
       chain_work_idle = !chain_active && units_idle && !apb_active;
       chain_idle = chain_work_idle && !pin_pend;
+      wait_now = (m_state == ST_PEND) && chain_work_idle && pin_pend;
+      wait_end = wait_now && (m_wait == PEND_WAIT - 1);
       nxt = m_state;
       case (m_state)
         ST_STOPPED: if (qreq_n) nxt = ST_RUN;
@@ -140,7 +167,7 @@ module tb_qch_random;
           else nxt = ST_DENIED;
         end
         ST_PEND:
-        if (drain_tmo) nxt = ST_DENIED;
+        if (drain_tmo || wait_end) nxt = ST_DENIED;
         else if (chain_idle) nxt = ST_STOPPED;
         ST_DENIED: if (qreq_n) nxt = ST_RUN;
         default: nxt = m_state;
@@ -150,7 +177,12 @@ module tb_qch_random;
       if (m_state == ST_RUN && nxt == ST_DENIED) c_run_deny++;
       if (m_state == ST_PEND && nxt == ST_STOPPED) c_pend_stop++;
       if (m_state == ST_PEND && nxt == ST_STOPPED && jobs_queued) c_pend_queued++;
-      if (m_state == ST_PEND && nxt == ST_DENIED) c_pend_deny++;
+      if (m_state == ST_PEND && nxt == ST_DENIED && drain_tmo) c_pend_deny++;
+      if (m_state == ST_PEND && !drain_tmo && wait_end && !m_req_aac) c_wait_deny++;
+      if (m_state == ST_PEND && !drain_tmo && wait_end && m_req_aac) c_wait_deny_aac++;
+      if (m_state == ST_PEND && nxt == ST_STOPPED && m_wait == PEND_WAIT - 1) c_wait_last++;
+      if (wait_now && m_run_lo == PEND_WAIT - 1 && m_wait < PEND_WAIT - 1) c_restart_lo++;
+      if (wait_now && m_run_hi == PEND_WAIT - 1 && m_wait < PEND_WAIT - 1) c_restart_hi++;
       if (m_state == ST_STOPPED && nxt == ST_RUN) c_stop_run++;
       if (m_state == ST_DENIED && nxt == ST_RUN) c_deny_run++;
       if (m_state == ST_RUN && nxt == ST_PEND && work_idle && !aac) c_pin_hold++;
@@ -163,6 +195,19 @@ module tb_qch_random;
       m_qactive_q <= seq_busy || !units_idle || apb_active;
       m_pin_wait  <= (nxt == ST_PEND) &&
           (m_pin_wait || (m_state == ST_PEND && chain_work_idle && pin_pend));
+      m_wait <= wait_now ? m_wait + 1 : 0;
+      if (m_state == ST_RUN && !qreq_n) m_req_aac <= aac;
+      if (m_state != ST_PEND) begin
+        m_run_lo <= 0;
+        m_run_hi <= 0;
+      end else if (wait_now) begin
+        m_run_lo <= m_run_lo + 1;
+        m_run_hi <= m_run_hi + 1;
+      end else if (pin_pend) begin
+        m_run_lo <= 0;
+      end else begin
+        m_run_hi <= 0;
+      end
     end
   end
 
@@ -287,7 +332,7 @@ module tb_qch_random;
       chain_active <= 1'b0;
       jobs_queued  <= 1'b0;
       units_idle   <= 1'b1;
-      apb_busy     <= 1'b0;
+      apb_busy_q   <= 1'b0;
       aac          <= 1'b0;
       phase_left   <= 0;
     end else begin
@@ -303,38 +348,38 @@ module tb_qch_random;
           chain_active <= 1'b0;
           jobs_queued  <= 1'b0;
           units_idle   <= 1'b1;
-          apb_busy     <= 1'b0;
+          apb_busy_q   <= 1'b0;
         end
         1: begin  // chain running, units busy, chain ends at random
           if ($urandom_range(0, 15) == 0) chain_active <= !chain_active;
           units_idle  <= !chain_active && ($urandom_range(0, 3) != 0);
           jobs_queued <= ($urandom_range(0, 7) == 0) ? !jobs_queued : jobs_queued;
-          apb_busy    <= ($urandom_range(0, 9) == 0);
+          apb_busy_q  <= ($urandom_range(0, 9) == 0);
         end
         2: begin  // APB transfers only
           chain_active <= 1'b0;
           jobs_queued  <= 1'b0;
           units_idle   <= 1'b1;
-          apb_busy     <= ($urandom_range(0, 2) != 0);
+          apb_busy_q   <= ($urandom_range(0, 2) != 0);
         end
         3: begin  // queued heads, no chain (held)
           chain_active <= 1'b0;
           jobs_queued  <= 1'b1;
           units_idle   <= 1'b1;
-          apb_busy     <= 1'b0;
+          apb_busy_q   <= 1'b0;
         end
         4: begin  // everything random
           chain_active <= $urandom_range(0, 1);
           jobs_queued  <= $urandom_range(0, 1);
           units_idle   <= $urandom_range(0, 1);
-          apb_busy     <= ($urandom_range(0, 3) == 0);
+          apb_busy_q   <= ($urandom_range(0, 3) == 0);
         end
         default: begin  // chain that ends after a while, then idle
           if ($urandom_range(0, 20) == 0) chain_active <= 1'b0;
           else if (phase_left > 40) chain_active <= 1'b1;
           units_idle  <= !chain_active;
           jobs_queued <= 1'b0;
-          apb_busy    <= 1'b0;
+          apb_busy_q  <= 1'b0;
         end
       endcase
     end
@@ -360,51 +405,112 @@ module tb_qch_random;
     else apb_sync <= {apb_sync[0], apb_active_bus};
   end
 
-  // pin_pend: bursts of 1 to 6 cycles with at least one low cycle between two.
-  // A burst starts (decided from flops, so pin_pend is steady within a cycle)
-  // with a chance of one half in the cycle in which the work goes idle
-  // (seq_busy or chain_active fell, or units_idle rose, at the edge before),
-  // 3 in 10 in the decision cycle of a request (ST_RUN, qreq_n low), 1 in 8 per
-  // cycle while a request is pending, and 1 in 50 in any cycle. Low while
-  // QACCEPTn is low: the design rule is that nothing arrives while stopped.
+  // pin_pend: bursts with at least one low cycle between two. A burst starts
+  // (decided from flops, so pin_pend is steady within a cycle) with a chance of
+  // one half in the cycle in which the work goes idle (seq_busy or chain_active
+  // fell, or units_idle rose, at the edge before), 3 in 10 in the decision
+  // cycle of a request (ST_RUN, qreq_n low; 6 in 10 with the work idle, so that
+  // the request waits for the pins alone), 1 in 8 per cycle while a request is
+  // pending, and 1 in 50 in any cycle. Low while QACCEPTn is low: the design
+  // rule is that nothing arrives while stopped.
+  // Length: 1 to 6 cycles, or 10 to 40 for one burst in 20. A burst that
+  // starts where the wait for the pins begins with it (pending with the chain
+  // done, or the decision cycle of a request that goes pending with the chain
+  // done) is long in 4 of 5: it covers exactly 15 (3 in 10), 16 or 17 cycles
+  // of the wait, 10 to 40 cycles, or (4 in 10) a wait of 4 to 15 cycles, one
+  // split cycle and 2 to 20 cycles more. In the split cycle an APB transfer is
+  // in progress (so the chain is not done) and pin_pend is low or high at
+  // random: the wait restarts.
+  localparam int LONG_MIN = 10;
+  localparam int LONG_MAX = 40;
   logic pp_busy_q, pp_chain_q, pp_uidle_q;  // the work of the cycle before
   logic pp_gap_q;  // the cycle after a burst
+  logic pp_split_pin_q;  // pin_pend in the split cycle
   int   pp_left_q;  // cycles of the running burst from this one on, 0 when none
+  int   pp_split_at_q;  // pp_left_q at the edge before the split cycle, 0 for none
   int   pp_roll_q;  // 0 to 99, drawn at every edge
   int n_burst, n_burst_idle, n_burst_req, n_burst_pend;
+  int n_long, n_wait_15, n_wait_16, n_wait_17, n_split;
   wire pp_idle_edge = (pp_busy_q && !seq_busy) || (pp_chain_q && !chain_active) ||
       (!pp_uidle_q && units_idle);
   wire pp_decision = !qreq_n && qaccept_n && !qdeny && !qch_hold;
   wire pp_pending = qch_hold && qaccept_n;
-  wire pp_start = !pp_gap_q && ((pp_idle_edge && pp_roll_q < 50) ||
-                                (pp_decision && pp_roll_q < 30) ||
-                                (pp_pending && pp_roll_q < 12) || (pp_roll_q < 2));
-  assign pin_pend = qaccept_n && ((pp_left_q != 0) || pp_start);
+  wire pp_chain_done = !chain_active && units_idle && !apb_active;
+  wire pp_work_idle = !seq_busy && units_idle && !apb_active;
+  // the wait for the pins starts with this cycle (pending) or the next (decision)
+  wire pp_wait_now = pp_pending && pp_chain_done;
+  wire pp_wait_next = pp_decision && (pp_work_idle || aac) && pp_chain_done && !drain_tmo;
+  wire [6:0] pp_decision_pct = pp_work_idle ? 7'd60 : 7'd30;
+  wire pp_start = !pp_gap_q && !pp_split_q && ((pp_idle_edge && pp_roll_q < 50) ||
+                                               (pp_decision && pp_roll_q < pp_decision_pct) ||
+                                               (pp_pending && pp_roll_q < 12) || (pp_roll_q < 2));
+  assign pin_pend = qaccept_n && (pp_split_q ? pp_split_pin_q : ((pp_left_q != 0) || pp_start));
 
   always @(posedge clk or negedge rst_n) begin
-    int len;
+    int len, lead, kind, first;
     if (!rst_n) begin
-      pp_busy_q  <= 1'b0;
-      pp_chain_q <= 1'b0;
-      pp_uidle_q <= 1'b1;
-      pp_gap_q   <= 1'b0;
-      pp_left_q  <= 0;
-      pp_roll_q  <= 99;
+      pp_busy_q      <= 1'b0;
+      pp_chain_q     <= 1'b0;
+      pp_uidle_q     <= 1'b1;
+      pp_gap_q       <= 1'b0;
+      pp_split_q     <= 1'b0;
+      pp_split_pin_q <= 1'b0;
+      pp_left_q      <= 0;
+      pp_split_at_q  <= 0;
+      pp_roll_q      <= 99;
     end else begin
       pp_busy_q  <= seq_busy;
       pp_chain_q <= chain_active;
       pp_uidle_q <= units_idle;
       pp_roll_q  <= $urandom_range(0, 99);
       if (!qaccept_n) begin
-        pp_left_q <= 0;
-        pp_gap_q  <= 1'b0;
+        pp_left_q     <= 0;
+        pp_gap_q      <= 1'b0;
+        pp_split_q    <= 1'b0;
+        pp_split_at_q <= 0;
+      end else if (pp_split_q) begin
+        pp_split_q <= 1'b0;  // the burst goes on with pp_left_q cycles
       end else if (pp_left_q > 1) begin
         pp_left_q <= pp_left_q - 1;
+        if (pp_left_q == pp_split_at_q) begin
+          pp_split_at_q  <= 0;
+          pp_split_q     <= pp_pending;
+          pp_split_pin_q <= ($urandom_range(0, 1) != 0);
+          if (pp_pending) n_split++;
+        end
       end else if (pp_left_q == 1) begin
         pp_left_q <= 0;
         pp_gap_q  <= 1'b1;
       end else if (pin_pend) begin
-        len = $urandom_range(1, 6);
+        // this cycle is the burst's first; lead: cycles of it before the wait
+        lead = pp_wait_now ? 0 : 1;
+        pp_split_at_q <= 0;
+        if ((pp_wait_now || pp_wait_next) && $urandom_range(0, 4) < 4) begin
+          kind = $urandom_range(0, 9);
+          n_long++;
+          if (kind < 3) begin
+            len = lead + PEND_WAIT - 1;
+            n_wait_15++;
+          end else if (kind == 3) begin
+            len = lead + PEND_WAIT;
+            n_wait_16++;
+          end else if (kind == 4) begin
+            len = lead + PEND_WAIT + 1;
+            n_wait_17++;
+          end else if (kind == 5) begin
+            len = $urandom_range(LONG_MIN, LONG_MAX);
+          end else begin
+            // a wait of first cycles, the split cycle, then len - lead - first
+            first = $urandom_range(4, PEND_WAIT - 1);
+            len   = lead + first + $urandom_range(PEND_WAIT + 1 - first, PEND_WAIT + 4);
+            pp_split_at_q <= len - lead - first + 1;
+          end
+        end else if ($urandom_range(0, 19) == 0) begin
+          len = $urandom_range(LONG_MIN, LONG_MAX);
+          n_long++;
+        end else begin
+          len = $urandom_range(1, 6);
+        end
         pp_left_q <= len - 1;
         pp_gap_q  <= (len == 1);
         n_burst++;
@@ -444,14 +550,16 @@ module tb_qch_random;
       if (c_run_stop >= 20 && c_run_pend >= 10 && c_run_deny >= 20 && c_pend_stop >= 5 &&
           c_pend_deny >= 2 && c_stop_run >= 20 && c_deny_run >= 20 && c_pend_queued >= 1 &&
           n_stop >= 20 && n_wake >= 5 && c_stop_rise >= 20 && c_stop_fall >= 20 &&
-          c_stop_held >= 5 && c_pin_hold >= PIN_N && c_pin_delay >= PIN_N && blk > 40)
+          c_stop_held >= 5 && c_pin_hold >= PIN_N && c_pin_delay >= PIN_N &&
+          c_wait_deny >= WAIT_N && c_wait_deny_aac >= WAIT_N && c_wait_last >= WAIT_N &&
+          c_restart_lo >= WAIT_N && c_restart_hi >= WAIT_N && blk > 40)
         break;
     end
     $display("%s: cycles %0d resets %0d: run->stopped %0d run->pend %0d run->denied %0d", NAME,
              cyc, n_reset, c_run_stop, c_run_pend, c_run_deny);
-    $display(
-        "%s: pend->stopped %0d (with queued heads %0d) pend->denied %0d stopped->run %0d denied->run %0d",
-        NAME, c_pend_stop, c_pend_queued, c_pend_deny, c_stop_run, c_deny_run);
+    $display("%s: pend->stopped %0d (with queued heads %0d) %s %0d stopped->run %0d %s %0d", NAME,
+             c_pend_stop, c_pend_queued, "pend->denied by drain time-out", c_pend_deny, c_stop_run,
+             "denied->run", c_deny_run);
     $display(
         "%s: clk stopped %0d (woken by qactive %0d): apb_active_bus rose %0d fell %0d, held %0d",
         NAME, n_stop, n_wake, c_stop_rise, c_stop_fall, c_stop_held);
@@ -461,10 +569,19 @@ module tb_qch_random;
         "%s: run->pend by pin_pend alone %0d (accept_after_chain 0; %0d with 1), %s %0d (%s %0d)",
         NAME, c_pin_hold, c_pin_hold_aac, "pend->stopped delayed by pin_pend", c_pin_delay,
         "target each", PIN_N);
+    $display("%s: long pin_pend bursts %0d (wait of exactly 15 %0d, 16 %0d, 17 %0d; split %0d)",
+             NAME, n_long, n_wait_15, n_wait_16, n_wait_17, n_split);
+    $display("%s: pend->denied by the wait %0d (accept_after_chain 0; %0d with 1), %s %0d", NAME,
+             c_wait_deny, c_wait_deny_aac, "pend->stopped after a wait of PEND_WAIT - 1",
+             c_wait_last);
+    $display("%s: wait restarted by a cycle with pin_pend low %0d, high %0d (target each %0d)",
+             NAME, c_restart_lo, c_restart_hi, WAIT_N);
     if (c_run_stop < 20 || c_run_pend < 10 || c_run_deny < 20 || c_pend_stop < 5 ||
         c_pend_deny < 2 || c_stop_run < 20 || c_deny_run < 20 || c_pend_queued < 1 ||
         n_stop < 20 || n_wake < 5 || c_stop_rise < 20 || c_stop_fall < 20 || c_stop_held < 5 ||
-        c_pin_hold < PIN_N || c_pin_delay < PIN_N)
+        c_pin_hold < PIN_N || c_pin_delay < PIN_N || c_wait_deny < WAIT_N ||
+        c_wait_deny_aac < WAIT_N || c_wait_last < WAIT_N || c_restart_lo < WAIT_N ||
+        c_restart_hi < WAIT_N)
       $display("TEST FAILED %s: a legal sequence was not exercised", NAME);
     else if (errors != 0 || qa_errors != 0 || hold_errors != 0)
       $display(
