@@ -10,7 +10,7 @@
 // or fault_ue) is high. A pending request is accepted once the running chain
 // and every outstanding transaction have ended and pin_pend is low, so the
 // pins' levels are final at the accept; it is denied on a drain time-out, or
-// after PEND_WAIT cycles in a row of waiting for pin_pend alone. QREQn high
+// once it has waited PEND_WAIT cycles for pin_pend alone. QREQn high
 // ends Q_STOPPED (QACCEPTn rises) or Q_DENIED (QDENY falls) one cycle later.
 // The state register is {qch_hold, qdeny, qaccept_n}: QACCEPTn and QDENY are
 // flops. Reset state: stopped (QACCEPTn and QDENY low in reset).
@@ -54,10 +54,12 @@ module lsn_qch (
   localparam [1:0] QS_PEND = 2'd1;
   localparam [1:0] QS_STOPPED = 2'd2;
   localparam [1:0] QS_DENIED = 2'd3;
-  // Cycles in a row that a pending request waits for pin_pend alone before it
-  // is denied. One event keeps pin_pend high for at most 5 cycles; an event
-  // that repeats while the block is idle (a stuck parity fault, stray AXI
-  // responses) would hold it high without bound.
+  // Cycles that a pending request waits for pin_pend alone, after its chain
+  // has ended, before it is denied. One event keeps pin_pend high for at most
+  // 5 cycles; an event that repeats while the block is idle (a stuck parity
+  // fault, stray AXI responses) would hold it high without bound. Cycles with
+  // an APB transfer or a busy unit neither count nor restart the count, so
+  // register polling cannot keep a request unanswered.
   localparam integer PEND_WAIT = 16;
   localparam integer WAIT_W = $clog2(PEND_WAIT);
   localparam integer WAIT_LAST = PEND_WAIT - 1;
@@ -111,7 +113,8 @@ module lsn_qch (
     end else begin
       state_q   <= state_d;
       qactive_q <= seq_busy || !units_idle || apb_active;
-      wait_q    <= (pin_wait && !wait_tmo) ? wait_q + 1'b1 : {WAIT_W{1'b0}};
+      if ((state_q != ST_PEND) || seq_chain_active || wait_tmo) wait_q <= {WAIT_W{1'b0}};
+      else if (pin_wait) wait_q <= wait_q + 1'b1;
     end
   end
 
@@ -124,12 +127,6 @@ module lsn_qch (
       default: qs = QS_STOPPED;
     endcase
   end
-
-  generate
-    if (PEND_WAIT < 8 || (1 << WAIT_W) != PEND_WAIT) begin : g_bad_wait
-      $error("lsn_qch: PEND_WAIT must be a power of two of at least 8");
-    end
-  endgenerate
 
   assign qaccept_n = state_q[0];
   assign qdeny     = state_q[1];

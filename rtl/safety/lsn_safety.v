@@ -9,8 +9,8 @@
 // their ONCE bits, and holds the performance counters (lsn_perf_counters).
 // Latency: an enabled event in cycle E sets ERR_STATUS at the end of E+1,
 // pulses fault_abort / irq_fault_ev in E+2 and raises the fault level in E+3.
-// fault_pend is high in E (for a CE or UE event, enabled or not) and E+1, and
-// in E+2 when the event pulses an output or changes a fault level.
+// fault_pend is high in E and E+1 for an enabled CE or UE event, and in E+2
+// when it pulses an output or changes a fault level; pend_en, its enables.
 // Register port: sreg_wr / sreg_rd in cycle W; writes act at the end of W,
 // sreg_rdata and sreg_slverr are registered and valid in W+1.
 // ----------------------------------------------------------------------------
@@ -47,6 +47,8 @@ module lsn_safety #(
     output wire                   irq_fault_ev,
     // to lsn_qch (through lsn_host_bus): an event or a level change in flight
     output wire                   fault_pend,
+    // to lsn_host_collect: ERR_ENABLE's CE and UE bits, for its pending term
+    output wire [     ES_NUM-1:0] pend_en,
     // error injection
     output wire [  INJ_NUM*2-1:0] inj_ecc,
     input  wire [    INJ_NUM-1:0] inj_done,
@@ -146,6 +148,7 @@ module lsn_safety #(
 
   // --------------------------------------------------------------- stage E: select
   reg     [ES_NUM-1:0] err_en_q;
+  reg     [ES_NUM-1:0] pend_en_q;
   wire    [ES_NUM-1:0] wd_vec = {{(ES_NUM - 1) {1'b0}}, wd_fire} << LSN_ES_WATCHDOG;
   wire    [ES_NUM-1:0] ev_en = (err_ev | wd_vec) & err_en_q;
 
@@ -296,6 +299,18 @@ module lsn_safety #(
     end
   end
 
+  // A copy of ERR_ENABLE's CE and UE bits for the pending OR (fault_pend,
+  // lsn_host_collect), kept apart from the select stage's enables so that the
+  // OR from the event ports to lsn_qch stays a tree of its own.
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_en_q <= EN_RST & FLT_MASK;
+    end else if (wr_enable) begin
+      pend_en_q <= ((pend_en_q & ~es_bmask) | (sreg_wdata[ES_NUM-1:0] & es_bmask)) & FLT_MASK;
+    end
+  end
+
   genvar k;
   generate
     for (k = 0; k < INJ_NUM; k = k + 1) begin : g_inj
@@ -423,11 +438,11 @@ module lsn_safety #(
   assign fault_ue = fault_ue_q;
   assign fault_abort = fault_abort_q;
   assign irq_fault_ev = irq_fault_q;
-  // Every stage from a CE or UE event to the outputs (layer errors reach no
-  // pin here: lsn_seq reports them); a level change covers also a clear of
-  // ERR_STATUS, whose fault level falls one cycle later. Events at the inputs
-  // count before ERR_ENABLE, in an OR tree apart from the priority select.
-  assign fault_pend   = (|((err_ev | wd_vec) & FLT_MASK)) || (|(ev_s1 & FLT_MASK)) ||
+  // Every stage from an enabled CE or UE event to the outputs (layer errors
+  // reach no pin here: lsn_seq reports them); a level change covers also a
+  // clear of ERR_STATUS, whose fault level falls one cycle later.
+  assign pend_en = pend_en_q;
+  assign fault_pend   = (|((err_ev | wd_vec) & pend_en_q)) || (|(ev_s1 & FLT_MASK)) ||
                         fault_abort_q || irq_fault_q ||
                         (fault_ce_q != fault_ce_d) || (fault_ue_q != fault_ue_d);
   assign sreg_rdata = rdata_q;

@@ -130,8 +130,8 @@ module lsn_host_bus #(
     input  wire [      31:0] sreg_rdata,
     input  wire              sreg_slverr,
     input  wire              irq_fault_ev,
-    // an error event in flight through the collection or safety (their
-    // ev_pend and fault_pend): with irq_pend of lsn_regs, blocks the accept
+    // an enabled CE or UE event in flight through the collection or safety
+    // (their ev_pend and fault_pend): with irq_pend, blocks the accept
     input  wire              ev_pend,
     // register block: configuration and status levels
     input  wire              units_idle,

@@ -9,20 +9,21 @@
 //           bits are counted and the barrier stalls ORed. The RAM word
 //           addresses, which cross the boundaries without their zero high
 //           bits, are zero-extended to 40 bits. ev_pend, toward lsn_qch, is
-//           the OR of the CE and UE events at the inputs (no register).
+//           the OR of the enabled CE and UE events at the inputs.
 // Latency:  one register stage for every _s1 output: an event at a
 //           partition port in cycle E reaches safety in E+1.
 // Handshakes: none; events are one-cycle pulses with their address.
 // ----------------------------------------------------------------------------
 `include "lsn_config.vh"
 module lsn_host_collect #(
-    parameter integer C         = `LSN_NUM_SLICES,
-    parameter integer C1_W      = $clog2(`LSN_NUM_SLICES + 1),
-    parameter integer PM_EA_W   = $clog2(`LSN_PM_LINES),
-    parameter integer TRK_EA_W  = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
-    parameter integer KM_EA_W   = 4 + $clog2(`LSN_KB_WORDS),
+    parameter integer C = `LSN_NUM_SLICES,
+    parameter integer C1_W = $clog2(`LSN_NUM_SLICES + 1),
+    parameter integer PM_EA_W = $clog2(`LSN_PM_LINES),
+    parameter integer TRK_EA_W = $clog2(`LSN_TRK_ROWS * `LSN_MAX_GROUPS),
+    parameter integer KM_EA_W = 4 + $clog2(`LSN_KB_WORDS),
     parameter integer BIAS_EA_W = $clog2(`LSN_NUM_SLICES) + 5,
-    parameter integer PRE_EA_W  = $clog2(`LSN_NUM_SLICES) + 9
+    parameter integer PRE_EA_W = $clog2(`LSN_NUM_SLICES) + 9,
+    parameter integer ES_NUM = 24  // LSN_ES_NUM of lsn_defs.vh
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
@@ -81,7 +82,8 @@ module lsn_host_collect #(
     output wire [         39:0] pre_ce_addr_s1,
     output wire                 pre_ue_ev_s1,
     output wire [         39:0] pre_ue_addr_s1,
-    // to lsn_qch: an error event at the inputs, not yet in the register stage
+    // to lsn_qch: an enabled CE or UE event at the inputs, not yet registered
+    input  wire [   ES_NUM-1:0] pend_en,            // ERR_ENABLE's CE and UE bits (lsn_safety)
     output wire                 ev_pend
 );
   `include "lsn_defs.vh"
@@ -92,8 +94,10 @@ module lsn_host_collect #(
   localparam integer BIAS_ENTRY_W = $clog2(LSN_C) + 5;  // bias-file entry (up to 2M per bank)
 
   generate
-    if (C != LSN_C || C1_W != $clog2(LSN_C + 1) || C > (1 << SIDX_W)) begin : g_bad_param
-      $error("lsn_host_collect: C or C1_W differs from lsn_defs.vh");
+    if (C != LSN_C || C1_W != $clog2(
+            LSN_C + 1
+        ) || C > (1 << SIDX_W) || ES_NUM != LSN_ES_NUM) begin : g_bad_param
+      $error("lsn_host_collect: C, C1_W or ES_NUM differs from lsn_defs.vh");
     end
     if (PM_EA_W != LSN_PM_LA_W || TRK_EA_W != TRK_ENTRY_W || KM_EA_W != 4 + LSN_KB_AW ||
         BIAS_EA_W != BIAS_ENTRY_W) begin : g_bad_ea
@@ -250,9 +254,14 @@ module lsn_host_collect #(
   assign pre_ue_ev_s1 = pre_ue_q;
   assign pre_ue_addr_s1 = pre_ue_addr_q;
 
-  // CE and UE events only: the layer errors (format, overflow, kernel format)
-  // reach no pin from safety; lsn_seq ends the layer and reports them.
-  assign ev_pend = pm_ce_ev || pm_ue_ev || trk_ce_ev || trk_ue_ev || bias_par_ev ||
-                   (|slc_km_ce_ev) || (|slc_km_ue_ev) || (|slc_par_ev) || pre_ce_ev || pre_ue_ev;
+  // Enabled CE and UE events only: the layer errors (format, overflow, kernel
+  // format) reach no pin from safety; lsn_seq ends the layer and reports them.
+  assign ev_pend = (pm_ce_ev && pend_en[LSN_ES_PM_CE]) || (pm_ue_ev && pend_en[LSN_ES_PM_UE]) ||
+                   (trk_ce_ev && pend_en[LSN_ES_TRK_CE]) || (trk_ue_ev && pend_en[LSN_ES_TRK_UE]) ||
+                   (bias_par_ev && pend_en[LSN_ES_BIAS_PAR]) ||
+                   ((|slc_km_ce_ev) && pend_en[LSN_ES_KM_CE]) ||
+                   ((|slc_km_ue_ev) && pend_en[LSN_ES_KM_UE]) ||
+                   ((|slc_par_ev) && pend_en[LSN_ES_CTRL_PAR]) ||
+                   (pre_ce_ev && pend_en[LSN_ES_PRE_CE]) || (pre_ue_ev && pend_en[LSN_ES_PRE_UE]);
 
 endmodule

@@ -259,17 +259,18 @@ module lsn_part_bus #(
           berr_addr, berr_ev, wr_beat} = wr_err;
 
   // ------------------------------------------------------------------ crossings and registers
-  wire        sreg_wr;
-  wire        sreg_rd;
-  wire [11:0] sreg_addr;
-  wire [31:0] sreg_wdata;
-  wire [ 3:0] sreg_strb;
-  wire [31:0] sreg_rdata;
-  wire        sreg_slverr;
-  wire        irq_fault_ev;
-  wire [31:0] watchdog_limit;
-  wire        col_ev_pend;
-  wire        fault_pend;
+  wire                  sreg_wr;
+  wire                  sreg_rd;
+  wire [          11:0] sreg_addr;
+  wire [          31:0] sreg_wdata;
+  wire [           3:0] sreg_strb;
+  wire [          31:0] sreg_rdata;
+  wire                  sreg_slverr;
+  wire                  irq_fault_ev;
+  wire [          31:0] watchdog_limit;
+  wire                  col_ev_pend;
+  wire                  fault_pend;
+  wire [LSN_ES_NUM-1:0] pend_en;
 
   lsn_host_bus #(
       .DW (DW),
@@ -473,6 +474,7 @@ module lsn_part_bus #(
       .pre_ce_addr_s1   (pre_ce_addr_s1),
       .pre_ue_ev_s1     (pre_ue_ev_s1),
       .pre_ue_addr_s1   (pre_ue_addr_s1),
+      .pend_en          (pend_en),
       .ev_pend          (col_ev_pend)
   );
 
@@ -566,6 +568,7 @@ module lsn_part_bus #(
       .fault_abort      (fault_abort),
       .irq_fault_ev     (irq_fault_ev),
       .fault_pend       (fault_pend),
+      .pend_en          (pend_en),
       .sreg_wr          (sreg_wr),
       .sreg_rd          (sreg_rd),
       .sreg_addr        (sreg_addr),

@@ -16,7 +16,7 @@
 //           the last streamed pass_start.
 // Errors:   ce_ev / ue_ev from flops, err_addr = entry address; rd_busy
 //           while a tail lookup is due or a read (also one a flush cancelled)
-//           is in a RAM stage: its event comes by the cycle after it falls.
+//           is in a RAM stage: its event comes by the first cycle it is low.
 // ----------------------------------------------------------------------------
 module lsn_trk #(
     parameter integer LINES = `LSN_PM_LINES,
@@ -56,7 +56,7 @@ module lsn_trk #(
     output wire                     ce_ev,
     output wire                     ue_ev,
     output wire [             39:0] err_addr,
-    output wire                     rd_busy,        // a RAM read in flight
+    output wire                     rd_busy,        // a lookup due or a RAM read in flight
     input  wire [              1:0] inj_ecc,
     output wire                     inj_done,
     // test
