@@ -9,9 +9,10 @@
 // an event always sets its bit. ONCE injection bits fall only after the
 // unit's done pulse or a register write. The register strobes are exclusive.
 // fault_pend, which lsn_qch relies on for an accept with the fault outputs
-// final: high in every cycle with an enabled event (select stage); after a
-// cycle with fault_pend low, fault_ce and fault_ue unchanged at the next edge
-// and no fault_abort or irq_fault_ev pulse in the next cycle.
+// final: high in every cycle with an enabled event of the CE or UE class
+// (select stage; layer-class events reach no fault output); after a cycle
+// with fault_pend low, fault_ce and fault_ue unchanged at the next edge and
+// no fault_abort or irq_fault_ev pulse in the next cycle.
 // ----------------------------------------------------------------------------
 module lsn_safety_chk #(
     parameter integer ES_NUM   = 24,
@@ -103,8 +104,8 @@ module lsn_safety_chk #(
   else $error("lsn_safety_chk: fault_abort without an enabled uncorrectable event");
 
   a_fault_pend_event :
-  assert property (@(posedge clk) disable iff (!rst_n) (|ev_en) |-> fault_pend)
-  else $error("lsn_safety_chk: fault_pend low with an enabled error event");
+  assert property (@(posedge clk) disable iff (!rst_n) (ce_ev || ue_ev) |-> fault_pend)
+  else $error("lsn_safety_chk: fault_pend low with an enabled CE or UE event");
 
   a_fault_pend_levels :
   assert property (@(posedge clk) disable iff (!rst_n) !fault_pend |=> $stable(

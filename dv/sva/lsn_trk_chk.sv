@@ -4,7 +4,9 @@
 // idp read port: request held with its address until rd_ready (assumption on
 // the idp, checked); every accepted read answered exactly 3 cycles later and
 // no response without one; no read of the entry written in the same cycle;
-// a tail lookup keeps rd_ready low; ce/ue and the event pulses.
+// a tail lookup keeps rd_ready low; ce/ue and the event pulses; a ce_ev or
+// ue_ev only in the cycle after one with rd_busy high, so that the idle level
+// that waits for rd_busy never lets an ECC event of the tracker come later.
 // ----------------------------------------------------------------------------
 module lsn_trk_chk (
     input wire       clk,
@@ -21,7 +23,8 @@ module lsn_trk_chk (
     input wire [8:0] trk_wr_row,
     input wire [2:0] trk_wr_grp,
     input wire       ce_ev,
-    input wire       ue_ev
+    input wire       ue_ev,
+    input wire       rd_busy
 );
   a_rd_hold :
   assert property (@(posedge clk) disable iff (!rst_n || clr)
@@ -45,6 +48,9 @@ module lsn_trk_chk (
   a_ce_ue :
   assert property (@(posedge clk) disable iff (!rst_n) !(ce_ev && ue_ev))
   else $error("trk: ce and ue together");
+  a_ev_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (ce_ev || ue_ev) |-> $past(rd_busy))
+  else $error("trk: ce_ev or ue_ev without rd_busy high in the previous cycle");
 endmodule
 
 bind lsn_trk lsn_trk_chk u_lsn_trk_chk (
@@ -62,5 +68,6 @@ bind lsn_trk lsn_trk_chk u_lsn_trk_chk (
     .trk_wr_row   (trk_wr_row),
     .trk_wr_grp   (trk_wr_grp),
     .ce_ev        (ce_ev),
-    .ue_ev        (ue_ev)
+    .ue_ev        (ue_ev),
+    .rd_busy      (rd_busy)
 );

@@ -20,6 +20,7 @@ localparam int C = LSN_C;
 localparam int MSW = $clog2(C + 1);
 localparam logic [ES-1:0] CE_M = LSN_ES_CE_MASK;
 localparam logic [ES-1:0] UE_M = LSN_ES_UE_MASK;
+localparam logic [ES-1:0] FLT_M = CE_M | UE_M;  // the classes that reach a fault output
 localparam logic [31:0] ES_ALL = (32'd1 << ES) - 1;
 localparam int NPERF = 9;
 
@@ -174,15 +175,17 @@ always_comb begin
   m_wd_ev = stalled && (m_lim_q != 0) && (m_wd_run + 1 >= m_lim_q) && !m_wd_fired;
 end
 
-// fault_pend of the model in the current cycle: an enabled event in the
-// select stage (inputs and watchdog), an event in the record stage, a
-// fault_abort or irq_fault_ev pulse, or a fault level not yet equal to the OR
-// of its class of ERR_STATUS.
+// fault_pend of the model in the current cycle. Only the CE and UE classes
+// count (a layer-class source drives no fault output): a CE or UE event in the
+// select stage (inputs and watchdog), enabled or not, as it is taken before
+// ERR_ENABLE; a CE or UE event in the record stage (which holds enabled events
+// only); a fault_abort or irq_fault_ev pulse; or a fault level not yet equal to
+// the OR of its class of ERR_STATUS.
 logic [ES-1:0] m_pend_ev;
 logic m_fault_pend;
 always_comb begin
-  m_pend_ev = (err_ev | (ES'(m_wd_ev) << LSN_ES_WATCHDOG)) & m_en;
-  m_fault_pend = (|m_pend_ev) || (|m_ev_s1) || m_fault_abort || m_irq_fault ||
+  m_pend_ev = (err_ev | (ES'(m_wd_ev) << LSN_ES_WATCHDOG)) & FLT_M;
+  m_fault_pend = (|m_pend_ev) || (|(m_ev_s1 & FLT_M)) || m_fault_abort || m_irq_fault ||
       (m_fault_ce != |(m_status & CE_M)) || (m_fault_ue != |(m_status & UE_M));
 end
 
@@ -244,7 +247,7 @@ always @(posedge clk or negedge rst_n) begin
       if (fault_pend !== m_fault_pend)
         fail({
              $sformatf("fault_pend=%b expected %b: ", fault_pend, m_fault_pend),
-             $sformatf("enabled events 0x%06h, record stage 0x%06h, ", m_pend_ev, m_ev_s1),
+             $sformatf("CE/UE events 0x%06h, record stage 0x%06h, ", m_pend_ev, m_ev_s1 & FLT_M),
              $sformatf("fault_abort %b, irq_fault_ev %b, ", m_fault_abort, m_irq_fault),
              $sformatf(
                  "ERR_STATUS 0x%06h, fault_ce %b, fault_ue %b", m_status, m_fault_ce, m_fault_ue

@@ -10,10 +10,14 @@
 // captured) and a later second error (not captured); CE_COUNT saturation
 // (the count is preset near 2^32 by a hierarchical deposit, white-box) and
 // clear; a random soak of events, enables, W1C writes with random PSTRB and
-// reads against the cycle model of safety_env.svh. fault_pend per source:
-// enable on, high in E, E+1 and, for a fault class, E+2; enable off, never;
-// a clearing write in W raises it in W+1 only when a fault level falls; the
-// soak must see each of its terms alone high. lsn_safety_chk is bound.
+// reads against the cycle model of safety_env.svh. fault_pend per source: a
+// CE or UE source enabled, high in E, E+1 and E+2; disabled, in E only (the
+// select stage takes CE and UE events before ERR_ENABLE); a layer-class source,
+// enabled or disabled, never; a clearing write in W raises it in W+1 only when
+// a fault level falls. Directed cases: enabled and disabled layer-class events
+// with a fault level high, disabled CE and UE events alone, together and with
+// an enabled layer-class event. The soak must see each of its terms alone
+// high. lsn_safety_chk is bound.
 //
 // Test body of tb_safety (tb_safety.sv, +test=errors), included after safety_env.svh;
 // test_errors() holds the statements of the test.
@@ -73,7 +77,7 @@ always @(posedge clk)
     if (fp_count && fault_pend) begin
       logic t_sel, t_rec, t_pulse, t_lvl;
       t_sel   = |m_pend_ev;
-      t_rec   = |m_ev_s1;
+      t_rec   = |(m_ev_s1 & FLT_M);
       t_pulse = m_fault_abort || m_irq_fault;
       t_lvl   = (m_fault_ce != |(m_status & CE_M)) || (m_fault_ue != |(m_status & UE_M));
       if (t_sel && !t_rec && !t_pulse && !t_lvl) fp_n_sel++;
@@ -114,29 +118,54 @@ task automatic fp_check(input string what, input bit is_write, input logic [4:0]
            ));
 endtask
 
+// fault_pend expectations, exp[k] for k-1 cycles after the event (E-1 .. E+3)
+localparam logic [4:0] FP_ENABLED = 5'b01110;  // a CE/UE event, enabled: E, E+1, E+2
+localparam logic [4:0] FP_DISABLED = 5'b00010;  // a CE/UE event, disabled: E only
+localparam logic [4:0] FP_NEVER = 5'b00000;  // a layer-class event; no fault level changes
+
+// One event (or set of events) v from a random cycle, with ERR_ENABLE = en
+// while it goes through; fault_pend from E-1 to E+3 must be exp. ERR_ENABLE is
+// all ones again afterwards.
+task automatic fp_case(input string what, input logic [ES-1:0] v, input logic [ES-1:0] en,
+                       input logic [4:0] exp);
+  if (en != ES'(ES_ALL)) begin
+    sreg_write(12'h084, 32'(en), 4'hF);
+    repeat (2) @(posedge clk);
+  end
+  fp_start();
+  repeat ($urandom_range(1, 3)) @(posedge clk);
+  pulse_ev(v);
+  repeat (6) @(posedge clk);
+  fp_check(what, 1'b0, exp);
+  if (en != ES'(ES_ALL)) sreg_write(12'h084, ES_ALL, 4'hF);
+endtask
+
+// the lowest source of a class mask
+function automatic int first_of(input logic [ES-1:0] m);
+  for (int i = 0; i < ES; i++) if (m[i]) return i;
+  return -1;
+endfunction
+
 task automatic test_fault_pend();
+  int lyr, lyr2, ce, ue;
   for (int src = 0; src < ES; src++) begin
     bit flt;
     int o;
     flt = CE_M[src] || UE_M[src];
+    if (flt == (LSN_ES_LAYER_MASK[src] == 1'b1))
+      fail($sformatf("source %0d: in the layer class and a fault class, or in neither", src));
     // another source of the same class (CE, UE or layer)
-    o   = src;
+    o = src;
     for (int i = 0; i < ES; i++)
     if (i != src && CE_M[i] == CE_M[src] && UE_M[i] == UE_M[src]) o = i;
-    // ---------------- enable on, status empty: E, E+1, and E+2 for a fault class
+    // ---------------- enable on, status empty: E, E+1, E+2 for a fault class; never for a layer
     clear_all();
     repeat (4) @(posedge clk);
-    fp_start();
-    repeat ($urandom_range(1, 3)) @(posedge clk);
-    pulse_ev(ES'(1) << src);
-    repeat (6) @(posedge clk);
-    fp_check($sformatf("source %0d enabled", src), 1'b0, {2'b00, flt, 2'b11} << 1);
+    fp_case($sformatf("source %0d enabled", src), ES'(1) << src, ES'(ES_ALL),
+            flt ? FP_ENABLED : FP_NEVER);
     // ---------------- enable on, the class's level already high: the same (pulse in E+2)
-    fp_start();
-    repeat ($urandom_range(1, 3)) @(posedge clk);
-    pulse_ev(ES'(1) << src);
-    repeat (6) @(posedge clk);
-    fp_check($sformatf("source %0d enabled, status set", src), 1'b0, {2'b00, flt, 2'b11} << 1);
+    fp_case($sformatf("source %0d enabled, status set", src), ES'(1) << src, ES'(ES_ALL),
+            flt ? FP_ENABLED : FP_NEVER);
     // ---------------- a clear of another bit of the class: the level stays
     if (o == src) fail($sformatf("fault_pend: source %0d has no other source of its class", src));
     pulse_ev(ES'(1) << o);
@@ -152,16 +181,45 @@ task automatic test_fault_pend();
     sreg_write(12'h080, 32'd1 << src, 4'hF);
     repeat (4) @(posedge clk);
     fp_check($sformatf("clear of source %0d", src), 1'b1, {2'b00, flt, 2'b00});
-    // ---------------- enable off: never
-    sreg_write(12'h084, ES_ALL & ~(32'd1 << src), 4'hF);
-    repeat (2) @(posedge clk);
-    fp_start();
-    repeat ($urandom_range(1, 3)) @(posedge clk);
-    pulse_ev(ES'(1) << src);
-    repeat (6) @(posedge clk);
-    fp_check($sformatf("source %0d disabled", src), 1'b0, 5'b00000);
-    sreg_write(12'h084, ES_ALL, 4'hF);
+    // ---------------- enable off: in E only for a fault class (before ERR_ENABLE); never for a
+    // layer one
+    fp_case($sformatf("source %0d disabled", src), ES'(1) << src, ES'(ES_ALL & ~(32'd1 << src)),
+            flt ? FP_DISABLED : FP_NEVER);
   end
+  // ---------------------------------------------------------- directed cases
+  lyr  = first_of(ES'(LSN_ES_LAYER_MASK));
+  lyr2 = -1;
+  for (int i = ES - 1; i >= 0; i--) if (LSN_ES_LAYER_MASK[i] && i != lyr) lyr2 = i;
+  ce = first_of(CE_M);
+  ue = first_of(UE_M);
+  clear_all();
+  repeat (4) @(posedge clk);
+  // a layer-class event, enabled and disabled, with both fault levels high and settled
+  pulse_ev((ES'(1) << ce) | (ES'(1) << ue));
+  repeat (6) @(posedge clk);
+  if (!fault_ce || !fault_ue)
+    fail("fault_pend cases: fault levels not high before the layer cases");
+  fp_case($sformatf("layer source %0d enabled, fault levels high", lyr), ES'(1) << lyr, ES'(ES_ALL),
+          FP_NEVER);
+  fp_case($sformatf("layer source %0d disabled, fault levels high", lyr2), ES'(1) << lyr2,
+          ES'(ES_ALL & ~(32'd1 << lyr2)), FP_NEVER);
+  fp_case("two layer sources, one enabled, one disabled, fault levels high",
+          (ES'(1) << lyr) | (ES'(1) << lyr2), ES'(ES_ALL & ~(32'd1 << lyr2)), FP_NEVER);
+  read_all();  // the enabled layer source's status bit is set, the disabled one's is not
+  // disabled CE and UE events with the levels settled low: E only, alone and together, also
+  // with an enabled layer-class event in the same cycle
+  clear_all();
+  repeat (4) @(posedge clk);
+  fp_case($sformatf("CE source %0d disabled", ce), ES'(1) << ce, ES'(ES_ALL) & ~CE_M, FP_DISABLED);
+  fp_case($sformatf("UE source %0d disabled", ue), ES'(1) << ue, ES'(ES_ALL) & ~UE_M, FP_DISABLED);
+  fp_case("every CE and UE source at once, all disabled", CE_M | UE_M, ~(CE_M | UE_M), FP_DISABLED);
+  fp_case($sformatf("CE %0d and UE %0d disabled, layer %0d enabled", ce, ue, lyr),
+          (ES'(1) << ce) | (ES'(1) << ue) | (ES'(1) << lyr), ~(CE_M | UE_M), FP_DISABLED);
+  fp_case("every layer-class source, enabled", ES'(LSN_ES_LAYER_MASK), ES'(ES_ALL), FP_NEVER);
+  fp_case("every layer-class source, disabled", ES'(LSN_ES_LAYER_MASK), ~ES'(LSN_ES_LAYER_MASK),
+          FP_NEVER);
+  read_all();  // nothing recorded by the disabled CE/UE events, no fault level
+  if (fault_ce || fault_ue) fail("fault_pend cases: a disabled CE/UE event drove a fault level");
   clear_all();
   repeat (4) @(posedge clk);
 endtask

@@ -8,12 +8,25 @@
 // the event); N-1 stalled cycles then progress give nothing; one event per
 // stall run; no count while layer_active is low; limit 0 disables; random
 // stall and progress patterns never fire while progress comes in time. The
-// capture holds source 13, the tag and address 0. Compared cycle by cycle
-// with the model of safety_env.svh as well.
+// capture holds source 13, the tag and address 0. A fire with the source
+// disabled in ERR_ENABLE records nothing and raises fault_pend in its own
+// cycle only (the select stage takes the watchdog, a UE source, before
+// ERR_ENABLE). Compared cycle by cycle with the model of safety_env.svh as well.
 //
 // Test body of tb_safety (tb_safety.sv, +test=watchdog), included after safety_env.svh;
 // test_watchdog() holds the statements of the test.
 // ----------------------------------------------------------------------------
+
+// fault_pend record while wd_fp_rec is set: the cycles with fault_pend high and
+// those with a watchdog fire (the model's, before ERR_ENABLE)
+bit wd_fp_rec = 1'b0;
+longint wd_fp_cyc[$], wd_fire_cyc[$];
+// runs only when +test selects this test
+always @(posedge clk)
+  if (test_case == "watchdog" && wd_fp_rec) begin
+    if (fault_pend) wd_fp_cyc.push_back(cyc);
+    if (m_wd_ev) wd_fire_cyc.push_back(cyc);
+  end
 
 task automatic wd_clear_all();
   sreg_write(12'h080, ES_ALL, 4'hF);
@@ -111,8 +124,25 @@ task automatic test_watchdog();
   @(posedge clk);
   watchdog_limit <= 10;
   progress <= 1'b0;
+  wd_fp_cyc.delete();
+  wd_fire_cyc.delete();
+  wd_fp_rec = 1'b1;
   repeat (50) @(posedge clk);
+  wd_fp_rec = 1'b0;
   if (fault_ue) fail("watchdog disabled in ERR_ENABLE drove fault_ue");
+  if (wd_fire_cyc.size() != 1)
+    fail($sformatf(
+         "watchdog disabled in ERR_ENABLE: %0d fires in the stall, expected 1", wd_fire_cyc.size()
+         ));
+  else if (wd_fp_cyc.size() != 1 || wd_fp_cyc[0] != wd_fire_cyc[0])
+    fail($sformatf(
+         "watchdog disabled in ERR_ENABLE: fault_pend high in %0d cycles (first %0d), %s",
+         wd_fp_cyc.size(),
+         (wd_fp_cyc.size() > 0) ? wd_fp_cyc[0] : -1,
+         $sformatf(
+             "expected the fire cycle %0d only", wd_fire_cyc[0]
+         )
+         ));
   sreg_write(12'h084, ES_ALL, 4'hF);
   // limit lowered below the running count: fires within a few cycles
   progress <= 1'b1;

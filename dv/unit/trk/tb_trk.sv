@@ -3,8 +3,8 @@
 // trk_latency.svh the tail-lookup latency checks and the bench watchdog; each
 // test is a body file tb_trk_<case>.svh (its own header says what it checks)
 // with a task test_<case>. The test is chosen at run time by +test=<case>
-// (rw, tail, resident, ecc); its task sets the name of the messages and of the
-// final TEST PASSED line (trk_<case>). A missing or unknown +test prints TEST
+// (rw, tail, resident, ecc, busy); its task sets the name of the messages and of
+// the final TEST PASSED line (trk_<case>). A missing or unknown +test prints TEST
 // FAILED and ends the run with $fatal (non-zero exit).
 module tb_trk;
   `include "lsn_defs.vh"
@@ -14,6 +14,7 @@ module tb_trk;
   `include "tb_trk_tail.svh"
   `include "tb_trk_resident.svh"
   `include "tb_trk_ecc.svh"
+  `include "tb_trk_busy.svh"
 
   initial begin
     string tcase;
@@ -23,9 +24,10 @@ module tb_trk;
       "tail": test_tail();
       "resident": test_resident();
       "ecc": test_ecc();
+      "busy": test_busy();
       default: begin
-        $display("TEST FAILED %s: +test=%s is not a case of tb_trk (rw, tail, resident, ecc)",
-                 name, tcase);
+        $display("TEST FAILED %s: +test=%s is not a case of tb_trk %s", name, tcase,
+                 "(rw, tail, resident, ecc, busy)");
         $fatal(1, "tb_trk: missing or unknown +test");
       end
     endcase

@@ -24,8 +24,9 @@
 // trk_latency.svh does the same for rd_ready and the tail.
 // A tail lookup that returns an uncorrectable entry loads a wrong tail (the
 // tracker page: the fault path flushes the layer); the tail checks pause from
-// its ue_ev until keep_row has moved and tail_stable is high again, or until
-// a flush or a streamed pass start.
+// its ue_ev until keep_row has moved and tail_stable is high again with no
+// other uncorrectable lookup answered in that cycle, or until a flush or a
+// streamed pass start.
 
 `include "secded_ref.svh"
 
@@ -64,6 +65,7 @@ logic trk_resident;
 logic ce_ev;
 logic ue_ev;
 logic [39:0] err_addr;
+logic rd_busy;
 logic [1:0] inj_ecc = 2'b00;
 logic inj_done;
 logic scan_en = 1'b0;
@@ -99,6 +101,7 @@ lsn_trk u_dut (
     .ce_ev        (ce_ev),
     .ue_ev        (ue_ev),
     .err_addr     (err_addr),
+    .rd_busy      (rd_busy),
     .inj_ecc      (inj_ecc),
     .inj_done     (inj_done),
     .scan_en      (scan_en),
@@ -274,6 +277,7 @@ always @(posedge clk) begin
   if (rst_n && mon_en) begin
     // ---- responses
     automatic logic due = (rq.size() > 0 && rq[0].due == cyc);
+    automatic logic ue_lookup = 1'b0;  // an uncorrectable tail lookup answered in this cycle
     // injection kind of the write recorded in the previous cycle: the RAM
     // takes it in this cycle, with the inj_ecc of this cycle
     if (wr_pend) kind_e[wr_pend_entry] = (inj_ecc == 2'b00) ? 0 : (inj_ecc[1] ? 2 : 1);
@@ -335,6 +339,7 @@ always @(posedge clk) begin
       if (ue_ev) begin
         tail_bad = 1'b1;
         tail_bad_mv <= 1'b0;
+        ue_lookup = 1'b1;
       end
     end else if (ce_ev || ue_ev) begin
       if (exp_ev.size() == 0 || (exp_due[0] >= 0 && exp_due[0] != cyc))
@@ -367,7 +372,7 @@ always @(posedge clk) begin
            inj_ecc
            ));
     // ---- tail
-    if (flush || ps_clr || (tail_bad_mv && tail_stable)) begin
+    if (flush || ps_clr || (tail_bad_mv && tail_stable && !ue_lookup)) begin
       tail_bad = 1'b0;
       tail_bad_mv <= 1'b0;
     end else if (tail_bad && keep_row != keep_d1) begin
