@@ -230,15 +230,21 @@ time-out. Every accept waits until ``irq``, ``fault_ce`` and ``fault_ue`` have
 their final levels (section Interrupt and faults), so a request that finds the
 block idle while an event is still on its way to them is held pending and
 accepted a few core cycles later (at most 5 after the pending state for one
-event). A request that has waited for those levels alone for 16 core cycles
-in a row is denied, so error events that keep coming while the block is idle
-(a stuck parity fault, AXI responses that no transaction awaits) cannot leave
-it unanswered. The SoC's controller may stop ``clk_core`` at
-the core edge that lowers ``qaccept_n``. ``qactive`` is high while work is
-pending or an APB transfer is in progress. An APB transfer raises it from the
-bus cycle after PSEL rises also while ``clk_core`` is stopped after an accept,
-and the transfer completes once ``clk_core`` runs (PREADY stays low until
-then); nothing else is needed on PSEL.
+event). A pending request that has spent 16 core cycles, since its chain
+ended, waiting for those levels alone is denied, so enabled error events that
+keep coming while the block is idle (a stuck parity fault, AXI responses that
+no transaction awaits) cannot leave it unanswered; core cycles with an APB
+transfer between them delay the deny but do not restart its count, so register
+polling that leaves the APB idle between its transfers cannot keep a request
+unanswered either (an accept and this deny both need a cycle without APB
+activity). Of the error events, only the CE and UE events of sources enabled
+in ERR_ENABLE hold an accept back: disabling a source whose events repeat lets
+a request be accepted again. The SoC's controller may stop ``clk_core`` at the
+core edge that lowers ``qaccept_n``. ``qactive`` is high while work is pending
+or an APB transfer is in progress. An APB transfer raises it from the bus
+cycle after PSEL rises also while ``clk_core`` is stopped after an accept, and
+the transfer completes once ``clk_core`` runs (PREADY stays low until then);
+nothing else is needed on PSEL.
 
 QACTIVE is a level, and the SoC's controller must treat it as one (AMBA Low
 Power Interface Specification, Q-Channel: QACTIVE high is a stimulus to leave

@@ -548,7 +548,9 @@ lsn_safety: safety and diagnostics
   output        fault_ce, fault_ue // from flops, within 16 cycles of the event
   output        fault_abort        // pulse to seq on a new enabled uncorrectable error
   output        irq_fault_ev       // to lsn_regs: IRQ_STATUS.FAULT
-  output        fault_pend         // to lsn_qch: a CE/UE event or fault level change in flight
+  output        fault_pend         // to lsn_qch: an enabled CE/UE event or fault level change
+                                   // in flight
+  output [ES_NUM-1:0] pend_en      // to lsn_host_collect: ERR_ENABLE's CE and UE bits (flop)
   output [INJ_NUM*2-1:0] inj_ecc / input [INJ_NUM-1:0] inj_done
   output [PINJ_NUM-1:0] inj_par / input [PINJ_NUM-1:0] inj_par_done
   register port: sreg_wr, sreg_rd, sreg_addr[11:0], sreg_wdata, sreg_strb -> sreg_rdata,
@@ -578,9 +580,12 @@ lsn_qch the Q-channel device state machine. Its ``pin_pend`` input holds back
 every accept while an event or a level change is on its way to ``irq``,
 ``fault_ce`` or ``fault_ue``: lsn_host_bus drives it with ``irq_pend`` OR its
 ``ev_pend`` input, which lsn_part_bus drives with lsn_safety's ``fault_pend``
-OR the event collection's ``ev_pend`` (lsn_host_collect: a CE or UE
-datapath event at the bus partition's ports, before the collection's
-register; Q-channel page, Pin levels at the accept).
+OR the event collection's ``ev_pend`` (lsn_host_collect: an enabled CE or
+UE datapath event at the bus partition's ports, before the collection's
+register; Q-channel page, Pin levels at the accept). lsn_host_collect takes
+the enables as its input ``pend_en`` (``[ES_NUM-1:0]``, indexed by LSN_ES_*
+source) from lsn_safety's output of that name, a flop copy of ERR_ENABLE's
+CE and UE bits, so that a disabled source holds back no accept.
 
 Common-cell ports
 -----------------

@@ -339,11 +339,14 @@ Events, injection, performance and MBIST
   figure). The combining of slice events (OR, lowest slice's address) and
   of the ``mac_active`` count moves to the host side. There the event
   collection (``lsn_host_collect``, in ``lsn_part_bus``) registers every
-  datapath event once; its ``ev_pend``, the OR of the CE and UE events at
-  its inputs (the bus partition's ports; not the format, overflow and
-  kernel-format events, which reach no pin), holds back the Q-channel's
-  accept while such an event is not yet in that register (Q-channel page,
-  Pin levels at the accept).
+  datapath event once; its ``ev_pend``, the OR of the enabled CE and UE
+  events at its inputs (the bus partition's ports, each gated with its
+  source's bit of safety's ``pend_en``, a flop copy of ERR_ENABLE's CE and
+  UE bits; not the format, overflow and kernel-format events, which reach
+  no pin), holds back the Q-channel's accept while such an event is not yet
+  in that register (Q-channel page, Pin levels at the accept). ``pend_en``
+  runs from ``lsn_host_safety`` to ``lsn_host_collect`` inside
+  ``lsn_part_bus`` and is not a partition port.
 * ECC and parity injection requests are levels from safety held until
   ``inj_done``. With the boundary the unit would see the request for a few
   cycles after its ``inj_done`` and could inject again. ``lsn_bnd_inj``, in
@@ -681,14 +684,14 @@ Consequences, each checked against the rule it touches:
 The Q-channel accepts only with ``pin_pend`` low (Q-channel page, Pin levels
 at the accept), and ``pin_pend`` sees an event only once it is at the bus
 partition's ports: the event collection's ``ev_pend`` and safety's
-``fault_pend`` (CE and UE events) and the register block's ``irq_pend``
-(interrupt events) are all inside ``lsn_part_bus``. The accept relies on this
-timing of the partitions: every unit's CE or UE event of the work that has
-ended leaves its partition no later than the idle level that says that work
-ended, and ``units_idle`` reaches the Q-channel one register later
-(``units_idle_q`` of ``lsn_part_seq``), so the event is in ``ev_pend`` or
-``fault_pend`` no later than the cycle in which the Q-channel sees the work
-idle. The sequencer raises its interrupt events at the edge at which
+``fault_pend`` (enabled CE and UE events) and the register block's
+``irq_pend`` (interrupt events) are all inside ``lsn_part_bus``. The accept
+relies on this timing of the partitions: every unit's CE or UE event of the
+work that has ended leaves its partition no later than the idle level that
+says that work ended, and ``units_idle`` reaches the Q-channel one register
+later (``units_idle_q`` of ``lsn_part_seq``), so the event is in ``ev_pend``
+or ``fault_pend`` no later than the cycle in which the Q-channel sees the
+work idle. The sequencer raises its interrupt events at the edge at which
 ``seq_chain_active`` falls, and both leave ``lsn_part_seq`` from flops with
 no further stage, so the events are at the register block in the cycle in
 which ``seq_chain_active`` falls there. How the ECC events of the RAM reads

@@ -9,8 +9,8 @@ accepts (QACCEPTn low) when it is idle, or denies (QDENY high) while it is
 busy, or, with CTRL.QCH_ACCEPT_AFTER_CHAIN set, accepts once the running
 chain has completed without starting a new one. Every accept waits until the
 levels of ``irq``, ``fault_ce`` and ``fault_ue`` are final (section Pin
-levels at the accept); a request that waits for them alone for 16 cycles in
-a row is denied.
+levels at the accept); a pending request that has spent 16 cycles, since its
+chain ended, waiting for them alone is denied.
 
 Clock domain
 ------------
@@ -91,11 +91,14 @@ specification requires). Conditions, evaluated every cycle from the inputs:
 * ``idle = work_idle && !pin_pend``
 * ``chain_idle = chain_done && !pin_pend``
 * ``pin_wait = (state == ST_PEND) && chain_done && pin_pend``: a pending
-  request waits for ``pin_pend`` alone. A counter ``wait_q`` counts the
-  cycles with ``pin_wait`` and is cleared in every other cycle;
+  request waits for ``pin_pend`` alone. A counter ``wait_q`` is cleared
+  outside ST_PEND, in a cycle with ``seq_chain_active`` high and at the deny
+  (``wait_tmo``); in the other cycles of ST_PEND it counts up with
+  ``pin_wait`` and holds its value without it.
   ``wait_tmo = pin_wait && (wait_q == PEND_WAIT - 1)`` is the
-  ``PEND_WAIT``-th such cycle in a row (``PEND_WAIT`` = 16, a localparam
-  checked at elaboration to be a power of two of at least 8)
+  ``PEND_WAIT``-th cycle with ``pin_wait`` since the request's chain ended,
+  or since the request if no chain was running (``PEND_WAIT`` = 16, a
+  localparam)
 
 Transitions (everything else stays):
 
@@ -131,18 +134,21 @@ queued; they start after the exit, when ``qch_hold`` falls.
 accept is pending or the block is stopped. CTRL.QCH_ACCEPT_AFTER_CHAIN is
 read when ``qreq_n`` falls; a later change does not affect that request.
 
-A pending request is denied on a drain time-out, and after ``PEND_WAIT`` =
-16 cycles in a row of ``pin_wait``: if ``pin_pend`` is still high in the
-16th such cycle, the next state is ST_DENIED and QDENY rises at the end of
-that cycle. So a request that waits for the pins alone is answered within 16
-cycles. ``wait_tmo`` and ``chain_idle`` never hold together (one needs
-``pin_pend`` high, the other low). One event keeps ``pin_pend`` high for at most 5
-cycles, so this deny comes only when error events keep coming while the
-block is idle, for example a stuck controller-state parity fault or AXI
-responses that no transaction awaits (read and write DMA pages, errors);
-without it such a request would go unanswered. A cycle with an APB
-transfer, a unit busy or the chain still running is not a cycle of
-``pin_wait`` and restarts the count.
+A pending request is denied on a drain time-out, and in its ``PEND_WAIT``-th
+(16th) cycle of ``pin_wait`` since its chain ended: if ``pin_pend`` is still
+high in that cycle, the next state is ST_DENIED and QDENY rises at the end
+of that cycle. The cycles of ``pin_wait`` need not follow one another: a
+cycle of ST_PEND with an APB transfer or a unit busy neither counts nor
+clears the count, and only the running chain, the deny and leaving ST_PEND
+clear it. ``wait_tmo`` and ``chain_idle`` never hold together (one needs
+``pin_pend`` high, the other low). One event keeps ``pin_pend`` high for at
+most 5 cycles, so this deny comes only when enabled CE or UE events keep
+coming while the block is idle, for example a stuck controller-state parity
+fault or AXI responses that no transaction awaits (read and write DMA pages,
+errors); without it such a request would go unanswered. The APB transfers
+of software that polls the registers delay the answer by their cycles but
+cannot keep it from coming, as long as they leave cycles without APB
+activity: the accept and this deny both need a cycle with ``chain_done``.
 
 ``qactive = qactive_q | apb_active_bus``. ``qactive_q`` is a flop of
 ``seq_busy || !units_idle || apb_active``: high on pending work (a queued or
@@ -175,8 +181,8 @@ falls. The core-domain flops that drive them (lsn_regs' ``irq_q``, which the
 synchronizer ``u_sync_irq`` brings to the ``irq`` pin on ``clk_bus``, and
 lsn_safety's ``fault_ce_q`` and ``fault_ue_q``) have taken every interrupt
 event and error report of the work that has ended, and no change of them is
-on its way: in the decision cycle no interrupt event and no CE or UE event
-is on its way to them, no chain runs, nothing is outstanding and no APB
+on its way: in the decision cycle no interrupt event and no enabled CE or UE
+event is on its way to them, no chain runs, nothing is outstanding and no APB
 transfer is in progress, and ``qch_hold`` keeps a new chain from starting.
 So a controller may stop ``clk_core`` at the edge that lowers QACCEPTn;
 ``irq`` reaches its pin through the synchronizer on ``clk_bus``, which keeps
@@ -191,20 +197,32 @@ with the OR of the other two terms:
   sources): an interrupt event at its inputs (``irq_layer_ev``,
   ``irq_chain_ev``, ``irq_abort_ev``, ``irq_error_ev``, ``irq_fault_ev``), or
   ``irq_q`` not yet equal to ``|(IRQ_STATUS & IRQ_ENABLE)``.
-* ``fault_pend`` of lsn_safety (safety page, Error pipeline): a CE or UE
-  error event at its inputs or from the watchdog (the select stage, before
-  ERR_ENABLE), an enabled one in the record stage, a ``fault_abort`` or
-  ``irq_fault_ev`` pulse, or a fault level not yet equal to its class's OR of
-  ERR_STATUS.
-* ``ev_pend`` of the event collection (lsn_host_collect): a CE or UE
-  datapath event at the bus partition's ports (pixel memory, tracker, kernel
-  banks, controller-state parity, bias-file parity, PRE's RAMs), not yet in
-  the collection's register stage.
+* ``fault_pend`` of lsn_safety (safety page, Error pipeline): an enabled CE
+  or UE error event at its inputs or from the watchdog (the select stage) or
+  in the record stage, a ``fault_abort`` or ``irq_fault_ev`` pulse, or a
+  fault level not yet equal to its class's OR of ERR_STATUS.
+* ``ev_pend`` of the event collection (lsn_host_collect): an enabled CE or
+  UE datapath event at the bus partition's ports (pixel memory, tracker,
+  kernel banks, controller-state parity, bias-file parity, PRE's RAMs), not
+  yet in the collection's register stage.
 
-Only CE and UE events count. The layer errors (descriptor, stream format,
-pixel-memory overflow, output bound, kernel format) drive no fault output and
-no ``irq_fault_ev``: lsn_seq ends the layer and reports them with its own
-interrupt events, which ``irq_pend`` covers.
+Only enabled CE and UE events count. The enables are ``pend_en``, a flop
+copy of ERR_ENABLE's CE and UE bits in lsn_safety (written by every
+ERR_ENABLE write with its byte lanes, reset to ERR_ENABLE's reset value of
+those bits): lsn_safety takes them for the select-stage term of
+``fault_pend`` and outputs them to lsn_host_collect for ``ev_pend``. They are
+kept apart from the select stage's enables so that the OR from the event
+ports to lsn_qch stays a tree of its own. A disabled source reaches neither
+ERR_STATUS nor a fault output nor ``irq_fault_ev`` (safety page, Error
+pipeline), so it never holds an accept back: disabling a source whose
+events repeat while the block is idle lets a request be accepted again. An
+ERR_ENABLE write changes ``pend_en`` and ERR_ENABLE at the end of the same
+cycle, so a datapath event in the collection stage in that cycle meets the
+old enable there and the new one in the select stage; that cycle has APB
+activity, so no accept is decided in it. The layer errors (descriptor,
+stream format, pixel-memory overflow, output bound, kernel format) drive no
+fault output and no ``irq_fault_ev`` and never count: lsn_seq ends the layer
+and reports them with its own interrupt events, which ``irq_pend`` covers.
 
 Each term is combinational from flops and from the bus partition's ports,
 and together they cover every stage from an event's arrival at the bus
@@ -216,9 +234,8 @@ at the bus partition's ports in cycle P keeps it high through P+3 (its fault
 level is taken at the end of P+3), and through P+4 when its
 ``irq_fault_ev`` changes ``irq``: at most 5 cycles for one event. A
 host-side CE or UE event, which enters lsn_safety with no collection stage,
-takes one cycle less. A disabled CE or UE event keeps it high only until it
-has passed the select stage (P and P+1 for a datapath event, E for a
-host-side one).
+takes one cycle less. A disabled CE or UE event and a layer-class event
+leave it low.
 
 ``pin_pend`` sees an event only once it is at the bus partition's ports. The
 accept relies on this timing across partitions (partitions page, Host side):

@@ -32,8 +32,10 @@ Ports
   output        fault_ue           // level, from a flop
   output        fault_abort        // pulse to seq
   output        irq_fault_ev       // pulse to lsn_regs (IRQ_STATUS.FAULT)
-  output        fault_pend         // to lsn_qch: a CE or UE event or a level
-                                   // change in flight (no flop)
+  output        fault_pend         // to lsn_qch: an enabled CE or UE event or
+                                   // a level change in flight (no flop)
+  output [ES_NUM-1:0] pend_en      // to lsn_host_collect: ERR_ENABLE's CE and
+                                   // UE bits (flop copy), for its ev_pend
   // injection
   output [INJ_NUM*2-1:0] inj_ecc   // kind k: bit 2k single, bit 2k+1 double
   input  [INJ_NUM-1:0]   inj_done
@@ -88,7 +90,8 @@ KFORMAT, a layer error; its address is the blob byte of the kernel memory
 page's check) crosses the same two flops from the PRE partition and ends
 the layer with LSN_ST_KFORMAT_ERR through the sequencer's layer-error
 path. A disabled source (ERR_ENABLE bit 0) is ignored entirely: no
-status, no capture, no count, no fault. A disabled layer-class source still
+status, no capture, no count, no fault, and it does not hold back a
+Q-channel accept (``fault_pend`` below). A disabled layer-class source still
 ends the layer with its status.
 
 * **Sticky status.** An ERR_STATUS bit, once set, falls only by a W1C write
@@ -104,26 +107,36 @@ ends the layer with its status.
   consecutive cycles give one pulse. It comes whatever the state of
   ERR_STATUS, so a second fault in a later layer aborts that layer too.
   ``irq_fault_ev`` works the same over the CE and UE classes together.
-* **Events in flight.** ``fault_pend`` is high while a CE or UE event or a
-  level change is on its way to the outputs, in any stage of the pipeline
-  above: a CE or UE event at the inputs or from the watchdog in stage E,
-  enabled or not (``(err_ev | watchdog) & (LSN_ES_CE_MASK | LSN_ES_UE_MASK)``,
-  an OR of its own, apart from the find-first-set), a CE or UE event in
-  ``ev_s1`` (stage E+1, enabled events only), a ``fault_abort`` or
-  ``irq_fault_ev`` pulse (E+2), or a fault level not yet equal to its
-  class's OR of ERR_STATUS (``fault_ce != |(ERR_STATUS & LSN_ES_CE_MASK)``,
-  likewise for ``fault_ue``). It is combinational from the inputs and the
-  flops. An enabled CE or UE event in cycle E keeps it high in E and E+1,
-  and in E+2 when the event pulses an output or changes a fault level; a
-  disabled one in E only; a clearing write in cycle W keeps it high in W+1
-  when it changes a level. Layer-class sources are not in it: they drive no
+* **Events in flight.** ``fault_pend`` is high while an enabled CE or UE
+  event or a level change is on its way to the outputs, in any stage of the
+  pipeline above: an enabled CE or UE event at the inputs or from the
+  watchdog in stage E (``(err_ev | watchdog) & pend_en``, an OR of its own,
+  apart from the find-first-set), a CE or UE event in ``ev_s1`` (stage E+1,
+  which holds enabled events only), a ``fault_abort`` or ``irq_fault_ev``
+  pulse (E+2), or a fault level not yet equal to its class's OR of
+  ERR_STATUS (``fault_ce != |(ERR_STATUS & LSN_ES_CE_MASK)``, likewise for
+  ``fault_ue``). It is combinational from the inputs and the flops. An
+  enabled CE or UE event in cycle E keeps it high in E and E+1, and in E+2
+  when the event pulses an output or changes a fault level; a clearing
+  write in cycle W keeps it high in W+1 when it changes a level. A disabled
+  source and the layer-class sources never raise it: a disabled event
+  reaches no status and no output, and the layer-class sources drive no
   fault output and no ``irq_fault_ev`` (the sequencer ends the layer and
   reports it). It is low in a cycle only when both fault outputs already
-  equal their class's OR of ERR_STATUS and no CE or UE event is at the
-  inputs or on its way to them; the FAULT interrupt of an ``irq_fault_ev``
-  pulse in E+2 is covered from there by lsn_regs' ``irq_pend`` (register
-  block page). It holds back the Q-channel's accept (Q-channel page, Pin
-  levels at the accept).
+  equal their class's OR of ERR_STATUS and no enabled CE or UE event is at
+  the inputs or on its way to them; the FAULT interrupt of an
+  ``irq_fault_ev`` pulse in E+2 is covered from there by lsn_regs'
+  ``irq_pend`` (register block page). It holds back the Q-channel's accept
+  (Q-channel page, Pin levels at the accept).
+* **Pending enables.** ``pend_en`` is a flop copy of ERR_ENABLE's CE and UE
+  bits (``ERR_ENABLE & (LSN_ES_CE_MASK | LSN_ES_UE_MASK)``): every
+  ERR_ENABLE write loads it with its byte lanes in the same cycle as
+  ERR_ENABLE, and it resets to ERR_ENABLE's reset value of those bits, so
+  it always equals them. It gates the stage E term of ``fault_pend`` and is
+  an output for the event collection (lsn_host_collect), whose ``ev_pend``
+  counts a datapath CE or UE event only with its source's ``pend_en`` bit.
+  It is kept apart from the enables of the select stage so that the OR from
+  the event ports to the Q-channel stays a tree of its own.
 * **First-error capture.** In E+1, if ERR_STATUS after this cycle's clear is
   zero and ``ev_s1`` is not, ERR_FIRST.SRC, TAG and ERR_FIRST_ADDR take the
   lowest enabled source of E, the layer tag in E and that source's address.
