@@ -8,10 +8,11 @@
 // stopped; the exit handshakes take one cycle. pin_pend (an event on its way
 // to a pin): a request in ST_RUN with the work idle and pin_pend high is held
 // pending; in ST_PEND without drain time-out, the chain done (!seq_chain_active,
-// units_idle, !apb_active) with pin_pend low accepts at the next edge, the
-// PEND_WAIT-th cycle in a row with the chain done and pin_pend high denies at
-// the next edge, and pin_pend high keeps the request pending otherwise; no
-// ST_PEND stretch has more than PEND_WAIT cycles in a row with the chain done.
+// units_idle, !apb_active) with pin_pend low accepts at the next edge. The
+// wait for the pins (ST_PEND, the chain done, pin_pend high) is counted since
+// the chain ended, not only in a row: its PEND_WAIT-th cycle denies at the
+// next edge, pin_pend high keeps the request pending before it, and a pending
+// request sees no more than PEND_WAIT cycles of it.
 // qactive: high after a cycle with pending work, low after one without it
 // unless apb_active_bus is high; high at the end of every time step with
 // apb_active_bus high (deferred, also with clk stopped). Controller rules
@@ -43,8 +44,8 @@ module lsn_qch_chk (
   localparam logic [2:0] ST_STOPPED = 3'b100;
   localparam logic [2:0] ST_DENIED = 3'b011;
 
-  // A pending request that waits for pin_pend alone this many cycles in a row
-  // is denied (Q-channel page).
+  // A pending request is denied at the PEND_WAIT-th cycle in which it waits
+  // for pin_pend alone, counted since its chain ended (Q-channel page).
   localparam int PEND_WAIT = 16;
 
   // The Q-channel page's conditions: the work idle (pin_pend aside), the chain
@@ -54,22 +55,17 @@ module lsn_qch_chk (
   wire chain_done = !seq_chain_active && units_idle && !apb_active;
   wire chain_idle = chain_done && !pin_pend;
 
-  // Cycles in a row, before this one, of ST_PEND with the chain done and
-  // pin_pend high (the wait for the pins), and of ST_PEND with the chain done.
-  // Both saturate above PEND_WAIT.
-  int  wait_run;
-  int  done_run;
+  // Cycles of the wait for the pins (ST_PEND, the chain done, pin_pend high)
+  // before this one, since the pending request's chain ended: zero outside
+  // ST_PEND and after a cycle with seq_chain_active; a cycle of ST_PEND
+  // without the wait keeps the count. Saturates above PEND_WAIT.
+  int  wait_cnt;
   wire pend_wait = (state_q == ST_PEND) && chain_done && pin_pend;
-  wire pend_done = (state_q == ST_PEND) && chain_done;
-  wire wait_last = pend_wait && (wait_run == PEND_WAIT - 1);
+  wire wait_last = pend_wait && (wait_cnt == PEND_WAIT - 1);
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_run <= 0;
-      done_run <= 0;
-    end else begin
-      wait_run <= !pend_wait ? 0 : (wait_run > PEND_WAIT) ? wait_run : wait_run + 1;
-      done_run <= !pend_done ? 0 : (done_run > PEND_WAIT) ? done_run : done_run + 1;
-    end
+    if (!rst_n) wait_cnt <= 0;
+    else if ((state_q != ST_PEND) || seq_chain_active) wait_cnt <= 0;
+    else if (pend_wait && (wait_cnt <= PEND_WAIT)) wait_cnt <= wait_cnt + 1;
   end
 
   a_no_accept_and_deny :
@@ -119,14 +115,16 @@ module lsn_qch_chk (
                    state_q == ST_PEND)
   else $error("lsn_qch_chk: pending request left ST_PEND after a cycle with pin_pend high");
 
+  // The PEND_WAIT-th cycle of the wait, in a row or not, denies.
   a_pend_wait_deny :
   assert property (@(posedge clk) disable iff (!rst_n) wait_last |=> state_q == ST_DENIED)
-  else $error("lsn_qch_chk: pending request not denied after PEND_WAIT cycles of pin_pend");
+  else $error("lsn_qch_chk: pending request not denied at the PEND_WAIT-th cycle of the wait");
 
-  // A request pending only for the pins is answered within PEND_WAIT cycles.
+  // A pending request whose chain has ended is answered within PEND_WAIT
+  // cycles of the wait: no further cycle of it in ST_PEND.
   a_pend_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_done |-> done_run < PEND_WAIT)
-  else $error("lsn_qch_chk: more than PEND_WAIT cycles pending with the chain done");
+  assert property (@(posedge clk) disable iff (!rst_n) pend_wait |-> wait_cnt < PEND_WAIT)
+  else $error("lsn_qch_chk: more than PEND_WAIT cycles of the wait for the pins");
 
   a_state_legal :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,13 +9,15 @@
 // clk_bus flop that also toggles while clk is stopped. pin_pend comes in
 // bursts, many from the cycle in which the work goes idle or while a request
 // waits, low in Q_STOPPED: most of 1 to 6 cycles, and long ones (exactly 15,
-// 16 or 17 cycles of the wait for the pins, 10 to 40, or split by a cycle of
-// APB activity) for the deny after PEND_WAIT cycles of that wait. Every cycle
-// the state {qch_hold, qdeny, qaccept_n}, qch_state and qactive are compared
-// with the page's table (the model counts the wait); qactive also at every
-// change, with or without clk; with clk stopped no other output may change.
-// The run ends when every sequence and stopped-clock case was seen several
-// times. Reset is applied under traffic. dv/sva/lsn_qch_chk.sv is bound.
+// 16 or 17 cycles of the wait for the pins, 10 to 40, or 15 to 20 cycles of
+// it interrupted by 1 to 4 cycles with an APB transfer or a busy unit) for
+// the deny at the PEND_WAIT-th cycle of that wait. Register polling phases
+// hold pin_pend high with an APB transfer 4 cycles in 12; each request must
+// be denied within POLL_BOUND cycles. Every cycle the state {qch_hold, qdeny,
+// qaccept_n}, qch_state and qactive are compared with the page's table (the
+// model counts the wait); qactive also at every change, with or without clk;
+// with clk stopped no other output may change. The run ends when every case
+// was seen several times. Reset under traffic. dv/sva/lsn_qch_chk.sv is bound.
 // ----------------------------------------------------------------------------
 `timescale 1ns / 1ps
 module tb_qch_random;
@@ -23,13 +25,24 @@ module tb_qch_random;
   // requests held pending by pin_pend alone with accept_after_chain 0, and
   // accepts in ST_PEND delayed by pin_pend, that the run must see
   localparam int PIN_N = 50;
-  // Q-channel page: a pending request that waits for pin_pend alone (the chain
-  // done) for PEND_WAIT cycles in a row is denied
+  // Q-channel page: a pending request is denied at the PEND_WAIT-th cycle in
+  // which it waits for pin_pend alone (the chain done), counted since its chain
+  // ended; cycles in between with an APB transfer or a busy unit do not restart
+  // the count
   localparam int PEND_WAIT = 16;
   // requests denied by the wait (each policy value), accepts after a wait of
-  // PEND_WAIT - 1 cycles, and waits restarted by a cycle with the chain not done
-  // (pin_pend low, pin_pend high) that the run must see
+  // PEND_WAIT - 1 cycles, and interrupted waits (denied: interrupted by an APB
+  // transfer, by a busy unit, in a cycle with pin_pend low; accepted: after
+  // any wait, after PEND_WAIT - 1 cycles of it) that the run must see
   localparam int WAIT_N = 20;
+  // Register polling: pin_pend high, an APB transfer in POLL_ON cycles of every
+  // POLL_PERIOD; a request is answered within PEND_WAIT cycles plus PEND_WAIT
+  // cycles of the wait stretched by the polling duty. The run must see POLL_N.
+  localparam int POLL_PERIOD = 12;
+  localparam int POLL_ON = 4;
+  localparam int POLL_BOUND = PEND_WAIT + PEND_WAIT * POLL_PERIOD / (POLL_PERIOD - POLL_ON);
+  localparam int POLL_N = 10;
+  localparam int POLL_MODE = 6;
   localparam logic [2:0] ST_RUN = 3'b001;
   localparam logic [2:0] ST_PEND = 3'b101;
   localparam logic [2:0] ST_STOPPED = 3'b100;
@@ -49,14 +62,19 @@ module tb_qch_random;
   logic chain_active = 1'b0;
   logic jobs_queued = 1'b0;
   logic drain_tmo = 1'b0;
-  logic units_idle = 1'b1;
+  logic units_idle_q = 1'b1;  // the units' idle level, by phase
   logic apb_busy_q = 1'b0;  // lsn_regs' part of apb_active, by phase
-  logic pp_split_q;  // one cycle of APB activity inside a long pin_pend burst
-  wire apb_busy = apb_busy_q || pp_split_q;
+  // the interruption of a long pin_pend burst: an APB transfer or a busy unit
+  logic pp_split_q;
+  logic pp_split_busy_q;
+  wire units_idle = units_idle_q && !(pp_split_q && pp_split_busy_q);
+  wire apb_busy = apb_busy_q || (pp_split_q && !pp_split_busy_q);
   logic apb_active_bus = 1'b0;  // the APB crossing's bus-domain activity flop
   logic [1:0] apb_sync;  // the top level's two-flop clk copy of apb_active_bus
   wire apb_active = apb_busy || apb_sync[1];
   wire seq_busy = chain_active || jobs_queued;
+  int mode = 0;  // the activity phase's mix (block activity below)
+  wire poll = (mode == POLL_MODE);  // register polling
   wire pin_pend;  // an event on its way to a pin (pin_pend driver below)
   wire qaccept_n, qdeny, qactive, qch_hold;
   wire [1:0] qch_state;
@@ -94,18 +112,23 @@ module tb_qch_random;
   // accepts in ST_PEND that came later than the chain's end because of pin_pend
   int   c_pin_delay;
   logic m_pin_wait;  // in ST_PEND, a cycle with the chain idle but pin_pend high
-  // The wait for the pins: cycles in a row of ST_PEND with the chain done and
-  // pin_pend high, before this one; the policy bit read when qreq_n fell.
+  // The wait for the pins: the cycles of ST_PEND with the chain done and
+  // pin_pend high since the request's chain ended, before this one. A cycle of
+  // ST_PEND without them holds the count; it is cleared outside ST_PEND, while
+  // chain_active is high and at the deny. The policy bit read when qreq_n fell.
   int   m_wait;
   logic m_req_aac;
   // requests denied by the wait (policy 0 / 1), accepts after PEND_WAIT - 1
   // cycles of the wait
   int c_wait_deny, c_wait_deny_aac, c_wait_last;
-  // The same run if a cycle with the chain not done and pin_pend low (m_run_lo)
-  // or high (m_run_hi) did not restart it; a wait that reaches PEND_WAIT in one
-  // of them but not in m_wait tells that restart apart.
-  int m_run_lo, m_run_hi;
-  int c_restart_lo, c_restart_hi;
+  // The wait interrupted: after at least one cycle of it, a cycle of ST_PEND
+  // with the chain ended but an APB transfer (m_int_apb) or a busy unit
+  // (m_int_busy), m_int_lo when pin_pend was low in one; cleared with m_wait.
+  logic m_int_apb, m_int_busy, m_int_lo;
+  // interrupted waits denied (by APB, by a busy unit, with pin_pend low in an
+  // interruption), accepted, and accepted after PEND_WAIT - 1 cycles of the wait
+  int c_int_deny, c_int_deny_apb, c_int_deny_busy, c_int_deny_lo;
+  int c_int_accept, c_int_last;
 
   function automatic logic [1:0] enc(input logic [2:0] s);
     case (s)
@@ -117,7 +140,7 @@ module tb_qch_random;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
-    logic work_idle, idle, chain_work_idle, chain_idle, wait_now, wait_end;
+    logic work_idle, idle, chain_work_idle, chain_idle, wait_now, wait_end, int_now, m_int;
     logic [2:0] nxt;
     if (!rst_n) begin
       m_state     <= ST_STOPPED;
@@ -125,8 +148,9 @@ module tb_qch_random;
       m_pin_wait  <= 1'b0;
       m_wait      <= 0;
       m_req_aac   <= 1'b0;
-      m_run_lo    <= 0;
-      m_run_hi    <= 0;
+      m_int_apb   <= 1'b0;
+      m_int_busy  <= 1'b0;
+      m_int_lo    <= 1'b0;
     end else begin
       cyc <= cyc + 1;
       // compare the outputs of this cycle
@@ -157,6 +181,8 @@ module tb_qch_random;
       chain_idle = chain_work_idle && !pin_pend;
       wait_now = (m_state == ST_PEND) && chain_work_idle && pin_pend;
       wait_end = wait_now && (m_wait == PEND_WAIT - 1);
+      int_now = (m_state == ST_PEND) && !chain_active && !chain_work_idle && (m_wait > 0);
+      m_int = m_int_apb || m_int_busy;
       nxt = m_state;
       case (m_state)
         ST_STOPPED: if (qreq_n) nxt = ST_RUN;
@@ -178,11 +204,20 @@ module tb_qch_random;
       if (m_state == ST_PEND && nxt == ST_STOPPED) c_pend_stop++;
       if (m_state == ST_PEND && nxt == ST_STOPPED && jobs_queued) c_pend_queued++;
       if (m_state == ST_PEND && nxt == ST_DENIED && drain_tmo) c_pend_deny++;
-      if (m_state == ST_PEND && !drain_tmo && wait_end && !m_req_aac) c_wait_deny++;
-      if (m_state == ST_PEND && !drain_tmo && wait_end && m_req_aac) c_wait_deny_aac++;
+      // register polling has counts of its own (below)
+      if (m_state == ST_PEND && !drain_tmo && wait_end && !m_req_aac && !poll) c_wait_deny++;
+      if (m_state == ST_PEND && !drain_tmo && wait_end && m_req_aac && !poll) c_wait_deny_aac++;
       if (m_state == ST_PEND && nxt == ST_STOPPED && m_wait == PEND_WAIT - 1) c_wait_last++;
-      if (wait_now && m_run_lo == PEND_WAIT - 1 && m_wait < PEND_WAIT - 1) c_restart_lo++;
-      if (wait_now && m_run_hi == PEND_WAIT - 1 && m_wait < PEND_WAIT - 1) c_restart_hi++;
+      if (m_state == ST_PEND && !drain_tmo && wait_end && m_int && !poll) begin
+        c_int_deny++;
+        if (m_int_apb) c_int_deny_apb++;
+        if (m_int_busy) c_int_deny_busy++;
+        if (m_int_lo) c_int_deny_lo++;
+      end
+      if (m_state == ST_PEND && nxt == ST_STOPPED && m_int) begin
+        c_int_accept++;
+        if (m_wait == PEND_WAIT - 1) c_int_last++;
+      end
       if (m_state == ST_STOPPED && nxt == ST_RUN) c_stop_run++;
       if (m_state == ST_DENIED && nxt == ST_RUN) c_deny_run++;
       if (m_state == ST_RUN && nxt == ST_PEND && work_idle && !aac) c_pin_hold++;
@@ -195,18 +230,17 @@ module tb_qch_random;
       m_qactive_q <= seq_busy || !units_idle || apb_active;
       m_pin_wait  <= (nxt == ST_PEND) &&
           (m_pin_wait || (m_state == ST_PEND && chain_work_idle && pin_pend));
-      m_wait <= wait_now ? m_wait + 1 : 0;
       if (m_state == ST_RUN && !qreq_n) m_req_aac <= aac;
-      if (m_state != ST_PEND) begin
-        m_run_lo <= 0;
-        m_run_hi <= 0;
-      end else if (wait_now) begin
-        m_run_lo <= m_run_lo + 1;
-        m_run_hi <= m_run_hi + 1;
-      end else if (pin_pend) begin
-        m_run_lo <= 0;
+      if (m_state != ST_PEND || chain_active || wait_end) begin
+        m_wait     <= 0;
+        m_int_apb  <= 1'b0;
+        m_int_busy <= 1'b0;
+        m_int_lo   <= 1'b0;
       end else begin
-        m_run_hi <= 0;
+        if (wait_now) m_wait <= m_wait + 1;
+        if (int_now && apb_active) m_int_apb <= 1'b1;
+        if (int_now && !units_idle) m_int_busy <= 1'b1;
+        if (int_now && !pin_pend) m_int_lo <= 1'b1;
       end
     end
   end
@@ -324,22 +358,33 @@ module tb_qch_random;
 
   // ------------------------------------------------------------ block activity
   // Phases of random length with different activity mixes so that idle,
-  // busy-with-chain, queued-only and APB-only periods all occur.
+  // busy-with-chain, queued-only and APB-only periods all occur. One phase in
+  // 16 is register polling (POLL_MODE, 150 to 250 cycles, accept after chain
+  // set): the work idle, pin_pend high (pin_pend driver below) and an APB
+  // transfer in POLL_ON cycles of every POLL_PERIOD.
   int phase_left = 0;
-  int mode = 0;
+  int poll_ph = 0;  // 0 to POLL_PERIOD - 1, free running
   always @(posedge clk) begin
     if (!rst_n) begin
       chain_active <= 1'b0;
       jobs_queued  <= 1'b0;
-      units_idle   <= 1'b1;
+      units_idle_q <= 1'b1;
       apb_busy_q   <= 1'b0;
       aac          <= 1'b0;
       phase_left   <= 0;
+      poll_ph      <= 0;
     end else begin
+      poll_ph <= (poll_ph == POLL_PERIOD - 1) ? 0 : poll_ph + 1;
       if (phase_left == 0) begin
-        mode <= $urandom_range(0, 5);
-        phase_left <= $urandom_range(5, 80);
-        aac <= $urandom_range(0, 1);
+        if ($urandom_range(0, 15) == 0) begin
+          mode <= POLL_MODE;
+          phase_left <= $urandom_range(150, 250);
+          aac <= 1'b1;
+        end else begin
+          mode <= $urandom_range(0, 5);
+          phase_left <= $urandom_range(5, 80);
+          aac <= $urandom_range(0, 1);
+        end
       end else begin
         phase_left <= phase_left - 1;
       end
@@ -347,39 +392,45 @@ module tb_qch_random;
         0: begin  // idle
           chain_active <= 1'b0;
           jobs_queued  <= 1'b0;
-          units_idle   <= 1'b1;
+          units_idle_q <= 1'b1;
           apb_busy_q   <= 1'b0;
         end
         1: begin  // chain running, units busy, chain ends at random
           if ($urandom_range(0, 15) == 0) chain_active <= !chain_active;
-          units_idle  <= !chain_active && ($urandom_range(0, 3) != 0);
-          jobs_queued <= ($urandom_range(0, 7) == 0) ? !jobs_queued : jobs_queued;
-          apb_busy_q  <= ($urandom_range(0, 9) == 0);
+          units_idle_q <= !chain_active && ($urandom_range(0, 3) != 0);
+          jobs_queued  <= ($urandom_range(0, 7) == 0) ? !jobs_queued : jobs_queued;
+          apb_busy_q   <= ($urandom_range(0, 9) == 0);
         end
         2: begin  // APB transfers only
           chain_active <= 1'b0;
           jobs_queued  <= 1'b0;
-          units_idle   <= 1'b1;
+          units_idle_q <= 1'b1;
           apb_busy_q   <= ($urandom_range(0, 2) != 0);
         end
         3: begin  // queued heads, no chain (held)
           chain_active <= 1'b0;
           jobs_queued  <= 1'b1;
-          units_idle   <= 1'b1;
+          units_idle_q <= 1'b1;
           apb_busy_q   <= 1'b0;
         end
         4: begin  // everything random
           chain_active <= $urandom_range(0, 1);
           jobs_queued  <= $urandom_range(0, 1);
-          units_idle   <= $urandom_range(0, 1);
+          units_idle_q <= $urandom_range(0, 1);
           apb_busy_q   <= ($urandom_range(0, 3) == 0);
+        end
+        POLL_MODE: begin  // register polling
+          chain_active <= 1'b0;
+          jobs_queued  <= 1'b0;
+          units_idle_q <= 1'b1;
+          apb_busy_q   <= (poll_ph < POLL_ON);
         end
         default: begin  // chain that ends after a while, then idle
           if ($urandom_range(0, 20) == 0) chain_active <= 1'b0;
           else if (phase_left > 40) chain_active <= 1'b1;
-          units_idle  <= !chain_active;
-          jobs_queued <= 1'b0;
-          apb_busy_q  <= 1'b0;
+          units_idle_q <= !chain_active;
+          jobs_queued  <= 1'b0;
+          apb_busy_q   <= 1'b0;
         end
       endcase
     end
@@ -412,25 +463,28 @@ module tb_qch_random;
   // cycle of a request (ST_RUN, qreq_n low; 6 in 10 with the work idle, so that
   // the request waits for the pins alone), 1 in 8 per cycle while a request is
   // pending, and 1 in 50 in any cycle. Low while QACCEPTn is low: the design
-  // rule is that nothing arrives while stopped.
+  // rule is that nothing arrives while stopped. High in register polling.
   // Length: 1 to 6 cycles, or 10 to 40 for one burst in 20. A burst that
   // starts where the wait for the pins begins with it (pending with the chain
   // done, or the decision cycle of a request that goes pending with the chain
   // done) is long in 4 of 5: it covers exactly 15 (3 in 10), 16 or 17 cycles
-  // of the wait, 10 to 40 cycles, or (4 in 10) a wait of 4 to 15 cycles, one
-  // split cycle and 2 to 20 cycles more. In the split cycle an APB transfer is
-  // in progress (so the chain is not done) and pin_pend is low or high at
-  // random: the wait restarts.
+  // of the wait, 10 to 40 cycles, or (4 in 10) a wait of 15 (3 in 10), 16
+  // (2 in 10) or 17 to 20 cycles split after 4 to 15 of them by 1 to 4 split
+  // cycles. In the split cycles, while the request is pending, either an APB
+  // transfer is in progress or a unit is busy (so the chain is not done; one
+  // kind per split), and pin_pend is low or high at random in each: the wait
+  // is held, not restarted.
   localparam int LONG_MIN = 10;
   localparam int LONG_MAX = 40;
   logic pp_busy_q, pp_chain_q, pp_uidle_q;  // the work of the cycle before
   logic pp_gap_q;  // the cycle after a burst
   logic pp_split_pin_q;  // pin_pend in the split cycle
+  int   pp_split_left_q;  // split cycles after this one
   int   pp_left_q;  // cycles of the running burst from this one on, 0 when none
-  int   pp_split_at_q;  // pp_left_q at the edge before the split cycle, 0 for none
+  int   pp_split_at_q;  // pp_left_q at the edge before the first split cycle, 0 for none
   int   pp_roll_q;  // 0 to 99, drawn at every edge
   int n_burst, n_burst_idle, n_burst_req, n_burst_pend;
-  int n_long, n_wait_15, n_wait_16, n_wait_17, n_split;
+  int n_long, n_wait_15, n_wait_16, n_wait_17, n_split, n_split_busy;
   wire pp_idle_edge = (pp_busy_q && !seq_busy) || (pp_chain_q && !chain_active) ||
       (!pp_uidle_q && units_idle);
   wire pp_decision = !qreq_n && qaccept_n && !qdeny && !qch_hold;
@@ -444,39 +498,53 @@ module tb_qch_random;
   wire pp_start = !pp_gap_q && !pp_split_q && ((pp_idle_edge && pp_roll_q < 50) ||
                                                (pp_decision && pp_roll_q < pp_decision_pct) ||
                                                (pp_pending && pp_roll_q < 12) || (pp_roll_q < 2));
-  assign pin_pend = qaccept_n && (pp_split_q ? pp_split_pin_q : ((pp_left_q != 0) || pp_start));
+  assign pin_pend = qaccept_n && (poll || (pp_split_q ? pp_split_pin_q :
+                                           ((pp_left_q != 0) || pp_start)));
 
   always @(posedge clk or negedge rst_n) begin
-    int len, lead, kind, first;
+    int len, lead, kind, first, total;
+    logic busy;
     if (!rst_n) begin
-      pp_busy_q      <= 1'b0;
-      pp_chain_q     <= 1'b0;
-      pp_uidle_q     <= 1'b1;
-      pp_gap_q       <= 1'b0;
-      pp_split_q     <= 1'b0;
-      pp_split_pin_q <= 1'b0;
-      pp_left_q      <= 0;
-      pp_split_at_q  <= 0;
-      pp_roll_q      <= 99;
+      pp_busy_q       <= 1'b0;
+      pp_chain_q      <= 1'b0;
+      pp_uidle_q      <= 1'b1;
+      pp_gap_q        <= 1'b0;
+      pp_split_q      <= 1'b0;
+      pp_split_busy_q <= 1'b0;
+      pp_split_pin_q  <= 1'b0;
+      pp_split_left_q <= 0;
+      pp_left_q       <= 0;
+      pp_split_at_q   <= 0;
+      pp_roll_q       <= 99;
     end else begin
       pp_busy_q  <= seq_busy;
       pp_chain_q <= chain_active;
       pp_uidle_q <= units_idle;
       pp_roll_q  <= $urandom_range(0, 99);
-      if (!qaccept_n) begin
+      if (!qaccept_n || poll) begin
         pp_left_q     <= 0;
         pp_gap_q      <= 1'b0;
         pp_split_q    <= 1'b0;
         pp_split_at_q <= 0;
       end else if (pp_split_q) begin
-        pp_split_q <= 1'b0;  // the burst goes on with pp_left_q cycles
+        // the burst goes on with pp_left_q cycles after the last split cycle
+        if (pp_split_left_q > 0) begin
+          pp_split_left_q <= pp_split_left_q - 1;
+          pp_split_pin_q  <= ($urandom_range(0, 1) != 0);
+        end else begin
+          pp_split_q <= 1'b0;
+        end
       end else if (pp_left_q > 1) begin
         pp_left_q <= pp_left_q - 1;
         if (pp_left_q == pp_split_at_q) begin
-          pp_split_at_q  <= 0;
-          pp_split_q     <= pp_pending;
-          pp_split_pin_q <= ($urandom_range(0, 1) != 0);
+          pp_split_at_q <= 0;
+          pp_split_q    <= pp_pending;
+          busy = ($urandom_range(0, 1) != 0);
+          pp_split_busy_q <= busy;
+          pp_split_pin_q  <= ($urandom_range(0, 1) != 0);
+          pp_split_left_q <= $urandom_range(0, 3);
           if (pp_pending) n_split++;
+          if (pp_pending && busy) n_split_busy++;
         end
       end else if (pp_left_q == 1) begin
         pp_left_q <= 0;
@@ -500,10 +568,13 @@ module tb_qch_random;
           end else if (kind == 5) begin
             len = $urandom_range(LONG_MIN, LONG_MAX);
           end else begin
-            // a wait of first cycles, the split cycle, then len - lead - first
-            first = $urandom_range(4, PEND_WAIT - 1);
-            len   = lead + first + $urandom_range(PEND_WAIT + 1 - first, PEND_WAIT + 4);
-            pp_split_at_q <= len - lead - first + 1;
+            // a wait of total cycles: first cycles, the split cycles, the rest
+            kind = $urandom_range(0, 9);
+            total = (kind < 3) ? PEND_WAIT - 1 : (kind < 5) ? PEND_WAIT :
+                $urandom_range(PEND_WAIT + 1, PEND_WAIT + 4);
+            first = $urandom_range(4, (total > PEND_WAIT - 1) ? PEND_WAIT - 1 : total - 1);
+            len = lead + total;
+            pp_split_at_q <= total - first + 1;
           end
         end else if ($urandom_range(0, 19) == 0) begin
           len = $urandom_range(LONG_MIN, LONG_MAX);
@@ -523,6 +594,49 @@ module tb_qch_random;
     end
   end
 
+  // Register polling: a request of a polling phase is timed on the pins, from
+  // its decision cycle (qreq_n low in Q_RUN) to the cycle in which QDENY is
+  // high; it must go pending and be denied within POLL_BOUND cycles. A request
+  // that began before the phase, or that a phase change, a reset or a drain
+  // time-out meets, is not counted.
+  int   poll_age = 0;  // cycles of the request so far, 0 when none
+  logic poll_pend = 1'b0;  // it went pending
+  int c_poll, c_poll_late, c_poll_other, poll_max;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poll_age  <= 0;
+      poll_pend <= 1'b0;
+    end else if (!poll || drain_tmo) begin
+      poll_age  <= 0;
+      poll_pend <= 1'b0;
+    end else if (poll_age == 0) begin
+      // a request's decision cycle in the phase
+      if (!qreq_n && qaccept_n && !qdeny && !qch_hold) poll_age <= 1;
+    end else if (!qreq_n && qaccept_n && !qdeny) begin
+      // no answer yet
+      poll_age <= poll_age + 1;
+      if (qch_hold) poll_pend <= 1'b1;
+      if (poll_age == POLL_BOUND) begin
+        c_poll_late++;
+        if (c_poll_late < 10)
+          $display(
+              "%s: cycle %0d: polling request not answered in %0d cycles", NAME, cyc, POLL_BOUND
+          );
+      end
+    end else if (poll_age > 0) begin
+      if (poll_pend && qdeny) begin
+        c_poll++;
+        if (poll_age > poll_max) poll_max = poll_age;
+      end else begin
+        c_poll_other++;
+        if (c_poll_other < 10)
+          $display("%s: cycle %0d: polling request answered without going pending", NAME, cyc);
+      end
+      poll_age  <= 0;
+      poll_pend <= 1'b0;
+    end
+  end
+
   // Drain time-out: rare, sticky until reset; four times as likely while a
   // request waits for the chain (the model in Q_REQUEST, accept pending), so
   // that the deny of a pending request occurs in every run.
@@ -535,6 +649,7 @@ module tb_qch_random;
   // ------------------------------------------------------------ main
   initial begin
     int n_reset = 0;
+    logic missed, wrong;
     void'($urandom(32'h51C4_0001));
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -552,7 +667,8 @@ module tb_qch_random;
           n_stop >= 20 && n_wake >= 5 && c_stop_rise >= 20 && c_stop_fall >= 20 &&
           c_stop_held >= 5 && c_pin_hold >= PIN_N && c_pin_delay >= PIN_N &&
           c_wait_deny >= WAIT_N && c_wait_deny_aac >= WAIT_N && c_wait_last >= WAIT_N &&
-          c_restart_lo >= WAIT_N && c_restart_hi >= WAIT_N && blk > 40)
+          c_int_deny_apb >= WAIT_N && c_int_deny_busy >= WAIT_N && c_int_deny_lo >= WAIT_N &&
+          c_int_accept >= WAIT_N && c_int_last >= WAIT_N && c_poll >= POLL_N && blk > 40)
         break;
     end
     $display("%s: cycles %0d resets %0d: run->stopped %0d run->pend %0d run->denied %0d", NAME,
@@ -569,30 +685,48 @@ module tb_qch_random;
         "%s: run->pend by pin_pend alone %0d (accept_after_chain 0; %0d with 1), %s %0d (%s %0d)",
         NAME, c_pin_hold, c_pin_hold_aac, "pend->stopped delayed by pin_pend", c_pin_delay,
         "target each", PIN_N);
-    $display("%s: long pin_pend bursts %0d (wait of exactly 15 %0d, 16 %0d, 17 %0d; split %0d)",
-             NAME, n_long, n_wait_15, n_wait_16, n_wait_17, n_split);
+    $display(
+        "%s: long pin_pend bursts %0d (wait of exactly 15 %0d, 16 %0d, 17 %0d; %s %0d, %0d %s)",
+        NAME, n_long, n_wait_15, n_wait_16, n_wait_17, "split while pending", n_split,
+        n_split_busy, "by a busy unit");
     $display("%s: pend->denied by the wait %0d (accept_after_chain 0; %0d with 1), %s %0d", NAME,
              c_wait_deny, c_wait_deny_aac, "pend->stopped after a wait of PEND_WAIT - 1",
              c_wait_last);
-    $display("%s: wait restarted by a cycle with pin_pend low %0d, high %0d (target each %0d)",
-             NAME, c_restart_lo, c_restart_hi, WAIT_N);
-    if (c_run_stop < 20 || c_run_pend < 10 || c_run_deny < 20 || c_pend_stop < 5 ||
+    $display(
+        "%s: interrupted waits denied at their PEND_WAIT-th cycle %0d (%s %0d, %s %0d, %s %0d)",
+        NAME, c_int_deny, "by APB", c_int_deny_apb, "by a busy unit", c_int_deny_busy,
+        "with pin_pend low in one", c_int_deny_lo);
+    $display("%s: interrupted waits accepted %0d (after PEND_WAIT - 1 cycles of the wait %0d)",
+             NAME, c_int_accept, c_int_last);
+    $display(
+        "%s: register polling: %0d requests denied, longest %0d cycles (bound %0d), %s %0d, %s %0d",
+        NAME, c_poll, poll_max, POLL_BOUND, "not answered in time", c_poll_late,
+        "answered otherwise", c_poll_other);
+    $display("%s: targets: %0d for the waits, %0d for polling", NAME, WAIT_N, POLL_N);
+    // both verdicts are printed when both apply
+    missed = c_run_stop < 20 || c_run_pend < 10 || c_run_deny < 20 || c_pend_stop < 5 ||
         c_pend_deny < 2 || c_stop_run < 20 || c_deny_run < 20 || c_pend_queued < 1 ||
         n_stop < 20 || n_wake < 5 || c_stop_rise < 20 || c_stop_fall < 20 || c_stop_held < 5 ||
         c_pin_hold < PIN_N || c_pin_delay < PIN_N || c_wait_deny < WAIT_N ||
-        c_wait_deny_aac < WAIT_N || c_wait_last < WAIT_N || c_restart_lo < WAIT_N ||
-        c_restart_hi < WAIT_N)
-      $display("TEST FAILED %s: a legal sequence was not exercised", NAME);
-    else if (errors != 0 || qa_errors != 0 || hold_errors != 0)
+        c_wait_deny_aac < WAIT_N || c_wait_last < WAIT_N || c_int_deny_apb < WAIT_N ||
+        c_int_deny_busy < WAIT_N || c_int_deny_lo < WAIT_N || c_int_accept < WAIT_N ||
+        c_int_last < WAIT_N || c_poll < POLL_N;
+    wrong = errors != 0 || qa_errors != 0 || hold_errors != 0 || c_poll_late != 0 ||
+        c_poll_other != 0;
+    if (missed) $display("TEST FAILED %s: a legal sequence was not exercised", NAME);
+    if (wrong)
       $display(
-          "TEST FAILED %s: %0d per cycle, %0d of qactive (%0d clk stopped), %0d state without clk",
+          "TEST FAILED %s: %0d per cycle, %0d of qactive (%0d clk stopped), %0d %s, %0d %s",
           NAME,
           errors,
           qa_errors,
           qa_stopped,
-          hold_errors
+          hold_errors,
+          "state without clk",
+          c_poll_late + c_poll_other,
+          "polling requests"
       );
-    else $display("TEST PASSED %s", NAME);
+    if (!missed && !wrong) $display("TEST PASSED %s", NAME);
     $finish;
   end
 endmodule
