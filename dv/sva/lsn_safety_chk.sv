@@ -10,9 +10,13 @@
 // unit's done pulse or a register write. The register strobes are exclusive.
 // fault_pend, which lsn_qch relies on for an accept with the fault outputs
 // final: high in every cycle with an enabled event of the CE or UE class
-// (select stage; layer-class events reach no fault output); after a cycle
-// with fault_pend low, fault_ce and fault_ue unchanged at the next edge and
-// no fault_abort or irq_fault_ev pulse in the next cycle.
+// (select stage; layer-class events reach no fault output); high only in a
+// cycle with an enabled CE or UE event in it or in one of the two cycles
+// before it, or with a fault level unequal to its class's OR of ERR_STATUS (so
+// a disabled or a layer-class event alone leaves it low); after a cycle with
+// fault_pend low, fault_ce and fault_ue unchanged at the next edge and no
+// fault_abort or irq_fault_ev pulse in the next cycle. pend_en equals
+// ERR_ENABLE's CE and UE bits at every edge.
 // ----------------------------------------------------------------------------
 module lsn_safety_chk #(
     parameter integer ES_NUM   = 24,
@@ -21,6 +25,8 @@ module lsn_safety_chk #(
 ) (
     input logic                clk,
     input logic                rst_n,
+    input logic [  ES_NUM-1:0] err_en,
+    input logic [  ES_NUM-1:0] pend_en,
     input logic [  ES_NUM-1:0] ev_en,
     input logic [  ES_NUM-1:0] ev_s1,
     input logic [  ES_NUM-1:0] status_q,
@@ -56,12 +62,24 @@ module lsn_safety_chk #(
   wire        ue_ev = |(ev_en & UE_MASK);
   wire        ce_clr = |(status_clr & CE_MASK);
   wire        ue_clr = |(status_clr & UE_MASK);
+  // An enabled CE or UE event at the select stage, and in the two cycles before;
+  // a fault level not yet equal to its class's OR of ERR_STATUS.
+  wire        flt_ev = ce_ev || ue_ev;
+  logic       flt_ev_d1;
+  logic       flt_ev_d2;
+  wire        ce_diff = fault_ce != |(status_q & CE_MASK);
+  wire        ue_diff = fault_ue != |(status_q & UE_MASK);
+  wire        lvl_diff = ce_diff || ue_diff;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ce_wait <= '0;
-      ue_wait <= '0;
+      ce_wait   <= '0;
+      ue_wait   <= '0;
+      flt_ev_d1 <= 1'b0;
+      flt_ev_d2 <= 1'b0;
     end else begin
+      flt_ev_d1 <= flt_ev;
+      flt_ev_d2 <= flt_ev_d1;
       if (fault_ce || ce_clr) ce_wait <= '0;
       else if (ce_wait != 0) ce_wait <= ce_wait + 6'd1;
       else if (ce_ev) ce_wait <= 6'd1;
@@ -106,6 +124,20 @@ module lsn_safety_chk #(
   a_fault_pend_event :
   assert property (@(posedge clk) disable iff (!rst_n) (ce_ev || ue_ev) |-> fault_pend)
   else $error("lsn_safety_chk: fault_pend low with an enabled CE or UE event");
+
+  a_fault_pend_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fault_pend |-> flt_ev || flt_ev_d1 || flt_ev_d2 || lvl_diff)
+  else
+    $error(
+        "lsn_safety_chk: %s %s",
+        "fault_pend high with no enabled CE or UE event in this or the two previous cycles",
+        "and both fault levels equal to their class's OR of ERR_STATUS"
+    );
+
+  a_pend_en :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_en == (err_en & (CE_MASK | UE_MASK)))
+  else $error("lsn_safety_chk: pend_en is not ERR_ENABLE's CE and UE bits");
 
   a_fault_pend_levels :
   assert property (@(posedge clk) disable iff (!rst_n) !fault_pend |=> $stable(
@@ -181,6 +213,8 @@ bind lsn_safety lsn_safety_chk #(
 ) u_lsn_safety_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .err_en      (err_en_q),
+    .pend_en     (pend_en_q),
     .ev_en       (ev_en),
     .ev_s1       (ev_s1),
     .status_q    (status_q),

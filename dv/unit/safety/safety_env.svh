@@ -2,14 +2,14 @@
 // safety_env.svh: common harness of the lsn_safety unit tests.
 //
 // Included once in module tb_safety (tb_safety.sv). Holds the clock, the DUT, a driver of
-// the register port (sreg_*) and a cycle model of the safety page
-// (the safety page): enables, sticky status with W1C, first-error capture,
-// CE_COUNT, fault levels, fault_abort / irq_fault_ev, fault_pend (an event
-// or a level change still on its way to the fault outputs), injection
+// the register port (sreg_*) and a cycle model of the safety page: enables, sticky
+// status with W1C, first-error capture, CE_COUNT, fault levels, fault_abort /
+// irq_fault_ev, fault_pend (an enabled CE or UE event or a level change still on
+// its way to the fault outputs), pend_en (ERR_ENABLE's CE and UE bits), injection
 // registers, watchdog and performance counters. The model observes the same port
-// signals as the DUT and is compared with the DUT outputs every cycle and
-// with every register read. Cycle n is the value sampled at the n-th rising
-// edge; stimulus is driven with nonblocking assignments after an edge.
+// signals as the DUT and is compared with the DUT outputs every cycle and with
+// every register read. Cycle n is the value sampled at the n-th rising edge;
+// stimulus is driven with nonblocking assignments after an edge.
 // ----------------------------------------------------------------------------
 `include "lsn_defs.vh"
 
@@ -39,10 +39,11 @@ logic [MSW-1:0] mac_slices = '0;
 logic stall_input = 1'b0, stall_output = 1'b0, stall_kernel = 1'b0, stall_barrier = 1'b0;
 logic zero_skip = 1'b0, rd_beat = 1'b0, wr_beat = 1'b0;
 wire fault_ce, fault_ue, fault_abort, irq_fault_ev, fault_pend;
-wire  [NINJ*2-1:0] inj_ecc;
-logic [  NINJ-1:0] inj_done = '0;
-wire  [ NPINJ-1:0] inj_par;
-logic [ NPINJ-1:0] inj_par_done = '0;
+wire [ES-1:0] pend_en;
+wire [NINJ*2-1:0] inj_ecc;
+logic [NINJ-1:0] inj_done = '0;
+wire [NPINJ-1:0] inj_par;
+logic [NPINJ-1:0] inj_par_done = '0;
 wire inj_once, par_once;
 logic sreg_wr = 1'b0, sreg_rd = 1'b0;
 logic [11:0] sreg_addr = '0;
@@ -74,6 +75,7 @@ lsn_safety dut (
     .fault_abort   (fault_abort),
     .irq_fault_ev  (irq_fault_ev),
     .fault_pend    (fault_pend),
+    .pend_en       (pend_en),
     .inj_ecc       (inj_ecc),
     .inj_done      (inj_done),
     .inj_par       (inj_par),
@@ -175,16 +177,21 @@ always_comb begin
   m_wd_ev = stalled && (m_lim_q != 0) && (m_wd_run + 1 >= m_lim_q) && !m_wd_fired;
 end
 
-// fault_pend of the model in the current cycle. Only the CE and UE classes
-// count (a layer-class source drives no fault output): a CE or UE event in the
-// select stage (inputs and watchdog), enabled or not, as it is taken before
-// ERR_ENABLE; a CE or UE event in the record stage (which holds enabled events
-// only); a fault_abort or irq_fault_ev pulse; or a fault level not yet equal to
-// the OR of its class of ERR_STATUS.
+// pend_en of the model: ERR_ENABLE's CE and UE bits, so it changes at the edge at
+// which a write (with its byte lanes) changes ERR_ENABLE.
+logic [ES-1:0] m_pend_en;
+assign m_pend_en = m_en & FLT_M;
+
+// fault_pend of the model in the current cycle. Only enabled events of the CE
+// and UE classes count (a disabled source records nothing, a layer-class source
+// drives no fault output): an enabled CE or UE event in the select stage (inputs
+// and watchdog); a CE or UE event in the record stage (which holds enabled
+// events only); a fault_abort or irq_fault_ev pulse; or a fault level not yet
+// equal to the OR of its class of ERR_STATUS.
 logic [ES-1:0] m_pend_ev;
 logic m_fault_pend;
 always_comb begin
-  m_pend_ev = (err_ev | (ES'(m_wd_ev) << LSN_ES_WATCHDOG)) & FLT_M;
+  m_pend_ev = (err_ev | (ES'(m_wd_ev) << LSN_ES_WATCHDOG)) & m_pend_en;
   m_fault_pend = (|m_pend_ev) || (|(m_ev_s1 & FLT_M)) || m_fault_abort || m_irq_fault ||
       (m_fault_ce != |(m_status & CE_M)) || (m_fault_ue != |(m_status & UE_M));
 end
@@ -247,7 +254,9 @@ always @(posedge clk or negedge rst_n) begin
       if (fault_pend !== m_fault_pend)
         fail({
              $sformatf("fault_pend=%b expected %b: ", fault_pend, m_fault_pend),
-             $sformatf("CE/UE events 0x%06h, record stage 0x%06h, ", m_pend_ev, m_ev_s1 & FLT_M),
+             $sformatf(
+                 "enabled CE/UE events 0x%06h, record stage 0x%06h, ", m_pend_ev, m_ev_s1 & FLT_M
+             ),
              $sformatf("fault_abort %b, irq_fault_ev %b, ", m_fault_abort, m_irq_fault),
              $sformatf(
                  "ERR_STATUS 0x%06h, fault_ce %b, fault_ue %b", m_status, m_fault_ce, m_fault_ue
@@ -264,6 +273,13 @@ always @(posedge clk or negedge rst_n) begin
              m_single[k]
              ));
       if (inj_par !== m_par) fail($sformatf("inj_par=%b expected %b", inj_par, m_par));
+      if (pend_en !== m_pend_en)
+        fail($sformatf(
+             "pend_en=0x%06h expected 0x%06h (ERR_ENABLE 0x%06h & CE/UE mask)",
+             pend_en,
+             m_pend_en,
+             m_en
+             ));
     end
     if (exp_rd_valid) begin
       if ((!exp_rd_wr && sreg_rdata !== exp_rd_data) || sreg_slverr !== exp_rd_err)

@@ -11,13 +11,18 @@
 // (the count is preset near 2^32 by a hierarchical deposit, white-box) and
 // clear; a random soak of events, enables, W1C writes with random PSTRB and
 // reads against the cycle model of safety_env.svh. fault_pend per source: a
-// CE or UE source enabled, high in E, E+1 and E+2; disabled, in E only (the
-// select stage takes CE and UE events before ERR_ENABLE); a layer-class source,
-// enabled or disabled, never; a clearing write in W raises it in W+1 only when
-// a fault level falls. Directed cases: enabled and disabled layer-class events
-// with a fault level high, disabled CE and UE events alone, together and with
-// an enabled layer-class event. The soak must see each of its terms alone
-// high. lsn_safety_chk is bound.
+// CE or UE source enabled, high in E, E+1 and E+2; disabled, never; a
+// layer-class source, enabled or disabled, never; a clearing write in W raises
+// it in W+1 only when a fault level falls. Directed cases: enabled and disabled
+// layer-class events with a fault level high, disabled CE and UE events alone,
+// together and with an enabled layer-class event; an ERR_ENABLE write in W that
+// disables or enables a CE or UE source, with its event in W (the old enable
+// holds) or in W+1 (the new one); ERR_ENABLE written by byte lanes (each lane
+// alone, all but one, none), pend_en checked against the written value read
+// back and events of the lane's sources. pend_en is compared with ERR_ENABLE's
+// CE and UE bits every cycle (safety_env.svh). The soak must see each of
+// fault_pend's terms alone high, and disabled CE or UE events with fault_pend
+// low. lsn_safety_chk is bound.
 //
 // Test body of tb_safety (tb_safety.sv, +test=errors), included after safety_env.svh;
 // test_errors() holds the statements of the test.
@@ -62,9 +67,10 @@ endtask
 // fault_pend record: one entry per cycle, the values before each edge
 bit fp_rec = 1'b0;
 logic fp_pend[$], fp_ev[$], fp_wr[$];
-// soak: cycles with fault_pend high by its only term
+// soak: cycles with fault_pend high by its only term, and cycles with a disabled
+// CE or UE event at the inputs while the model's fault_pend is low
 bit fp_count = 1'b0;
-int fp_n_sel = 0, fp_n_rec = 0, fp_n_pulse = 0, fp_n_lvl = 0;
+int fp_n_sel = 0, fp_n_rec = 0, fp_n_pulse = 0, fp_n_lvl = 0, fp_n_dis = 0;
 
 // runs only when +test selects this test
 always @(posedge clk)
@@ -85,6 +91,7 @@ always @(posedge clk)
       if (!t_sel && !t_rec && t_pulse && !t_lvl) fp_n_pulse++;
       if (!t_sel && !t_rec && !t_pulse && t_lvl) fp_n_lvl++;
     end
+    if (fp_count && !m_fault_pend && |(err_ev & FLT_M & ~m_en)) fp_n_dis++;
   end
 
 task automatic fp_start();
@@ -120,8 +127,18 @@ endtask
 
 // fault_pend expectations, exp[k] for k-1 cycles after the event (E-1 .. E+3)
 localparam logic [4:0] FP_ENABLED = 5'b01110;  // a CE/UE event, enabled: E, E+1, E+2
-localparam logic [4:0] FP_DISABLED = 5'b00010;  // a CE/UE event, disabled: E only
-localparam logic [4:0] FP_NEVER = 5'b00000;  // a layer-class event; no fault level changes
+// a CE/UE event, disabled, or a layer-class event (no fault level changes): never
+localparam logic [4:0] FP_NEVER = 5'b00000;
+
+// One event (or set of events) v from a random cycle with ERR_ENABLE as it is;
+// fault_pend from E-1 to E+3 must be exp.
+task automatic fp_event(input string what, input logic [ES-1:0] v, input logic [4:0] exp);
+  fp_start();
+  repeat ($urandom_range(1, 3)) @(posedge clk);
+  pulse_ev(v);
+  repeat (6) @(posedge clk);
+  fp_check(what, 1'b0, exp);
+endtask
 
 // One event (or set of events) v from a random cycle, with ERR_ENABLE = en
 // while it goes through; fault_pend from E-1 to E+3 must be exp. ERR_ENABLE is
@@ -132,12 +149,74 @@ task automatic fp_case(input string what, input logic [ES-1:0] v, input logic [E
     sreg_write(12'h084, 32'(en), 4'hF);
     repeat (2) @(posedge clk);
   end
+  fp_event(what, v, exp);
+  if (en != ES'(ES_ALL)) sreg_write(12'h084, ES_ALL, 4'hF);
+endtask
+
+// An ERR_ENABLE write in a cycle W from a random cycle, with ERR_ENABLE = en0 before
+// it, and the events v in W + dly: dly 0 meets the write (the old enables hold for
+// it), dly 1 comes in the first cycle with the written enables. fault_pend from E-1
+// to E+3 must be exp. ERR_ENABLE is all ones again afterwards.
+task automatic fp_wr_case(input string what, input logic [ES-1:0] v, input logic [ES-1:0] en0,
+                          input logic [31:0] wdata, input logic [3:0] strb, input int dly,
+                          input logic [4:0] exp);
+  sreg_write(12'h084, 32'(en0), 4'hF);
+  repeat (2) @(posedge clk);
   fp_start();
   repeat ($urandom_range(1, 3)) @(posedge clk);
-  pulse_ev(v);
+  fork
+    sreg_write(12'h084, wdata, strb);
+    begin
+      repeat (dly) @(posedge clk);
+      pulse_ev(v);
+    end
+  join
   repeat (6) @(posedge clk);
   fp_check(what, 1'b0, exp);
-  if (en != ES'(ES_ALL)) sreg_write(12'h084, ES_ALL, 4'hF);
+  sreg_write(12'h084, ES_ALL, 4'hF);
+endtask
+
+// ERR_ENABLE written with PSTRB strb and data wdata from all ones: pend_en must then
+// equal the value read back from ERR_ENABLE with the CE and UE mask, and the value
+// the written lanes give; then the CE and UE sources of the lanes written with 0
+// (disabled) never raise fault_pend and those of the other lanes (enabled) do in E,
+// E+1 and E+2.
+task automatic fp_lane_case(input logic [31:0] wdata, input logic [3:0] strb);
+  logic [31:0] d, bm;
+  logic e;
+  logic [ES-1:0] en, off, on;
+  bm = bmask(strb);
+  en = ES'((ES_ALL & ~bm) | (wdata & bm));
+  clear_all();
+  repeat (4) @(posedge clk);
+  sreg_write(12'h084, wdata, strb);
+  sreg_read(12'h084, d, e);
+  if (e || d !== 32'(en))
+    fail($sformatf(
+         "ERR_ENABLE written 0x%08h with PSTRB %b: reads 0x%08h slverr %b, expected 0x%08h",
+         wdata,
+         strb,
+         d,
+         e,
+         32'(en)
+         ));
+  if (pend_en !== (ES'(d) & FLT_M) || pend_en !== (en & FLT_M))
+    fail($sformatf(
+         "ERR_ENABLE written 0x%08h with PSTRB %b: pend_en 0x%06h, ERR_ENABLE reads 0x%08h",
+         wdata,
+         strb,
+         pend_en,
+         d
+         ));
+  off = ~en & FLT_M;
+  on  = en & FLT_M;
+  if (off != '0)
+    fp_event($sformatf("CE/UE sources 0x%06h disabled by PSTRB %b", off, strb), off, FP_NEVER);
+  if (on != '0)
+    fp_event($sformatf("CE/UE sources 0x%06h left enabled by PSTRB %b", on, strb), on, FP_ENABLED);
+  sreg_write(12'h084, ES_ALL, 4'hF);
+  clear_all();
+  repeat (4) @(posedge clk);
 endtask
 
 // the lowest source of a class mask
@@ -181,10 +260,9 @@ task automatic test_fault_pend();
     sreg_write(12'h080, 32'd1 << src, 4'hF);
     repeat (4) @(posedge clk);
     fp_check($sformatf("clear of source %0d", src), 1'b1, {2'b00, flt, 2'b00});
-    // ---------------- enable off: in E only for a fault class (before ERR_ENABLE); never for a
-    // layer one
+    // ---------------- enable off: never, for every class
     fp_case($sformatf("source %0d disabled", src), ES'(1) << src, ES'(ES_ALL & ~(32'd1 << src)),
-            flt ? FP_DISABLED : FP_NEVER);
+            FP_NEVER);
   end
   // ---------------------------------------------------------- directed cases
   lyr  = first_of(ES'(LSN_ES_LAYER_MASK));
@@ -206,15 +284,15 @@ task automatic test_fault_pend();
   fp_case("two layer sources, one enabled, one disabled, fault levels high",
           (ES'(1) << lyr) | (ES'(1) << lyr2), ES'(ES_ALL & ~(32'd1 << lyr2)), FP_NEVER);
   read_all();  // the enabled layer source's status bit is set, the disabled one's is not
-  // disabled CE and UE events with the levels settled low: E only, alone and together, also
+  // disabled CE and UE events with the levels settled low: never, alone and together, also
   // with an enabled layer-class event in the same cycle
   clear_all();
   repeat (4) @(posedge clk);
-  fp_case($sformatf("CE source %0d disabled", ce), ES'(1) << ce, ES'(ES_ALL) & ~CE_M, FP_DISABLED);
-  fp_case($sformatf("UE source %0d disabled", ue), ES'(1) << ue, ES'(ES_ALL) & ~UE_M, FP_DISABLED);
-  fp_case("every CE and UE source at once, all disabled", CE_M | UE_M, ~(CE_M | UE_M), FP_DISABLED);
+  fp_case($sformatf("CE source %0d disabled", ce), ES'(1) << ce, ES'(ES_ALL) & ~CE_M, FP_NEVER);
+  fp_case($sformatf("UE source %0d disabled", ue), ES'(1) << ue, ES'(ES_ALL) & ~UE_M, FP_NEVER);
+  fp_case("every CE and UE source at once, all disabled", CE_M | UE_M, ~(CE_M | UE_M), FP_NEVER);
   fp_case($sformatf("CE %0d and UE %0d disabled, layer %0d enabled", ce, ue, lyr),
-          (ES'(1) << ce) | (ES'(1) << ue) | (ES'(1) << lyr), ~(CE_M | UE_M), FP_DISABLED);
+          (ES'(1) << ce) | (ES'(1) << ue) | (ES'(1) << lyr), ~(CE_M | UE_M), FP_NEVER);
   fp_case("every layer-class source, enabled", ES'(LSN_ES_LAYER_MASK), ES'(ES_ALL), FP_NEVER);
   fp_case("every layer-class source, disabled", ES'(LSN_ES_LAYER_MASK), ~ES'(LSN_ES_LAYER_MASK),
           FP_NEVER);
@@ -222,6 +300,34 @@ task automatic test_fault_pend();
   if (fault_ce || fault_ue) fail("fault_pend cases: a disabled CE/UE event drove a fault level");
   clear_all();
   repeat (4) @(posedge clk);
+  // an ERR_ENABLE write in W: an event in W takes the old enable, an event in W+1 the new one
+  for (int i = 0; i < 2; i++) begin
+    int s;
+    logic [ES-1:0] b;
+    s = (i == 0) ? ce : ue;
+    b = ES'(1) << s;
+    fp_wr_case($sformatf("source %0d disabled by a write in the event cycle", s), b, ES'(ES_ALL),
+               ES_ALL & ~(32'd1 << s), 4'hF, 0, FP_ENABLED);
+    fp_wr_case($sformatf("source %0d disabled by a write in the cycle before", s), b, ES'(ES_ALL),
+               ES_ALL & ~(32'd1 << s), 4'hF, 1, FP_NEVER);
+    fp_wr_case($sformatf("source %0d enabled by a write in the event cycle", s), b, ~b, ES_ALL,
+               4'hF, 0, FP_NEVER);
+    fp_wr_case($sformatf("source %0d enabled by a write in the cycle before", s), b, ~b, ES_ALL,
+               4'hF, 1, FP_ENABLED);
+    // the lane of the source alone, with data that would disable every source
+    fp_wr_case($sformatf("source %0d disabled by its lane alone, write in the cycle before", s), b,
+               ES'(ES_ALL), 32'd0, 4'(1 << (s / 8)), 1, FP_NEVER);
+    fp_wr_case($sformatf("source %0d kept by the other lanes, write in the cycle before", s), b,
+               ES'(ES_ALL), 32'd0, ~4'(1 << (s / 8)), 1, FP_ENABLED);
+  end
+  // ERR_ENABLE by byte lanes: each lane alone, all lanes but one, no lane
+  for (int l = 0; l < 4; l++) begin
+    fp_lane_case(32'd0, 4'(1 << l));
+    fp_lane_case(32'd0, ~4'(1 << l));
+    fp_lane_case($urandom, 4'(1 << l));
+  end
+  fp_lane_case(32'd0, 4'h0);
+  fp_lane_case(32'd0, 4'hF);
 endtask
 
 task automatic test_errors();
@@ -375,8 +481,12 @@ task automatic test_errors();
   fp_count = 1'b0;
   $display("%s: soak: fault_pend high by one term alone: %0d select, %0d record, %0d %s, %0d %s",
            NAME, fp_n_sel, fp_n_rec, fp_n_pulse, "pulse", fp_n_lvl, "level");
+  $display("%s: soak: %0d cycles with a disabled CE/UE event and fault_pend expected low", NAME,
+           fp_n_dis);
   if (fp_n_sel < 20 || fp_n_rec < 20 || fp_n_pulse < 20 || fp_n_lvl < 20)
     fail("soak: fault_pend was not seen high at least 20 times for each term alone");
+  if (fp_n_dis < 20)
+    fail("soak: fewer than 20 cycles with a disabled CE/UE event and fault_pend expected low");
   read_all();
   finish_test();
 endtask

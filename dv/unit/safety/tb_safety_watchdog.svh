@@ -9,9 +9,10 @@
 // stall run; no count while layer_active is low; limit 0 disables; random
 // stall and progress patterns never fire while progress comes in time. The
 // capture holds source 13, the tag and address 0. A fire with the source
-// disabled in ERR_ENABLE records nothing and raises fault_pend in its own
-// cycle only (the select stage takes the watchdog, a UE source, before
-// ERR_ENABLE). Compared cycle by cycle with the model of safety_env.svh as well.
+// disabled in ERR_ENABLE records nothing and leaves fault_pend low (a disabled
+// source never raises it); the model must see exactly one fire in that stall.
+// An enabled fire raises fault_pend in the fire cycle and the two after it.
+// Compared cycle by cycle with the model of safety_env.svh as well.
 //
 // Test body of tb_safety (tb_safety.sv, +test=watchdog), included after safety_env.svh;
 // test_watchdog() holds the statements of the test.
@@ -134,16 +135,39 @@ task automatic test_watchdog();
     fail($sformatf(
          "watchdog disabled in ERR_ENABLE: %0d fires in the stall, expected 1", wd_fire_cyc.size()
          ));
-  else if (wd_fp_cyc.size() != 1 || wd_fp_cyc[0] != wd_fire_cyc[0])
+  else if (wd_fp_cyc.size() != 0)
     fail($sformatf(
-         "watchdog disabled in ERR_ENABLE: fault_pend high in %0d cycles (first %0d), %s",
+         "watchdog disabled in ERR_ENABLE: fault_pend high in %0d cycles (first %0d, %s",
          wd_fp_cyc.size(),
-         (wd_fp_cyc.size() > 0) ? wd_fp_cyc[0] : -1,
+         wd_fp_cyc[0],
          $sformatf(
-             "expected the fire cycle %0d only", wd_fire_cyc[0]
+             "the fire in %0d), expected never", wd_fire_cyc[0]
          )
          ));
   sreg_write(12'h084, ES_ALL, 4'hF);
+  // watchdog enabled, status empty: fault_pend in the fire cycle and the two after it
+  progress <= 1'b1;
+  repeat (3) @(posedge clk);
+  wd_clear_all();
+  wd_fp_cyc.delete();
+  wd_fire_cyc.delete();
+  wd_fp_rec = 1'b1;
+  progress <= 1'b0;
+  repeat (50) @(posedge clk);
+  wd_fp_rec = 1'b0;
+  if (!fault_ue) fail("watchdog enabled: no fault_ue");
+  if (wd_fire_cyc.size() != 1)
+    fail($sformatf("watchdog enabled: %0d fires in the stall, expected 1", wd_fire_cyc.size()));
+  else if (wd_fp_cyc.size() != 3 || wd_fp_cyc[0] != wd_fire_cyc[0] ||
+           wd_fp_cyc[2] != wd_fire_cyc[0] + 2)
+    fail($sformatf(
+         "watchdog enabled: fault_pend high in %0d cycles (first %0d), %s",
+         wd_fp_cyc.size(),
+         (wd_fp_cyc.size() > 0) ? wd_fp_cyc[0] : -1,
+         $sformatf(
+             "expected the fire cycle %0d and the two after it", wd_fire_cyc[0]
+         )
+         ));
   // limit lowered below the running count: fires within a few cycles
   progress <= 1'b1;
   watchdog_limit <= 1000;
