@@ -3,8 +3,8 @@
 // resets (driven by the environment), the interrupt, the fault outputs and
 // the Q-channel (qreq_n driven by the tests, high unless a test lowers it).
 // clk_core is the core clock that lsn_npu sees: tb_top's clock gate, whose
-// enable clk_core_en is high unless the Q-channel stop test's clock-controller
-// model lowers it. While that test has the clock stopped, nothing waits on
+// enable clk_core_en is high unless a Q-channel stop test's clock-controller
+// model lowers it. While such a test has the clock stopped, nothing waits on
 // clk_core (the environment's waits are on clk_bus; its reset task alone
 // waits on clk_core, and it runs with the clock on).
 // ----------------------------------------------------------------------------

@@ -3,7 +3,7 @@
 // in tb_top by +test=<name>: directed, random, cover, abort, abort_load, reset, perf,
 // mbist, drain_tmo, drain_release (lsn_test_drain_base holds the common part
 // of these two and of watchdog), errors, inj_kbank, inj_par, inj_pre, resident,
-// watchdog, qch, qch_stop, err_zstride; INT8: random_i8, cover_i8, err_i8, perf_i8;
+// watchdog, qch, qch_stop, qch_irq, err_zstride; INT8: random_i8, cover_i8, err_i8, perf_i8;
 // kernel path: kpath, kfmt and perf_kernel (lsn_test_kpath_base holds the
 // kernel-pass probe and the common part of these three); the input side's
 // pixel-FIFO boundary: px_flush (with the pixel-FIFO probe).
@@ -34,6 +34,7 @@ package lsn_test_pkg;
   `include "lsn_test_watchdog.svh"
   `include "lsn_test_qch.svh"
   `include "lsn_test_qch_stop.svh"
+  `include "lsn_test_qch_irq.svh"
   `include "lsn_test_random_i8.svh"
   `include "lsn_test_cover_i8.svh"
   `include "lsn_test_err_i8.svh"

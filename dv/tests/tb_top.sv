@@ -5,7 +5,7 @@
 // (2.0 ns), free running and asynchronous to each other (the core clock
 // starts 0.3 ns late). clk_core, the core clock of lsn_npu, of lsn_tb_if, of
 // the MBIST port and of every bound checker, is that source through a clock
-// gate: the enable tbi.clk_core_en (high unless the Q-channel stop test's
+// gate: the enable tbi.clk_core_en (high unless a Q-channel stop test's
 // clock-controller model lowers it) is taken on the falling edge of the
 // source, so the gated clock stops and starts only while low, with no
 // glitch; with the enable high it is the source itself. Resets rst_bus_n /
@@ -18,7 +18,7 @@
 // lsn_mbist_if (idle unless the mbist test runs).
 // Plusargs: +test=<directed|random|cover|abort|abort_load|reset|perf|mbist|drain_tmo|
 // drain_release|errors|inj_kbank|inj_par|inj_pre|resident|watchdog|qch|qch_stop|
-// random_i8|cover_i8|err_i8|err_zstride|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
+// qch_irq|random_i8|cover_i8|err_i8|err_zstride|perf_i8|kpath|kfmt|perf_kernel|px_flush>,
 // +name=<test name>, +seed=<n>, and for directed +mem=<image> +head=<hex>
 // +dump=<file> (lsn_test_directed lists its memory-model plusargs).
 // The simulation ends with TEST PASSED <name> or TEST FAILED <name>: <why>.
@@ -172,7 +172,11 @@ module tb_top;
         x = new(env, name);
         t = x;
       end
-      "abort_load": begin lsn_test_abort_load x; x = new(env, name); t = x; end
+      "abort_load": begin
+        lsn_test_abort_load x;
+        x = new(env, name);
+        t = x;
+      end
       "reset": begin
         lsn_test_reset x;
         x = new(env, name);
@@ -199,23 +203,97 @@ module tb_top;
         x = new(env, name);
         t = x;
       end
-      "errors": begin lsn_test_errors x; x = new(env, name); t = x; end  // scenario from +name
-      "inj_kbank": begin lsn_test_inj_once_kbank x; x = new(env, name); x.mb = mbi; t = x; end
-      "inj_par": begin lsn_test_inj_once_par x; x = new(env, name); t = x; end
-      "inj_pre": begin lsn_test_inj_pre_rewrite x; x = new(env, name); t = x; end
-      "resident": begin lsn_test_resident x; x = new(env, name); t = x; end
-      "watchdog": begin lsn_test_watchdog x; x = new(env, name); t = x; end
-      "qch": begin lsn_test_qch x; x = new(env, name); t = x; end
-      "qch_stop": begin lsn_test_qch_stop x; x = new(env, name); t = x; end
-      "random_i8": begin lsn_test_random_i8 x; x = new(env, name); t = x; end
-      "cover_i8": begin lsn_test_cover_i8 x; x = new(env, name); t = x; end
-      "err_i8": begin lsn_test_err_i8 x; x = new(env, name); t = x; end  // scenario from +name
-      "err_zstride": begin lsn_test_err_zstride x; x = new(env, name); t = x; end  // from +name
-      "perf_i8": begin lsn_test_perf_i8 x; x = new(env, name); t = x; end
-      "kpath": begin lsn_test_kpath x; x = new(env, name); t = x; end  // scenario from +name
-      "kfmt": begin lsn_test_kfmt x; x = new(env, name); t = x; end  // scenario from +name
-      "perf_kernel": begin lsn_test_perf_kernel x; x = new(env, name); t = x; end
-      "px_flush": begin lsn_test_px_flush x; x = new(env, name); t = x; end
+      "errors": begin
+        lsn_test_errors x;
+        x = new(env, name);
+        t = x;
+      end  // scenario from +name
+      "inj_kbank": begin
+        lsn_test_inj_once_kbank x;
+        x = new(env, name);
+        x.mb = mbi;
+        t = x;
+      end
+      "inj_par": begin
+        lsn_test_inj_once_par x;
+        x = new(env, name);
+        t = x;
+      end
+      "inj_pre": begin
+        lsn_test_inj_pre_rewrite x;
+        x = new(env, name);
+        t = x;
+      end
+      "resident": begin
+        lsn_test_resident x;
+        x = new(env, name);
+        t = x;
+      end
+      "watchdog": begin
+        lsn_test_watchdog x;
+        x = new(env, name);
+        t = x;
+      end
+      "qch": begin
+        lsn_test_qch x;
+        x = new(env, name);
+        t = x;
+      end
+      "qch_stop": begin
+        lsn_test_qch_stop x;
+        x = new(env, name);
+        t = x;
+      end
+      "qch_irq": begin
+        lsn_test_qch_irq x;
+        x = new(env, name);
+        t = x;
+      end
+      "random_i8": begin
+        lsn_test_random_i8 x;
+        x = new(env, name);
+        t = x;
+      end
+      "cover_i8": begin
+        lsn_test_cover_i8 x;
+        x = new(env, name);
+        t = x;
+      end
+      "err_i8": begin
+        lsn_test_err_i8 x;
+        x = new(env, name);
+        t = x;
+      end  // scenario from +name
+      "err_zstride": begin
+        lsn_test_err_zstride x;
+        x = new(env, name);
+        t = x;
+      end  // from +name
+      "perf_i8": begin
+        lsn_test_perf_i8 x;
+        x = new(env, name);
+        t = x;
+      end
+      "kpath": begin
+        lsn_test_kpath x;
+        x = new(env, name);
+        t = x;
+      end  // scenario from +name
+      "kfmt": begin
+        lsn_test_kfmt x;
+        x = new(env, name);
+        t = x;
+      end  // scenario from +name
+      "perf_kernel": begin
+        lsn_test_perf_kernel x;
+        x = new(env, name);
+        t = x;
+      end
+      "px_flush": begin
+        lsn_test_px_flush x;
+        x = new(env, name);
+        t = x;
+      end
       default: begin
         $display("TEST FAILED %s: unknown +test=%s", name, tname);
         $finish;
