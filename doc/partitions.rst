@@ -714,7 +714,16 @@ output flop):
   controller registers the events and the idle levels once each.
 
 This page does not trace the other event sources against their idle
-levels. No assertion checks the order of an event against its idle level.
+levels. ``lsn_part_bus_qch_chk``, bound to ``lsn_part_bus`` in every
+top-level test but the netlist smoke test (Q-channel page, Verification),
+checks the consequence at the bus partition: no datapath error event and no
+enabled link error event at its ports in the decision cycle of an accept,
+and no error event at them while QACCEPTn is low. A unit's event that came
+after its idle level fires it only when a test's accept meets it, so this is
+a check in simulation, not a proof. No assertion relates a unit's event to its own
+partition's idle level; of the tracker, ``lsn_trk_chk`` asserts that its
+ECC event comes only in a cycle after one with ``rd_busy`` high, the level
+that the input side's idle waits for.
 
 Read DMA: request side, response side and staging side
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

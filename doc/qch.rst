@@ -318,6 +318,23 @@ whenever ``apb_active_bus`` or ``qactive`` changes, so also with ``clk``
 stopped), ``qactive`` high at the end of every time step with
 ``apb_active_bus`` high out of reset.
 
+Its rules on ``pin_pend`` and the wait, with ``work_idle``, ``chain_done``
+and ``chain_idle`` formed from lsn_qch's inputs as in section States:
+``a_accept_settled``, QACCEPTn falls only after a cycle with ``pin_pend``
+low; ``a_pin_pend_holds_request``, a request in ST_RUN with the work idle,
+``pin_pend`` high and no drain time-out goes to ST_PEND; ``a_pend_accept``,
+ST_PEND with ``chain_idle`` and no drain time-out goes to ST_STOPPED;
+``a_pend_pin_pend``, ST_PEND with ``pin_pend`` high and no drain time-out
+stays, except in the last cycle of the wait. The checker counts the wait
+itself (``wait_cnt``: the cycles of ST_PEND with ``chain_done`` and
+``pin_pend`` high, zero outside ST_PEND and after a cycle with
+``seq_chain_active``, held in the other cycles of ST_PEND):
+``a_pend_wait_deny``, its ``PEND_WAIT``-th (16th) cycle, in a row or not,
+gives ST_DENIED at the next edge; ``a_pend_wait_bound``, no pending request
+sees a 17th cycle of it. These rules take ``pin_pend`` as an input: they
+check how lsn_qch answers it, not that it covers every event on its way to a
+pin (``lsn_part_bus_qch_chk`` below).
+
 ``dv/sva/lsn_npu_qch_chk.sv`` (bound to lsn_npu, on ``clk_bus``, from the pins
 only, so that it holds with ``clk_core`` stopped): ``qactive`` high at every
 ``clk_bus`` edge from the cycle after an APB transfer's setup cycle through
@@ -325,16 +342,56 @@ its PREADY cycle, checked from the fourth bus edge after ``rst_bus_n`` rises;
 ``qactive`` never X or Z once a reset has been applied (Verilator is
 two-state, so this part cannot fire in the project's simulations). At the end
 it reports, for the transfers that began with ``qactive`` low, how many bus
-cycles after the setup cycle it was first high. Both checkers are compiled
-into every top-level test (``dv/tests/run_top.py`` takes every
-``dv/sva/lsn_*_chk.sv``), but not into the netlist smoke test:
+cycles after the setup cycle it was first high.
+
+``dv/sva/lsn_part_bus_qch_chk.sv`` (bound to lsn_part_bus, on ``clk``, from
+one cycle after reset) states the rule of section Pin levels at the accept
+from that section and the timing across partitions it relies on, not from
+the RTL's terms. In the decision cycle of an accept (the cycle before
+QACCEPTn falls): no interrupt event into the register block
+(``a_acc_irq_ev``); no datapath error event at the partition's ports, of any
+source, enabled or not (``a_acc_dp_port``); no enabled error event on the
+sequencer, read DMA or write DMA link (``a_acc_sq_link``, ``a_acc_rd_link``,
+``a_acc_wr_link``); no enabled collected event or watchdog fire in safety's
+select stage (``a_acc_select``) and no event in its record stage
+(``a_acc_record``); no ``fault_abort`` or ``irq_fault_ev`` pulse
+(``a_acc_pulse``). In the accept cycle: lsn_regs' ``irq`` output (its flop
+``irq_q``, before the bus synchronizer) equal to ``|(IRQ_STATUS & IRQ_ENABLE)``
+(``a_acc_irq_final``) and each fault level equal to its class's OR of
+ERR_STATUS (``a_acc_fault_final``). In every cycle with QACCEPTn low: no
+error event at any event port of the partition, link or datapath
+(``a_stop_link``, ``a_stop_dp_port``), no interrupt event from the sequencer
+(``a_stop_irq_ev``), no ``fault_abort`` or ``irq_fault_ev`` pulse
+(``a_stop_pulse``), and ``irq_q``, ``fault_ce`` and ``fault_ue`` unchanged
+from the cycle before unless a register write was in lsn_regs' decode stage
+two cycles before (``a_stop_pins``). With ``clk_core`` stopped the checker
+sees no edge: the whole stop is one cycle to it, judged at the first edge
+after the restart. At the end it prints the accepts and the cycles with
+QACCEPTn low that it checked, and the pin changes after a register write
+while stopped.
+
+These checkers are compiled into every top-level test (``dv/tests/run_top.py``
+takes every ``dv/sva/lsn_*_chk.sv``), but not into the netlist smoke test:
 ``run_top.py --netlist`` compiles only the APB and AXI interface checkers of
-``dv/sva``. ``lsn_qch_chk`` has no rule on ``pin_pend``.
+``dv/sva``. So ``lsn_part_bus_qch_chk`` checks the timing across partitions
+(every unit's CE or UE event at the bus partition's ports no later than the
+idle level that reaches lsn_qch) by its consequence at the bus partition, in
+the accepts that the top-level tests make: an event that comes after its
+idle level fires it only when it reaches the ports in the decision cycle of
+an accept or while QACCEPTn is low. That is a check in simulation, not a
+proof. Of that timing, ``lsn_trk_chk``'s ``a_ev_busy`` also asserts, in the
+tracker tests and every top-level test, that a tracker ECC event comes only
+in a cycle after one with ``rd_busy`` high (tracker page, How it is
+tested).
 
 The unit test ``tb_qch_random`` (both configurations) drives a Q-channel
 controller model with random request timing against random busy, chain, idle
-and APB inputs, with ``pin_pend`` held low, and compares the state,
-``qch_state`` and ``qactive`` with a model of the table every cycle.
+and APB inputs and compares the state, ``qch_state`` and ``qactive`` with a
+model of the table every cycle. The model has ``work_idle``, ``idle``,
+``chain_done``, ``chain_idle`` and the ST_RUN to ST_PEND branch for
+``work_idle``, and counts the wait by the rule of section States (counted in
+``pin_wait`` cycles, held in the other cycles of ST_PEND, cleared outside
+ST_PEND, while the chain runs and at the deny; the deny at its 16th cycle).
 ``apb_active_bus`` is a ``clk_bus`` flop (2.5 ns, its edges never at a ``clk``
 edge) and ``apb_active`` includes its two-flop ``clk`` copy. In its
 stopped-clock phases, after about a third of the accepts, the controller model
@@ -344,10 +401,42 @@ accept, for 4 to 120 bus cycles or, in about half of the stops, until it sees
 again; ``apb_active_bus`` toggles at random while ``clk`` is stopped.
 ``qactive`` is compared with the model (the ``clk`` flop of the work OR
 ``apb_active_bus``) at every change, with or without ``clk``, and a change of
-the state or of another output with ``clk`` stopped is an error. The run needs
-at least 20 stops, 5 restarts on ``qactive``, 20 rises and 20 falls of
-``apb_active_bus`` with ``clk`` stopped and the flop low, and 5 of its edges
-with the flop high.
+the state or of another output with ``clk`` stopped is an error.
+``lsn_qch_chk`` is bound.
+
+The bench drives ``pin_pend`` itself, in bursts with at least one low cycle
+between two, decided from flops so that it is steady within a cycle, and low
+while QACCEPTn is low (nothing arrives while stopped). A burst starts with a
+chance of one half in the cycle in which the work goes idle, 3 in 10 in a
+request's decision cycle (6 in 10 with the work idle, so that the request
+waits for the pins alone), 1 in 8 per cycle while a request is pending and
+1 in 50 in any cycle. Most bursts last 1 to 6 cycles, one in 20 lasts 10 to
+40. A burst that starts where the wait for the pins begins is long in 4 of
+5: exactly 15, 16 or 17 cycles of the wait, 10 to 40 cycles, or a wait of
+15, 16 or 17 to 20 cycles split after 4 to 15 of them by 1 to 4 cycles with
+an APB transfer or a busy unit (one kind per split, ``pin_pend`` high or low
+at random in each), so that the wait is held, not restarted. One activity
+phase in 16 is register polling (150 to 250 cycles, accept after the chain
+set, the work idle, ``pin_pend`` high throughout, an APB transfer in 4 of
+every 12 cycles): every request of such a phase must go pending and be
+denied within 40 cycles of its decision cycle (16 cycles of the wait
+stretched by the polling duty, plus 16).
+
+The run ends when every target is met (within 200,000 cycles; a target
+missed then fails the test): at least 20 stops, 5 restarts on ``qactive``,
+20 rises and 20 falls of ``apb_active_bus`` with ``clk`` stopped and the
+flop low, and 5 of its edges with the flop high; 20 requests accepted, 10
+held pending and 20 denied from ST_RUN, 5 pending requests accepted (one
+with chain heads queued), 2 denied by drain time-out, 20 exits from each of
+ST_STOPPED and ST_DENIED; 50 requests held pending by ``pin_pend`` alone with
+CTRL.QCH_ACCEPT_AFTER_CHAIN 0 and 50 accepts in ST_PEND delayed by
+``pin_pend``; 20 each of: denies by the wait with the setting 0 and with 1
+(outside polling), accepts after 15 cycles of the wait, interrupted waits
+denied at their 16th cycle by an APB transfer, by a busy unit and with
+``pin_pend`` low in an interruption, interrupted waits accepted, and of them
+accepted after 15 cycles of the wait; 10 polling requests denied. The bench
+checks lsn_qch's answer to ``pin_pend``; what drives ``pin_pend`` in the
+block is not in it.
 
 The top-level test ``top_qch_stop`` (both configurations; test plan, Features
 and corner cases, Workloads and top-level corner cases) stops ``clk_core``
@@ -358,8 +447,51 @@ of ID, a write of IRQ_ENABLE and a DOORBELL while the clock is stopped:
 24 bus cycles of PSEL, no AXI request while stopped, the read data, the
 written register and the chain.
 
-In the top-level tests ``pin_pend`` comes from the block (lsn_host_bus). No
-test above is built to hold a request on ``pin_pend``, none compares ``irq``,
-``fault_ce`` or ``fault_ue`` with IRQ_STATUS and ERR_STATUS while
-``clk_core`` is stopped, and no assertion checks the timing across
-partitions that the accept relies on (section Pin levels at the accept).
+The top-level test ``top_qch_irq`` (``lsn_test_qch_irq``, both
+configurations) checks the pins while ``clk_core`` is stopped at the accept.
+Its clock-controller model stops ``clk_core`` at the core edge that lowers
+QACCEPTn (the gate enable falls in that edge's time step, and tb_top's gate
+holds the clock low from the next falling edge of its source: no later
+rising edge), keeps ``clk_bus`` running, restarts after 64 bus cycles (the
+first run of A and of B, every other run of C) or a seed-drawn 8 to 160, or
+one bus cycle after its two-flop copy of ``qactive`` is high, and then
+raises QREQn. IRQ_ENABLE holds
+CHAIN_DONE only; the layers are one-layer 3x3 chains of 5 to 8 rows and
+columns, 8 to 24 input and 16 to 32 output maps. Cases:
+
+* A (4 runs): CTRL.QCH_ACCEPT_AFTER_CHAIN 1, QREQn low after the chain's
+  first AR (QCH_STATE pending), the B of one output data burst SLVERR or
+  DECERR (fault abort): LAST_STATUS FAULT, ERR_STATUS exactly AXI_BERR.
+* B (4 runs): the same request; the output's B responses withheld and
+  SLVERR, CTRL.ABORT written at a W handshake with more W data to come, the
+  B responses released once W is quiet: LAST_STATUS ABORTED, no write-back,
+  no byte written outside the output region. A burst that the drain
+  completes with WSTRB zero throughout is answered OKAY by the memory model;
+  the test prints how many B responses after the abort were SLVERR.
+* C: CTRL.QCH_ACCEPT_AFTER_CHAIN 0, then 1, one layer each, its output B
+  responses withheld (the last one SLVERR) and released; QREQn falls at
+  offsets from -16 to +8 core cycles from the completion interrupt (``irq``
+  high, calibrated by a first run from the last B), repeated until every
+  offset has had a response. With the setting 0 this sweeps the accept of
+  ST_RUN (and the pending state for the pins) across the chain's end. No
+  deny with the setting 1, no deny to a request made with ``irq`` high, no
+  accept before the last B; after a deny the levels are checked with the
+  clock running.
+
+Checked at each accept: nothing outstanding on the bus, the accept after the
+chain's last B. During each stop: no ``clk_core`` edge, QACCEPTn low, QDENY
+low, ``irq`` constant from the third bus sample on (the first two are those
+of its bus-domain synchronizer), ``fault_ce`` and ``fault_ue`` constant,
+``qactive`` low. After the restart, before any clear: ``irq`` during the
+stop equal to ``|(IRQ_STATUS & IRQ_ENABLE)`` with CHAIN_DONE set (and
+ABORT_DONE and ERROR; FAULT in A and C); ``fault_ce`` and ``fault_ue``
+during the stop equal to the CE and UE classes of ERR_STATUS and to
+FAULT_STATUS; IRQ_STATUS.FAULT set exactly when ERR_STATUS holds a fault;
+QCH_STATE run after the exit. Then IRQ_STATUS and ERR_STATUS are cleared
+(``irq`` and the fault outputs low within 40 bus cycles) and, after every
+run of A and B and after each sweep, a clean chain runs and is checked by
+the scoreboard. Required: 3 stops in each of A and B and accepts at 4
+distinct offsets of each sweep setting. The only fault in it is the UE
+source AXI_BERR (``fault_ce`` must be low), no datapath ECC or parity
+event comes near an accept, and no APB transfer runs while stopped (that is
+``top_qch_stop``).

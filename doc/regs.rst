@@ -139,7 +139,22 @@ after ``req_ev`` and never otherwise, one-cycle ``job_push``, ``sw_abort``,
 ``sreg_wr``, ``sreg_rd`` and ``rsp_ev``; no push with ``job_full`` high; no
 request while ``apb_busy``; ``irq`` equal to the previous cycle's
 ``|(IRQ_STATUS & IRQ_ENABLE)``; an IRQ_STATUS bit falls only after a
-clearing write. Unit tests (written from this page and the registers page)
-drive the crossing side with random legal transfers and random PSTRB, every
-register, unmapped addresses, DOORBELL with the queue full, interrupt events
-against W1C writes, and reset in the middle of a transfer.
+clearing write, and an event always sets its bit. On ``irq_pend``:
+``a_irq_pend_event``, high in every cycle with an interrupt event at the
+inputs; ``a_irq_pend_complete``, ``irq`` unchanged at the edge after a cycle
+with ``irq_pend`` low. Unit tests (written from this page and the registers
+page) drive the crossing side with random legal transfers and random PSTRB,
+every register, unmapped addresses, DOORBELL with the queue full, interrupt
+events against W1C writes, and reset in the middle of a transfer.
+
+The bench's model (``regs_env.svh``) gives ``irq_pend`` from this page's
+definition and compares it with the output in every cycle of every register
+test. ``tb_regs_irq`` adds per source: an event with the source enabled and
+``irq`` low, disabled, and enabled with ``irq`` already high (``irq_pend``
+low in the cycle before, high in the event's cycle E, high in E+1 exactly
+when ``irq`` changes in E+2, low in E+2 and E+3); IRQ_STATUS clears and
+IRQ_ENABLE writes that change the OR (high in T+2 only, ``irq`` changing)
+and an IRQ_ENABLE write and an IRQ_STATUS clear that do not (low
+throughout). Its random part must see ``irq_pend`` high in at least 50
+cycles with an event and 50 for a level change alone. ``irq_pend``'s use by
+the Q-channel is checked at the top level (Q-channel page, Verification).

@@ -267,12 +267,48 @@ Verification
 ------------
 
 ``dv/sva/lsn_safety_chk.sv`` (bound) checks: a fault output within 16 cycles
-of every enabled event of its class unless a clearing write intervened;
-``fault_abort`` and ``irq_fault_ev`` one cycle wide; ERR_STATUS bits fall
-only by a W1C write with the bit and its lane set; ERR_FIRST.VALID equal to
-``|ERR_STATUS``; ONCE injection bits fall only after ``inj_done``;
-``sreg_rd`` and ``sreg_wr`` never together. Unit tests drive random events
-against a model of this page: enables, simultaneous sources, capture and
-re-capture after clear, exact fault and watchdog latency, injection with and
-without ONCE, counters with snapshot and clear against a model count, and
-every unmapped address.
+of every enabled event of its class unless a clearing write of that class
+intervened; each fault level equal to the previous cycle's OR of its class
+of ERR_STATUS; ``fault_abort`` and ``irq_fault_ev`` one cycle wide, and
+``fault_abort`` two cycles after an enabled uncorrectable event; an
+ERR_STATUS bit falls only after a clearing write of it (the unit's clear
+vector, which takes the PSTRB lanes), and every recorded event sets its bit;
+ONCE injection bits (ECC_INJECT SINGLE and DOUBLE, PAR_INJECT) fall only
+after the unit's done pulse with ONCE set or a register write; ``sreg_rd``
+and ``sreg_wr`` never together. On ``fault_pend`` and ``pend_en``, from the
+stage timing of this page rather than the RTL's terms: ``a_fault_pend_event``, high in every
+cycle with an enabled CE or UE event at the select stage;
+``a_fault_pend_cause``, high only in a cycle with an enabled CE or UE event
+in it or in one of the two cycles before, or with a fault level unequal to
+its class's OR of ERR_STATUS (so a disabled or a layer-class event alone
+leaves it low); ``a_fault_pend_levels``, ``fault_ce`` and ``fault_ue``
+unchanged at the edge after a cycle with ``fault_pend`` low;
+``a_fault_pend_pulses``, no ``fault_abort`` or ``irq_fault_ev`` pulse in the
+cycle after one with ``fault_pend`` low; ``a_pend_en``, ``pend_en`` equal to
+ERR_ENABLE's CE and UE bits at every edge out of reset.
+
+Unit tests drive random events against a cycle model of this page
+(``safety_env.svh``): enables, simultaneous sources, capture and re-capture
+after clear, exact fault and watchdog latency, injection with and without
+ONCE, counters with snapshot and clear against a model count, and every
+unmapped address. The model's ``fault_pend`` (the stage E term through the
+model's ``pend_en``) and ``pend_en`` are compared with the outputs in every
+cycle of every safety test. ``tb_safety_errors`` adds per source, from E-1
+to E+3: a CE or UE source enabled, ``fault_pend`` high in E, E+1 and E+2
+(with the status empty and with its class's level already high); disabled,
+never; a layer-class source, enabled or disabled, never; a clear of another
+bit of the class leaves it low, the clear of the class's last bit raises it
+in W+1 (for a CE or UE class only). Directed cases: layer-class events
+enabled and disabled with both fault levels high; disabled CE and UE events
+alone, together and with an enabled layer-class event; an ERR_ENABLE write in W that disables or enables
+a CE or UE source, with its event in W (the old enable holds) or in W+1 (the
+new one), by all lanes and by the source's lane alone or all other lanes;
+ERR_ENABLE written by each lane alone, all lanes but one, none and all,
+``pend_en`` checked against the value read back and events of the disabled
+and the enabled sources. Its soak must see each of ``fault_pend``'s terms
+(select stage, record stage, pulse, level) high alone at least 20 times and
+at least 20 cycles with a disabled CE or UE event and ``fault_pend``
+expected low. ``tb_safety_watchdog`` checks that a fire with the source
+disabled leaves ``fault_pend`` low and that an enabled fire raises it in the
+fire cycle and the two after it. ``fault_pend``'s use by the Q-channel is
+checked at the top level (Q-channel page, Verification).

@@ -102,6 +102,34 @@ and ``a_qactive_idle`` on ``clk``;                every top_* test
 qactive high at every ``clk_bus`` edge from the   lsn_npu_qch_chk, bound in every      runs
 cycle after an APB transfer's setup cycle         top_* test (not in the netlist
 through its PREADY cycle, at lsn_npu's pins       smoke test)
+Q-channel accept held by ``pin_pend``: a request  tb_qch_random (fc, dm; pin_pend      runs
+with the work idle and ``pin_pend`` high held     driven by the bench)
+pending with either CTRL.QCH_ACCEPT_AFTER_CHAIN
+setting; accepts in ST_PEND delayed by it;
+QACCEPTn falls only after a cycle with it low
+deny of a pending request at the 16th cycle of    tb_qch_random (fc, dm; 20 of each    runs
+its wait for the pins, counted since the chain    kind)
+ended, in a row or interrupted by APB or
+busy-unit cycles (with ``pin_pend`` high or low
+in them); accepts after 15 cycles of it
+register polling with ``pin_pend`` high: every    tb_qch_random (polling phases; fc,   runs
+request pending, then denied within 40 cycles     dm; 10 requests)
+pin_pend and wait rules of lsn_qch_chk:           tb_qch_random (fc, dm); bound in     runs
+``a_accept_settled``,                             every top_* test
+``a_pin_pend_holds_request``, ``a_pend_accept``,
+``a_pend_pin_pend``, ``a_pend_wait_deny``,
+``a_pend_wait_bound``
+``irq_pend`` of the register block: per source    tb_regs_irq (fc, dm); the model's    runs
+enabled, disabled and with ``irq`` high;          irq_pend in every tb_regs test
+IRQ_STATUS and IRQ_ENABLE writes that do and do
+not change ``irq``; ``a_irq_pend_event``,
+``a_irq_pend_complete``
+``fault_pend`` of enabled CE and UE events only,  tb_safety_errors,                    runs
+``pend_en`` equal to ERR_ENABLE's CE and UE bits  tb_safety_watchdog (fc, dm); the
+(byte lanes, write timing);                       model's fault_pend and pend_en in
+``a_fault_pend_event``, ``a_fault_pend_cause``,   every tb_safety test
+``a_fault_pend_levels``,
+``a_fault_pend_pulses``, ``a_pend_en``
 read DMA: order, 4 KB, IDs, errors, timeout       tb_rdma_* (one bench, tb_rdma,       runs
                                                   the case chosen by +test=<case>)
 read DMA: stray R beats, RLAST early or missing   tb_rdma_protocol (fc, dm)            runs
@@ -132,6 +160,10 @@ tracker row starts, tail, resident input          trk_* (one bench, tb_trk, the 
                                                   chosen by +test=<case>)
 tracker lookup and tail latency (keep_row change  trk_* (trk_latency.svh, every cycle    runs
 n: tail in n+5), tail_stable, no unbounded wait   of every tracker test)
+tracker ``rd_busy`` against a model every cycle,  trk_busy (fc, dm); lsn_trk_chk in    runs
+ECC events of reads a flush cancelled, each       every trk_* and top_* test
+event in a cycle after one with ``rd_busy`` high
+(``a_ev_busy``)
 all-zero segments, rows and maps                  idp_zero_*, unpack_zero, pre_zero    runs
 decoder catching the unpacker on a stripe         idp_slow_writer                      runs
 IDP fetch look-ahead bound within the row length  idp_* and every top_* bench          runs
@@ -234,6 +266,20 @@ accept, restarted only on qactive: an APB read,
 an IRQ_ENABLE write and a DOORBELL while
 stopped; ID, the written register and the chain
 checked
+pins final at a Q-channel accept                  every top_* bench (not the netlist   runs
+(lsn_part_bus_qch_chk): nothing on its way to     smoke test)
+``irq``, ``fault_ce`` or ``fault_ue`` in the
+decision cycle, levels equal to their status at
+the accept; no event and no pin change without a
+register write while QACCEPTn is low
+Q-channel with ``clk_core`` stopped at the edge   top_qch_irq (fc, dm)                 runs
+that lowers QACCEPTn: ``irq`` and the fault
+outputs constant and equal to IRQ_STATUS,
+ERR_STATUS and FAULT_STATUS while stopped, for
+chains ended by a data-burst B error and by
+CTRL.ABORT (accept after the chain), and QREQn
+swept from -16 to +8 core cycles across such a
+chain's end with both settings
 INT8 models: SV reference model vs Python golden  ref_xcheck (i8_* cases, INT8 sweep)  runs
 path on INT8 layers (stream decode/encode, pad
 byte, int8 products, saturation to [-128, 127])
@@ -367,6 +413,13 @@ Workloads and top-level corner cases
   write), or high until the doorbell's chain has ended and low within 40
   core cycles of its last B response (the test's own bound; no page gives a
   figure), never with a burst outstanding; STATUS.QCH_STATE run at the end.
+  top_qch_irq (lsn_test_qch_irq) stops ``clk_core`` at the core edge that
+  lowers QACCEPTn and checks ``irq``, ``fault_ce`` and ``fault_ue`` while
+  it is stopped against IRQ_STATUS, ERR_STATUS and FAULT_STATUS read after
+  the restart, in its cases A (data-burst B error), B (CTRL.ABORT) and C
+  (QREQn swept across the chain's end with both settings); the Q-channel
+  page (Verification) gives its model, cases and checks, and what it does
+  not cover.
 
 The slice-array bench (``dv/unit/ctrl``, every ``ctrl_`` test) runs C
 ``lsn_part_slice`` (the block's slice: ``lsn_part_sctl`` and eight
@@ -542,6 +595,24 @@ it also failed against eight other one-line faults of the counters, five of
 which tb_safety_perf passed: the high shadow with the carry added twice, a
 pending carry kept or added to HI over a CLEAR, and a pending carry dropped
 or kept while disabled.
+
+The rows on the Q-channel's answer to ``pin_pend``, ``irq_pend``,
+``fault_pend`` and ``pend_en``, the tracker's ``rd_busy``, the pins at an
+accept (``lsn_part_bus_qch_chk``) and top_qch_irq were run on commit dbd041a
+(``dv/run_tests.py -j 3``, both configurations), on their own:
+tb_qch_random, tb_regs_irq, tb_safety_errors, tb_safety_watchdog, trk_busy
+and trk_ecc, 12 of 12 passed; top_qch, top_qch_stop and top_qch_irq, 6 of 6
+passed, no assertion fired. tb_qch_random ended after 104,999 cycles (both
+configurations) with 317 polling requests denied, the longest after 25
+cycles. In top_qch_irq every stop of A, B and C had ``irq`` high (A and B 4
+each; C 37 and 66 stops at front-camera, 29 and 54 at driver-monitor, with
+the settings 0 and 1); with the setting 0 the requests from -16 to -7 core
+cycles were denied and those from -6 on accepted (at driver-monitor -6 gave
+both); no stop ended on ``qactive``. ``lsn_part_bus_qch_chk`` counted 111
+and 91 accepts in top_qch_irq, 4 in top_qch and 15 in top_qch_stop at each
+configuration. The status *runs* of these rows means passed in these runs,
+not in a full ``make test``; the rest of the suite was not run, and none of
+these runs was made against a copy of the RTL with a fault put in.
 
 Tests of the RAM, validation and DMA changes
 --------------------------------------------

@@ -169,4 +169,25 @@ the cycle numbers, so every wait of the bench on the tracker is bounded by
 the page's latencies and no test ends by the runner's time limit. The
 bound checker ``dv/sva/lsn_trk_chk.sv`` asserts the idp handshake,
 responses exactly 3 cycles after each accepted read, no read of the entry
-written in the same cycle, and that a tail lookup blocks the idp read.
+written in the same cycle, that a tail lookup blocks the idp read, ``ce_ev``
+and ``ue_ev`` never together, and ``a_ev_busy``: a ``ce_ev`` or ``ue_ev``
+only in a cycle after one with ``rd_busy`` high. The checker is also
+compiled into every top-level test.
+
+``trk_busy`` (``tb_trk_busy.svh``, both configurations) compares
+``rd_busy`` in every cycle with the bench's own model of the definition in
+section Errors and injection (a tail lookup due, or an idp read or a tail
+lookup accepted 1 to 3 cycles before, also one that a flush cancelled).
+Two reads that this page does not describe, an idp read or a tail lookup
+in a flush cycle and a lookup due in a cycle in which ``keep_row`` changes
+again, may leave ``rd_busy`` high or low in their three cycles, and nothing
+else may. Every ``ce_ev`` / ``ue_ev`` must belong to a read of a corrupted
+entry of that kind accepted exactly 4 cycles earlier (cancelled or not) and
+come in the cycle after one with ``rd_busy`` high. Directed: maps of one
+group with a single- or double-bit error injected into two entries; one idp
+read of one of them, or one tail lookup of it, accepted 0 to 4 cycles before
+a flush; idp reads of both by turns in each of the 5 cycles up to the
+flush; a lookup 3 cycles before the flush with idp reads after it. Random:
+16 maps with random injections, reads and ``keep_row`` moves, and a flush
+while reads are in flight. The test fails if no event of a read that a
+flush cancelled is seen.
