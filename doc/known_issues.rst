@@ -215,6 +215,26 @@ Weaknesses found by tests, probes and review
   that wakes only on a rising edge of QACTIVE is not supported (Q-channel
   page, QACTIVE is a level). Inherent in the asynchronous decision; not
   changed.
+* Q-channel: a pending request is answered (accepted, or denied after its
+  wait for the pins) only in a cycle without APB activity seen in the core,
+  so an APB stream with no idle core cycle between transfers keeps it
+  pending. Found by review; the same before the wait for the pins existed;
+  software that asks for a quiesce does not stream register accesses. Not
+  changed.
+* Q-channel: the accept waits for error events only from the bus
+  partition's ports on (Q-channel page, Pin levels at the accept), and
+  relies on each unit's event leaving its partition no later than its idle
+  level. The review traced the sources one by one (the tracker's reads
+  cancelled by a flush were the one that came later, now covered by
+  ``rd_busy``); ``lsn_part_bus_qch_chk`` checks the order in every top-level
+  simulation, which is not a proof. A stray R or B response (no burst of
+  that ID outstanding) is not work: one still inside the DMA partitions at
+  an accept raises its error and the fault level after the clock runs again.
+* Benches: the test builds run Verilator without -Wall and with -Wno-fatal,
+  so a checker bound with a port connected to a name that the bound module
+  does not have gets an undriven implicit net without an error (found while
+  writing the safety checker's pend_en rule; lint, which runs -Wall, covers
+  only rtl/). Not changed.
 
 * Synthesis without ABC moves an unchanged path by tens of picoseconds with
   the logic around it: the unpacker parser's ``in_sel`` path had +388.5 ps
