@@ -181,8 +181,8 @@ Features not yet built
   ca6d732, e42a880b140a, at 20% utilization for its 2,078 ports), the
   allocator (first layout, ca6d732, 041e17e02114), the encoder (first
   layout, 58d05b8 with the wrapper comment of 34ae796, f84cb3bcd3a2) and the
-  bus partition (second layout, 109177a, 3b93b9478308, its 622 crossing
-  endpoints bounded: worst +1,586.8 ps); each hash is the present tree's.
+  bus partition (third layout, e2425bb, fecbb4dbfa56, its 622 crossing
+  endpoints bounded: worst +1,576.0 ps); each hash is the present tree's.
   The five routed netlists pass the netlist smoke test (the directed 3x3
   layer through lsn_npu on driver-monitor with the netlist in place of the
   partition's RTL, checked by the scoreboard and the Python path; the bus
@@ -616,7 +616,15 @@ Weaknesses found by tests, probes and review
   (784 passed, 0 failed), coverage 26 s (the same figures), formal 2 s,
   mutants 164 s (29 killed, C03 waived, no TIMEOUT): 2,033 s, passed;
   over the half-hour aim. 16,096 CPU seconds: at least 8,048 s on two
-  cores.
+  cores. Again on a fresh clone of commit 6c6492e (the Q-channel's accept
+  waiting for the pins, with its tests: 788 tests, top_qch_irq and trk_busy
+  at both configurations added; a layout of four threads beside it): lint
+  244 s and elab 1,272 s (beside), test 2,411 s (788 passed, 0 failed),
+  coverage 33 s (32 figures met, 1 missed and listed: cover/c_ev_cb_act;
+  99.66% of lines, 99.80% of branches), formal 4 s (all PASS), mutants
+  212 s (29 killed, C03 waived, no TIMEOUT): 2,664 s, passed; over the
+  half-hour aim. 17,807 CPU seconds (test 14,568, with the layout on the
+  same cores): at least 8,903 s on two cores.
 * Two-core CI: ``bash .ci/run`` with JOBS=2 on a fresh clone of commit
   3bccac0 (empty HOME, no standard input), pinned to two cores of this
   machine while the other six ran a layout and other simulations: lint

@@ -1069,8 +1069,8 @@ the core's copy (49, +1,854.0 ps), the request toggle and the APB activity
 level into their synchronizers (+1,860.2 ps).
 
 With ``qactive`` the OR of the Q-channel's core flop and the APB crossing's
-bus-domain activity flop (commit f6d8899, whose logic is that of the present
-tree; its later commits change comments only), ``make synth-unit
+bus-domain activity flop (commit f6d8899, before the Q-channel's accept
+waited for the pins), ``make synth-unit
 UNIT=lsn_part_bus SYNTH_CORES=4`` (05:10 to 05:16 UTC on 2026-12-21): 33,265
 cells, 6,575 flops, as at ac395c7; ``synth_check.txt`` 0 problems; the four
 worst slacks and the crossing counts (411 and 227, every endpoint bounded)
@@ -1080,6 +1080,33 @@ to the pin and the bus view 1,750 ps; with ``syn/lsn_part_bus.sdc`` the bus
 view, from the APB crossing's activity flop through one NAND2 to the port,
 arrives at 106.0 ps against 750.0 ps (+644.0 ps); neither view is a
 crossing endpoint (the setup false paths of ``syn/lsn_cdc.sdc``).
+
+With the Q-channel's accept waiting for the pins (``pin_pend``: the CE and
+UE events from the bus partition's event ports through ORs into the
+Q-channel's state flops; Q-channel page, Pin levels at the accept), the same
+target (``SYNTH_CORES=3``, on 2026-12-21, each beside simulations) on three
+commits of the mend, each on a clone of its commit:
+
+=======  ========================================  ==============  ================  ======
+commit   pending term                              clk_core,       clk_core,         cells
+                                                   lsn_unit.sdc    lsn_part_bus.sdc
+=======  ========================================  ==============  ================  ======
+b412e43  enabled events (``|ev_en``)               +575.6 ps       +362.5 ps         33,342
+a380360  every event, an OR of its own             +679.6 ps       +409.3 ps         33,210
+e2425bb  enabled CE and UE events (``pend_en``)    +776.6 ps       +409.8 ps         33,272
+=======  ========================================  ==============  ================  ======
+
+At b412e43 the worst core path of both views ran from an event port
+(``rd_err[42]``, with its input budget) through the priority select's
+serial chain, which synthesis had shared with the OR of the enabled events,
+into ``u_qch.state_q``: +362.5 ps with the layout budgets against +428.3 ps
+before the mend. With the OR a tree of its own (a380360) that path left the
+layout view's worst (then ``inj_once`` to its port); at e2425bb the unit
+view's worst is again that port into ``u_qch.state_q`` (+776.6 ps) and the
+layout view's is ``u_qch.state_q`` into ``rg_cmd`` against its output budget
+(+409.8 ps). The bus clock +1,459.1 / +641.1 ps at e2425bb; crossings 411
+and 227, every endpoint bounded, worst +1,646.1 / +1,648.0 ps, as before;
+``synth_check.txt`` 0 problems.
 
 Before the output skid buffers the AR, AW and W storage ran through the read
 select to the ``m_axi_ar*``, ``aw*`` and ``w*`` ports, and a bounded path to
@@ -1638,12 +1665,54 @@ Runs: lsn_part_bus, driver-monitor
 The bus partition (``lsn_part_bus``: the bus halves of the AXI and APB
 crossings with the AXI crossing's output skid buffers, the port registers,
 the register block, the Q-channel and the safety unit; the only partition
-with both clocks), second layout, of the present sources: ``qactive`` the
-OR of the Q-channel's core flop and the APB crossing's bus-domain activity
-flop, its bus-clock output budget in ``syn/lsn_part_bus.sdc`` and the setup
-false paths through it in ``syn/lsn_cdc.sdc``. ``make pnr PART=lsn_part_bus
-PNR_CFG=dm PNR_CORES=4`` on a clone of commit 109177a (source hash
-``3b93b9478308``, the present tree's), 05:57 to 08:03 UTC on 2026-12-21
+with both clocks), third layout, of the present sources: the Q-channel's
+accept waits for ``pin_pend`` (Q-channel page, Pin levels at the accept),
+with the bounded wait for it and the enables ``pend_en`` of the pending
+terms. ``make pnr PART=lsn_part_bus PNR_CFG=dm PNR_CORES=4`` on a clone of
+commit e2425bb (source hash ``fecbb4dbfa56``, the present tree's), 11:29 to
+13:42 UTC on 2026-12-21 beside simulations and a CI run (load average about
+13 to 17 on 8 cores). A run of commit e738584, an earlier state of the
+same mend, was stopped in global placement (11:10 to 11:22 UTC), before any
+layout figure, when a review changed lsn_qch and lsn_safety; commits b412e43
+and a380360 were timed by ``make synth-unit`` only (section Crossing bounds:
+the bus partition). Figures of the flow's logs and metrics:
+
+* Synthesis (flat): 31,962 cells, no macro.
+* Floorplan 1 min 19 s; global placement 5 min 0 s: 35,159 standard cells,
+  setup +355.8 ps, hold -68.7 ps before any repair.
+* Clock tree and repair 2 min 26 s: 38,096 standard cells, setup +288.8 ps,
+  hold -18.5 ps (repaired in the global route step).
+* Global route and repair 14 min 54 s: 38,409 standard cells, setup +273.9
+  ps, hold +19.9 ps.
+* Detailed route 1 h 37 min, the violation count falling to 7,959, 641,
+  337, 7, 5, 2, 2 and 0.
+* The make target ended at 13:42 with exit status 0::
+
+    pnr lsn_part_bus dm src fecbb4dbfa56: cells 31962, macros 0, util 44.9%,
+    setup WC wns 292.0 ps tns 0.0 ps, hold BC ws 8.3 ps, setup BC wns 460.5 ps,
+    hold WC ws 60.0 ps, drc 0, unrouted 0, crossings 395 core->bus 227
+    bus->core ws 1576.0 ps, time 2:12:57, peak 11.7 GB: MET
+
+  ``pnr_signoff.rpt``: no setup or hold violator at either corner, 0
+  unrouted nets; 0 router DRC violations. ``pnr_cdc.rpt`` (propagated
+  clocks, the flow's parasitics): every crossing endpoint bounded by the
+  2,000 ps maximum delay, core to bus 395 endpoints (worst slack +1,576.0
+  ps at WC, +1,809.0 ps at BC), bus to core 227 (+1,581.7 ps at WC,
+  +1,813.4 ps at BC), no violator.
+* Netlist smoke test: ``make pnr-smoke PART=lsn_part_bus`` in the layout's
+  clone (the routed netlist with the ASAP7 cell models, no delays): TEST
+  PASSED, the scoreboard and the Python path agreeing (4,634 bytes, output
+  CRC 0x6caba7dd), busy 18,867 core cycles, as with the RTL. With the same
+  netlist in place, on the tree of commit 6c6492e (the same partition
+  sources, the later benches; ``dv/tests/run_top.py --config dm --netlist``,
+  outside the make targets, seed 1): ``top_qch_stop`` passed (15 cases,
+  ``qactive`` one bus cycle after PSEL with the core clock stopped, PREADY
+  10 to 11 bus cycles after PSEL) and ``top_qch_irq`` passed (91 stops, cases A and B 4 each and the two
+  sweeps 29 and 54, every one with ``irq`` high for the whole stop).
+
+Earlier sources (source hash ``3b93b9478308``, before the accept waited for
+the pins), second layout: ``make pnr PART=lsn_part_bus PNR_CFG=dm
+PNR_CORES=4`` on a clone of commit 109177a, 05:57 to 08:03 UTC on 2026-12-21
 beside simulations and a CI run (load average 9 to 15 on 8 cores); a run
 of commit f6d8899 (the same logic, comments since changed, so another
 hash) was stopped in placement when the comments were corrected. Figures

@@ -55,7 +55,10 @@ pooling on odd sizes, cluster reduction with Nout < M), chains, random chains
 with back-pressure and error responses, an abort or a watchdog fire with reads
 outstanding followed by an immediate restart, reset under traffic, a slow input
 stream, the Q-channel handshakes and the performance counters checked against
-what each layer implies.
+what each layer implies. The Q-channel accepts only once `irq`, `fault_ce` and
+`fault_ue` have taken every event of the work that ended, so the SoC may stop
+the core clock at the edge that lowers QACCEPTn (tested with the clock stopped
+there, after chains ended by a fault and by an abort).
 
 The top level is built from layout partitions (the partitions page), every
 signal between two of them leaving a flip-flop, identical partitions one
@@ -105,10 +108,10 @@ budgets referred to a flop of the partition (so they follow each corner's
 clock tree). Five partition kinds of this tree are laid out and meet every
 figure (every net routed, no router DRC violation, setup and hold slack >= 0
 at both corners): the MAC group (its fifth layout), the slice controller, the
-allocator, the encoder and the bus partition (its second layout, with every
+allocator, the encoder and the bus partition (its third layout, with every
 crossing endpoint within its bound), each with its routed netlist passing the
 3x3 layer in place of its RTL; with the bus partition's netlist in place the
-Q-channel stopped-clock test passes too. The other
+Q-channel stopped-clock tests (top_qch_stop, top_qch_irq) pass too. The other
 partition kinds (the host side's sequencer, the read DMA's three and the write DMA, the input side's
 unpacker, pixel memory, IDP control and row FSM, the PRE side's kernel
 loader, column, reduction and activation partitions) have no layout yet. Synthesized alone (`make synth-unit`, driver-monitor), every
@@ -163,7 +166,7 @@ simulation unless stated otherwise.
 | MAC block alone (driver-monitor): cells / core slack before placement | 9,169 / +380.7 ps (9,769 / +249.9 ps before the isolation flag) | (+300 ps aim) | `make synth-unit UNIT=lsn_mac` (commit b1e01d4; d0f1873 before) |
 | MAC-group partition alone (driver-monitor): cells / macros / core slack before placement | 21,031 / 8 / +666.0 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_macgrp` (commit 3cf02f0) |
 | ten partitions alone (driver-monitor), core slack before placement with `syn/lsn_unit.sdc` / with the layout budgets of `syn/lsn_part.sdc`: rdma_req, rdma_stg, penc, unpack, pcol, rowfsm, rdma_rsp, wdma, seq, bus | +626.7 / +377.4, +496.3 / +190.8 (MBIST output; functional +281.0, missed with the layout budgets), +1,030.5 / +478.2, +536.9 / +322.3, +842.9 / +240.5 (MBIST output, missed with the layout budgets), +437.5 / +347.0, +527.7 / +318.7, +765.2 / +445.1, +583.6 / +379.5, +859.1 / +428.3 ps; bus clock +1,369.0 / +369.0 ps (before the fixes: rdma_stg +50.6, unpack +258.9, rowfsm -479.2 ps) | +300 ps aim | `make synth-unit UNIT=<partition>` (commit 92030f6; rdma_stg and rowfsm af365d4, unpack bd6901b; synthesis page, Partitions alone before placement) |
-| bus partition alone (driver-monitor) with the crossing bounds and the AXI output skid buffers: cells; core / bus clock slack before placement with `syn/lsn_unit.sdc` / with its layout constraints `syn/lsn_part_bus.sdc`; worst crossing path core to bus / bus to core (every one of 411 / 227 crossing endpoints bounded) | 33,265; +859.1 / +428.3 ps, +1,459.1 / +636.3 ps; +1,646.1 / +1,648.0 ps (before the skid buffers: 125 AR, AW and W payload outputs missed the bound with the layout budget, worst -13.7 ps) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_part_bus` (commit ac395c7; synthesis page, Crossing bounds: the bus partition) |
+| bus partition alone (driver-monitor) with the crossing bounds and the AXI output skid buffers: cells; core / bus clock slack before placement with `syn/lsn_unit.sdc` / with its layout constraints `syn/lsn_part_bus.sdc`; worst crossing path core to bus / bus to core (every one of 411 / 227 crossing endpoints bounded) | 33,272; +776.6 / +409.8 ps, +1,459.1 / +641.1 ps; +1,646.1 / +1,648.0 ps (before the skid buffers: 125 AR, AW and W payload outputs missed the bound with the layout budget, worst -13.7 ps) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_part_bus` (commit e2425bb; synthesis page, Crossing bounds: the bus partition) |
 | hand-off SDC at the ports of `lsn_npu` (driver-monitor; partitions without a top-level port as black boxes; ideal clocks, no hold repair): worst setup WC / hold BC of bus inputs, core inputs, bus outputs, core outputs | +1,339.7 / +136.5, +1,061.2 / +91.2, +1,592.3 / -76.9, +1,219.2 / -48.7 ps (output hold before any hold repair: the flop alone does not hold 0.05 of the period) | >= 0 after the integrator's hold repair | stock-flow synthesis and OpenSTA by hand, not a make target (commit ac395c7; synthesis page, Hand-off constraints at the block's ports) |
 | kernel-path area, driver-monitor, cells before (commit fc0f9ed: no INT8, compressed weights or prefetch) / after (2f2af17): loader with expander, kernel bank, bias file, read DMA | 3,316 / 33,341 (expander 27,159); 726 / 1,064; 6,770 / 7,038; 59,043 / 58,837 | (reported) | `make synth-unit` (synthesis page, Kernel path area) |
 | kernel loader alone (driver-monitor), core slack before placement | +374.5 ps (26,134 cells; -387.4 ps at commit 2f2af17) | >= 0 (+300 ps aim) | `make synth-unit UNIT=lsn_kmem_loader` (commit 7eb432d) |
@@ -184,8 +187,8 @@ simulation unless stated otherwise.
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed allocator netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_alloc` (commit ca6d732) |
 | encoder partition (driver-monitor), first layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted | +283.3 / +453.1 ps, +75.7 / +16.2 ps, 0, 0; 20,957 cells, 41.5%, 1 h 23 min, 7.8 GB: met | >= 0, 0, 0 | `make pnr PART=lsn_part_penc` (commit 58d05b8 with the encoder wrapper's comment of 34ae796, source hash f84cb3bcd3a2) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed encoder netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,843 cycles as with the RTL) | passes | `make pnr-smoke PART=lsn_part_penc` (same clone) |
-| bus partition (driver-monitor), second layout: after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted; crossing endpoints bounded core to bus / bus to core, worst crossing slack WC | +287.6 / +458.8 ps, +56.2 / +8.9 ps, 0, 0; 395 of 395 / 227 of 227, +1,586.8 ps; 31,834 cells, 44.7%, 2 h 3 min, 11.6 GB: met | >= 0, 0, 0; every crossing bounded | `make pnr PART=lsn_part_bus` (commit 109177a, source hash 3b93b9478308) |
-| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed bus-partition netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,867 cycles as with the RTL); top_qch_stop with the same netlist: passed | passes | `make pnr-smoke PART=lsn_part_bus` (commit 109177a; again with the bench of commit 7831030) |
+| bus partition (driver-monitor), third layout (the Q-channel accept waiting for the pins): after detailed routing, setup WC / BC, hold WC / BC, DRC, unrouted; crossing endpoints bounded core to bus / bus to core, worst crossing slack WC | +292.0 / +460.5 ps, +60.0 / +8.3 ps, 0, 0; 395 of 395 / 227 of 227, +1,576.0 ps; 31,962 cells, 44.9%, 2 h 13 min, 11.7 GB: met | >= 0, 0, 0; every crossing bounded | `make pnr PART=lsn_part_bus` (commit e2425bb, source hash fecbb4dbfa56, the present tree's) |
+| netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed bus-partition netlist | passed (scoreboard and Python path, output CRC 0x6caba7dd, busy 18,867 cycles as with the RTL); top_qch_stop and top_qch_irq with the same netlist: passed (top_qch_irq: 91 stops, each with irq high for the whole stop) | passes | `make pnr-smoke PART=lsn_part_bus` (commit e2425bb; the two Q-channel tests by their command with --netlist on commit 6c6492e) |
 | netlist smoke test: the directed 3x3 layer through lsn_npu (driver-monitor) with the routed MAC-group netlist of the fourth layout in every MAC group | passed (scoreboard and Python path) | passes | `make pnr-smoke` (its command, dv/tests/run_top.py --netlist, on commit 0d12408) |
 | driver-monitor whole chip, core / bus clock before placement (commit a0c070f) | -155.6 ps (missed: 34 endpoints in the kernel loader) / +1,379.7 ps | >= 0; +300 ps aim | `make synth-dm` |
 | driver-monitor size (commit a0c070f) | 934,075 cells, 122,087 flops, 405 macros | -- | `make synth-dm` |
@@ -194,10 +197,10 @@ simulation unless stated otherwise.
 | PRE reduction / activation partitions alone (driver-monitor): cells / flops / macros / core slack before placement | 15,206 / 2,260 / 0 / +622.6 ps; 29,549 / 3,472 / 13 / +650.3 ps | <= 40,000 cells; +300 ps aim | `make synth-unit UNIT=lsn_part_pred`, `UNIT=lsn_part_pact` (commit 34ae796) |
 | front-camera whole chip, core / bus clock before placement (commit b2e873d) | +1.2 ps / +1,373.5 ps | >= 0 | `make synth` |
 | front-camera size (commit b2e873d) | 1,573,654 cells, 361 macros | -- | `make synth` |
-| RTL line points / branch points hit, both configurations (commit 9fbea58) | 99.66% / 99.80% (1,167 / 1,171 and 2,014 / 2,018 source points) | >= 90% each | `make test coverage` (in the CI run below) |
-| cover points, covergroup bins and cover properties (commit 9fbea58) | 170 of 171 (missed: c_ev_cb_act of the PRE activation cut's checker, listed in the known issues) | all: missed | `make test coverage` (in the CI run below) |
-| mutants (seed 7411; six rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit 9fbea58, in the CI run below) |
-| CI, eight cores (JOBS=8, machine otherwise idle): lint / test / elab / coverage / formal / mutants, total | 114 (beside) / 1,838 / 710 (beside) / 26 / 2 / 164 s, 2,033 s; 784 passed, 0 failed; coverage 32 figures met, 1 missed and listed (c_ev_cb_act); mutants 29 killed, 1 waived (C03), 0 TIMEOUT; 16,096 CPU seconds of the steps (at least 8,048 s on two cores) | passes: passed; 30 min aim: missed (34 min; 2,429 s on commit a9ac43b with a layout beside it) | `bash .ci/run` (commit 9fbea58) |
+| RTL line points / branch points hit, both configurations (commit 6c6492e) | 99.66% / 99.80% (1,170 / 1,174 and 2,018 / 2,022 source points) | >= 90% each | `make test coverage` (in the CI run below) |
+| cover points, covergroup bins and cover properties (commit 6c6492e) | 170 of 171 (missed: c_ev_cb_act of the PRE activation cut's checker, listed in the known issues) | all: missed | `make test coverage` (in the CI run below) |
+| mutants (seed 7411; six rows redrawn after the partition cuts): killed / waived / time-out | 29 / 1 (C03) / 0 (a time-out is no kill and fails the target) | survivors fixed or proved, at most 2 waived | `make mutants` (commit 6c6492e, in the CI run below) |
+| CI, eight cores (JOBS=8, a layout of four threads beside it): lint / test / elab / coverage / formal / mutants, total | 244 (beside) / 2,411 / 1,272 (beside) / 33 / 4 / 212 s, 2,664 s; 788 passed, 0 failed; coverage 32 figures met, 1 missed and listed (c_ev_cb_act); mutants 29 killed, 1 waived (C03), 0 TIMEOUT; 17,807 CPU seconds of the steps (at least 8,903 s on two cores) | passes: passed; 30 min aim: missed (44 min; 2,033 s on commit 9fbea58 with nothing beside it) | `bash .ci/run` (commit 6c6492e) |
 | CI on two cores (JOBS=2, pinned to two cores of this machine, the other six loaded): lint / test / elab / coverage / formal | 291 / 6,593 / 770 / 24 / 4 s (686 passed, 0 failed); mutants stopped unfinished | whole run <= 120 min: missed (128 min before mutants) | `bash .ci/run` (commit 3bccac0) |
 | CI on two cores, projected from measured CPU seconds (that run's steps, make mutants' eight-core run, and the CPU seconds this tree takes off: the runner's benches in one C++ file, no second read in the boundary check) | 115 to 132 min (an estimate, not a run); the CPU seconds of the CI runs give at least 115 min (6,878 s, commit cf870d4, lightly loaded) and 130 min (7,779 s, b32de7d, loaded) with both cores always busy | whole run <= 120 min: not reliably met (not run on two cores) | `bash .ci/run` prints each step's CPU seconds and CPU / 2 (test plan, Where the CPU time goes; savings measured on commits b46ee24 and ebcaa85, step times of 3bccac0) |
 
